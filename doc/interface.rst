@@ -1,0 +1,451 @@
+langkawi-ifu interface specification
+======================================
+
+langkawi-ifu fetches, aligns and decodes RV64GC instructions for an eight-wide core. It runs on one
+clock (400 MHz) with one synchronous active-low reset, ``i_rst_n``. Every port below is sampled or
+driven at the rising edge of ``i_clk``. Types are those of the package ``lk_pkg``. This document
+gives what is seen at the top ports and at the ports between units, and the rules a testbench needs
+to recompute the front end's state from the committed path.
+
+Terms
+-----
+
+A *fetch block* starts at any halfword address S and holds at most 16 halfword *slots*. Slot i covers
+bytes S+2i and S+2i+1. A block ends after its first predicted-taken control transfer (its *exit*),
+after 32 bytes, or at the end of the 4 KiB page, whichever comes first. The number of slots is::
+
+    nslots = 16                 if S[11:5] != 7'h7f
+    nslots = 16 - S[4:1]        otherwise
+
+A control transfer is recorded at the slot of its *last* halfword. A 32-bit instruction that starts in
+the last slot of a block belongs to the next block, at its slot 0, and its PC is that block's start
+minus 2. The return address of a call recorded at slot k of block S is S + 2k + 2.
+
+PCs are 40 bits inside the unit (``pc_t``). Micro-ops carry 64-bit PCs, sign-extended from bit 39
+when Sv39 translation is on and zero-extended otherwise.
+
+The FTQ has 32 entries. Each holds a *pair* of blocks, position 0 and position 1. A block is named by
+``ftq_idx_t`` (entry and position). The current design predicts one block per cycle, so every entry
+holds its block at position 0 and position 1 is never valid.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``i_boot_pc[63:0]``
+     - in
+     - First fetch address after reset. Sampled in the cycle reset is released and held by the
+       unit from then on.
+   * - ``i_redirect_valid``, ``i_redirect``
+     - in
+     - Back-end redirect (``be_redirect_t``), one cycle, no handshake
+   * - ``i_retire_valid``, ``i_retire_ftq``
+     - in
+     - The youngest block whose instructions have all retired; every older block is retired too
+   * - ``i_csr_valid``, ``i_csr``
+     - in
+     - CSR write (``csr_write_t``: 12-bit address, 64-bit data), one cycle, no handshake
+   * - ``o_uop[8]``, ``o_uop_valid[8]``, ``i_uop_ready``
+     - out
+     - Micro-op bundle. Valid lanes are contiguous from lane 0. The bundle moves when
+       ``|o_uop_valid && i_uop_ready``, whole
+   * - ``o_axi_ar*``, ``i_axi_r*``
+     - out/in
+     - AXI4 read master, AR and R channels, 128-bit data, 3-bit ID
+   * - ``o_l2tlb_req_valid``, ``i_l2tlb_req_ready``, ``o_l2tlb_req``
+     - out/in
+     - L2 TLB request (``l2tlb_req_t``) under valid/ready
+   * - ``i_l2tlb_resp_valid``, ``i_l2tlb_resp``
+     - in
+     - L2 TLB response (``l2tlb_resp_t``), always accepted
+   * - ``o_events``
+     - out
+     - One-cycle pulses for the core's counters (``events_t``)
+
+Micro-op bundle
+~~~~~~~~~~~~~~~
+
+Each lane carries a ``uop_t``. The fields are below. Once a lane is valid its contents stay
+unchanged until the bundle moves or a back-end redirect arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``pc``
+     - 64-bit address of the instruction's first byte
+   * - ``pred_next``
+     - Predicted address of the next instruction: the predicted target for the exit of a block
+       predicted taken, otherwise ``pc`` plus the instruction length
+   * - ``ftq``, ``slot``
+     - The block holding the instruction's last halfword and the slot of that halfword. The back
+       end names the instruction by these two in redirects
+   * - ``rvc``, ``raw``
+     - Compressed flag and the original encoding (16 bits in ``raw[15:0]`` when compressed)
+   * - ``inst``
+     - 32-bit encoding after compressed expansion
+   * - ``cls``, ``funct3``, ``funct7``, ``rd``, ``rs1``, ``rs2``, ``rs3``, ``*_valid``, ``*_fp``
+     - Decoded fields. ``imm`` is the sign-extended immediate of the instruction's format (for CSR
+       instructions the zero-extended uimm in ``imm[4:0]``, with the CSR number in ``imm[31:20]``
+       as the encoding holds it)
+   * - ``exc``
+     - ``valid``, ``cause`` and ``upper``. ``upper`` is set when the fault hit the second half of
+       an instruction that straddles two pages, so the back end reports ``pc + 2`` as the faulting
+       address
+
+Back-end redirect
+~~~~~~~~~~~~~~~~~
+
+A redirect names a block (``ftq``), a slot (``slot``, the slot of the last halfword of the named
+instruction) and a 64-bit target. Every instruction the front end holds is younger than any the
+back end holds, so a back-end redirect flushes the whole front end, including an undelivered
+bundle on ``o_uop``, in the cycle it arrives. Fetch of the target starts in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Kind
+     - Meaning and history effect of the named instruction
+   * - ``RD_BRANCH``
+     - The control transfer at ``slot`` resolved with outcome ``taken`` to ``target``. Its history
+       bit and stack action apply. If it was not taken, ``target`` is the next instruction
+   * - ``RD_TRAP``
+     - Trap or interrupt taken at the named instruction, which does not execute. ``target`` is the
+       vector and ``priv`` the new privilege. With ``after`` set, the named instruction has
+       retired and the trap comes after it, so its history bit and stack action do apply
+   * - ``RD_TRAP_RET``
+     - mret or sret. The named instruction changes neither history nor stack. ``target`` is the
+       return address, ``priv`` the new privilege
+   * - ``RD_FENCE_I``
+     - fence.i at the named instruction. The cache is invalidated, fills in flight are marked to
+       be dropped, fetch restarts at ``target`` (the next instruction)
+   * - ``RD_SFENCE``
+     - sfence.vma at the named instruction, with ``sfence`` giving its operands. The ITLB is
+       flushed as the operands say and outstanding L2 TLB misses are dropped
+
+The block named by a redirect is truncated at the named instruction. Every younger block is
+discarded. The restart block gets the next FTQ entry after the named block's entry.
+
+``priv`` is taken from every back-end redirect, whatever its kind. After reset the privilege is M.
+
+An interrupt may arrive when the back end holds no instruction. It then names the youngest retired
+instruction with ``after`` set. The FTQ keeps the youngest retired block and its recovery entry until
+a younger block retires, so that block can always be named.
+
+Redirect target
+~~~~~~~~~~~~~~~
+
+A target is canonical when it fits the mode that follows the redirect: under Sv39 (satp mode 8 and
+privilege S or U) ``target[63:38]`` must be all equal, otherwise ``target[63:39]`` must be zero. A
+target that is not canonical produces exactly one micro-op with ``pc`` equal to the full 64-bit
+target, ``exc.valid`` set and cause 12 (Sv39) or 1 (otherwise), in lane 0. Fetch then stops until
+the next redirect.
+
+Retire
+~~~~~~
+
+``i_retire_ftq`` names the youngest block whose instructions have all retired. It may name the same
+block again, and it never names a block younger than the oldest one whose instructions are still in
+the back end. A block that delivered no instruction (a block truncated to nothing by a redirect) is
+retired by naming any younger block. Retired blocks move in order, at most two per cycle, into the
+update queue. An FTQ entry is freed when both its blocks have left the queue, except that the entry
+of the youngest retired block is kept until a younger block retires.
+
+A retire and a redirect in the same cycle are both taken: the retire is applied first. A retire
+never names a block younger than the block named by a redirect in the same cycle.
+
+CSR write
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Register
+     - Address
+     - Fields used
+   * - satp
+     - 0x180
+     - MODE (bits 63:60, 0 Bare, 8 Sv39), ASID (bits 59:44), PPN (bits 43:0)
+   * - pmpcfg0, pmpcfg2
+     - 0x3A0, 0x3A2
+     - Eight 8-bit fields each (R, W, X, A, L), for entries 0-7 and 8-15
+   * - pmpaddr0-15
+     - 0x3B0-0x3BF
+     - Bits 53:0, address bits 55:2
+   * - fectl
+     - 0x7C0
+     - Bit 0 predictor off (every block falls through), bit 1 L0 off, bit 2 dual-block off, bit 3
+       prefetch off. Reset value 0
+
+A CSR write takes effect in the next cycle. The back end sends the write before the redirect that
+follows it. A redirect in the same cycle as a CSR write sees the new value.
+
+AXI4 refill
+~~~~~~~~~~~
+
+Each refill is one AR transfer with ``arlen`` 3, ``arsize`` 4 (16 bytes), ``arburst`` INCR, and
+``araddr`` aligned to the 64-byte line. The eight fill buffers own IDs 0 to 7, so at most eight
+refills are outstanding and no two of them are for the same line. R beats of one ID arrive in
+address order. Beats of different IDs may interleave in any order. ``o_axi_rready`` may be held low.
+An ``rresp`` of SLVERR or DECERR on any beat makes the whole line bad: the line is not installed and
+the first instruction of the waiting block that lies in that line is delivered with cause 1.
+
+L2 TLB
+~~~~~~
+
+The ITLB sends at most two requests outstanding, with IDs 0 and 1. A request carries the 27-bit VPN
+and the current ASID. The response carries the same ID and either ``fault`` or a leaf: ``level``
+(0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB), ``ppn`` and the G, U, X and R bits. The ITLB checks X, and
+U against the privilege. A response may come in any cycle after its request and in any order.
+
+Events
+~~~~~~
+
+Each field of ``o_events`` is high for one cycle per event: ``misselect`` (second block
+misselected), ``override`` (P2 replaced the L0's pair), ``redirect_be``, ``redirect_dec``,
+``redirect_align`` (a redirect from that source won arbitration), ``icache_miss`` (a fetch block
+missed the cache and started or joined a fill), ``itlb_miss`` (an L2 TLB request was sent),
+``parity`` (a parity error or multiple hit invalidated a way).
+
+Reset
+-----
+
+Reset is synchronous. While ``i_rst_n`` is low, no port accepts a transfer: ``o_axi_arvalid``,
+``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` are low. The AXI slave and the L2
+TLB are in the same reset domain and drop what they hold. Redirect, retire and CSR inputs are ignored
+while reset is low.
+
+In the first cycle after reset the cache valid bits are all clear. The predictor tables are cleared
+by a walk that writes every row, one row a cycle, 1,024 cycles in all. Fetch starts at ``i_boot_pc``
+(in M-mode, Bare) in the cycle after the walk ends. A back-end redirect during the walk is taken (it
+replaces the boot address and privilege) and fetch starts at its target when the walk ends. A CSR
+write is taken in any cycle after reset, the first one included.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Back-end, decode and align redirects in one cycle
+     - Back end wins, then decode, then align. The losers are dropped: they name younger
+       instructions, which the winner discards
+   * - Redirect and retire in one cycle
+     - Both are taken, retire first
+   * - Redirect in the same cycle as the refill return of a squashed line
+     - The fill completes and installs the line (unless a fence.i dropped it). The redirected
+       fetch may hit it from the next cycle
+   * - Table write and lookup of the same row
+     - Cannot meet: an update holds the tables for two cycles (read, then write) in which no lookup
+       is issued. A lookup issued after the write sees the new contents
+   * - fence.i and the last beat of a fill in one cycle
+     - The fill counts as dropped: it installs nothing and forwards nothing
+   * - sfence.vma and an L2 TLB response in one cycle
+     - The response is dropped, whatever the sfence operands
+   * - Two misses to one physical line
+     - The second waits on the first's fill buffer and takes its data. A miss to a line held by a
+       buffer of another set (a synonym) or by a dropped buffer waits until the buffer frees and
+       then starts a fresh fill
+   * - CSR write and the redirect after it
+     - The redirect sees the write, also in the same cycle
+
+History
+-------
+
+Global history shifts once per block. It takes one 0 for every not-taken conditional branch of the
+block and then a 1 if the block exits through a taken control transfer. A block that falls through
+adds only its zeros. Because each taken transfer ends a block, the history is a function of the
+executed instruction stream alone: every executed conditional branch that is not taken adds a 0, and
+every taken control transfer (conditional taken, jal, jalr of any kind) adds a 1. Traps, interrupts,
+mret and sret add nothing. The newest bit is bit 0.
+
+Path history is 32 bits. Every taken control transfer shifts in two bits of its target T::
+
+    phist = {phist[29:0], T[2:1]}
+
+Both histories are reset to zero.
+
+The folded history of a tagged table with history length L and folded width W is the XOR of the
+W-bit chunks of the newest L history bits, ``fold = h[W-1:0] ^ h[2W-1:W] ^ ...``, the last chunk
+taking the remaining bits. Index folds use W = 10, tag folds W = 9 and a second tag fold W = 8.
+
+Table indices are formed in P0 from the block start and the history *before the previous block* in
+the predicted stream (one block of lag). For the first block after a redirect or after reset the
+history before that block itself is used. ``pred_block_t.snap`` carries the values used.
+
+Return stack
+------------
+
+The committed return stack is 32 entries deep and circular. A call pushes its return address: the
+top pointer advances by one (modulo 32) and the entry there is written. A return reads the entry at
+the top pointer and moves the pointer back by one (modulo 32). Past 32 nested calls the oldest
+entries are overwritten. A return with nothing pushed reads whatever the entry holds (zero after
+reset). A pop-then-push (jalr with rd and rs1 both link registers and different) reads the top as its
+target, then writes its return address at the same position.
+
+Calls and returns follow the link-register hints of the RISC-V unprivileged specification (x1 and x5
+are link registers):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Stack action
+   * - jal with rd link
+     - push
+   * - jalr, rd link, rs1 not link or rs1 = rd
+     - push
+   * - jalr, rd not link, rs1 link
+     - pop
+   * - jalr, rd link, rs1 link, rd != rs1
+     - pop then push
+
+The speculative stack seen by the predictor is the committed stack with the actions of every
+in-flight predicted block applied in order. After any redirect it equals the stack recomputed from
+the committed path up to and including the named instruction (when that instruction executes). The
+three entries on top of the speculative stack are visible on ``lk_ras_ind.o_ras_top``.
+
+Predictor
+---------
+
+The predictor runs three stages. P0 chooses the next block and issues the table reads (RAM
+addresses). P1 reads the tables, compares tags and forms the near-target lines. P2 computes the full
+prediction FP(S) and writes it into the FTQ. The L0 is looked up in P1 with the block in P1 and gives
+the block that follows it without a bubble. P2 checks the L0's claim (next start and history update)
+against FP and, on any difference, restarts P0 with FP's next start (one bubble) and rewrites the L0
+entry.
+
+Full prediction
+~~~~~~~~~~~~~~~
+
+For a block S, with the target array entry E (when it hits) and base counters C:
+
+1. Slot i has type E.types[i] when the array hits, i < nslots and i >= the restart's
+   ``clear_slots``, otherwise non-branch. With fectl bit 0 set every slot is non-branch.
+2. A conditional slot is predicted taken when C[i] >= 2. Calls, returns, jumps and indirect
+   transfers are always taken.
+3. The exit e is the lowest taken slot. The block falls through when there is none.
+4. The target of slot i is:
+
+   - conditional with a near class: the line of the slot's halfword, S + 2i, plus the class's line
+     delta (previous -1, same 0, next +1, next-plus-one +2), with ``E.offsets[i]`` as halfword
+     offset: ``{line + delta, offsets[i], 1'b0}``;
+   - direct call, direct jump, long conditional: ``E.long_target``;
+   - return and pop-then-push: the top of the speculative stack;
+   - indirect call and indirect jump: the indirect table's target on a tag hit, else
+     ``E.long_target``.
+
+5. ``next`` is the exit's target, or S + 2 nslots when the block falls through.
+6. The history update is ``nt_count`` = the number of conditional slots below e (below nslots when
+   falling through) and ``taken`` = exit exists.
+7. The stack action is the exit's: push of S + 2e + 2 for a call, pop for a return, pop then push for
+   pop-then-push, none otherwise.
+
+Index and tag functions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Table
+     - Function (S is the block start, phist the lookup's path history)
+   * - Base direction
+     - ``idx = S[12:1] ^ S[24:13]`` (12 bits), row ``idx[11:2]``, entry ``idx[1:0]``, 16 two-bit
+       counters, counter of slot i at bits 2i+1:2i
+   * - Target array
+     - set ``S[10:1] ^ S[20:11]``, tag ``S[22:11] ^ S[34:23]``, four ways
+   * - Indirect
+     - ``idx = S[9:1] ^ S[18:10] ^ phist[8:0] ^ phist[17:9]``, tag ``S[28:19] ^ phist[31:22]``
+   * - L0
+     - key ``S[39:1]``, 64 entries, fully associative
+
+Reset and walk values: every target array and indirect entry invalid, every base counter 1
+(weakly not taken), L0 entries invalid, return stack entries zero.
+
+Updates
+~~~~~~~
+
+Retired blocks enter the update queue in order. A block writes a table only when its actual outcome
+differs from what its lookup saw. Each write holds every predictor RAM for two cycles (read the row,
+write it back), in which no lookup is issued. Lookups win over updates unless the queue is more than
+half full, and the first lookup after a redirect always wins.
+
+* Base direction: for every conditional slot the block executed, the counter moves one step toward
+  the outcome (saturating at 0 and 3), read from the current row.
+* Target array: when the lookup hit and the way still holds the block's tag, the known slots take
+  their actual types and offsets and, when the block's exit needed one, the long target and its
+  slot are written. Otherwise a way is allocated: the lowest invalid way of the set, else the way
+  given by a two-bit counter that advances by one on each such allocation (reset 0). A new entry
+  holds the known slots and non-branch elsewhere.
+* Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
+  the entry at the lookup's index is written with its tag and the actual target.
+* L0: written by P2 when its claim differed from FP or it missed. Replacement: the entry with the
+  same key if present, else the entry named by a six-bit counter that advances by one on each new
+  allocation (reset 0).
+
+Internal redirects
+------------------
+
+Align and decode raise ``int_redirect_t``. ``slot`` names the instruction at which the block is
+cut. With ``refetch`` clear the instruction executes: its history bit (``taken``) and stack action
+(``ras_op``) apply and the restart is at ``target``. With ``refetch`` set the instruction does not
+count and fetch restarts at it. ``clear_slots`` (0, 1 or 2) makes the restart block's first slots
+non-branch for its first prediction, so a false exit in a block's first instruction cannot repeat.
+
+Align redirects in these cases:
+
+* an unpredicted direct jump before the exit: cut at the jump, taken, target the jump's target;
+* a predicted control-transfer slot that holds none (false slot) that is the exit: refetch at the
+  start of the instruction holding the slot, ``clear_slots`` its length in halfwords;
+* conditionals before the exit that differ from the predicted ones (an unknown conditional or a
+  false conditional slot): cut at the exit (or at the last slot when falling through) with the
+  predicted outcome and target, so history is rebuilt with the actual count;
+* an exit whose actual stack action differs from the predicted one (a jump that became a call):
+  cut at the exit with the actual action.
+
+Decode redirects when the target of a direct branch or jump at a block's exit differs from the
+predicted one: cut at it, taken, the computed target.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ITLB miss
+     - The block waits. The ITLB requests the L2 TLB, fills and the lookup repeats
+   * - L2 TLB fault, X clear, U check failed
+     - First instruction of the block delivered with cause 12, fetch stops
+   * - PMP or PMA failure
+     - First instruction of the block delivered with cause 1, fetch stops
+   * - AXI error response
+     - Line not installed, first instruction in that line delivered with cause 1, fetch stops
+   * - Fault on the second half of a straddling instruction only
+     - That instruction delivered with the second half's cause and ``upper`` set
+   * - Data or tag parity error, multiple hit
+     - The way is invalidated and the line refetched. The ``parity`` event pulses. Software never
+       sees it
+   * - Illegal instruction
+     - Cause 2 on that micro-op, fetch continues
+
+After a delivered fault (causes 1 and 12) no further micro-op is delivered until a redirect.

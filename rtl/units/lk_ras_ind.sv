@@ -1,0 +1,18 @@
+// Return stack with exact recovery and path-indexed indirect targets
+module lk_ras_ind
+  import lk_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  p0_lookup_t                i_p0,
+  input  hist_snap_t                i_p0_snap,
+  output ind_result_t [1:0]         o_ind,
+  output ras_top_t                  o_ras_top,
+  input  ras_spec_op_t [1:0]        i_spec_op,
+  input  ras_recover_t              i_recover,
+  input  ras_commit_t [1:0]         i_commit,
+  input  ind_update_t               i_ind_upd,
+  input  walk_t                     i_walk
+);
+
+endmodule
