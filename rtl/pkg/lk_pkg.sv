@@ -423,6 +423,7 @@ package lk_pkg;
   // ITLB lookup and result
   typedef struct packed {
     logic             valid;
+    logic             va_hi;
     logic [VPN_W-1:0] vpn;
   } tlb_lookup_t;
 
