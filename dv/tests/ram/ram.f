@@ -1,0 +1,5 @@
+-f rtl/macros_sim.f
+-f rtl/common.f
+dv/tests/ram/lk_ram_1p_check.sv
+dv/tests/ram/lk_ram_2copy_check.sv
+dv/tests/ram/tb_lk_ram.sv

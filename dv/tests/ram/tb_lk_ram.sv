@@ -1,0 +1,184 @@
+// RAM wrapper testbench over flop-built, single-macro and tiled shapes
+
+module tb_lk_ram;
+
+  localparam int CASES_1P = 10;
+  localparam int CASES_2COPY = 3;
+  localparam int CASES = CASES_1P + CASES_2COPY;
+  localparam int CLOCK_HALF_PERIOD = 5;
+  localparam int WATCHDOG_CYCLES = 20000;
+
+  // Fewer would mean the traffic went wrong, not that the RAM is right
+  localparam int MIN_CHECKS = 1000;
+
+  logic clk;
+  logic [CASES-1:0] done;
+  int errors[CASES];
+  int checks[CASES];
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_PERIOD) clk = ~clk;
+  end
+
+  // One-port cases: flops, one macro, padded macro, depth, width and both
+  lk_ram_1p_check #(
+      .DEPTH(32),
+      .WIDTH(16)
+  ) u_flops_32x16 (
+      .i_clk(clk),
+      .o_done(done[0]),
+      .o_errors(errors[0]),
+      .o_checks(checks[0])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(20),
+      .WIDTH(8)
+  ) u_flops_20x8 (
+      .i_clk(clk),
+      .o_done(done[1]),
+      .o_errors(errors[1]),
+      .o_checks(checks[1])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(64),
+      .WIDTH(256)
+  ) u_macro_64x256 (
+      .i_clk(clk),
+      .o_done(done[2]),
+      .o_errors(errors[2]),
+      .o_checks(checks[2])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(64),
+      .WIDTH(176)
+  ) u_macro_64x176 (
+      .i_clk(clk),
+      .o_done(done[3]),
+      .o_errors(errors[3]),
+      .o_checks(checks[3])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(1024),
+      .WIDTH(128)
+  ) u_depth_1024x128 (
+      .i_clk(clk),
+      .o_done(done[4]),
+      .o_errors(errors[4]),
+      .o_checks(checks[4])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(1024),
+      .WIDTH(240)
+  ) u_depth_1024x240 (
+      .i_clk(clk),
+      .o_done(done[5]),
+      .o_errors(errors[5]),
+      .o_checks(checks[5])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(300),
+      .WIDTH(32)
+  ) u_depth_300x32 (
+      .i_clk(clk),
+      .o_done(done[6]),
+      .o_errors(errors[6]),
+      .o_checks(checks[6])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(256),
+      .WIDTH(80)
+  ) u_width_256x80 (
+      .i_clk(clk),
+      .o_done(done[7]),
+      .o_errors(errors[7]),
+      .o_checks(checks[7])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(1024),
+      .WIDTH(80)
+  ) u_both_1024x80 (
+      .i_clk(clk),
+      .o_done(done[8]),
+      .o_errors(errors[8]),
+      .o_checks(checks[8])
+  );
+
+  lk_ram_1p_check #(
+      .DEPTH(128),
+      .WIDTH(40)
+  ) u_macro_128x40 (
+      .i_clk(clk),
+      .o_done(done[9]),
+      .o_errors(errors[9]),
+      .o_checks(checks[9])
+  );
+
+  // Two-copy cases
+  lk_ram_2copy_check #(
+      .DEPTH(16),
+      .WIDTH(8)
+  ) u_2copy_flops_16x8 (
+      .i_clk(clk),
+      .o_done(done[10]),
+      .o_errors(errors[10]),
+      .o_checks(checks[10])
+  );
+
+  lk_ram_2copy_check #(
+      .DEPTH(512),
+      .WIDTH(56)
+  ) u_2copy_depth_512x56 (
+      .i_clk(clk),
+      .o_done(done[11]),
+      .o_errors(errors[11]),
+      .o_checks(checks[11])
+  );
+
+  lk_ram_2copy_check #(
+      .DEPTH(1024),
+      .WIDTH(80)
+  ) u_2copy_both_1024x80 (
+      .i_clk(clk),
+      .o_done(done[12]),
+      .o_errors(errors[12]),
+      .o_checks(checks[12])
+  );
+
+  // Results
+  initial begin
+    automatic int passed = 0;
+    automatic int failed = 0;
+    automatic int cycles = 0;
+
+    while (done !== '1 && cycles < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (done !== '1) begin
+      $error("watchdog: cases not finished after %0d cycles (done %b)", cycles, done);
+    end
+
+    for (int index = 0; index < CASES; index++) begin
+      if (done[index] !== 1'b1 || errors[index] != 0 || checks[index] < MIN_CHECKS) begin
+        failed++;
+        $error("case %0d failed: %0d errors in %0d checks", index, errors[index], checks[index]);
+      end else begin
+        passed++;
+        $display("case %0d passed: %0d checks", index, checks[index]);
+      end
+    end
+
+    $display("tb_lk_ram: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,353 @@
+// One-port RAM. Arrays of up to 4,096 bits are built from flops, and larger
+// ones are tiled in depth and width over a single ASAP7 macro shape picked at
+// elaboration. Read data appears the cycle after the read and holds through
+// idle cycles and writes until the next read.
+
+module lk_ram_1p #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 32
+) (
+    input logic i_clk,
+    input logic i_en,
+    input logic i_we,
+    input logic [$clog2(DEPTH)-1:0] i_addr,
+    input logic [WIDTH-1:0] i_wdata,
+    output logic [WIDTH-1:0] o_rdata
+);
+
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+  localparam int FLOP_LIMIT_BITS = 4096;
+
+  // Each macro is charged one kilobit on top of its own bits for periphery and
+  // halo. Without it the pure bit count prefers dozens of narrow macros, for
+  // example sixty 512x8 for a 1024x240 array instead of four 256x256.
+  localparam int MACRO_CHARGE_BITS = 1024;
+
+  // Macro shapes
+  localparam int NUM_SHAPES = 15;
+  localparam int SHAPE_FAKERAM7_128X64 = 0;
+  localparam int SHAPE_FAKERAM7_2048X39 = 1;
+  localparam int SHAPE_FAKERAM7_256X256 = 2;
+  localparam int SHAPE_FAKERAM7_256X32 = 3;
+  localparam int SHAPE_FAKERAM7_256X34 = 4;
+  localparam int SHAPE_FAKERAM7_64X21 = 5;
+  localparam int SHAPE_FAKERAM7_64X25 = 6;
+  localparam int SHAPE_FAKERAM7_64X256 = 7;
+  localparam int SHAPE_FAKERAM7_64X28 = 8;
+  localparam int SHAPE_FAKERAM_256X128 = 9;
+  localparam int SHAPE_FAKERAM_256X64 = 10;
+  localparam int SHAPE_FAKERAM_32X46 = 11;
+  localparam int SHAPE_FAKERAM_512X8 = 12;
+  localparam int SHAPE_FAKERAM_64X20 = 13;
+  localparam int SHAPE_FAKERAM_64X22 = 14;
+
+  function automatic int shape_depth(input int shape);
+    case (shape)
+      SHAPE_FAKERAM7_128X64: return 128;
+      SHAPE_FAKERAM7_2048X39: return 2048;
+      SHAPE_FAKERAM7_256X256: return 256;
+      SHAPE_FAKERAM7_256X32: return 256;
+      SHAPE_FAKERAM7_256X34: return 256;
+      SHAPE_FAKERAM7_64X21: return 64;
+      SHAPE_FAKERAM7_64X25: return 64;
+      SHAPE_FAKERAM7_64X256: return 64;
+      SHAPE_FAKERAM7_64X28: return 64;
+      SHAPE_FAKERAM_256X128: return 256;
+      SHAPE_FAKERAM_256X64: return 256;
+      SHAPE_FAKERAM_32X46: return 32;
+      SHAPE_FAKERAM_512X8: return 512;
+      SHAPE_FAKERAM_64X20: return 64;
+      SHAPE_FAKERAM_64X22: return 64;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int shape_width(input int shape);
+    case (shape)
+      SHAPE_FAKERAM7_128X64: return 64;
+      SHAPE_FAKERAM7_2048X39: return 39;
+      SHAPE_FAKERAM7_256X256: return 256;
+      SHAPE_FAKERAM7_256X32: return 32;
+      SHAPE_FAKERAM7_256X34: return 34;
+      SHAPE_FAKERAM7_64X21: return 21;
+      SHAPE_FAKERAM7_64X25: return 25;
+      SHAPE_FAKERAM7_64X256: return 256;
+      SHAPE_FAKERAM7_64X28: return 28;
+      SHAPE_FAKERAM_256X128: return 128;
+      SHAPE_FAKERAM_256X64: return 64;
+      SHAPE_FAKERAM_32X46: return 46;
+      SHAPE_FAKERAM_512X8: return 8;
+      SHAPE_FAKERAM_64X20: return 20;
+      SHAPE_FAKERAM_64X22: return 22;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Shape choice
+  function automatic int tiles(input int size, input int tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  function automatic int shape_count(input int shape);
+    return tiles(DEPTH, shape_depth(shape)) * tiles(WIDTH, shape_width(shape));
+  endfunction
+
+  function automatic int shape_cost(input int shape);
+    return shape_count(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_CHARGE_BITS);
+  endfunction
+
+  function automatic int pick_shape();
+    int best = 0;
+    for (int shape = 1; shape < NUM_SHAPES; shape++) begin
+      int cost = shape_cost(shape);
+      int best_cost = shape_cost(best);
+      if (cost < best_cost || (cost == best_cost && shape_count(shape) < shape_count(best))) begin
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH < 2) begin : g_bad_depth
+    $error("lk_ram_1p needs DEPTH of at least 2");
+  end
+
+  if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+      if (i_en && !i_we) begin
+        o_rdata <= mem[i_addr];
+      end
+    end
+
+  end else begin : g_macros
+    localparam int SHAPE = pick_shape();
+    localparam int MACRO_DEPTH = shape_depth(SHAPE);
+    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
+    localparam int COLS = tiles(WIDTH, MACRO_WIDTH);
+    localparam int PAD_WIDTH = COLS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
+    logic [ROWS-1:0] row_ce;
+    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
+    logic [PAD_WIDTH-1:0] rdata_pad;
+
+    assign wdata_pad = PAD_WIDTH'(i_wdata);
+
+    // Row select
+    if (ROWS == 1) begin : g_one_row
+      assign macro_addr = MACRO_ADDR_WIDTH'(i_addr);
+      assign row_ce = i_en;
+      assign rdata_pad = row_rdata[0];
+    end else begin : g_rows
+      localparam int ROW_WIDTH = ADDR_WIDTH - MACRO_ADDR_WIDTH;
+
+      logic [ROW_WIDTH-1:0] row;
+      logic [ROW_WIDTH-1:0] read_row_r;
+
+      assign macro_addr = i_addr[MACRO_ADDR_WIDTH-1:0];
+      assign row = i_addr[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_row_ce
+        assign row_ce[r] = i_en && (row == ROW_WIDTH'(r));
+      end
+
+      // The row of the last read picks the output, so writes to other rows
+      // leave it alone like the macros themselves do.
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          read_row_r <= row;
+        end
+      end
+
+      assign rdata_pad = row_rdata[read_row_r];
+    end
+
+    assign o_rdata = rdata_pad[WIDTH-1:0];
+
+    if (PAD_WIDTH > WIDTH) begin : g_pad
+      logic unused_rdata_pad;
+      assign unused_rdata_pad = ^rdata_pad[PAD_WIDTH-1:WIDTH];
+    end
+
+    // Macro tiles
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        case (SHAPE)
+          SHAPE_FAKERAM7_128X64: begin : g_fakeram7_128x64
+            fakeram7_128x64 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_2048X39: begin : g_fakeram7_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_256X256: begin : g_fakeram7_256x256
+            fakeram7_256x256 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_256X32: begin : g_fakeram7_256x32
+            fakeram7_256x32 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_256X34: begin : g_fakeram7_256x34
+            fakeram7_256x34 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_64X21: begin : g_fakeram7_64x21
+            fakeram7_64x21 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_64X25: begin : g_fakeram7_64x25
+            fakeram7_64x25 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_64X256: begin : g_fakeram7_64x256
+            fakeram7_64x256 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM7_64X28: begin : g_fakeram7_64x28
+            fakeram7_64x28 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_256X128: begin : g_fakeram_256x128
+            fakeram_256x128 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_256X64: begin : g_fakeram_256x64
+            fakeram_256x64 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_32X46: begin : g_fakeram_32x46
+            fakeram_32x46 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_512X8: begin : g_fakeram_512x8
+            fakeram_512x8 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_64X20: begin : g_fakeram_64x20
+            fakeram_64x20 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          SHAPE_FAKERAM_64X22: begin : g_fakeram_64x22
+            fakeram_64x22 u_macro (
+                .clk(i_clk),
+                .ce_in(row_ce[r]),
+                .we_in(i_we),
+                .addr_in(macro_addr),
+                .wd_in(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          default:
+          begin : g_no_shape
+            $error("lk_ram_1p: no macro shape %0d", SHAPE);
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_we_known :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown(i_we))
+  else $error("lk_ram_1p: write enable unknown during an access");
+
+  a_addr_in_range :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown(i_addr) && (int'(i_addr) < DEPTH))
+  else $error("lk_ram_1p: address %0d out of range for DEPTH %0d", i_addr, DEPTH);
+`endif
+
+endmodule

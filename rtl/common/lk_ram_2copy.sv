@@ -1,0 +1,58 @@
+// Two identical one-port copies give two lookups a cycle. A write goes to both
+// copies at once, so it takes the whole array for its cycle.
+
+module lk_ram_2copy #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 32
+) (
+    input logic i_clk,
+    input logic [1:0] i_rd_en,
+    input logic [1:0][$clog2(DEPTH)-1:0] i_rd_addr,
+    input logic i_wr_en,
+    input logic [$clog2(DEPTH)-1:0] i_wr_addr,
+    input logic [WIDTH-1:0] i_wr_data,
+    output logic [1:0][WIDTH-1:0] o_rd_data
+);
+
+  localparam int COPIES = 2;
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+
+  logic [COPIES-1:0] copy_en;
+  logic [COPIES-1:0][ADDR_WIDTH-1:0] copy_addr;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    assign copy_en[copy]   = i_rd_en[copy] || i_wr_en;
+    assign copy_addr[copy] = i_wr_en ? i_wr_addr : i_rd_addr[copy];
+
+    lk_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_en(copy_en[copy]),
+        .i_we(i_wr_en),
+        .i_addr(copy_addr[copy]),
+        .i_wdata(i_wr_data),
+        .o_rdata(o_rd_data[copy])
+    );
+  end
+
+`ifndef SYNTHESIS
+  a_no_read_with_write :
+  assert property (@(posedge i_clk) i_wr_en |-> (i_rd_en == '0))
+  else $error("lk_ram_2copy: read enabled in a write cycle");
+
+  a_wr_addr_in_range :
+  assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_addr) && (int'(i_wr_addr) < DEPTH))
+  else $error("lk_ram_2copy: write address %0d out of range", i_wr_addr);
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_rd_check
+    a_rd_addr_in_range :
+    assert property (@(posedge i_clk) i_rd_en[copy] |-> !$isunknown(
+        i_rd_addr[copy]
+    ) && (int'(i_rd_addr[copy]) < DEPTH))
+    else $error("lk_ram_2copy: read address %0d out of range on copy %0d", i_rd_addr[copy], copy);
+  end
+`endif
+
+endmodule
