@@ -135,6 +135,10 @@ bundle on ``o_uop``, in the cycle it arrives. Fetch of the target starts in the 
      - sfence.vma at the named instruction, with ``sfence`` giving its operands. The ITLB is
        flushed as the operands say and outstanding L2 TLB misses are dropped
 
+``RD_BRANCH`` may name an instruction that is not a control transfer. Fetch then restarts at the
+target with no history bit and no stack action for it. The back end uses this to refetch after a
+CSR write.
+
 The block named by a redirect is truncated at the named instruction. Every younger block is
 discarded. The restart block gets the next FTQ entry after the named block's entry.
 
@@ -449,3 +453,30 @@ Errors
      - Cause 2 on that micro-op, fetch continues
 
 After a delivered fault (causes 1 and 12) no further micro-op is delivered until a redirect.
+
+Observation points
+------------------
+
+The testbench observes these unit ports by hierarchical reference. They are part of this
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port
+     - What it shows
+   * - ``u_ftq.i_p2_pred[k]``
+     - Every predicted block as it is written into the FTQ, with the history snapshot its lookup
+       used. For the first block after a redirect the snapshot is the restored history.
+   * - ``u_ftq.o_wr_idx``
+     - The FTQ index that block is written to
+   * - ``u_ras_ind.o_ras_top``
+     - The three entries on top of the speculative return stack. In the cycle the first block
+       after a redirect is written into the FTQ, they show the stack as recovered.
+   * - ``u_hist.o_redirect``
+     - The redirect that won arbitration
+   * - ``u_hist.o_dir_upd``, ``u_hist.o_btb_upd``, ``u_hist.o_ind_upd``
+     - The table updates, in the cycle they start (read in that cycle, write in the next)
+   * - ``u_btb.i_l0_write``
+     - L0 writes

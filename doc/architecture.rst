@@ -1,0 +1,178 @@
+langkawi-ifu architecture
+=========================
+
+langkawi-ifu is the instruction fetch unit of an eight-wide out-of-order RV64GC core. The branch
+predictor runs ahead of the instruction cache and writes its predicted fetch blocks into a fetch
+target queue (FTQ). The fetch pipeline reads each block through a 64 KiB, four-way, eight-bank
+instruction cache and a 32-entry ITLB. The aligner cuts the bytes into instructions and the decoder
+hands up to eight micro-ops a cycle to rename. Everything runs on one 400 MHz clock with one
+synchronous reset.
+
+The prediction method follows "Multiple Branch and Block Prediction": block-wide pattern entries
+with a counter per slot, global history updated once per block, and per-slot instruction types with
+near-block targets (section 2); a select table that predicts the second block without waiting for the
+first, with its history update and the return-stack bypass between the two blocks (section 3.1);
+bad-branch recovery entries with the alternate target and a replacement selector (section 3.3); and
+self-aligned blocks over a banked cache (section 4.5). Its table sizes and results are not used here.
+
+Fetch blocks
+------------
+
+A fetch block starts at any halfword and holds up to 16 halfword slots. It ends after its first
+predicted-taken transfer, after 32 bytes, or at the end of the 4 KiB page. Because a block never
+crosses a page it needs one translation, and it touches at most two 64-byte lines. We record a
+control transfer at the slot of its last halfword, so a block that exits at slot k holds the whole
+exit instruction. A 32-bit instruction that starts in the last slot of a block belongs to the next
+block, and the aligner stitches its halves.
+
+All predictor tables are indexed by the block's start address. A block that starts two bytes later is
+a different block with its own entries.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - Job
+     - State
+   * - lk_hist
+     - P0 source mux, speculative global and path history, recovery entries, redirect
+       arbitration, retire update queue, reset walk
+     - 256-bit history buffer, 64 recovery entries, 16-entry update queue
+   * - lk_btb
+     - L0 pair predictor and main target array with slot types and near offsets
+     - L0 64 entries in flops, 4 x 1,024 entries in RAM, two copies
+   * - lk_bp_dir
+     - Conditional directions
+     - 1,024 rows of four 32-bit entries, two copies
+   * - lk_bp_sel
+     - Full prediction of each block in P2, check of the L0
+     - none yet
+   * - lk_ras_ind
+     - Return stack with exact recovery, path-indexed indirect targets
+     - 32-entry stack, 64 nodes, 512 indirect entries in RAM, two copies
+   * - lk_ftq
+     - Predicted pairs until retire, fetch and prefetch pointers
+     - 32 entries of pairs in flops
+   * - lk_itlb
+     - Sv39 translation, L2 TLB misses, permission and PMA checks
+     - 32 entries in flops
+   * - lk_icache
+     - F0 to F2, banks, tags, fill buffers, AXI refill
+     - 32 data macros, 4 tag RAMs, valid bits in flops
+   * - lk_align
+     - Instruction boundaries, stitching, misfetch checks, instruction buffer
+     - 24-entry buffer
+   * - lk_dec
+     - RV64GC decode, compressed expansion, target check
+     - output register
+
+The top level, lk_ifu, only connects the units. Every array sits behind the RAM wrapper
+``lk_ram_1p``, which maps arrays over 4,096 bits onto the platform's one-port macros and builds
+smaller ones from flops. Tables that are read twice a cycle use ``lk_ram_2copy``, two one-port copies
+that are written together.
+
+Predictor
+---------
+
+The predictor has three stages. In P0 lk_hist picks the next block and the table units form their
+RAM addresses from it. In P1 the tables are read, the target array compares its tags, and the
+line-index adds for near targets are done for the five lines a block's branches can reach (the line
+before, the one or two lines the block touches, and the two after). In P2 lk_bp_sel chooses the exit
+slot and the next start. P2 then only selects among ready candidates.
+
+The L0 keeps the loop going without a bubble. It is looked up in P1 with the block in P1 and names
+the block that follows, so P0 can issue it in the same cycle. P2 later checks that claim against the
+full prediction, including the history update. When they differ, P2 restarts P0 with its own answer,
+which costs one bubble, and rewrites the L0 entry.
+
+Table indices must be ready at the end of P0, and a P2 correction arrives late in that cycle. We
+therefore index with the history as it stood before the previous block, which is registered, and P0
+only XORs it with the new start. The speculative history itself stays exact for every block.
+
+The current build predicts one block per cycle. Each FTQ entry already holds a pair, and every table
+is built with two read copies, so dual-block selection goes in without reshaping the pipeline.
+
+History and recovery
+--------------------
+
+Global history shifts once per block, one 0 for each not-taken conditional and a 1 when the block
+exits taken. It is therefore a function of the executed instruction stream alone, which lets the
+testbench recompute it from the committed path without knowing where blocks were cut. For this to
+hold, the prediction must have known every conditional in the block, so the aligner redirects when
+it finds one the prediction did not know. Path history takes two bits of the target of every taken
+transfer.
+
+Each in-flight block has a recovery entry with the history pointer, folded histories, path history
+and return-stack checkpoint before it. On a redirect at slot s of block k, lk_hist restores k's
+entry and advances it by the conditionals before s and the resolved outcome at s. The return stack
+restores k's checkpoint and then applies the redirected instruction's own push or pop, which
+rebuilds the stack exactly as the committed path leaves it.
+
+Fetch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F0
+     - Choose the fetch address (a restart in the cycle it arrives, or the next FTQ pair), split
+       blocks into half-lines, assign banks, present RAM addresses
+   * - F1
+     - Read tags and data, ITLB lookup
+   * - F2
+     - Compare tags, select the way, rotate the half-lines into the block
+   * - A1
+     - Mark instruction starts, carry a pending half from the previous block
+   * - A2
+     - Trim at the exit, check for misfetches, write the instruction buffer
+   * - D
+     - Decode eight instructions, check direct targets, output register to rename
+
+Data is banked by 32-byte half-line, so a block reads at most two half-lines and they always lie in
+different banks. When two blocks of a pair need the same bank, the later read waits a cycle. A fill
+write has priority over a read of its bank.
+
+Fetch stays in program order. A block that misses waits in F2 and younger blocks wait behind it.
+Prefetch probes and lines already in the fill buffers keep the misses overlapped.
+
+Instruction cache
+-----------------
+
+The cache is virtually indexed and physically tagged, with 256 sets of four ways. Because index bits
+13:12 lie above the page offset, one physical line can live in two sets (a synonym), so the tag holds
+the whole physical page number. Eight fill buffers own one AXI ID each and are matched by physical
+line address, and no line is ever held by two of them. A miss on a line held by a buffer of the
+same set joins it. A miss on a line held by a buffer of another set, or by one dropped by a fence.i,
+waits until that buffer frees and then starts its own fill. Fills complete even when the fetch that
+started them was squashed.
+
+Align and decode
+----------------
+
+The aligner finds instruction starts from the low two bits of each halfword and stitches
+instructions across blocks, lines and pages. It predecodes every instruction and compares it with
+the slot types the prediction used. An unpredicted direct jump redirects fetch to its target at
+once. A false exit slot restarts fetch at the instruction that holds it, with that instruction's
+slots marked non-branch for the restart's first prediction, so an aliasing entry cannot send fetch
+round the same block forever. A difference in the conditionals before the exit, or in the exit's
+stack action, redirects to the block's predicted next start with the corrected history and stack.
+
+The decoder checks the target of every direct branch or jump at a block's exit and redirects when
+the predicted one is wrong. Its output register holds a bundle of up to eight micro-ops until rename
+takes it.
+
+Redirects
+---------
+
+lk_hist arbitrates redirects by age: the back end first, then decode, then align. A redirect keeps
+the blocks up to the named one, cuts that block at the named instruction, discards every younger
+block and starts prediction and fetch at the target in a new FTQ entry. The fetch side starts in the
+cycle the redirect arrives. When retirement has left no free FTQ entry, the squash still happens at
+once and the restart waits for an entry.
