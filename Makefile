@@ -1,0 +1,47 @@
+# langkawi-ifu build and test entry points
+BUILD ?= build
+export BUILD
+
+DESIGN_TOP := lk_ifu
+DESIGN_LIST := rtl/lk_ifu.f
+LINT_WAIVERS := rtl/lint/verilator.vlt
+
+.PHONY: all ci lint lint-verilator lint-slang test unit-tests elab synth pnr clean help
+
+all: ci
+
+help:
+	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | pnr"
+
+ci: lint test elab
+
+include tools/tools.mk
+-include sw/sw.mk
+-include dv/dv.mk
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(DESIGN_TOP) $(LINT_WAIVERS) -f $(DESIGN_LIST)
+
+lint-slang:
+	slang --top $(DESIGN_TOP) -f $(DESIGN_LIST)
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+elab:
+	$(MAKE) --no-print-directory tools-elab TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
+
+# Self-checking tests: unit testbenches and short kernel runs
+test:
+	bash dv/scripts/run_tests.sh dv/tests/tests.list
+
+# Full-size synthesis and the layout flow
+synth:
+	$(MAKE) --no-print-directory tools-synth TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
+
+pnr:
+	$(MAKE) --no-print-directory tools-pnr TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
+
+clean:
+	rm -rf $(BUILD)
