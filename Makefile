@@ -23,10 +23,10 @@ include tools/tools.mk
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(DESIGN_TOP) $(LINT_WAIVERS) -f $(DESIGN_LIST)
+	verilator --lint-only -Wall --top-module $(DESIGN_TOP) $(LINT_WAIVERS) -f $(DESIGN_LIST) -f rtl/macros_sim.f
 
 lint-slang:
-	slang --top $(DESIGN_TOP) -f $(DESIGN_LIST)
+	slang --top $(DESIGN_TOP) -f $(DESIGN_LIST) -f rtl/macros_sim.f
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 elab:

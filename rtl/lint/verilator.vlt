@@ -1,2 +1,8 @@
 `verilator_config
 // Every waiver names its reason
+
+// The shared package defines the whole interface, and not every unit uses every constant
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/lk_pkg.sv"
+
+// The event field is named after the customer's counter, not after the C++ keyword
+lint_off -rule SYMRSVDWORD -file "*rtl/pkg/lk_pkg.sv" -match "*override*"
