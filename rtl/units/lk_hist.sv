@@ -1,57 +1,483 @@
-// Pair register and source mux, speculative history, recovery, redirect arbitration, update queue
+// Predictor control: redirect arbitration, restart, the P0 source mux and the
+// P1/P2 pipeline registers, the reset walk and the front-end control register.
+// A redirect is arbitrated and starts fetch in the cycle it arrives, and the
+// predictor restarts one cycle later on the history recovered by lk_hist_ghist.
+// Retired blocks go to the update queue in lk_hist_updq.
 module lk_hist
   import lk_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic [XLEN-1:0]           i_boot_pc,
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic [XLEN-1:0] i_boot_pc,
 
-  // Redirect sources and arbitration
-  input  logic                      i_be_redirect_valid,
-  input  be_redirect_t              i_be_redirect,
-  input  int_redirect_t             i_dec_redirect,
-  input  int_redirect_t             i_align_redirect,
-  output redirect_t                 o_redirect,
-  output restart_t                  o_restart,
-  output priv_e                     o_priv,
-  input  logic                      i_satp_sv39,
-  input  logic                      i_csr_valid,
-  input  csr_write_t                i_csr,
+    // Redirect sources and arbitration
+    input  logic          i_be_redirect_valid,
+    input  be_redirect_t  i_be_redirect,
+    input  int_redirect_t i_dec_redirect,
+    input  int_redirect_t i_align_redirect,
+    output redirect_t     o_redirect,
+    output restart_t      o_restart,
+    output priv_e         o_priv,
+    input  logic          i_satp_sv39,
+    input  logic          i_csr_valid,
+    input  csr_write_t    i_csr,
 
-  // Predictor pipeline
-  output p0_lookup_t                o_p0,
-  output hist_snap_t                o_p0_snap,
-  output p0_lookup_t                o_p1,
-  output p0_lookup_t                o_p2,
-  output hist_snap_t                o_p2_snap,
-  output l0_result_t                o_p2_claim,
-  output logic                      o_l0_enable,
-  output logic                      o_pred_enable,
-  input  l0_result_t                i_l0,
-  input  p2_correct_t               i_p2_correct,
-  input  pred_block_t [1:0]         i_p2_pred,
+    // Predictor pipeline
+    output p0_lookup_t        o_p0,
+    output hist_snap_t        o_p0_snap,
+    output p0_lookup_t        o_p1,
+    output p0_lookup_t        o_p2,
+    output hist_snap_t        o_p2_snap,
+    output l0_result_t        o_p2_claim,
+    output logic              o_l0_enable,
+    output logic              o_pred_enable,
+    output logic              o_prefetch_enable,
+    input  l0_result_t        i_l0,
+    input  p2_correct_t       i_p2_correct,
+    input  pred_block_t [1:0] i_p2_pred,
 
-  // FTQ
-  input  logic                      i_ftq_stall,
-  input  logic                      i_ftq_restart_ok,
-  input  ftq_idx_t                  i_ftq_wr_idx,
-  output ftq_idx_t                  o_ftq_rd_idx,
-  input  ftq_recover_t              i_ftq_rd,
-  input  retire_block_t [1:0]       i_retire,
-  output logic                      o_retire_ready,
+    // FTQ
+    input  logic                i_ftq_stall,
+    input  logic                i_ftq_restart_ok,
+    input  ftq_idx_t            i_ftq_wr_idx,
+    output ftq_idx_t            o_ftq_rd_idx,
+    input  ftq_recover_t        i_ftq_rd,
+    input  retire_block_t [1:0] i_retire,
+    output logic                o_retire_ready,
 
-  // Table updates and reset walk
-  output dir_update_t               o_dir_upd,
-  output btb_update_t               o_btb_upd,
-  output ind_update_t               o_ind_upd,
-  output walk_t                     o_walk,
-  output ras_recover_t              o_ras_recover,
-  output ras_commit_t [1:0]         o_ras_commit,
+    // Table updates and reset walk
+    output dir_update_t        o_dir_upd,
+    output btb_update_t        o_btb_upd,
+    output ind_update_t        o_ind_upd,
+    output walk_t              o_walk,
+    output ras_recover_t       o_ras_recover,
+    output ras_commit_t  [1:0] o_ras_commit,
 
-  // Events
-  output logic                      o_ev_redirect_be,
-  output logic                      o_ev_redirect_dec,
-  output logic                      o_ev_redirect_align
+    // Events
+    output logic o_ev_redirect_be,
+    output logic o_ev_redirect_dec,
+    output logic o_ev_redirect_align
 );
+
+
+  import lk_hist_pkg::*;
+
+  // The current build predicts one block per pair
+  localparam logic [1:0] BLOCK_MASK = 2'b01;
+
+  typedef struct packed {
+    logic            valid;
+    pc_t             pc;
+    ftq_idx_t        ftq;
+    logic [1:0]      clear_slots;
+    logic            bad;
+    logic [XLEN-1:0] bad_pc;
+    logic [4:0]      bad_cause;
+  } held_restart_t;
+
+  // Control registers
+  priv_e                           priv_r;
+  logic           [           3:0] fectl_r;
+  logic                            walk_r;
+  logic           [WALK_ROW_W-1:0] walk_row_r;
+  logic                            boot_sample_r;
+  held_restart_t                   held_r;
+  hist_redirect_t                  recover_r;
+
+  // Pipeline registers
+  logic                            restart_p0_r;
+  pc_t                             restart_pc_r;
+  logic           [           1:0] restart_clear_r;
+  p0_lookup_t                      hold_r;
+  hist_snap_t                      hold_snap_r;
+  p0_lookup_t                      p1_r;
+  hist_snap_t                      p1_snap_r;
+  p0_lookup_t                      p2_r;
+  hist_snap_t                      p2_snap_r;
+  l0_result_t                      claim_r;
+
+  // Arbitration
+  logic                            be_valid;
+  logic                            dec_valid;
+  logic                            align_valid;
+  redirect_t                       winner;
+  int_redirect_t                   internal;
+  logic                            sv39_now;
+  logic                            sv39_mode;
+  logic                            canonical;
+  held_restart_t                   direct;
+  logic                            direct_valid;
+
+  // P0
+  p0_lookup_t                      candidate;
+  hist_snap_t                      candidate_snap;
+  logic                            from_restart;
+  logic                            from_l0;
+  logic                            stall;
+  logic                            issue;
+  logic                            correct;
+  logic                            l0_hit;
+
+  // History and updates
+  hist_snap_t                      snap_cur;
+  hist_snap_t                      snap_next;
+  logic                            window_full;
+  logic                            p2_write;
+  logic                            upd_issue;
+  logic                            upd_busy;
+  logic                            upd_block;
+  logic                            lookup_wants;
+  logic                            retired;
+  ftq_idx_t                        retired_idx;
+  logic                            bad_write_r;
+  ftq_idx_t                        bad_idx_r;
+  logic                            unused_internal;
+
+  // Source arbitration: back end, then decode, then align
+  assign be_valid    = i_rst_n && i_be_redirect_valid;
+  assign dec_valid   = i_rst_n && i_dec_redirect.valid;
+  assign align_valid = i_rst_n && i_align_redirect.valid;
+  assign internal    = dec_valid ? i_dec_redirect : i_align_redirect;
+  assign unused_internal = internal.valid;
+
+  always_comb begin
+    winner = '0;
+    if (be_valid) begin
+      winner.valid       = 1'b1;
+      winner.src         = SRC_BE;
+      winner.kind        = i_be_redirect.kind;
+      winner.ftq         = i_be_redirect.ftq;
+      winner.slot        = i_be_redirect.slot;
+      winner.taken       = i_be_redirect.taken;
+      winner.after       = i_be_redirect.after;
+      winner.refetch     = 1'b0;
+      winner.clear_slots = '0;
+      winner.ras_op      = RAS_NONE;
+      winner.target      = i_be_redirect.target;
+      winner.priv        = i_be_redirect.priv;
+      winner.sfence      = i_be_redirect.sfence;
+    end else if (dec_valid || align_valid) begin
+      winner.valid       = 1'b1;
+      winner.src         = dec_valid ? SRC_DEC : SRC_ALIGN;
+      winner.kind        = RD_BRANCH;
+      winner.ftq         = internal.ftq;
+      winner.slot        = internal.slot;
+      winner.taken       = internal.taken;
+      winner.after       = 1'b0;
+      winner.refetch     = internal.refetch;
+      winner.clear_slots = internal.clear_slots;
+      winner.ras_op      = internal.ras_op;
+      winner.target      = XLEN'(internal.target);
+      winner.priv        = priv_r;
+      winner.sfence      = '0;
+    end
+  end
+
+  assign o_redirect = winner;
+  assign o_ev_redirect_be = be_valid;
+  assign o_ev_redirect_dec = dec_valid && !be_valid;
+  assign o_ev_redirect_align = align_valid && !dec_valid && !be_valid;
+
+  // Canonical check of a back-end target, with a satp write in the same cycle seen
+  assign sv39_now = (i_csr_valid && (i_csr.addr == CSR_SATP)) ? (i_csr.data[63:60] == 4'd8) :
+      i_satp_sv39;
+  assign sv39_mode = sv39_now && (winner.priv != PRIV_M);
+  assign canonical = sv39_mode ? ((&winner.target[XLEN-1:VADDR_W-1]) ||
+                                  !(|winner.target[XLEN-1:VADDR_W-1])) :
+      !(|winner.target[XLEN-1:VADDR_W]);
+
+  always_comb begin
+    direct.valid       = winner.valid;
+    direct.pc          = winner.target[PC_W-1:0];
+    direct.ftq.entry   = winner.ftq.entry + FTQ_ENTRY_W'(1);
+    direct.ftq.pos     = 1'b0;
+    direct.clear_slots = winner.clear_slots;
+    direct.bad         = (winner.src == SRC_BE) && !canonical;
+    direct.bad_pc      = winner.target;
+    direct.bad_cause   = sv39_mode ? CAUSE_FETCH_PAGE : CAUSE_FETCH_ACCESS;
+  end
+
+  // Restart: at once when an entry is free for it, else once one frees. During
+  // the walk a back-end redirect only replaces the boot restart.
+  assign direct_valid = winner.valid && !walk_r;
+
+  always_comb begin
+    o_restart = '0;
+    if (!walk_r && i_ftq_restart_ok) begin
+      if (direct_valid) begin
+        o_restart.valid     = 1'b1;
+        o_restart.pc        = direct.pc;
+        o_restart.ftq       = direct.ftq;
+        o_restart.bad       = direct.bad;
+        o_restart.bad_pc    = direct.bad_pc;
+        o_restart.bad_cause = direct.bad_cause;
+      end else if (held_r.valid && !winner.valid) begin
+        o_restart.valid     = 1'b1;
+        o_restart.pc        = held_r.pc;
+        o_restart.ftq       = held_r.ftq;
+        o_restart.bad       = held_r.bad;
+        o_restart.bad_pc    = held_r.bad_pc;
+        o_restart.bad_cause = held_r.bad_cause;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r           <= '0;
+      held_r.valid     <= 1'b1;
+      held_r.pc        <= i_boot_pc[PC_W-1:0];
+      held_r.bad       <= |i_boot_pc[XLEN-1:VADDR_W];
+      held_r.bad_pc    <= i_boot_pc;
+      held_r.bad_cause <= CAUSE_FETCH_ACCESS;
+      boot_sample_r    <= 1'b1;
+    end else begin
+      boot_sample_r <= 1'b0;
+      if (walk_r && be_valid) begin
+        held_r.pc        <= direct.pc;
+        held_r.bad       <= direct.bad;
+        held_r.bad_pc    <= direct.bad_pc;
+        held_r.bad_cause <= direct.bad_cause;
+      end else if (walk_r && boot_sample_r) begin
+        held_r.pc     <= i_boot_pc[PC_W-1:0];
+        held_r.bad    <= |i_boot_pc[XLEN-1:VADDR_W];
+        held_r.bad_pc <= i_boot_pc;
+      end else if (direct_valid && !i_ftq_restart_ok) begin
+        held_r <= direct;
+      end else if (o_restart.valid) begin
+        held_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Privilege and front-end control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priv_r  <= PRIV_M;
+      fectl_r <= '0;
+    end else begin
+      if (be_valid) priv_r <= i_be_redirect.priv;
+      if (i_csr_valid && (i_csr.addr == CSR_FECTL)) fectl_r <= i_csr.data[3:0];
+    end
+  end
+
+  assign o_priv            = priv_r;
+  assign o_pred_enable     = !fectl_r[FECTL_PRED_OFF];
+  assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];
+  assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];
+
+  // Reset walk over every table row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r     <= 1'b1;
+      walk_row_r <= '0;
+    end else if (walk_r) begin
+      walk_row_r <= walk_row_r + WALK_ROW_W'(1);
+      if (walk_row_r == WALK_ROW_W'(WALK_ROWS - 1)) walk_r <= 1'b0;
+    end
+  end
+
+  assign o_walk.valid = walk_r;
+  assign o_walk.row   = walk_row_r;
+
+  // Redirect registered for recovery
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recover_r <= '0;
+    end else begin
+      recover_r.valid       <= winner.valid && !walk_r;
+      recover_r.src         <= winner.src;
+      recover_r.kind        <= winner.kind;
+      recover_r.ftq         <= winner.ftq;
+      recover_r.slot        <= winner.slot;
+      recover_r.taken       <= winner.taken;
+      recover_r.after       <= winner.after;
+      recover_r.refetch     <= winner.refetch;
+      recover_r.ras_op      <= winner.ras_op;
+      recover_r.target_bits <= winner.target[2:1];
+    end
+  end
+
+  assign o_ftq_rd_idx = recover_r.ftq;
+
+  // P0 source mux: restart, P2 correction, L0 hit, held lookup
+  assign correct = i_p2_correct.valid && p2_r.valid;
+  assign l0_hit = i_l0.hit && p1_r.valid && o_l0_enable;
+
+  always_comb begin
+    candidate      = '0;
+    candidate_snap = hold_snap_r;
+    from_restart   = 1'b0;
+    from_l0        = 1'b0;
+    if (restart_p0_r) begin
+      candidate.valid          = 1'b1;
+      candidate.blk_valid      = 2'b01;
+      candidate.start[0]       = restart_pc_r;
+      candidate.clear_slots[0] = restart_clear_r;
+      candidate_snap           = snap_cur;
+      from_restart             = 1'b1;
+    end else if (correct) begin
+      candidate.valid     = 1'b1;
+      candidate.blk_valid = i_p2_correct.blk_valid & BLOCK_MASK;
+      candidate.start     = i_p2_correct.start;
+      candidate_snap      = snap_cur;
+    end else if (l0_hit) begin
+      candidate.valid     = 1'b1;
+      candidate.blk_valid = i_l0.pair.blk_valid & BLOCK_MASK;
+      candidate.start     = i_l0.pair.start;
+      candidate_snap      = snap_next;
+      from_l0             = 1'b1;
+    end else if (hold_r.valid) begin
+      candidate = hold_r;
+    end
+  end
+
+  // Only the restart lookup may go while the FTQ or history window is short, so
+  // that a redirect always finds its entry and cannot wait on retirement.
+  assign stall = walk_r || i_ftq_stall || window_full || upd_issue || upd_busy;
+  assign issue = candidate.valid && !winner.valid && (from_restart || !stall);
+
+  always_comb begin
+    o_p0       = candidate;
+    o_p0.valid = issue;
+    o_p0_snap  = candidate_snap;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_p0_r <= 1'b0;
+      hold_r       <= '0;
+      p1_r         <= '0;
+      p2_r         <= '0;
+      claim_r      <= '0;
+    end else begin
+      restart_p0_r <= o_restart.valid && !o_restart.bad;
+      hold_r       <= '0;
+      if (candidate.valid && !issue && !winner.valid) hold_r <= candidate;
+      p1_r <= '0;
+      if (issue) p1_r <= candidate;
+      p2_r    <= '0;
+      claim_r <= '0;
+      if (p1_r.valid && !correct && !winner.valid) begin
+        p2_r                   <= p1_r;
+        claim_r.hit            <= from_l0;
+        claim_r.pair           <= i_l0.pair;
+        claim_r.pair.blk_valid <= i_l0.pair.blk_valid & BLOCK_MASK;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_restart.valid) begin
+      restart_pc_r    <= o_restart.pc;
+      restart_clear_r <= direct_valid ? direct.clear_slots : held_r.clear_slots;
+    end
+    if (candidate.valid && !issue) hold_snap_r <= candidate_snap;
+    if (issue) p1_snap_r <= candidate_snap;
+    if (p1_r.valid) p2_snap_r <= p1_snap_r;
+  end
+
+  always_comb begin
+    o_p1       = p1_r;
+    o_p1.valid = p1_r.valid && !winner.valid;
+    o_p2       = p2_r;
+    o_p2.valid = p2_r.valid && !winner.valid;
+  end
+
+  assign o_p2_snap  = p2_snap_r;
+  assign o_p2_claim = claim_r;
+
+  // History, recovery entries and stack recovery
+  assign p2_write   = o_p2.valid && i_p2_pred[0].valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_write_r <= 1'b0;
+      bad_idx_r   <= '0;
+    end else begin
+      bad_write_r <= o_restart.valid && o_restart.bad;
+      bad_idx_r   <= o_restart.ftq;
+    end
+  end
+
+  lk_hist_ghist u_ghist (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rec_read         (direct_valid),
+      .i_rec_read_idx     (winner.ftq),
+      .i_recover          (recover_r),
+      .i_ftq_rd           (i_ftq_rd),
+      .o_ras_recover      (o_ras_recover),
+      .i_p2_valid         (p2_write),
+      .i_p2_pred          (i_p2_pred),
+      .i_wr_idx           (i_ftq_wr_idx),
+      .i_claim_valid      (p2_r.valid),
+      .i_claim_upd        (claim_r.pair.upd[0]),
+      .i_claim_target_bits(p1_r.start[0][2:1]),
+      .i_bad_write        (bad_write_r),
+      .i_bad_idx          (bad_idx_r),
+      .i_retired          (retired),
+      .i_retired_idx      (retired_idx),
+      .o_snap_cur         (snap_cur),
+      .o_snap_next        (snap_next),
+      .o_window_full      (window_full)
+  );
+
+  // Update queue: no update may hold the tables over the restart lookup
+  assign upd_block    = walk_r || winner.valid || o_restart.valid || restart_p0_r;
+  assign lookup_wants = (p1_r.valid || p2_r.valid || hold_r.valid) && !i_ftq_stall && !window_full;
+
+  lk_hist_updq u_updq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_retire      (i_retire),
+      .o_retire_ready(o_retire_ready),
+      .o_retired     (retired),
+      .o_retired_idx (retired_idx),
+      .o_ras_commit  (o_ras_commit),
+      .i_block       (upd_block),
+      .i_lookup_wants(lookup_wants),
+      .o_issue       (upd_issue),
+      .o_busy        (upd_busy),
+      .o_dir_upd     (o_dir_upd),
+      .o_btb_upd     (o_btb_upd),
+      .o_ind_upd     (o_ind_upd)
+  );
+
+`ifndef SYNTHESIS
+  a_walk_no_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !o_p0.valid)
+  else $error("lk_hist: lookup during the reset walk");
+
+  a_no_lookup_under_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd_issue || upd_busy) |-> !o_p0.valid)
+  else $error("lk_hist: lookup while an update holds the tables");
+
+  a_restart_lookup_goes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (restart_p0_r && !winner.valid) |-> o_p0.valid)
+  else $error("lk_hist: restart lookup did not issue");
+
+  a_restart_pipeline_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_p0_r |-> !(p1_r.valid || p2_r.valid || hold_r.valid))
+  else $error("lk_hist: restart lookup with older lookups in flight");
+
+  a_l0_hold_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_r.valid && hold_r.valid))
+  else $error("lk_hist: held lookup and a block in P1 at once");
+
+  a_restart_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart.valid |-> i_ftq_restart_ok)
+  else $error("lk_hist: restart without a free FTQ entry");
+
+  a_single_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> (o_p0.blk_valid == 2'b01))
+  else $error("lk_hist: lookup at position 1 in the single-block build");
+
+  a_p2_write_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_pred[0].valid |-> o_p2.valid)
+  else $error("lk_hist: P2 prediction without a block in P2");
+`endif
 
 endmodule
