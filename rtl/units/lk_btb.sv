@@ -1,17 +1,337 @@
 // L0 pair predictor and main target array
+//
+// The main array is 1,024 sets of four ways, each way two RAM copies so both blocks of a pair are
+// looked up every cycle. P0 presents the set address, P1 compares tags, picks the lowest hitting
+// way and forms the block's fall-through and candidate lines, and the result is registered for P2.
+// Updates read the set and write the merged or newly allocated entry back in the next cycle. The
+// L0 sits in its own submodule and answers in P1 for the block that ends the pair.
 module lk_btb
   import lk_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  p0_lookup_t                i_p0,
-  input  p0_lookup_t                i_p1,
-  input  logic                      i_l0_enable,
-  output l0_result_t                o_l0,
-  input  l0_write_t                 i_l0_write,
-  output btb_result_t [1:0]         o_result,
-  input  btb_update_t               i_upd,
-  input  walk_t                     i_walk
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  p0_lookup_t        i_p0,
+    input  p0_lookup_t        i_p1,
+    input  logic              i_l0_enable,
+    output l0_result_t        o_l0,
+    input  l0_write_t         i_l0_write,
+    output btb_result_t [1:0] o_result,
+    input  btb_update_t       i_upd,
+    input  walk_t             i_walk
 );
+
+  localparam int LOOKUPS = 2;
+  localparam int LINES = 5;
+  localparam int LONG_W = PC_W - 1;
+  localparam logic [PAGE_OFF_W-LINE_OFF_W-1:0] LAST_LINE_OF_PAGE = '1;
+
+  typedef logic [BTB_SET_W-1:0] set_t;
+  typedef logic [BTB_TAG_W-1:0] tag_t;
+
+  typedef struct packed {
+    logic                             valid;
+    tag_t                             tag;
+    slot_type_e [SLOTS-1:0]           types;
+    logic [SLOTS-1:0][NEAR_OFF_W-1:0] offsets;
+    logic [LONG_W-1:0]                long_target;
+    slot_t                            long_slot;
+    logic [LONG_W-1:0]                second_target;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  function automatic set_t btb_set(input logic [20:1] start);
+    return start[10:1] ^ start[20:11];
+  endfunction
+
+  function automatic tag_t btb_tag(input logic [34:11] start);
+    return start[22:11] ^ start[34:23];
+  endfunction
+
+  // Inputs outside the index, tag and entry
+  logic unused_inputs;
+  assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
+                           i_upd.long_target[0]};
+
+  // P0 set addresses
+  logic [LOOKUPS-1:0] lookup_en;
+  set_t [LOOKUPS-1:0] lookup_set;
+  logic [LOOKUPS-1:0] rd_en;
+  set_t [LOOKUPS-1:0] rd_addr;
+
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
+    assign lookup_en[k]  = i_p0.valid && i_p0.blk_valid[k];
+    assign lookup_set[k] = btb_set(i_p0.start[k][20:1]);
+  end
+
+  // An update borrows copy 0 of every way for its set read, in a cycle without lookups
+  assign rd_en[0]   = lookup_en[0] || i_upd.valid;
+  assign rd_en[1]   = lookup_en[1];
+  assign rd_addr[0] = i_upd.valid ? btb_set(i_upd.start[20:1]) : lookup_set[0];
+  assign rd_addr[1] = lookup_set[1];
+
+  // P0 to P1 registers
+  logic [LOOKUPS-1:0] p1_valid_r;
+  pc_t  [LOOKUPS-1:0] p1_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= '0;
+    end else begin
+      p1_valid_r <= lookup_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (lookup_en[k]) begin
+        p1_start_r[k] <= i_p0.start[k];
+      end
+    end
+  end
+
+  // Update read to write registers
+  logic                                       upd_wr_r;
+  set_t                                       upd_set_r;
+  tag_t                                       upd_tag_r;
+  logic                                       upd_hit_r;
+  logic       [BTB_WAY_W-1:0]                 upd_way_r;
+  logic       [    SLOTS-1:0]                 upd_known_r;
+  slot_type_e [    SLOTS-1:0]                 upd_types_r;
+  logic       [    SLOTS-1:0][NEAR_OFF_W-1:0] upd_offsets_r;
+  logic                                       upd_long_valid_r;
+  logic       [   LONG_W-1:0]                 upd_long_target_r;
+  slot_t                                      upd_long_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_wr_r <= 1'b0;
+    end else begin
+      upd_wr_r <= i_upd.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_upd.valid) begin
+      upd_set_r         <= btb_set(i_upd.start[20:1]);
+      upd_tag_r         <= btb_tag(i_upd.start[34:11]);
+      upd_hit_r         <= i_upd.hit;
+      upd_way_r         <= i_upd.way;
+      upd_known_r       <= i_upd.known;
+      upd_types_r       <= i_upd.types;
+      upd_offsets_r     <= i_upd.offsets;
+      upd_long_valid_r  <= i_upd.long_valid;
+      upd_long_target_r <= i_upd.long_target[PC_W-1:1];
+      upd_long_slot_r   <= i_upd.long_slot;
+    end
+  end
+
+  // Ways
+  logic   [BTB_WAYS-1:0]                           wr_en;
+  set_t                                            wr_addr;
+  entry_t                                          wr_entry;
+  logic   [BTB_WAYS-1:0][LOOKUPS-1:0][ENTRY_W-1:0] rd_data;
+
+  for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
+    lk_ram_2copy #(
+        .DEPTH(BTB_SETS),
+        .WIDTH(ENTRY_W)
+    ) u_way (
+        .i_clk    (i_clk),
+        .i_rd_en  (rd_en),
+        .i_rd_addr(rd_addr),
+        .i_wr_en  (wr_en[w]),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(wr_entry),
+        .o_rd_data(rd_data[w])
+    );
+  end
+
+  // P1 tag compare and way select
+  // Two ways can hold one tag when an update allocates for a block whose lookup missed after an
+  // older update had installed it. The lowest of them is taken.
+  btb_result_t [LOOKUPS-1:0] result_nxt;
+
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_p1
+    tag_t                    lookup_tag;
+    logic   [  BTB_WAYS-1:0] way_hit;
+    logic   [  BTB_WAYS-1:0] way_first;
+    logic   [   ENTRY_W-1:0] hit_bits;
+    entry_t                  hit_entry;
+    logic   [ BTB_WAY_W-1:0] hit_way;
+    pc_t                     start;
+    line_t                   line;
+    logic                    page_end;
+    logic   [SLOT_CNT_W-1:0] nslots;
+
+    assign start      = p1_start_r[k];
+    assign lookup_tag = btb_tag(start[34:11]);
+
+    for (genvar w = 0; w < BTB_WAYS; w++) begin : g_cmp
+      entry_t way_entry;
+      logic   unused_way_payload;
+      assign way_entry = entry_t'(rd_data[w][k]);
+      assign way_hit[w] = way_entry.valid && (way_entry.tag == lookup_tag);
+      assign unused_way_payload = ^{way_entry.types, way_entry.offsets, way_entry.long_target,
+                                    way_entry.long_slot, way_entry.second_target};
+    end
+
+    assign way_first = way_hit & (~way_hit + BTB_WAYS'(1));
+
+    always_comb begin
+      hit_bits = '0;
+      hit_way  = '0;
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        hit_bits = hit_bits | (rd_data[w][k] & {ENTRY_W{way_first[w]}});
+        hit_way  = hit_way | (BTB_WAY_W'(w) & {BTB_WAY_W{way_first[w]}});
+      end
+    end
+
+    assign hit_entry = entry_t'(hit_bits);
+
+    logic unused_hit_key;
+    assign unused_hit_key = ^{hit_entry.valid, hit_entry.tag};
+
+    // Block geometry and near-target lines
+    assign line = start[PC_W-1:LINE_OFF_W];
+    assign page_end = (start[PAGE_OFF_W-1:LINE_OFF_W] == LAST_LINE_OF_PAGE) && start[5];
+    assign nslots = page_end ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(start[4:1]) : SLOT_CNT_W'(SLOTS);
+
+    always_comb begin
+      result_nxt[k] = '0;
+      result_nxt[k].hit = |way_hit;
+      result_nxt[k].way = hit_way;
+      result_nxt[k].types = hit_entry.types;
+      result_nxt[k].offsets = hit_entry.offsets;
+      result_nxt[k].long_target = {hit_entry.long_target, 1'b0};
+      result_nxt[k].long_slot = hit_entry.long_slot;
+      result_nxt[k].second_target = {hit_entry.second_target, 1'b0};
+      result_nxt[k].nslots = nslots;
+      result_nxt[k].fall_through = start + PC_W'({nslots, 1'b0});
+      result_nxt[k].line_cross    = (start[5] && (start[4:1] != '0) && !page_end)
+                                  ? SLOT_W'(-start[4:1]) : '0;
+      for (int l = 0; l < LINES; l++) begin
+        result_nxt[k].lines[l] = line + LINE_W'(l) - LINE_W'(1);
+      end
+    end
+  end
+
+  // P2 result registers
+  btb_result_t [LOOKUPS-1:0] result_r;
+
+  // Only the hit bits are reset, so P2 sees no stale hit out of reset
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LOOKUPS; k++) begin
+      if (!i_rst_n) begin
+        result_r[k].hit <= 1'b0;
+      end else if (p1_valid_r[k]) begin
+        result_r[k] <= result_nxt[k];
+      end
+    end
+  end
+
+  assign o_result = result_r;
+
+  // Update merge or allocation on the set read through copy 0
+  // The way to write is chosen as a one-hot from the tag match of every way, so the late RAM
+  // data passes one compare and one AND-OR before the write enables.
+  entry_t [ BTB_WAYS-1:0] upd_old;
+  logic   [ BTB_WAYS-1:0] upd_way_valid;
+  logic   [ BTB_WAYS-1:0] upd_tag_match;
+  logic   [ BTB_WAYS-1:0] upd_named;
+  logic   [ BTB_WAYS-1:0] upd_free_first;
+  logic   [ BTB_WAYS-1:0] upd_victim;
+  logic   [ BTB_WAYS-1:0] upd_alloc;
+  logic   [ BTB_WAYS-1:0] upd_sel;
+  logic                   upd_still;
+  logic                   upd_any_free;
+  logic   [BTB_WAY_W-1:0] victim_r;
+  entry_t                 upd_entry;
+
+  for (genvar w = 0; w < BTB_WAYS; w++) begin : g_upd_way
+    assign upd_old[w]       = entry_t'(rd_data[w][0]);
+    assign upd_way_valid[w] = upd_old[w].valid;
+    assign upd_tag_match[w] = upd_old[w].valid && (upd_old[w].tag == upd_tag_r);
+    assign upd_named[w]     = upd_way_r == BTB_WAY_W'(w);
+    assign upd_victim[w]    = victim_r == BTB_WAY_W'(w);
+  end
+
+  assign upd_still      = upd_hit_r && |(upd_tag_match & upd_named);
+  assign upd_any_free   = !(&upd_way_valid);
+  assign upd_free_first = ~upd_way_valid & (upd_way_valid + BTB_WAYS'(1));
+  assign upd_alloc      = upd_any_free ? upd_free_first : upd_victim;
+  assign upd_sel        = upd_still ? upd_named : upd_alloc;
+
+  always_comb begin
+    if (upd_still) begin
+      upd_entry = upd_old[upd_way_r];
+    end else begin
+      upd_entry       = '0;
+      upd_entry.valid = 1'b1;
+      upd_entry.tag   = upd_tag_r;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (upd_known_r[slot]) begin
+        upd_entry.types[slot]   = upd_types_r[slot];
+        upd_entry.offsets[slot] = upd_offsets_r[slot];
+      end
+    end
+    if (upd_long_valid_r) begin
+      upd_entry.long_target = upd_long_target_r;
+      upd_entry.long_slot   = upd_long_slot_r;
+    end
+  end
+
+  // Round-robin victim, used only when every way of the set is valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      victim_r <= '0;
+    end else if (upd_wr_r && !upd_still && !upd_any_free) begin
+      victim_r <= victim_r + BTB_WAY_W'(1);
+    end
+  end
+
+  // Write port: walk or update write-back
+  assign wr_en    = {BTB_WAYS{i_walk.valid}} | ({BTB_WAYS{upd_wr_r}} & upd_sel);
+
+  assign wr_addr  = i_walk.valid ? i_walk.row : upd_set_r;
+  assign wr_entry = i_walk.valid ? '0 : upd_entry;
+
+  // L0
+  lk_btb_l0 u_l0 (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_walk.valid),
+      .i_p1    (i_p1),
+      .i_enable(i_l0_enable),
+      .o_l0    (o_l0),
+      .i_write (i_l0_write)
+  );
+
+`ifndef SYNTHESIS
+  a_no_lookup_in_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_upd.valid || upd_wr_r) |-> !i_p0.valid)
+  else $error("lk_btb: lookup during an update");
+
+  a_no_update_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> !i_upd.valid)
+  else $error("lk_btb: update in the write cycle of the previous one");
+
+  a_walk_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk.valid |-> !i_p0.valid && !i_upd.valid && !upd_wr_r && !i_l0_write.valid)
+  else $error("lk_btb: lookup, update or L0 write during the walk");
+
+  a_update_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !$isunknown(
+      {i_upd.start, i_upd.hit, i_upd.way, i_upd.known, i_upd.long_valid}
+  ))
+  else $error("lk_btb: update with unknown control fields");
+
+  a_update_writes_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> $onehot(wr_en))
+  else $error("lk_btb: update write-back not to exactly one way");
+`endif
 
 endmodule

@@ -1,0 +1,132 @@
+// L0 pair predictor: 64 fully associative entries in flops
+//
+// The block in P1 is compared against every key at once and the matching entry's pair goes out
+// in the same cycle, which keeps the next pair in P0 without a bubble. A write replaces the entry
+// holding the same key, or else the entry at the allocation counter. Writes land at the clock
+// edge, so a lookup in the write cycle sees the old contents.
+module lk_btb_l0
+  import lk_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_flush,
+    input  p0_lookup_t i_p1,
+    input  logic       i_enable,
+    output l0_result_t o_l0,
+    input  l0_write_t  i_write
+);
+
+  localparam int ENTRY_IDX_W = $clog2(L0_ENTRIES);
+  localparam int KEY_W = PC_W - 1;
+
+  typedef logic [KEY_W-1:0] key_t;
+
+  // Inputs outside the key
+  logic unused_inputs;
+  assign unused_inputs = ^{i_p1.clear_slots, i_p1.blk_valid[0], i_p1.start[0][0],
+                           i_p1.start[1][0], i_write.key[0]};
+
+  // Entries
+  logic     [ L0_ENTRIES-1:0] valid_r;
+  key_t     [ L0_ENTRIES-1:0] key_r;
+  l0_pair_t [ L0_ENTRIES-1:0] pair_r;
+  logic     [ENTRY_IDX_W-1:0] alloc_r;
+
+  // Lookup CAM
+  // The lookup key is the second block of the pair when it is valid. The compare, OR-reduce and
+  // AND-OR data mux are kept flat because this feeds the P0 mux on the L0 loop.
+  key_t                       lookup_key;
+  logic     [ L0_ENTRIES-1:0] lookup_match;
+  l0_pair_t                   lookup_pair;
+
+  assign lookup_key = i_p1.blk_valid[1] ? i_p1.start[1][PC_W-1:1] : i_p1.start[0][PC_W-1:1];
+
+  for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_lookup
+    assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key);
+  end
+
+  always_comb begin
+    lookup_pair = '0;
+    for (int e = 0; e < L0_ENTRIES; e++) begin
+      lookup_pair = lookup_pair | (pair_r[e] & {$bits(l0_pair_t) {lookup_match[e]}});
+    end
+  end
+
+  assign o_l0.hit  = i_p1.valid && i_enable && (|lookup_match);
+  assign o_l0.pair = lookup_pair;
+
+  // Write entry choice
+  key_t                  write_key;
+  logic [L0_ENTRIES-1:0] write_match;
+  logic                  write_present;
+  logic [L0_ENTRIES-1:0] write_onehot;
+
+  assign write_key = i_write.key[PC_W-1:1];
+
+  for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_match
+    assign write_match[e] = valid_r[e] && (key_r[e] == write_key);
+  end
+
+  assign write_present = |write_match;
+
+  always_comb begin
+    write_onehot = '0;
+    if (write_present) begin
+      write_onehot = write_match;
+    end else begin
+      write_onehot[alloc_r] = 1'b1;
+    end
+  end
+
+  // Valid bits and allocation counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else if (i_write.valid) begin
+      valid_r <= valid_r | write_onehot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= '0;
+    end else if (i_write.valid && !write_present) begin
+      alloc_r <= alloc_r + ENTRY_IDX_W'(1);
+    end
+  end
+
+  // Keys and pairs
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < L0_ENTRIES; e++) begin
+      if (i_write.valid && write_onehot[e]) begin
+        key_r[e]  <= write_key;
+        pair_r[e] <= i_write.pair;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_lookup_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1.valid |-> $onehot0(lookup_match))
+  else $error("lk_btb_l0: key held by more than one entry on lookup");
+
+  a_write_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> $onehot0(write_match))
+  else $error("lk_btb_l0: key held by more than one entry on write");
+
+  a_hit_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0.hit |-> i_enable && i_p1.valid)
+  else $error("lk_btb_l0: hit while disabled or idle");
+
+  a_no_write_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_write.valid)
+  else $error("lk_btb_l0: write during the walk");
+
+  a_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> !$isunknown(
+      i_write.key
+  ))
+  else $error("lk_btb_l0: write with an unknown key");
+`endif
+
+endmodule
