@@ -1,0 +1,111 @@
+// Instruction cache state held in flops: valid bits, tree pseudo-LRU per set
+// and the parity of every tag entry and 32 data bits. Valid bits clear in one
+// cycle, and the clear wins over an install in the same cycle. The victim of a
+// fill is the lowest invalid way, else the way the tree points at.
+module lk_icache_meta
+  import lk_pkg::*;
+  import lk_icache_pkg::*;
+(
+    input  logic                                                             i_clk,
+    input  logic                                                             i_rst_n,
+    input  logic                                                             i_clear,
+    input  logic       [  IC_FILL_REQS-1:0][IC_SET_W-1:0]                    i_rd_set,
+    output logic       [  IC_FILL_REQS-1:0][ IC_WAYS-1:0]                    o_rd_valid,
+    output logic       [IC_PAIR_HALVES-1:0][ IC_WAYS-1:0]                    o_rd_tag_parity,
+    output logic       [IC_PAIR_HALVES-1:0][ IC_WAYS-1:0][IC_LINE_WORDS-1:0] o_rd_data_parity,
+    input  way_touch_t [IC_PAIR_HALVES-1:0]                                  i_touch,
+    input  logic       [      IC_SET_W-1:0]                                  i_victim_set,
+    output logic       [      IC_WAY_W-1:0]                                  o_victim_way,
+    input  logic                                                             i_install,
+    input  logic       [      IC_SET_W-1:0]                                  i_install_set,
+    input  logic       [      IC_WAY_W-1:0]                                  i_install_way,
+    input  logic                                                             i_install_tag_parity,
+    input  logic       [ IC_LINE_WORDS-1:0]                                  i_install_data_parity
+);
+
+  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    valid_r;
+  logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_r;
+  logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_nxt;
+  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    tag_parity_r;
+  logic [IC_SETS-1:0][  IC_WAYS-1:0][IC_LINE_WORDS-1:0] data_parity_r;
+
+  // Tree bit 0 picks the half, bits 1 and 2 the way within it
+  function automatic logic [IC_PLRU_W-1:0] plru_touch(logic [IC_PLRU_W-1:0] tree,
+                                                      logic [IC_WAY_W-1:0] way);
+    logic [IC_PLRU_W-1:0] next;
+    next    = tree;
+    next[0] = !way[1];
+    if (way[1]) next[2] = !way[0];
+    else next[1] = !way[0];
+    return next;
+  endfunction
+
+  // Reads
+  for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_read
+    assign o_rd_valid[r] = valid_r[i_rd_set[r]];
+  end
+
+  for (genvar r = 0; r < IC_PAIR_HALVES; r++) begin : g_parity_read
+    assign o_rd_tag_parity[r]  = tag_parity_r[i_rd_set[r]];
+    assign o_rd_data_parity[r] = data_parity_r[i_rd_set[r]];
+  end
+
+  // Victim choice
+  always_comb begin
+    logic [  IC_WAYS-1:0] victim_valid;
+    logic [IC_PLRU_W-1:0] tree;
+    victim_valid    = valid_r[i_victim_set];
+    tree            = plru_r[i_victim_set];
+    o_victim_way[1] = tree[0];
+    o_victim_way[0] = tree[0] ? tree[2] : tree[1];
+    for (int w = IC_WAYS - 1; w >= 0; w--) begin
+      if (!victim_valid[w]) o_victim_way = IC_WAY_W'(w);
+    end
+  end
+
+  // Replacement update, hits in pair order then the install
+  always_comb begin
+    plru_nxt = plru_r;
+    for (int t = 0; t < IC_PAIR_HALVES; t++) begin
+      if (i_touch[t].valid) begin
+        plru_nxt[i_touch[t].set] = plru_touch(plru_nxt[i_touch[t].set], i_touch[t].way);
+      end
+    end
+    if (i_install) begin
+      plru_nxt[i_install_set] = plru_touch(plru_nxt[i_install_set], i_install_way);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      plru_r  <= '0;
+    end else begin
+      plru_r <= plru_nxt;
+      if (i_clear) begin
+        valid_r <= '0;
+      end else if (i_install) begin
+        valid_r[i_install_set][i_install_way] <= 1'b1;
+      end
+    end
+  end
+
+  // Parity is data, not control state, and needs no reset
+  always_ff @(posedge i_clk) begin
+    if (i_install) begin
+      tag_parity_r[i_install_set][i_install_way]  <= i_install_tag_parity;
+      data_parity_r[i_install_set][i_install_way] <= i_install_data_parity;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_install_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_install))
+  else $error("lk_icache_meta: install enable unknown");
+
+  a_victim_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_install |-> !$isunknown(o_victim_way))
+  else $error("lk_icache_meta: victim way unknown at install");
+`endif
+
+endmodule
