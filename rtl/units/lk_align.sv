@@ -1,19 +1,317 @@
 // Instruction boundaries, stitching, misfetch checks and the instruction buffer
+// A1 parses each fetched block and predecodes every possible instruction, and A2 reads the
+// block's prediction from the FTQ, trims the block at its exit, raises at most one misfetch
+// redirect per cycle and compacts the kept instructions into the buffer. The redirect and the
+// actual slot contents leave from registers in the cycle after the block is written, and until
+// some redirect arrives we drop every younger block, as we also do after writing an instruction
+// with a fetch fault.
 module lk_align
   import lk_pkg::*;
+  import lk_align_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  redirect_t                 i_redirect,
-  input  fetch_block_t [1:0]        i_block,
-  output logic                      o_block_ready,
-  output ftq_idx_t [1:0]            o_ftq_rd_idx,
-  input  ftq_pred_t [1:0]           i_ftq_rd,
-  output align_actual_t [1:0]       o_actual,
-  output int_redirect_t             o_redirect,
-  output inst_t [DEC_WIDTH-1:0]     o_inst,
-  output logic [DEC_WIDTH-1:0]      o_inst_valid,
-  input  logic                      i_inst_ready
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  redirect_t                     i_redirect,
+    input  fetch_block_t  [          1:0] i_block,
+    output logic                          o_block_ready,
+    output ftq_idx_t      [          1:0] o_ftq_rd_idx,
+    input  ftq_pred_t     [          1:0] i_ftq_rd,
+    output align_actual_t [          1:0] o_actual,
+    output int_redirect_t                 o_redirect,
+    output inst_t         [DEC_WIDTH-1:0] o_inst,
+    output logic          [DEC_WIDTH-1:0] o_inst_valid,
+    input  logic                          i_inst_ready
 );
+
+  localparam int BUF_COUNT_W = $clog2(IBUF_DEPTH + 1);
+  localparam int WRITE_W = $clog2(SLOTS + 1);
+
+  // A1
+  a1_block_t     [            1:0]              a1;
+  pc_t           [            1:0]              a1_end;
+  logic          [            1:0][       15:0] a1_last_half;
+  fault_e        [            1:0]              a1_last_fault;
+  logic                                         prev_valid_r;
+  pc_t                                          prev_end_r;
+  logic          [           15:0]              prev_half_r;
+  fault_e                                       prev_fault_r;
+  logic                                         accept;
+
+  // A2
+  a1_block_t     [            1:0]              a2_r;
+  logic          [            1:0]              a2_valid_r;
+  logic                                         pending_r;
+  logic                                         halt_r;
+  int_redirect_t                                redirect_r;
+  logic          [            1:0]              carry;
+  logic          [            1:0][COUNT_W-1:0] count;
+  logic          [            1:0][COUNT_W-1:0] count_whole;
+  logic          [    COUNT_W-1:0]              lane_offset;
+  align_actual_t [            1:0]              actual_r;
+  inst_t         [            1:0][  SLOTS-1:0] lane;
+  int_redirect_t [            1:0]              check_redirect;
+  logic          [            1:0]              stop;
+  logic          [            1:0]              pend;
+  align_actual_t [            1:0]              actual;
+  logic          [            1:0]              cut;
+  logic          [BUF_COUNT_W-1:0]              buf_count;
+  logic          [BUF_COUNT_W-1:0]              buf_free;
+  logic          [            1:0]              go;
+  logic          [            1:0]              write;
+  logic                                         live;
+  logic                                         finish;
+  logic          [    COUNT_W-1:0]              write_count0;
+  logic          [    COUNT_W-1:0]              write_count1;
+  logic          [    WRITE_W-1:0]              write_count;
+  inst_t         [      SLOTS-1:0]              write_lane;
+  logic                                         unused_redirect;
+
+  // A1 starts
+  lk_align_start u_start0 (
+      .i_block     (i_block[0]),
+      .i_prev_valid(prev_valid_r),
+      .i_prev_end  (prev_end_r),
+      .i_prev_half (prev_half_r),
+      .i_prev_fault(prev_fault_r),
+      .o_block     (a1[0]),
+      .o_end_pc    (a1_end[0]),
+      .o_last_half (a1_last_half[0]),
+      .o_last_fault(a1_last_fault[0])
+  );
+
+  lk_align_start u_start1 (
+      .i_block     (i_block[1]),
+      .i_prev_valid(i_block[0].valid),
+      .i_prev_end  (a1_end[0]),
+      .i_prev_half (a1_last_half[0]),
+      .i_prev_fault(a1_last_fault[0]),
+      .o_block     (a1[1]),
+      .o_end_pc    (a1_end[1]),
+      .o_last_half (a1_last_half[1]),
+      .o_last_fault(a1_last_fault[1])
+  );
+
+  // The last block taken into A1 is what the next one may continue. A redirect forgets it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+    end else if (i_redirect.valid) begin
+      prev_valid_r <= 1'b0;
+    end else if (accept) begin
+      prev_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      prev_end_r   <= i_block[1].valid ? a1_end[1] : a1_end[0];
+      prev_half_r  <= i_block[1].valid ? a1_last_half[1] : a1_last_half[0];
+      prev_fault_r <= i_block[1].valid ? a1_last_fault[1] : a1_last_fault[0];
+    end
+  end
+
+  // A2 checks. Block 1 continues block 0 only when block 0 falls through.
+  assign carry[0] = pending_r && a2_r[0].contig;
+  assign carry[1] = (a2_valid_r[0] ? pend[0] : pending_r) && a2_r[1].contig;
+
+  for (genvar k = 0; k < 2; k++) begin : g_check
+    lk_align_check u_check (
+        .i_block      (a2_r[k]),
+        .i_carry      (carry[k]),
+        .i_pred       (i_ftq_rd[k]),
+        .o_count      (count[k]),
+        .o_count_whole(count_whole[k]),
+        .o_lane       (lane[k]),
+        .o_redirect   (check_redirect[k]),
+        .o_stop       (stop[k]),
+        .o_pend       (pend[k]),
+        .o_actual     (actual[k])
+    );
+    assign cut[k] = check_redirect[k].valid || stop[k];
+    assign o_ftq_rd_idx[k] = a2_r[k].ftq;
+  end
+
+  // A block goes only with room for its longest parse, which keeps the decision off the
+  // misfetch logic and off the decoder's ready
+  assign buf_free = BUF_COUNT_W'(IBUF_DEPTH) - buf_count;
+
+  always_comb begin
+    go[0] = a2_valid_r[0] && i_ftq_rd[0].valid && (BUF_COUNT_W'(a2_r[0].count_max) <= buf_free);
+    if (a2_valid_r[0]) begin
+      go[1] = a2_valid_r[1] && i_ftq_rd[1].valid && go[0] &&
+          ({1'b0, a2_r[0].count_max} + {1'b0, a2_r[1].count_max} <= (COUNT_W + 1)'(SLOTS)) &&
+          (BUF_COUNT_W'(a2_r[0].count_max) + BUF_COUNT_W'(a2_r[1].count_max) <= buf_free);
+    end else begin
+      go[1] = a2_valid_r[1] && i_ftq_rd[1].valid && (BUF_COUNT_W'(a2_r[1].count_max) <= buf_free);
+    end
+  end
+
+  assign live = !halt_r && !i_redirect.valid;
+  assign write[0] = go[0] && live;
+  assign write[1] = go[1] && live && !(a2_valid_r[0] && cut[0]);
+  assign finish = (!a2_valid_r[0] || go[0]) && (!a2_valid_r[1] || go[1]);
+
+  // Merge the pair into the write lanes
+  assign write_count0 = write[0] ? count[0] : '0;
+  assign write_count1 = write[1] ? count[1] : '0;
+  assign write_count = WRITE_W'(write_count0) + WRITE_W'(write_count1);
+
+  // Block 1 only goes together with an uncut block 0, so its lanes sit behind all of block 0
+  assign lane_offset = a2_valid_r[0] ? count_whole[0] : '0;
+
+  always_comb begin
+    for (int l = 0; l < SLOTS; l++) begin
+      if (COUNT_W'(l) < lane_offset) begin
+        write_lane[l] = lane[0][l];
+      end else begin
+        write_lane[l] = lane[1][SLOT_W'(COUNT_W'(l)-lane_offset)];
+      end
+    end
+  end
+
+  // Input handshake, kept off the redirect so no loop forms through the arbiter
+  assign o_block_ready = i_rst_n && (halt_r || finish);
+  assign accept = o_block_ready && i_block[0].valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a2_valid_r <= '0;
+    end else if (i_redirect.valid || halt_r) begin
+      a2_valid_r <= '0;
+    end else if (finish) begin
+      a2_valid_r <= accept ? {i_block[1].valid, 1'b1} : 2'b00;
+    end else if (go[0]) begin
+      a2_valid_r[0] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) a2_r <= a1;
+  end
+
+  // Carried first half, stop after a cut and the registered redirect
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r  <= 1'b0;
+      halt_r     <= 1'b0;
+      redirect_r <= '0;
+    end else begin
+      if (i_redirect.valid) begin
+        pending_r <= 1'b0;
+      end else if (write[1]) begin
+        pending_r <= pend[1] && !cut[1];
+      end else if (write[0]) begin
+        pending_r <= pend[0] && !cut[0];
+      end
+
+      if (i_redirect.valid) begin
+        halt_r <= 1'b0;
+      end else if ((write[0] && cut[0]) || (write[1] && cut[1])) begin
+        halt_r <= 1'b1;
+      end
+
+      redirect_r <= '0;
+      if (write[0] && check_redirect[0].valid) begin
+        redirect_r <= check_redirect[0];
+      end else if (write[1] && check_redirect[1].valid) begin
+        redirect_r <= check_redirect[1];
+      end
+    end
+  end
+
+  assign o_redirect = redirect_r;
+  assign unused_redirect = ^{i_redirect.kind, i_redirect.ftq, i_redirect.slot, i_redirect.taken,
+                             i_redirect.after, i_redirect.refetch, i_redirect.clear_slots,
+                             i_redirect.ras_op, i_redirect.target, i_redirect.priv,
+                             i_redirect.sfence};
+
+  // Actual slot contents reach the FTQ the cycle after the write, with the redirect
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (!i_rst_n) begin
+        actual_r[k].valid <= 1'b0;
+      end else begin
+        actual_r[k] <= actual[k];
+        actual_r[k].valid <= write[k];
+      end
+    end
+  end
+
+  assign o_actual = actual_r;
+
+  // Instruction buffer. Our own redirect names the youngest written instruction, so it keeps
+  // the buffer.
+  lk_align_buf u_buf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_redirect.valid && (i_redirect.src != SRC_ALIGN)),
+      .i_write_valid(write[0] || write[1]),
+      .i_write_count(write_count),
+      .i_write      (write_lane),
+      .o_count      (buf_count),
+      .o_inst       (o_inst),
+      .o_inst_valid (o_inst_valid),
+      .i_inst_ready (i_inst_ready)
+  );
+
+`ifndef SYNTHESIS
+  a_pair_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block[1].valid |-> i_block[0].valid)
+  else $error("fetch block 1 valid without block 0");
+
+  for (genvar k = 0; k < 2; k++) begin : g_assert
+    a_half_valid_prefix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_block[k].valid |-> (i_block[k].half_valid[0] &&
+        ((i_block[k].half_valid & (i_block[k].half_valid + 1'b1)) == '0)))
+    else $error("half_valid of block %0d is not a prefix", k);
+
+    a_pred_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (a2_valid_r[k] && i_ftq_rd[k].valid) |-> (i_ftq_rd[k].start == a2_r[k].start))
+    else
+      $error(
+          "FTQ prediction of block %0d names start %h, fetched %h",
+          k,
+          i_ftq_rd[k].start,
+          a2_r[k].start
+      );
+
+    a_exit_in_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (write[k] && i_ftq_rd[k].exit_valid) |-> (i_ftq_rd[k].exit_slot <= a2_r[k].last))
+    else $error("predicted exit slot past the fetched slots of block %0d", k);
+
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write[k] |-> (count[k] <= a2_r[k].count_max))
+    else $error("block %0d keeps more instructions than its parse holds", k);
+
+    a_uncut_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (write[k] && !cut[k]) |-> (count[k] == count_whole[k]))
+    else $error("uncut block %0d keeps a count other than its whole count", k);
+  end
+
+  a_write_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {1'b0, write_count0} + {1'b0, write_count1} <= (COUNT_W + 1)'(SLOTS))
+  else $error("more than %0d instructions written in one cycle", SLOTS);
+
+  a_redirect_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_redirect.valid |-> ((o_redirect.clear_slots <= 2'd2) &&
+      (o_redirect.refetch ? (!o_redirect.taken && (o_redirect.ras_op == RAS_NONE) &&
+      (o_redirect.target[0] == 1'b0)) : (o_redirect.clear_slots == 2'd0))))
+  else $error("illegal align redirect");
+
+  a_redirect_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_redirect.valid |=> !o_redirect.valid)
+  else $error("align redirect held for two cycles");
+
+  a_halt_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> (write == 2'b00))
+  else $error("instructions written while fetch is stopped");
+`endif
 
 endmodule
