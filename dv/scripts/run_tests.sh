@@ -18,8 +18,7 @@ while read -r name args; do
   case "$name" in ''|'#'*) continue ;; esac
   log="$out/$name.log"
   start=$(date +%s)
-  # shellcheck disable=SC2086
-  if make --no-print-directory $args >"$log" 2>&1; then
+  if eval make --no-print-directory "$args" >"$log" 2>&1; then
     status=PASS
     pass=$((pass + 1))
     if grep -qx "$name" "$known" 2>/dev/null; then fixed+=("$name"); fi

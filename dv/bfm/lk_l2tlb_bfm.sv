@@ -1,0 +1,234 @@
+// L2 TLB model that walks the Sv39 page tables held in the program image
+
+module lk_l2tlb_bfm
+  import lk_pkg::*;
+#(
+    parameter int ITLB_LAT = 10,
+    parameter int JITTER = 0,
+    parameter longint unsigned MEM_BASE = 64'h8000_0000,
+    parameter int MEM_BYTES = 32'h0040_0000,
+    parameter int SEED = 1,
+    parameter int REQ_STALL_PCT = 0,
+    parameter string IMAGE = ""
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_req_valid,
+    output logic        o_req_ready,
+    input  l2tlb_req_t  i_req,
+    output logic        o_resp_valid,
+    output l2tlb_resp_t o_resp
+);
+
+  localparam int IDS = 1 << L2TLB_ID_W;
+  localparam int WORDS = MEM_BYTES / 4;
+  localparam int LEVELS = 3;
+  localparam int VPN_PART_W = 9;
+  localparam int PTE_BYTES = 8;
+  localparam int SATP_MODE_SV39 = 8;
+  localparam int NO_WALK = -1;
+
+  // PTE bits
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_W = 2;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_G = 5;
+  localparam int PTE_A = 6;
+  localparam int PTE_PPN_LSB = 10;
+  localparam int PTE_RESERVED_LSB = 54;
+
+  logic [31:0] mem[WORDS];
+  logic [PPN_W-1:0] root_of_asid[int unsigned];
+  bit forced_fault[longint unsigned];
+
+  typedef struct {
+    bit              valid;
+    longint unsigned due;
+    l2tlb_resp_t     resp;
+  } walk_slot_t;
+
+  walk_slot_t             walks       [IDS];
+  l2tlb_req_t             req_held;
+  logic                   req_waiting;
+  int                     latency;
+  longint unsigned        cycle;
+  logic            [31:0] rng_state;
+
+  // Counters the testbenches read
+  int                     served;
+  int                     faults;
+  int                     reordered;
+
+  function automatic logic [31:0] next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return percent > 0 && int'(next_random() % 100) < percent;
+  endfunction
+
+  function automatic bit in_memory(longint unsigned addr);
+    return addr >= MEM_BASE && addr - MEM_BASE + 64'(PTE_BYTES) <= longint'(MEM_BYTES);
+  endfunction
+
+  function automatic logic [63:0] read_pte(longint unsigned addr);
+    int word;
+    word = int'((addr - MEM_BASE) >> 2);
+    return {mem[word+1], mem[word]};
+  endfunction
+
+  task automatic load(string path);
+    foreach (mem[i]) mem[i] = '0;
+    $readmemh(path, mem);
+  endtask
+
+  // Every satp write the back end sends; walks use the root of the request's ASID
+  task automatic set_satp(logic [63:0] satp);
+    if (int'(satp[63:60]) == SATP_MODE_SV39) root_of_asid[int'(satp[59:44])] = satp[PPN_W-1:0];
+  endtask
+
+  // The next walk of this VPN returns a fault whatever the tables hold
+  task automatic inject_fault(logic [VPN_W-1:0] vpn);
+    forced_fault[longint'(vpn)] = 1'b1;
+  endtask
+
+  function automatic l2tlb_resp_t walk(logic [VPN_W-1:0] vpn, logic [PPN_W-1:0] root);
+    l2tlb_resp_t resp;
+    longint unsigned table_addr;
+    longint unsigned pte_addr;
+    logic [63:0] pte;
+    logic [PPN_W-1:0] ppn;
+
+    resp = '0;
+    resp.fault = 1'b1;
+    table_addr = longint'(root) << PAGE_OFF_W;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      pte_addr = table_addr + PTE_BYTES * longint'(vpn[VPN_PART_W*level+:VPN_PART_W]);
+      if (!in_memory(pte_addr)) return resp;
+      pte = read_pte(pte_addr);
+      ppn = pte[PTE_PPN_LSB+:PPN_W];
+      if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:PTE_RESERVED_LSB] != 0) return resp;
+      if (pte[PTE_R] || pte[PTE_X]) begin
+        // Hardware does not set A, so a leaf without it faults
+        if (!pte[PTE_A]) return resp;
+        if ((ppn & ((PPN_W'(1) << (VPN_PART_W * level)) - 1)) != 0) return resp;
+        resp.fault = 1'b0;
+        resp.level = 2'(level);
+        resp.ppn = ppn;
+        resp.g = pte[PTE_G];
+        resp.u = pte[PTE_U];
+        resp.x = pte[PTE_X];
+        resp.r = pte[PTE_R];
+        return resp;
+      end
+      table_addr = longint'(ppn) << PAGE_OFF_W;
+    end
+    return resp;
+  endfunction
+
+  task automatic accept(l2tlb_req_t req);
+    int id;
+    id = int'(req.id);
+    if (walks[id].valid) $error("lk_l2tlb_bfm: request ID %0d already outstanding", id);
+    walks[id].valid = 1'b1;
+    walks[id].due = cycle + longint'(latency) - 1 + (JITTER > 0 ? longint'(next_random()) % (longint'(JITTER) + 1) : 64'd0);
+    if (forced_fault.exists(longint'(req.vpn))) begin
+      walks[id].resp = '0;
+      walks[id].resp.fault = 1'b1;
+      forced_fault.delete(longint'(req.vpn));
+    end else if (!root_of_asid.exists(int'(req.asid))) begin
+      $error("lk_l2tlb_bfm: request for ASID %0d, which no Sv39 satp write named", req.asid);
+      walks[id].resp = '0;
+      walks[id].resp.fault = 1'b1;
+    end else begin
+      walks[id].resp = walk(req.vpn, root_of_asid[int'(req.asid)]);
+    end
+    walks[id].resp.id = req.id;
+  endtask
+
+  // One response a cycle, a random one when both are due
+  function automatic bit walk_ready(logic [L2TLB_ID_W-1:0] id);
+    return walks[id].valid && walks[id].due <= cycle;
+  endfunction
+
+  function automatic int pick_walk();
+    int count;
+    int skip;
+    int choice;
+    count = 0;
+    foreach (walks[i]) count += int'(walk_ready(L2TLB_ID_W'(i)));
+    if (count == 0) return NO_WALK;
+
+    skip   = int'(next_random() % 32'(count));
+    choice = NO_WALK;
+    foreach (walks[i]) begin
+      if (walk_ready(L2TLB_ID_W'(i))) begin
+        if (skip == 0 && choice == NO_WALK) choice = i;
+        skip--;
+      end
+    end
+    foreach (walks[i]) begin
+      if (walks[i].valid && i != choice && walks[i].due < walks[choice].due) reordered++;
+    end
+    return choice;
+  endfunction
+
+  initial begin
+    string path;
+    int seed;
+    latency   = ITLB_LAT;
+    rng_state = SEED == 0 ? 32'h1 : 32'(SEED);
+    void'($value$plusargs("ITLB_LAT=%d", latency));
+    if ($value$plusargs("TLB_SEED=%d", seed) && seed != 0) rng_state = 32'(seed);
+    if (latency < 1) $fatal(1, "lk_l2tlb_bfm: ITLB_LAT must be at least 1");
+    path = IMAGE;
+    void'($value$plusargs("IMAGE=%s", path));
+    if (path != "") load(path);
+    served = 0;
+    faults = 0;
+    reordered = 0;
+    cycle = 0;
+    foreach (walks[i]) walks[i].valid = 1'b0;
+
+    forever begin
+      @(posedge i_clk);
+      if (!i_rst_n) begin
+        if (i_req_valid) $error("lk_l2tlb_bfm: request during reset");
+        foreach (walks[i]) walks[i].valid = 1'b0;
+        req_waiting <= 1'b0;
+        o_req_ready <= 1'b0;
+        o_resp_valid <= 1'b0;
+        o_resp <= '0;
+      end else begin
+        int pick;
+        cycle++;
+
+        // request stays put until taken
+        if (req_waiting && (!i_req_valid || i_req != req_held))
+          $error("lk_l2tlb_bfm: request changed or dropped before ready");
+        if (i_req_valid && o_req_ready) accept(i_req);
+        req_waiting <= i_req_valid && !o_req_ready;
+        req_held <= i_req;
+
+        pick = pick_walk();
+        if (pick != NO_WALK) begin
+          o_resp <= walks[pick].resp;
+          o_resp_valid <= 1'b1;
+          walks[pick].valid = 1'b0;
+          served++;
+          faults += int'(walks[pick].resp.fault);
+        end else begin
+          o_resp_valid <= 1'b0;
+        end
+
+        o_req_ready <= !chance(REQ_STALL_PCT);
+      end
+    end
+  end
+
+endmodule

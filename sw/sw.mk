@@ -1,0 +1,45 @@
+# Kernels, memory images and golden traces
+
+BUILD ?= build
+PROG ?= sw/interp.c
+
+SW_KERNELS := loops straight interp recurse ptrchase sort selfmod vm_sv39
+SW_CC := riscv64-unknown-elf-gcc
+SW_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -ffreestanding -fno-common -Wall -Wextra -Werror
+SW_LDFLAGS := -nostdlib -nostartfiles -static -T sw/link.ld -Wl,--no-warn-rwx-segments
+SW_COMMON := sw/crt0.S sw/lib.c
+SW_GOLDEN := python3 dv/scripts/golden.py
+
+# committed instructions per kernel, and what each trace must show
+SW_MIN_INSTRUCTIONS := 20000
+SW_MAX_INSTRUCTIONS := 60000
+SW_CHECK_vm_sv39 := --csr 180 --priv S
+SW_CHECK_selfmod := --patch
+
+SW_ELFS := $(SW_KERNELS:%=$(BUILD)/sw/%.elf)
+SW_HEXES := $(SW_KERNELS:%=$(BUILD)/sw/%.hex)
+SW_TRACES := $(SW_KERNELS:%=$(BUILD)/golden/%.trace)
+SW_PROG := $(basename $(notdir $(PROG)))
+
+$(BUILD)/sw/%.elf: sw/%.c $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@ $(SW_COMMON) $< -lgcc
+
+$(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf dv/scripts/golden.py
+	$(SW_GOLDEN) hex $< $@
+
+$(BUILD)/golden/%.trace: $(BUILD)/sw/%.elf dv/scripts/golden.py
+	@mkdir -p $(@D)
+	$(SW_GOLDEN) trace $< $@
+
+.PHONY: sw spike sw-check
+
+sw: $(SW_ELFS) $(SW_HEXES) $(SW_TRACES)
+
+spike: $(BUILD)/sw/$(SW_PROG).hex $(BUILD)/golden/$(SW_PROG).trace
+	@echo "golden trace: $(BUILD)/golden/$(SW_PROG).trace"
+	@echo "memory image: $(BUILD)/sw/$(SW_PROG).hex"
+
+sw-check: $(SW_TRACES)
+	$(foreach kernel,$(SW_KERNELS),$(SW_GOLDEN) check $(BUILD)/golden/$(kernel).trace \
+	  --min $(SW_MIN_INSTRUCTIONS) --max $(SW_MAX_INSTRUCTIONS) $(SW_CHECK_$(kernel)) &&) true
