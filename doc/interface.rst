@@ -391,13 +391,17 @@ differs from what its lookup saw. Each write holds every predictor RAM for two c
 write it back), in which no lookup is issued. Lookups win over updates unless the queue is more than
 half full, and the first lookup after a redirect always wins.
 
-* Base direction: for every conditional slot the block executed, the counter moves one step toward
-  the outcome (saturating at 0 and 3), read from the current row.
-* Target array: when the lookup hit and the way still holds the block's tag, the known slots take
-  their actual types and offsets and, when the block's exit needed one, the long target and its
-  slot are written. Otherwise a way is allocated: the lowest invalid way of the set, else the way
-  given by a two-bit counter that advances by one on each such allocation (reset 0). A new entry
-  holds the known slots and non-branch elsewhere.
+* Base direction: for every slot set in the update's conditional mask, the counter moves one step
+  toward the slot's outcome (saturating at 0 and 3), read from the current row.
+* Target array: when the lookup hit and the way it hit still holds the block's tag, the known slots
+  take their actual types and offsets and, when the block's exit needed one, the long target and
+  its slot are written. Otherwise a way is allocated: the lowest invalid way of the set, else the
+  way given by a two-bit victim counter, which advances by one each time it is used (reset 0, not
+  changed by the walk). A new entry holds the known slots, non-branch with offset 0 elsewhere, and a
+  zero long target unless one is written. An allocation does not look for another way holding the
+  same tag, so a set can hold one tag twice. A lookup then reports the lowest of those ways.
+  Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
+  done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
   the entry at the lookup's index is written with its tag and the actual target.
 * L0: written by P2 when its claim differed from FP or it missed. Replacement: the entry with the
@@ -480,3 +484,74 @@ specification.
      - The table updates, in the cycle they start (read in that cycle, write in the next)
    * - ``u_btb.i_l0_write``
      - L0 writes
+
+Unit rules
+----------
+
+These rules settle cases at the unit boundaries that the sections above leave open.
+
+Redirect and restart
+~~~~~~~~~~~~~~~~~~~~
+
+* Only back-end targets are checked for being canonical. Align and decode targets are 40-bit PCs
+  that the fetch path faults like any other address.
+* A bad restart still takes the FTQ entry after the named block, as an empty block with a recovery
+  entry, so the back end can name the fault micro-op (slot 0) in its trap redirect.
+* For ``RD_TRAP`` with ``after`` set, the named instruction adds its history bit and path bits only
+  when it is the block's current exit. Its stack action is applied the same way.
+* The recovery stack action of a back-end redirect is found from the FTQ's actual slot type one
+  cycle after the redirect (``o_ras_recover``), so ``o_redirect.ras_op`` is non-branch for back-end
+  redirects.
+* A back-end redirect during the reset walk names no live block. It replaces the boot address and
+  privilege and is otherwise ignored.
+* A retire that names a block older than one already retired is ignored.
+* The restart block's P0 is in the cycle after ``o_restart``, and its FTQ write three cycles after
+  ``o_restart``.
+
+Fetch
+~~~~~
+
+* A restart flushes the fetch queue. A bad restart fetches nothing. ``o_fetch_ready`` and
+  ``o_probe_ready`` are low in a redirect or restart cycle.
+* A pair moves to align whole. Block 1 never goes out ahead of block 0 or alone.
+* A miss that finds its line's buffer in the two install cycles re-reads the cache instead of
+  joining. A miss that finds no free buffer re-reads until one frees.
+* Replacement is tree pseudo-LRU with invalid ways first (lowest invalid way). It is updated by
+  every fetch hit in pair order and by each install. Probe hits do not update it.
+* An ITLB fault sets every slot of the block to that fault. An AXI error sets ``FAULT_ACCESS`` on
+  the valid slots that come from the bad line.
+* Probes are dropped on a redirect. A probe never joins or waits on a fill buffer.
+* In S or U mode an address that matches no PMP entry takes an access fault. After reset every PMP
+  entry is off, so software programs PMP before it leaves M-mode. NA4 matches the 4 KiB page that
+  holds the address.
+* A lookup with valid low returns no hit. A miss whose page is already outstanding is accepted
+  without a new request. A request carries the ASID at the time the miss was accepted.
+* A fill that overlaps an existing ITLB entry replaces it and removes every other overlapping entry.
+  A misaligned superpage leaf is a page fault. Fault records are kept per request ID, tagged with
+  the ASID, and cleared by any redirect or by a fill of the same page.
+
+Align and decode
+~~~~~~~~~~~~~~~~
+
+* ``o_redirect`` and ``o_actual`` of align come from registers, one cycle after the block is
+  written into the buffer. After raising a redirect, or after writing a faulted instruction, align
+  drops every block until the next redirect.
+* An align redirect keeps the instruction buffer (everything in it is older). Back-end and decode
+  redirects flush it.
+* For a false exit, ``known`` also covers the slots of the instruction holding the exit, so the
+  retire update clears the false type. A block that falls through is known through its last slot.
+  After a fault, ``known`` stops before the faulted instruction.
+* A faulted instruction counts as a non-branch. An unpredicted indirect jump or return before the
+  exit is not redirected by align, the back end resolves it.
+* A jump cut by align as an unpredicted jump is delivered with ``is_exit`` set and ``pred_next`` its
+  target.
+* Decode raises its redirect from a register in the cycle after the mismatching bundle enters its
+  output register, and drops its input in that cycle.
+* A lane with a fetch fault ends its bundle, and decode then takes nothing until a back-end
+  redirect. The bad-restart micro-op waits until the output register is empty.
+* A micro-op with ``exc.valid`` has class ``UOP_ILLEGAL`` and every register valid flag clear.
+  Register valid flags follow the instruction format, x0 included. ``rd``, ``rs1``, ``rs2``,
+  ``rs3``, ``funct3`` and ``funct7`` are the raw fields of the expanded instruction. ecall, ebreak,
+  mret, sret, wfi, fence and fence.i carry the I-format immediate. sfence.vma and AMOs carry zero.
+  Reserved rounding modes 101 and 110 are illegal on every instruction with an rm field. The
+  all-zero halfword and c.addi16sp with a zero immediate are illegal.
