@@ -2,17 +2,36 @@
 module lk_ras_ind
   import lk_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  p0_lookup_t                i_p0,
-  input  hist_snap_t                i_p0_snap,
-  output ind_result_t [1:0]         o_ind,
-  output ras_top_t                  o_ras_top,
-  input  ras_spec_op_t [1:0]        i_spec_op,
-  input  ras_recover_t              i_recover,
-  input  ras_commit_t [1:0]         i_commit,
-  input  ind_update_t               i_ind_upd,
-  input  walk_t                     i_walk
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  p0_lookup_t         i_p0,
+    input  hist_snap_t         i_p0_snap,
+    output ind_result_t  [1:0] o_ind,
+    output ras_top_t           o_ras_top,
+    input  ras_spec_op_t [1:0] i_spec_op,
+    input  ras_recover_t       i_recover,
+    input  ras_commit_t  [1:0] i_commit,
+    input  ind_update_t        i_ind_upd,
+    input  walk_t              i_walk
 );
+
+  lk_ras_ind_stack u_stack (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_ras_top(o_ras_top),
+      .i_spec_op(i_spec_op),
+      .i_recover(i_recover),
+      .i_commit (i_commit)
+  );
+
+  lk_ras_ind_table u_table (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_p0     (i_p0),
+      .i_p0_snap(i_p0_snap),
+      .o_ind    (o_ind),
+      .i_ind_upd(i_ind_upd),
+      .i_walk   (i_walk)
+  );
 
 endmodule
