@@ -1,0 +1,160 @@
+Top-level testbench
+===================
+
+``tb_ifu`` runs lk_ifu against three models: a back end that checks and resolves every delivered
+micro-op from the golden trace (``lk_be_bfm``), the AXI4 memory behind the refill port
+(``lk_axi_mem_bfm``) and the L2 TLB that walks the image's Sv39 tables (``lk_l2tlb_bfm``).
+``lk_ifu_mon`` watches the ports. The expected behaviour comes from the golden trace and from
+doc/interface.rst only, never from the design.
+
+Back end
+--------
+
+The back end accepts bundles under random backpressure (``STALL`` percent of cycles with
+``i_uop_ready`` low, from its own generator seeded by ``SEED``). Every accepted lane on the correct
+path must carry the PC and encoding of the next instruction of the trace (``raw[15:0]`` and ``rvc``
+for a compressed one). The first difference, a lost or a duplicated instruction, stops the run with
+the expected and seen instruction, the trace line and the cycle.
+
+Each accepted instruction is then resolved from the trace. An instruction that needs a redirect
+makes the back end ignore every younger lane until that redirect has been sent, ``RESOLVE`` cycles
+after acceptance. The redirect target and privilege are always those of the next I line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Instruction in the trace
+     - Back-end action
+   * - ``pred_next`` differs from the next PC
+     - ``RD_BRANCH``, ``taken`` set when the next PC is not ``pc`` plus the length
+   * - ecall, ebreak, c.ebreak, or a non-control instruction followed by an unexpected PC
+       (an illegal instruction)
+     - ``RD_TRAP``. Only these may carry ``exc.valid``
+   * - mret, sret
+     - ``RD_TRAP_RET``
+   * - fence.i
+     - The P lines go into the memory model when it retires, then ``RD_FENCE_I``
+   * - sfence.vma
+     - ``RD_SFENCE``. A register operand other than x0 is unknown to the back end, so it is sent
+       as a flush of everything, which the specification allows as a superset
+   * - A C line follows
+     - The CSR write port at retirement (satp also goes to the L2 TLB model), then ``RD_BRANCH``
+       with ``taken`` clear one cycle later
+
+Instructions retire in order ``RESOLVE`` cycles after acceptance. A block is named on
+``i_retire_ftq`` once an instruction of a younger block has retired, or once the redirect that
+truncates it has been sent. A block cut by a trap is named only with a younger block.
+
+Interrupts come every ``IRQ_EVERY`` cycles when no redirect is pending. The trap names the oldest
+accepted instruction that has not retired, and everything from it on is replayed after the
+handler. When the back end holds nothing it names the youngest retired instruction with ``after``
+set. The handler is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four
+straight-line words that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its
+instructions are checked against the memory image up to the mret, which returns to the interrupted
+PC and privilege with ``RD_TRAP_RET``.
+
+Committed path
+--------------
+
+``lk_commit_model`` recomputes global history, path history and the 32-entry return stack from the
+instructions as they retire, by the rules of the specification's History and Return stack sections.
+After every back-end redirect, and after reset, the first block written into the FTQ
+(``u_ftq.i_p2_pred[0]``) must start at the redirect target and carry the model's path history and
+index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top entries (``top[0]``
+taken as the top of the stack). A run that made no such comparison fails.
+
+Monitors and stops
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - AXI
+     - AR fields of a line refill, no ID reused while outstanding, no line held by two IDs,
+       R beats only for outstanding IDs with ``rlast`` on the fourth
+   * - L2 TLB
+     - No ID reused while outstanding (so at most two), responses only for outstanding IDs
+   * - Micro-ops
+     - Valid lanes contiguous from lane 0, and a held bundle keeps each valid lane until it moves
+       or a redirect arrives
+   * - Reset
+     - No ``arvalid``, ``rready``, L2 TLB request or micro-op valid while reset is low
+   * - Watchdog
+     - No micro-op accepted for ``WATCHDOG`` cycles (default 4,000) fails the run
+   * - ``MAX_CYCLES``
+     - Reaching it before the E line fails the run
+
+A run passes only when the last I line of the trace has been matched.
+
+Running
+-------
+
+``make run PROG=sw/NAME.c`` builds the image and trace through ``sw/sw.mk`` and simulates. The
+variables are ``SEED``, ``STALL``, ``RESOLVE``, ``ITLB_LAT``, ``L2_LAT``, ``IRQ_EVERY``,
+``MAX_CYCLES``, ``WARMUP`` and ``RUN_ARGS`` (more plusargs). The log goes to
+``$(BUILD)/tb/NAME_sSEED.log``, and the result lines are printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Measurement
+   * - Fetch rate
+     - Correct-path instructions accepted per cycle after the first ``WARMUP`` (default 2,000),
+       only when ``STALL`` is 0
+   * - Redirect latency
+     - Worst number of cycles from a back-end redirect to the next valid lane 0, over redirects
+       during which neither ``icache_miss`` nor ``itlb_miss`` pulsed
+   * - Misselect rate
+     - Not measured, because the design predicts one block per cycle
+
+``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
+target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most
+7 cycles, misselects below 4%) with the list of misses. A figure that was not measured is listed as
+a miss with its reason. ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
+
+Directed cases
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Corner and how it can fail
+   * - ``top_straddle``
+     - ``dv/tests/cases/straddle.S``: 32-bit adds in the last slot of a block, at a block, a line
+       and a page boundary
+   * - ``top_straddle_axi_fault``
+     - The same program with an AXI error on the line of the upper half of ``straddle_fault``:
+       that instruction must arrive with cause 1 and ``upper`` set, and nothing may follow for
+       200 cycles
+   * - ``top_straddle_tlb_fault``
+     - vm_sv39 with a fault forced on the first walk of VPN 0x40601: the page-crossing add at
+       0x4060_0ffe must arrive with cause 12 and ``upper`` set
+   * - ``top_callret``
+     - ``dv/tests/cases/callret.S``: a call in the last word of a block whose target is a return,
+       pop-then-push through t0, compressed call and return, recursion 36 to 51 deep, with
+       interrupts
+   * - ``top_rlast_redirect``
+     - While a refill is outstanding, each redirect waits (up to 64 cycles) for a cycle with the
+       last beat of a refill. Fails unless one redirect met a taken last beat. Whether that line
+       was on the squashed path is not known to the testbench
+   * - ``top_fence_full``, ``top_sfence_full``
+     - Retire naming is held and each fence.i or sfence.vma resolves ``FENCE_HOLD`` cycles late,
+       so wrong-path blocks fill the FTQ. Fails unless one of them met 31 blocks written since
+       the last retire (and, for fence.i, a refill in flight)
+   * - ``top_reset_mid``
+     - A second reset once a refill or walk is outstanding (fails if none is), with all models
+       reset, a wrong ``i_boot_pc`` and a redirect to the trace start held through reset into
+       the first cycle after it
+   * - ``top_random_init``
+     - The design starts from random two-state contents
+
+Not covered yet: both blocks of a pair in one bank and parity errors, because the design predicts
+one block per cycle and the testbench has no parity injection.

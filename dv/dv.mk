@@ -1,0 +1,108 @@
+# Top-level testbench runs, directed cases and the figures of merit
+
+BUILD ?= build
+PROG ?= sw/interp.c
+SEED ?= 1
+STALL ?= 0
+RESOLVE ?= 14
+ITLB_LAT ?= 10
+L2_LAT ?= 20
+IRQ_EVERY ?= 0
+MAX_CYCLES ?= 2000000
+WARMUP ?= 2000
+RUN_ARGS ?=
+RUN_NAME ?=
+
+TB_TOP := tb_ifu
+TB_LIST := dv/tb.f
+TB_OUT := $(BUILD)/tb
+TB_PROG = $(basename $(notdir $(PROG)))
+TB_LOG = $(TB_OUT)/$(if $(RUN_NAME),$(RUN_NAME),$(TB_PROG)_s$(SEED)).log
+TB_ELF = $(BUILD)/sw/$(TB_PROG).elf
+TB_IRQ_HANDLER = $(shell riscv64-unknown-elf-nm $(TB_ELF) 2>/dev/null | awk '$$3 == "lk_irq_entry" {print $$1}')
+
+# Directed programs, built like the kernels
+CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
+CASE_SYMBOL = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | awk '$$3 == "$(2)" {print $$1}')
+
+$(BUILD)/sw/%.elf: dv/tests/cases/%.S $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@ $(SW_COMMON) $< -lgcc
+
+.PRECIOUS: $(BUILD)/sw/%.elf
+
+.PHONY: run rates top-tests
+
+run: TOP = $(TB_TOP)
+run: FILELIST = $(TB_LIST)
+run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
+	@mkdir -p $(TB_OUT)
+	@echo "simulating $(TB_PROG) seed $(SEED) into $(TB_LOG)"
+	@$(SIM_CMD) +PROG=$(TB_PROG) \
+	  +TRACE=$(BUILD)/golden/$(TB_PROG).trace +IMAGE=$(BUILD)/sw/$(TB_PROG).hex \
+	  +SEED=$(SEED) +AXI_SEED=$(SEED) +TLB_SEED=$(SEED) +STALL=$(STALL) +RESOLVE=$(RESOLVE) \
+	  +ITLB_LAT=$(ITLB_LAT) +L2_LAT=$(L2_LAT) +IRQ_EVERY=$(IRQ_EVERY) \
+	  $(if $(TB_IRQ_HANDLER),+IRQ_HANDLER=$(TB_IRQ_HANDLER)) \
+	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(RUN_ARGS) > $(TB_LOG) 2>&1; \
+	  status=$$?; \
+	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|AXI|reset)' $(TB_LOG); \
+	  if [ $$status -ne 0 ]; then \
+	    echo "$(TB_PROG) seed $(SEED): simulator exit $$status, first errors:"; \
+	    grep -m 5 -E '^(ERROR|FATAL)' $(TB_LOG); \
+	  fi; \
+	  exit $$status
+
+# Every kernel with the back end never stalling
+RATE_KERNELS ?= $(SW_KERNELS)
+
+rates:
+	@mkdir -p $(TB_OUT)
+	@for kernel in $(RATE_KERNELS); do \
+	  $(MAKE) --no-print-directory run PROG=sw/$$kernel.c SEED=1 STALL=0 RESOLVE=14 IRQ_EVERY=0 \
+	    RUN_NAME=rates_$$kernel > /dev/null 2>&1; \
+	  echo "$$kernel $$?" ; \
+	done > $(TB_OUT)/rates_status.txt
+	@python3 dv/tb/rates.py $(TB_OUT) $(TB_OUT)/rates_status.txt
+
+# Short fixed-seed runs for CI, each called as make run-NAME
+TOP_TESTS := \
+  top_loops top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
+  top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
+  top_random_init top_reset_mid top_fence_full top_sfence_full top_rlast_redirect \
+  top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault
+
+run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=1
+run-top_straight: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=2
+run-top_interp: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=3 STALL=10
+run-top_recurse: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=4
+run-top_ptrchase: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/ptrchase.c SEED=5 RESOLVE=6
+run-top_sort: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=6
+run-top_selfmod: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=7
+run-top_vm_sv39: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=8
+run-top_loops_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=11 STALL=25 RESOLVE=14
+run-top_interp_irq: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=12 IRQ_EVERY=997
+run-top_recurse_irq_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=13 IRQ_EVERY=501 STALL=40 RESOLVE=3
+run-top_vm_sv39_lat: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=14 ITLB_LAT=40 L2_LAT=60 IRQ_EVERY=1500
+run-top_sort_lat1: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=15 ITLB_LAT=1 L2_LAT=1 STALL=15 RESOLVE=1
+run-top_random_init: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=16 RANDOM_INIT_MODULE=lk_ifu
+run-top_reset_mid: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=17 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +BOOT_REDIRECT +BOOT_PC=80070100"
+run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=18 L2_LAT=150 \
+  RUN_ARGS="+FENCE_HOLD=100 +FENCE_HOLD_COUNT=40 +REQUIRE_FENCE_FULL +REQUIRE_FENCE_FILL"
+run-top_sfence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=19 L2_LAT=60 \
+  RUN_ARGS="+FENCE_HOLD=120 +REQUIRE_FENCE_FULL"
+run-top_rlast_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/ptrchase.c SEED=20 L2_LAT=30 \
+  RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+run-top_callret: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/callret.S SEED=21 IRQ_EVERY=700
+run-top_straddle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=22 STALL=20
+run-top_straddle_axi_fault: $(BUILD)/sw/straddle.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=23 \
+	  RUN_ARGS="+FAULT_PC=$(call CASE_SYMBOL,straddle,straddle_fault) +FAULT_CAUSE=1 +FAULT_UPPER=1 \
+	  +AXI_ERR=$(call CASE_SYMBOL,straddle,straddle_fault_line)"
+run-top_straddle_tlb_fault: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=24 \
+  RUN_ARGS="+FAULT_PC=40600ffe +FAULT_CAUSE=12 +FAULT_UPPER=1 +TLB_FAULT_VPN=40601"
+
+.PHONY: $(addprefix run-,$(TOP_TESTS))
+
+top-tests:
+	@for test in $(TOP_TESTS); do echo "$$test run-$$test"; done

@@ -1,0 +1,12 @@
+rtl/pkg/lk_pkg.sv
+-f rtl/common.f
+-f rtl/macros_sim.f
+-f rtl/pred.f
+-f rtl/fetch.f
+rtl/top/lk_ifu.sv
+dv/bfm/lk_axi_mem_bfm.sv
+dv/bfm/lk_l2tlb_bfm.sv
+dv/tb/lk_tb_pkg.sv
+dv/tb/lk_be_bfm.sv
+dv/tb/lk_ifu_mon.sv
+dv/tb/tb_ifu.sv

@@ -1,0 +1,810 @@
+// Back-end model: checks delivered micro-ops against the golden trace, resolves from it,
+// retires, injects interrupts and checks the recovered history against the committed path
+
+module lk_be_bfm
+  import lk_pkg::*;
+  import lk_tb_pkg::*;
+#(
+    parameter longint unsigned MEM_BASE = 64'h8000_0000,
+    parameter int MEM_BYTES = 32'h0040_0000
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  uop_t         [DEC_WIDTH-1:0] i_uop,
+    input  logic         [DEC_WIDTH-1:0] i_uop_valid,
+    output logic                         o_uop_ready,
+    output logic                         o_redirect_valid,
+    output be_redirect_t                 o_redirect,
+    output logic                         o_retire_valid,
+    output ftq_idx_t                     o_retire_ftq,
+    output logic                         o_csr_valid,
+    output csr_write_t                   o_csr,
+    input  events_t                      i_events,
+    input  logic                         i_refill_last,
+    input  logic                         i_refill_last_taken,
+    input  logic                         i_refill_outstanding,
+    input  pred_block_t                  i_p2_pred,
+    input  ras_top_t                     i_ras_top
+);
+
+  localparam int WORDS = MEM_BYTES / 4;
+  localparam int HANDLER_MAX = 64;
+  localparam int SYNC_WAIT_MAX = 64;
+  localparam logic [63:0] DEFAULT_HANDLER = 64'h8007_0000;
+  localparam logic [31:0] DEFAULT_HANDLER_WORDS[4] = '{
+      32'h0000_0013,
+      32'h0013_0001,
+      32'h0001_0000,
+      32'h3020_0073
+  };
+
+  typedef enum int {
+    SRC_NONE,
+    SRC_PENDING,
+    SRC_IRQ,
+    SRC_BOOT
+  } rd_source_e;
+
+  typedef struct {
+    expect_t  e;
+    ftq_idx_t ftq;
+    slot_t    slot;
+    longint   accepted;
+    action_e  act;
+  } rob_t;
+
+  typedef struct {
+    bit           valid;
+    longint       due;
+    longint       csr_due;
+    bit           csr_sent;
+    bit           held;
+    action_e      act;
+    be_redirect_t rd;
+    expect_t      e;
+  } pending_t;
+
+  // Settings
+  string prog_name;
+  string trace_path;
+  string image_path;
+  int stall_pct;
+  int resolve;
+  int irq_every;
+  int watchdog;
+  longint max_cycles;
+  int warmup;
+  int seed;
+  int fence_hold;
+  int fence_hold_left;
+  bit sync_rlast;
+  bit boot_redirect;
+  logic [63:0] boot_pc;
+  logic [63:0] handler_addr;
+  bit handler_installed;
+  logic [63:0] fault_pc;
+  int fault_cause;
+  bit fault_upper;
+  bit fault_mode;
+  int fault_quiet;
+  bit require_fence_full;
+  bit require_fence_fill;
+  bit require_rlast;
+
+  // Golden stream and back-end state
+  lk_golden_trace trace;
+  lk_commit_model model;
+  lk_commit_model snap;
+  logic [31:0] mem[WORDS];
+  expect_t exp_q[$];
+  int next_index;
+  rob_t rob[$];
+  pending_t pend;
+  bit squash;
+  bit in_handler;
+  longint irq_next;
+  logic [31:0] rng;
+
+  // Retire naming
+  bit last_ret_valid;
+  ftq_idx_t last_ret_ftq;
+  bit cand_valid;
+  ftq_idx_t cand_ftq;
+  bit named_valid;
+  ftq_idx_t named_ftq;
+  bit last_exec_valid;
+  rob_t last_exec;
+
+  // Registered outputs
+  logic ready_q;
+  logic rd_arm_q;
+  logic irq_q;
+  logic boot_q;
+  be_redirect_t rd_q;
+  rd_source_e rd_src_q;
+  int rd_wait_q;
+  logic retire_valid_q;
+  ftq_idx_t retire_ftq_q;
+  logic csr_valid_q;
+  csr_write_t csr_q;
+
+  // Hand-offs to the memory and L2 TLB models, drained by the testbench top
+  string patch_out[$];
+  logic [63:0] satp_out[$];
+
+  // Checks and figures
+  longint cycle;
+  longint last_accept;
+  longint matched;
+  longint handler_matched;
+  longint wrong_path;
+  longint redirects;
+  longint irqs;
+  longint irqs_after;
+  longint hist_checks;
+  bit hist_armed;
+  longint hist_rd_cycle;
+  logic [63:0] hist_start;
+  longint rate_start_cycle;
+  longint rate_end_cycle;
+  bit lat_armed;
+  bit lat_clean;
+  longint lat_start;
+  longint lat_worst;
+  longint lat_clean_count;
+  longint lat_miss_count;
+  longint blocks_since_retire;
+  longint fence_full_count;
+  longint fence_full_fill_count;
+  longint rlast_redirect_count;
+  longint sfence_widened;
+  bit fault_seen;
+  longint fault_cycle;
+  bit done;
+
+  assign o_uop_ready = ready_q;
+  assign o_redirect_valid = irq_q || boot_q ||
+      (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
+                    rd_wait_q >= SYNC_WAIT_MAX));
+  assign o_redirect = rd_q;
+  assign o_retire_valid = retire_valid_q;
+  assign o_retire_ftq = retire_ftq_q;
+  assign o_csr_valid = csr_valid_q;
+  assign o_csr = csr_q;
+
+  function automatic logic [31:0] next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic logic [15:0] read_half(logic [63:0] addr);
+    logic [63:0] offset;
+    offset = addr - MEM_BASE;
+    if (addr < MEM_BASE || offset >= 64'(MEM_BYTES)) return '0;
+    return offset[1] ? mem[int'(offset>>2)][31:16] : mem[int'(offset>>2)][15:0];
+  endfunction
+
+  task automatic write_word(logic [63:0] addr, logic [31:0] data);
+    mem[int'((addr-MEM_BASE)>>2)] = data;
+  endtask
+
+  // P lines touch our copy too, so handler reads stay exact
+  task automatic patch_copy(string line);
+    logic [63:0] addr;
+    string bytes;
+    int value;
+    logic [63:0] offset;
+    void'($sscanf(line, "P %h %s", addr, bytes));
+    for (int i = 0; i < bytes.len() / 2; i++) begin
+      void'($sscanf(bytes.substr(2 * i, 2 * i + 1), "%h", value));
+      offset = addr + 64'(i) - MEM_BASE;
+      mem[int'(offset>>2)][8*offset[1:0]+:8] = 8'(value);
+    end
+  endtask
+
+  task automatic fail(string message);
+    $display("tb_ifu: FAIL %s seed %0d cycle %0d: %s", prog_name, seed, cycle, message);
+    $fatal(1, "tb_ifu: %s", message);
+  endtask
+
+  function automatic string describe(expect_t e);
+    if (e.handler) return $sformatf("handler pc %h enc %h", e.pc, e.enc);
+    return $sformatf(
+        "trace line %0d pc %h enc %h %s",
+        trace.line_of[e.index],
+        e.pc,
+        e.rvc ? {16'h0, e.enc[15:0]} : e.enc,
+        priv_name(
+            e.priv
+        )
+    );
+  endfunction
+
+  function automatic bit peek(output expect_t e);
+    if (exp_q.size() == 0 && next_index < trace.size()) begin
+      exp_q.push_back(trace.get(next_index));
+      next_index++;
+    end
+    if (exp_q.size() == 0) return 0;
+    e = exp_q[0];
+    return 1;
+  endfunction
+
+  initial begin
+    string error;
+    string text;
+    trace = new();
+    model = new();
+    snap = new();
+    prog_name = "?";
+    stall_pct = 0;
+    resolve = 14;
+    irq_every = 0;
+    watchdog = 4000;
+    max_cycles = 2_000_000;
+    warmup = 2000;
+    seed = 1;
+    fence_hold = 0;
+    fence_hold_left = -1;
+    sync_rlast = 0;
+    boot_redirect = 0;
+    boot_pc = BOOT_PC_DEFAULT;
+    fault_mode = 0;
+    fault_cause = 1;
+    fault_upper = 1;
+    fault_quiet = 200;
+    void'($value$plusargs("PROG=%s", prog_name));
+    void'($value$plusargs("STALL=%d", stall_pct));
+    void'($value$plusargs("RESOLVE=%d", resolve));
+    void'($value$plusargs("IRQ_EVERY=%d", irq_every));
+    void'($value$plusargs("WATCHDOG=%d", watchdog));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("WARMUP=%d", warmup));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("FENCE_HOLD=%d", fence_hold));
+    void'($value$plusargs("FENCE_HOLD_COUNT=%d", fence_hold_left));
+    void'($value$plusargs("BOOT_PC=%h", boot_pc));
+    void'($value$plusargs("FAULT_CAUSE=%d", fault_cause));
+    void'($value$plusargs("FAULT_UPPER=%d", fault_upper));
+    void'($value$plusargs("FAULT_QUIET=%d", fault_quiet));
+    fault_mode = $value$plusargs("FAULT_PC=%h", fault_pc);
+    sync_rlast = $test$plusargs("SYNC_RLAST");
+    boot_redirect = $test$plusargs("BOOT_REDIRECT");
+    require_fence_full = $test$plusargs("REQUIRE_FENCE_FULL");
+    require_fence_fill = $test$plusargs("REQUIRE_FENCE_FILL");
+    require_rlast = $test$plusargs("REQUIRE_RLAST_REDIRECT");
+    if (resolve < 1) resolve = 1;
+    rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
+
+    if (!$value$plusargs("TRACE=%s", trace_path)) begin
+      $display("tb_ifu: FAIL no +TRACE");
+      $fatal(1, "no +TRACE given");
+    end
+    if (!trace.load(trace_path, error)) begin
+      $display("tb_ifu: FAIL %s", error);
+      $fatal(1, "%s", error);
+    end
+    foreach (mem[i]) mem[i] = '0;
+    if ($value$plusargs("IMAGE=%s", image_path)) $readmemh(image_path, mem);
+
+    // Interrupt handler: the kernel's own when named, else a straight-line one of ours
+    handler_installed = 0;
+    if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
+      handler_addr = DEFAULT_HANDLER;
+      if (irq_every > 0) begin
+        foreach (DEFAULT_HANDLER_WORDS[i])
+        write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
+        handler_installed = 1;
+      end
+    end
+    text = $sformatf(
+        "tb_ifu: %s trace %0d instructions, STALL %0d RESOLVE %0d IRQ_EVERY %0d",
+        prog_name,
+        trace.size(),
+        stall_pct,
+        resolve,
+        irq_every
+    );
+    $display("%s", text);
+    matched = 0;
+    handler_matched = 0;
+    wrong_path = 0;
+    redirects = 0;
+    irqs = 0;
+    irqs_after = 0;
+    hist_checks = 0;
+    lat_worst = -1;
+    lat_clean_count = 0;
+    lat_miss_count = 0;
+    fence_full_count = 0;
+    fence_full_fill_count = 0;
+    rlast_redirect_count = 0;
+    sfence_widened = 0;
+    done = 0;
+  end
+
+  // Restart of the golden stream after every reset
+  task automatic reset_state();
+    exp_q.delete();
+    rob.delete();
+    next_index = 0;
+    pend.valid = 0;
+    squash = 0;
+    in_handler = 0;
+    model.clear();
+    last_ret_valid = 0;
+    cand_valid = 0;
+    named_valid = 0;
+    last_exec_valid = 0;
+    cycle = 0;
+    last_accept = 0;
+    matched = 0;
+    rate_start_cycle = -1;
+    rate_end_cycle = -1;
+    irq_next = irq_every;
+    lat_armed = 0;
+    blocks_since_retire = 0;
+    fault_seen = 0;
+    hist_armed = 1;
+    hist_rd_cycle = 0;
+    hist_start = boot_pc;
+    snap.clear();
+    ready_q <= 1'b0;
+    rd_arm_q <= 1'b0;
+    irq_q <= 1'b0;
+    rd_wait_q <= 0;
+    retire_valid_q <= 1'b0;
+    csr_valid_q <= 1'b0;
+    rd_src_q <= SRC_NONE;
+    boot_q <= 1'b0;
+    rd_q <= '0;
+    if (boot_redirect) begin
+      be_redirect_t rd;
+      rd = '0;
+      rd.kind = RD_TRAP;
+      rd.ftq.entry = FTQ_ENTRY_W'(FTQ_ENTRIES - 1);
+      rd.target = trace.pc[0];
+      rd.priv = trace.priv[0];
+      rd_q <= rd;
+      boot_q <= 1'b1;
+      rd_src_q <= SRC_BOOT;
+    end
+  endtask
+
+  // History, path history and stack as the first block after a redirect must see them
+  task automatic check_history();
+    string what;
+    what = "";
+    if (i_p2_pred.start != hist_start[PC_W-1:0])
+      what = {what, $sformatf(" start %h expected %h;", i_p2_pred.start, hist_start[PC_W-1:0])};
+    if (i_p2_pred.snap.phist != snap.phist)
+      what = {what, $sformatf(" phist %h expected %h;", i_p2_pred.snap.phist, snap.phist)};
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      if (i_p2_pred.snap.fold_idx[t] != snap.fold(TAGE_HIST_LEN[t], FOLD_IDX_W))
+        what = {
+          what,
+          $sformatf(
+              " fold_idx[%0d] %h expected %h;",
+              t,
+              i_p2_pred.snap.fold_idx[t],
+              snap.fold(
+                  TAGE_HIST_LEN[t], FOLD_IDX_W
+              )
+          )
+        };
+      if (i_p2_pred.snap.fold_tag[t] != snap.fold(TAGE_HIST_LEN[t], FOLD_TAG_W))
+        what = {
+          what,
+          $sformatf(
+              " fold_tag[%0d] %h expected %h;",
+              t,
+              i_p2_pred.snap.fold_tag[t],
+              snap.fold(
+                  TAGE_HIST_LEN[t], FOLD_TAG_W
+              )
+          )
+        };
+      if (i_p2_pred.snap.fold_tag2[t] != snap.fold(TAGE_HIST_LEN[t], FOLD_TAG2_W))
+        what = {
+          what,
+          $sformatf(
+              " fold_tag2[%0d] %h expected %h;",
+              t,
+              i_p2_pred.snap.fold_tag2[t],
+              snap.fold(
+                  TAGE_HIST_LEN[t], FOLD_TAG2_W
+              )
+          )
+        };
+    end
+    for (int d = 0; d < 3; d++) begin
+      if (i_ras_top.top[d] != snap.ras_entry(d))
+        what = {
+          what, $sformatf(" ras_top[%0d] %h expected %h;", d, i_ras_top.top[d], snap.ras_entry(d))
+        };
+    end
+    hist_checks++;
+    hist_armed = 0;
+    if (what != "")
+      fail($sformatf(
+           "first block after the redirect of cycle %0d:%s newest history bits %h",
+           hist_rd_cycle,
+           what,
+           snap.ghist[31:0]
+           ));
+  endtask
+
+  task automatic on_redirect_sent();
+    redirects++;
+    if (rd_src_q == SRC_PENDING) begin
+      if (pend.act != ACT_TRAP) begin
+        cand_valid = 1;
+        cand_ftq   = pend.rd.ftq;
+      end
+      if (pend.act == ACT_XRET && pend.e.handler) in_handler = 0;
+      if (pend.act inside {ACT_FENCE_I, ACT_SFENCE} && blocks_since_retire >= FTQ_ENTRIES - 1) begin
+        fence_full_count++;
+        if (i_refill_outstanding) fence_full_fill_count++;
+      end
+      pend.valid = 0;
+      squash = 0;
+    end
+    if (i_refill_last_taken) rlast_redirect_count++;
+    snap.ghist = model.ghist;
+    snap.phist = model.phist;
+    snap.ras = model.ras;
+    snap.top = model.top;
+    hist_armed = 1;
+    hist_rd_cycle = cycle;
+    hist_start = rd_q.target;
+    lat_armed = 1;
+    lat_clean = 1;
+    lat_start = cycle;
+  endtask
+
+  task automatic finish_pass();
+    string rate;
+    string latency;
+    if (hist_checks == 0) fail("no history comparison was made");
+    if (require_fence_full && fence_full_count == 0)
+      fail("no fence.i or sfence.vma met 31 blocks written since the last retire");
+    if (require_fence_fill && fence_full_fill_count == 0)
+      fail("no fence.i or sfence.vma met a full FTQ and a refill in flight");
+    if (require_rlast && rlast_redirect_count == 0)
+      fail("no redirect met the last beat of a refill");
+    if (stall_pct != 0) rate = "not measured: STALL is not 0";
+    else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
+      rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
+    else
+      rate = $sformatf("%0.2f", real'(matched - warmup) / real'(rate_end_cycle - rate_start_cycle));
+    if (lat_clean_count == 0) latency = "not measured: no redirect on a cache and ITLB hit";
+    else latency = $sformatf("%0d", lat_worst);
+    $display(
+        "tb_ifu: PASS %s seed %0d: %0d instructions matched in %0d cycles, %0d redirects, %0d interrupts (%0d after), %0d history checks",
+        prog_name, seed, matched, cycle, redirects, irqs, irqs_after, hist_checks);
+    $display("tb_ifu: RATE %s fetch_rate %s", prog_name, rate);
+    $display("tb_ifu: RATE %s redirect_latency %s (%0d redirects on hits, %0d with a miss)",
+             prog_name, latency, lat_clean_count, lat_miss_count);
+    $display("tb_ifu: RATE %s misselect not measured: one block per prediction", prog_name);
+    $display(
+        "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d",
+        prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
+        sfence_widened);
+    done = 1;
+    $finish;
+  endtask
+
+  // Resolution of one accepted instruction from the stream
+  function automatic action_e classify(expect_t e, uop_t u);
+    if (e.handler) begin
+      if (e.enc == ENC_MRET) return ACT_XRET;
+      return u.pred_next != e.next_pc ? ACT_BRANCH : ACT_NONE;
+    end
+    if (e.last) return ACT_NONE;
+    if (is_xret(e.enc)) return ACT_XRET;
+    if (is_fence_i(e.enc)) return ACT_FENCE_I;
+    if (is_sfence(e.enc)) return ACT_SFENCE;
+    if (trace.csr_of.exists(e.index)) return ACT_CSR;
+    if (is_env_trap(e.enc) || (!is_ctrl(e.enc) && e.next_pc != e.pc + 64'(inst_len(e.enc))))
+      return ACT_TRAP;
+    return u.pred_next != e.next_pc ? ACT_BRANCH : ACT_NONE;
+  endfunction
+
+  task automatic accept_lane(int lane, uop_t u);
+    expect_t e;
+    action_e act;
+    be_redirect_t rd;
+    rob_t r;
+    logic [15:0] raw_seen;
+
+    if (squash) begin
+      wrong_path++;
+      return;
+    end
+    if (fault_seen)
+      fail($sformatf("lane %0d pc %h delivered after the expected fault", lane, u.pc));
+    if (!peek(e))
+      fail($sformatf("lane %0d pc %h delivered after the end of the trace", lane, u.pc));
+
+    // Expected fault: the run ends once fetch has stayed quiet after it
+    if (fault_mode && !e.handler && e.pc == fault_pc) begin
+      if (u.pc != e.pc || !u.exc.valid || u.exc.cause != 5'(fault_cause) || u.exc.upper != fault_upper)
+        fail($sformatf(
+             "expected fault at %h cause %0d upper %0d, seen pc %h exc valid %0d cause %0d upper %0d",
+             fault_pc,
+             fault_cause,
+             fault_upper,
+             u.pc,
+             u.exc.valid,
+             u.exc.cause,
+             u.exc.upper
+             ));
+      fault_seen  = 1;
+      fault_cycle = cycle;
+      return;
+    end
+
+    raw_seen = u.raw[15:0];
+    if (u.pc != e.pc || u.rvc != e.rvc || (e.rvc ? raw_seen != e.enc[15:0] : u.raw != e.enc))
+      fail($sformatf(
+           "lane %0d: expected %s, seen pc %h raw %h rvc %0d (ftq %0d.%0d slot %0d)",
+           lane,
+           describe(
+               e
+           ),
+           u.pc,
+           u.raw,
+           u.rvc,
+           u.ftq.entry,
+           u.ftq.pos,
+           u.slot
+           ));
+    act = classify(e, u);
+    if (u.exc.valid && act != ACT_TRAP)
+      fail($sformatf(
+           "lane %0d: %s delivered with exception cause %0d", lane, describe(e), u.exc.cause));
+
+    void'(exp_q.pop_front());
+    r.e = e;
+    r.ftq = u.ftq;
+    r.slot = u.slot;
+    r.accepted = cycle;
+    r.act = act;
+    rob.push_back(r);
+    if (e.handler) handler_matched++;
+    else begin
+      matched++;
+      if (matched == warmup) rate_start_cycle = cycle;
+      rate_end_cycle = cycle;
+    end
+
+    if (act != ACT_NONE) begin
+      rd = '0;
+      rd.ftq = u.ftq;
+      rd.slot = u.slot;
+      rd.target = e.next_pc;
+      rd.priv = e.next_priv;
+      case (act)
+        ACT_BRANCH: begin
+          rd.kind  = RD_BRANCH;
+          rd.taken = e.next_pc != e.pc + 64'(inst_len(e.enc));
+        end
+        ACT_CSR: rd.kind = RD_BRANCH;
+        ACT_TRAP: rd.kind = RD_TRAP;
+        ACT_XRET: rd.kind = RD_TRAP_RET;
+        ACT_FENCE_I: rd.kind = RD_FENCE_I;
+        default: begin
+          // Register operands other than x0 are unknown here, so flush everything instead
+          rd.kind = RD_SFENCE;
+          if (e.enc[19:15] != 5'd0 || e.enc[24:20] != 5'd0) sfence_widened++;
+        end
+      endcase
+      pend.valid = 1;
+      pend.act = act;
+      pend.rd = rd;
+      pend.e = e;
+      pend.csr_sent = 0;
+      pend.csr_due = cycle + resolve;
+      pend.due = cycle + resolve + (act == ACT_CSR ? 1 : 0);
+      pend.held = 0;
+      if (act inside {ACT_FENCE_I, ACT_SFENCE} && fence_hold > 0 && fence_hold_left != 0) begin
+        pend.due += fence_hold;
+        pend.held = 1;
+        if (fence_hold_left > 0) fence_hold_left--;
+      end
+      squash = 1;
+    end
+    if (e.last) finish_pass();
+  endtask
+
+  task automatic retire_one(rob_t r);
+    if (r.act != ACT_TRAP) model.commit(r.e.pc, r.e.enc, r.e.next_pc);
+    if (r.act == ACT_FENCE_I && !r.e.handler && trace.patch_of.exists(r.e.index)) begin
+      string patches[$];
+      patches = trace.patch_of[r.e.index];
+      foreach (patches[i]) begin
+        patch_out.push_back(patches[i]);
+        patch_copy(patches[i]);
+      end
+    end
+    if (last_ret_valid && last_ret_ftq != r.ftq) begin
+      cand_valid = 1;
+      cand_ftq   = last_ret_ftq;
+    end
+    last_ret_valid = 1;
+    last_ret_ftq = r.ftq;
+    last_exec_valid = r.act != ACT_TRAP;
+    last_exec = r;
+  endtask
+
+  // Straight-line handler from the image, ending in mret back to the interrupted instruction
+  task automatic enter_handler(logic [63:0] resume_pc, priv_e resume_priv);
+    expect_t list[$];
+    expect_t e;
+    logic [63:0] pc;
+    pc = handler_addr;
+    for (int i = 0; i < HANDLER_MAX; i++) begin
+      e.index = -1;
+      e.handler = 1;
+      e.pc = pc;
+      e.enc = {read_half(pc + 2), read_half(pc)};
+      if (e.enc[1:0] != 2'b11) e.enc[31:16] = '0;
+      e.rvc  = e.enc[1:0] != 2'b11;
+      e.priv = PRIV_M;
+      e.last = 0;
+      if (is_ctrl(e.enc) || is_env_trap(e.enc))
+        fail($sformatf("interrupt handler at %h holds a control transfer at %h", handler_addr, pc));
+      if (e.enc == ENC_MRET) begin
+        e.next_pc   = resume_pc;
+        e.next_priv = resume_priv;
+        list.push_back(e);
+        break;
+      end
+      pc = pc + 64'(inst_len(e.enc));
+      e.next_pc = pc;
+      e.next_priv = PRIV_M;
+      list.push_back(e);
+      if (i == HANDLER_MAX - 1)
+        fail($sformatf("no mret within %0d handler instructions", HANDLER_MAX));
+    end
+    for (int i = list.size() - 1; i >= 0; i--) exp_q.push_front(list[i]);
+    in_handler = 1;
+  endtask
+
+  // Interrupt at the oldest instruction held, or after the youngest retired one
+  task automatic try_interrupt(output bit sent, output be_redirect_t rd);
+    expect_t e;
+    sent = 0;
+    rd = '0;
+    rd.kind = RD_TRAP;
+    rd.target = handler_addr;
+    rd.priv = PRIV_M;
+    if (rob.size() != 0) begin
+      rd.ftq  = rob[0].ftq;
+      rd.slot = rob[0].slot;
+      for (int i = rob.size() - 1; i >= 0; i--) begin
+        exp_q.push_front(rob[i].e);
+        if (!rob[i].e.handler) matched--;
+      end
+      enter_handler(rob[0].e.pc, rob[0].e.priv);
+      rob.delete();
+      sent = 1;
+    end else if (last_exec_valid && peek(e)) begin
+      rd.ftq   = last_exec.ftq;
+      rd.slot  = last_exec.slot;
+      rd.after = 1;
+      enter_handler(e.pc, e.priv);
+      irqs_after++;
+      sent = 1;
+    end
+    if (sent) irqs++;
+  endtask
+
+  // Outputs for the next cycle
+  task automatic plan();
+    longint next;
+    bit irq_sent;
+    be_redirect_t irq_rd;
+    next = cycle + 1;
+
+    while (rob.size() != 0 && rob[0].accepted + resolve <= next) retire_one(rob.pop_front());
+
+    csr_valid_q <= 1'b0;
+    if (pend.valid && pend.act == ACT_CSR && !pend.csr_sent && pend.csr_due <= next) begin
+      csr_write_t writes[$];
+      csr_write_t w;
+      writes = trace.csr_of[pend.e.index];
+      if (writes.size() != 1)
+        fail($sformatf("%0d C lines after %s", writes.size(), describe(pend.e)));
+      w = writes[0];
+      if (w.addr == CSR_SATP) satp_out.push_back(w.data);
+      csr_q <= w;
+      csr_valid_q <= 1'b1;
+      pend.csr_sent = 1;
+    end
+
+    irq_q <= 1'b0;
+    boot_q <= 1'b0;
+    rd_arm_q <= 1'b0;
+    if (pend.valid && pend.due <= next && (pend.act != ACT_CSR || pend.csr_sent)) begin
+      rd_arm_q <= 1'b1;
+      rd_q <= pend.rd;
+      rd_src_q <= SRC_PENDING;
+      rd_wait_q <= rd_arm_q ? rd_wait_q + 1 : 0;
+    end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler) begin
+      try_interrupt(irq_sent, irq_rd);
+      if (irq_sent) begin
+        irq_q <= 1'b1;
+        rd_q <= irq_rd;
+        rd_src_q <= SRC_IRQ;
+        irq_next = next + irq_every;
+      end
+    end
+
+    retire_valid_q <= 1'b0;
+    if (cand_valid && (!named_valid || cand_ftq != named_ftq) && !(pend.valid && pend.held)) begin
+      retire_valid_q <= 1'b1;
+      retire_ftq_q   <= cand_ftq;
+      named_valid = 1;
+      named_ftq = cand_ftq;
+      blocks_since_retire = 0;
+    end
+
+    ready_q <= int'(next_random() % 100) >= stall_pct;
+  endtask
+
+  // Everything seen in the cycle that just ended
+  task automatic observe();
+    if (i_p2_pred.valid) blocks_since_retire++;
+    if (hist_armed && cycle > hist_rd_cycle && i_p2_pred.valid) check_history();
+
+    if (lat_armed) begin
+      if (i_events.icache_miss || i_events.itlb_miss) lat_clean = 0;
+      if (cycle > lat_start && i_uop_valid[0]) begin
+        if (lat_clean) begin
+          lat_clean_count++;
+          if (cycle - lat_start > lat_worst) lat_worst = cycle - lat_start;
+        end else lat_miss_count++;
+        lat_armed = 0;
+      end
+    end
+
+    if (o_redirect_valid) on_redirect_sent();
+    else if (o_uop_ready && |i_uop_valid) begin
+      last_accept = cycle;
+      for (int lane = 0; lane < DEC_WIDTH; lane++) begin
+        if (i_uop_valid[lane] && !done) accept_lane(lane, i_uop[lane]);
+      end
+    end
+
+    if (fault_seen && cycle - fault_cycle >= fault_quiet) begin
+      $display(
+          "tb_ifu: PASS %s seed %0d: expected fault at %h seen and fetch stayed quiet for %0d cycles, %0d instructions matched before it",
+          prog_name, seed, fault_pc, fault_quiet, matched);
+      done = 1;
+      $finish;
+    end
+    if (!fault_seen && cycle - last_accept > longint'(watchdog))
+      fail($sformatf(
+           "watchdog: no micro-op accepted for %0d cycles, %0d of %0d instructions matched",
+           watchdog,
+           matched,
+           trace.size()
+           ));
+    if (cycle > max_cycles)
+      fail($sformatf(
+           "MAX_CYCLES reached with %0d of %0d instructions matched", matched, trace.size()));
+  endtask
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_state();
+    else if (!done) begin
+      cycle++;
+      observe();
+      if (!done) plan();
+    end
+  end
+
+endmodule

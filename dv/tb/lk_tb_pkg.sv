@@ -1,0 +1,325 @@
+// Golden trace, instruction classes and the committed-path model of the top-level testbench
+package lk_tb_pkg;
+  import lk_pkg::*;
+
+  localparam logic [31:0] ENC_ECALL = 32'h0000_0073;
+  localparam logic [31:0] ENC_EBREAK = 32'h0010_0073;
+  localparam logic [15:0] ENC_C_EBREAK = 16'h9002;
+  localparam logic [31:0] ENC_MRET = 32'h3020_0073;
+  localparam logic [31:0] ENC_SRET = 32'h1020_0073;
+  localparam logic [31:0] ENC_NOP = 32'h0000_0013;
+  localparam logic [15:0] ENC_C_NOP = 16'h0001;
+  localparam int HIST_BITS = 256;
+  localparam int FOLD_IDX_W = TAGE_IDX_W;
+  localparam int FOLD_TAG_W = TAGE_TAG_W;
+  localparam int FOLD_TAG2_W = TAGE_TAG_W - 1;
+
+  // What the back end does with one accepted instruction
+  typedef enum int {
+    ACT_NONE,
+    ACT_BRANCH,
+    ACT_TRAP,
+    ACT_XRET,
+    ACT_FENCE_I,
+    ACT_SFENCE,
+    ACT_CSR
+  } action_e;
+
+  // One instruction of the expected stream
+  typedef struct {
+    int          index;
+    bit          handler;
+    logic [63:0] pc;
+    logic [31:0] enc;
+    bit          rvc;
+    priv_e       priv;
+    logic [63:0] next_pc;
+    priv_e       next_priv;
+    bit          last;
+  } expect_t;
+
+  // Control-transfer view of one encoding
+  typedef struct {
+    bit          cond;
+    bit          jal;
+    bit          jalr;
+    logic [4:0]  rd;
+    logic [4:0]  rs1;
+    logic [63:0] offset;
+  } ctrl_t;
+
+  function automatic int inst_len(logic [31:0] enc);
+    return enc[1:0] == 2'b11 ? 4 : 2;
+  endfunction
+
+  function automatic ctrl_t decode_ctrl(logic [31:0] enc);
+    ctrl_t c;
+    c = '{default: '0};
+    if (enc[1:0] == 2'b11) begin
+      c.rd  = enc[11:7];
+      c.rs1 = enc[19:15];
+      case (enc[6:0])
+        7'b1100011: begin
+          c.cond   = 1'b1;
+          c.offset = {{52{enc[31]}}, enc[7], enc[30:25], enc[11:8], 1'b0};
+        end
+        7'b1101111: begin
+          c.jal = 1'b1;
+          c.offset = {{44{enc[31]}}, enc[19:12], enc[20], enc[30:21], 1'b0};
+        end
+        7'b1100111: c.jalr = enc[14:12] == 3'b000;
+        default: ;
+      endcase
+    end else if (enc[1:0] == 2'b01) begin
+      case (enc[15:13])
+        3'b101: begin
+          c.jal = 1'b1;
+          c.offset = {
+            {53{enc[12]}}, enc[8], enc[10:9], enc[6], enc[7], enc[2], enc[11], enc[5:3], 1'b0
+          };
+        end
+        3'b110, 3'b111: begin
+          c.cond   = 1'b1;
+          c.offset = {{56{enc[12]}}, enc[6:5], enc[2], enc[11:10], enc[4:3], 1'b0};
+        end
+        default: ;
+      endcase
+    end else if (enc[1:0] == 2'b10 && enc[15:13] == 3'b100 && enc[6:2] == 5'd0 &&
+                 enc[11:7] != 5'd0) begin
+      c.jalr = 1'b1;
+      c.rs1  = enc[11:7];
+      c.rd   = enc[12] ? 5'd1 : 5'd0;
+    end
+    return c;
+  endfunction
+
+  function automatic bit is_link(logic [4:0] r);
+    return r == 5'd1 || r == 5'd5;
+  endfunction
+
+  function automatic ras_op_e ras_action(ctrl_t c);
+    if (c.jal) return is_link(c.rd) ? RAS_PUSH : RAS_NONE;
+    if (!c.jalr) return RAS_NONE;
+    if (is_link(c.rd) && (!is_link(c.rs1) || c.rs1 == c.rd)) return RAS_PUSH;
+    if (!is_link(c.rd) && is_link(c.rs1)) return RAS_POP;
+    if (is_link(c.rd) && is_link(c.rs1)) return RAS_POP_PUSH;
+    return RAS_NONE;
+  endfunction
+
+  function automatic bit is_xret(logic [31:0] enc);
+    return enc == ENC_MRET || enc == ENC_SRET;
+  endfunction
+
+  function automatic bit is_env_trap(logic [31:0] enc);
+    return enc == ENC_ECALL || enc == ENC_EBREAK || (enc[1:0] != 2'b11 && enc[15:0] == ENC_C_EBREAK);
+  endfunction
+
+  function automatic bit is_fence_i(logic [31:0] enc);
+    return enc[6:0] == 7'b0001111 && enc[14:12] == 3'b001;
+  endfunction
+
+  function automatic bit is_sfence(logic [31:0] enc);
+    return enc[6:0] == 7'b1110011 && enc[31:25] == 7'b0001001 && enc[14:7] == 8'd0;
+  endfunction
+
+  function automatic bit is_ctrl(logic [31:0] enc);
+    ctrl_t c;
+    c = decode_ctrl(enc);
+    return c.cond || c.jal || c.jalr;
+  endfunction
+
+  function automatic string priv_name(priv_e p);
+    case (p)
+      PRIV_M:  return "M";
+      PRIV_S:  return "S";
+      PRIV_U:  return "U";
+      default: return "?";
+    endcase
+  endfunction
+
+  // Golden trace: I, C, P and E lines, held whole
+  class lk_golden_trace;
+    logic [63:0] pc[$];
+    logic [31:0] enc[$];
+    priv_e priv[$];
+    int line_of[$];
+    csr_write_t csr_of[int][$];
+    string patch_of[int][$];
+    bit ended;
+    string path;
+
+    function new();
+      ended = 0;
+    endfunction
+
+    function automatic bit load(string file_path, output string error);
+      int fd;
+      int line_no;
+      string text;
+      string pending_patch[$];
+      path = file_path;
+      fd   = $fopen(file_path, "r");
+      if (fd == 0) begin
+        error = $sformatf("cannot open trace %s", file_path);
+        return 0;
+      end
+      line_no = 0;
+      while (!$feof(
+          fd
+      )) begin
+        string kind;
+        logic [63:0] value;
+        logic [63:0] data;
+        string word;
+        string priv_text;
+        int count;
+        text = "";
+        if ($fgets(text, fd) == 0) break;
+        line_no++;
+        while (text.len() > 0 && (text[text.len()-1] inside {8'h0a, 8'h0d}))
+        text = text.substr(0, text.len() - 2);
+        if (text.len() == 0 || text[0] == "#") continue;
+        if (ended) begin
+          error = $sformatf("%s:%0d: line after E", file_path, line_no);
+          return 0;
+        end
+        case (text[0])
+          "I": begin
+            count = $sscanf(text, "I %h %s %s", value, word, priv_text);
+            if (count != 3 || !(word.len() inside {4, 8}) || priv_text.len() != 1) begin
+              error = $sformatf("%s:%0d: cannot parse '%s'", file_path, line_no, text);
+              return 0;
+            end
+            void'($sscanf(word, "%h", data));
+            pc.push_back(value);
+            enc.push_back(word.len() == 4 ? {16'h0, data[15:0]} : data[31:0]);
+            case (priv_text)
+              "M": priv.push_back(PRIV_M);
+              "S": priv.push_back(PRIV_S);
+              "U": priv.push_back(PRIV_U);
+              default: begin
+                error = $sformatf("%s:%0d: bad privilege in '%s'", file_path, line_no, text);
+                return 0;
+              end
+            endcase
+            if (word.len() == 4 && data[1:0] == 2'b11 || word.len() == 8 && data[1:0] != 2'b11) begin
+              error = $sformatf("%s:%0d: encoding length does not match '%s'", file_path, line_no,
+                                text);
+              return 0;
+            end
+            line_of.push_back(line_no);
+            foreach (pending_patch[i]) patch_of[pc.size()-1].push_back(pending_patch[i]);
+            pending_patch.delete();
+          end
+          "C": begin
+            csr_write_t w;
+            if ($sscanf(text, "C %h %h", value, data) != 2 || pc.size() == 0) begin
+              error = $sformatf("%s:%0d: cannot parse '%s'", file_path, line_no, text);
+              return 0;
+            end
+            w.addr = value[11:0];
+            w.data = data;
+            csr_of[pc.size()-1].push_back(w);
+          end
+          "P": pending_patch.push_back(text);
+          "E": ended = 1;
+          default: begin
+            error = $sformatf("%s:%0d: unknown line '%s'", file_path, line_no, text);
+            return 0;
+          end
+        endcase
+      end
+      $fclose(fd);
+      if (!ended) begin
+        error = $sformatf("%s: no E line", file_path);
+        return 0;
+      end
+      if (pc.size() == 0) begin
+        error = $sformatf("%s: no instructions", file_path);
+        return 0;
+      end
+      if (pending_patch.size() != 0) begin
+        error = $sformatf("%s: P line with no instruction after it", file_path);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function automatic int size();
+      return pc.size();
+    endfunction
+
+    function automatic expect_t get(int index);
+      expect_t e;
+      e.index = index;
+      e.handler = 0;
+      e.pc = pc[index];
+      e.enc = enc[index];
+      e.rvc = enc[index][1:0] != 2'b11;
+      e.priv = priv[index];
+      e.last = index == pc.size() - 1;
+      e.next_pc = e.last ? '0 : pc[index+1];
+      e.next_priv = e.last ? priv[index] : priv[index+1];
+      return e;
+    endfunction
+  endclass
+
+  // History and return stack recomputed from the committed stream
+  class lk_commit_model;
+    bit [HIST_BITS-1:0] ghist;
+    bit [PHIST_W-1:0] phist;
+    bit [PC_W-1:0] ras[RAS_DEPTH];
+    int unsigned top;
+
+    function new();
+      clear();
+    endfunction
+
+    function automatic void clear();
+      ghist = '0;
+      phist = '0;
+      top   = 0;
+      foreach (ras[i]) ras[i] = '0;
+    endfunction
+
+    function automatic void shift(bit value);
+      ghist = {ghist[HIST_BITS-2:0], value};
+    endfunction
+
+    // One executed instruction and the address of the one after it
+    function automatic void commit(logic [63:0] pc, logic [31:0] enc, logic [63:0] next_pc);
+      ctrl_t c;
+      bit taken;
+      ras_op_e op;
+      logic [63:0] fall;
+      c = decode_ctrl(enc);
+      if (!(c.cond || c.jal || c.jalr)) return;
+      fall  = pc + 64'(inst_len(enc));
+      taken = c.cond ? next_pc != fall : 1'b1;
+      shift(taken);
+      if (taken) phist = {phist[PHIST_W-3:0], next_pc[2:1]};
+      op = ras_action(c);
+      case (op)
+        RAS_PUSH: begin
+          top = (top + 1) % RAS_DEPTH;
+          ras[top] = fall[PC_W-1:0];
+        end
+        RAS_POP: top = (top + RAS_DEPTH - 1) % RAS_DEPTH;
+        RAS_POP_PUSH: ras[top] = fall[PC_W-1:0];
+        default: ;
+      endcase
+    endfunction
+
+    function automatic logic [15:0] fold(int length, int width);
+      logic [15:0] value;
+      value = '0;
+      for (int i = 0; i < length; i++) value[i%width] ^= ghist[i];
+      return value;
+    endfunction
+
+    function automatic bit [PC_W-1:0] ras_entry(int depth);
+      return ras[(top+RAS_DEPTH-depth)%RAS_DEPTH];
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,218 @@
+// Top-level testbench of lk_ifu
+
+module tb_ifu;
+  import lk_pkg::*;
+
+  localparam longint unsigned MEM_BASE = 64'h8000_0000;
+  localparam int MEM_BYTES = 32'h0040_0000;
+  localparam int RESET_CYCLES = 8;
+  localparam int RESET_WAIT_MAX = 400;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic         [     XLEN-1:0] boot_pc;
+
+  logic                         redirect_valid;
+  be_redirect_t                 redirect;
+  logic                         retire_valid;
+  ftq_idx_t                     retire_ftq;
+  logic                         csr_valid;
+  csr_write_t                   csr;
+  uop_t         [DEC_WIDTH-1:0] uop;
+  logic         [DEC_WIDTH-1:0] uop_valid;
+  logic                         uop_ready;
+
+  logic                         arvalid;
+  logic                         arready;
+  axi_ar_t                      ar;
+  logic                         rvalid;
+  logic                         rready;
+  axi_r_t                       r;
+
+  logic                         tlb_req_valid;
+  logic                         tlb_req_ready;
+  l2tlb_req_t                   tlb_req;
+  logic                         tlb_resp_valid;
+  l2tlb_resp_t                  tlb_resp;
+  events_t                      events;
+
+  logic                         refill_outstanding;
+  logic                         tlb_outstanding;
+
+  // Clock
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  lk_ifu u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_boot_pc         (boot_pc),
+      .i_redirect_valid  (redirect_valid),
+      .i_redirect        (redirect),
+      .i_retire_valid    (retire_valid),
+      .i_retire_ftq      (retire_ftq),
+      .i_csr_valid       (csr_valid),
+      .i_csr             (csr),
+      .o_uop             (uop),
+      .o_uop_valid       (uop_valid),
+      .i_uop_ready       (uop_ready),
+      .o_axi_arvalid     (arvalid),
+      .i_axi_arready     (arready),
+      .o_axi_arid        (ar.id),
+      .o_axi_araddr      (ar.addr),
+      .o_axi_arlen       (ar.len),
+      .o_axi_arsize      (ar.size),
+      .o_axi_arburst     (ar.burst),
+      .i_axi_rvalid      (rvalid),
+      .o_axi_rready      (rready),
+      .i_axi_rid         (r.id),
+      .i_axi_rdata       (r.data),
+      .i_axi_rresp       (r.resp),
+      .i_axi_rlast       (r.last),
+      .o_l2tlb_req_valid (tlb_req_valid),
+      .i_l2tlb_req_ready (tlb_req_ready),
+      .o_l2tlb_req       (tlb_req),
+      .i_l2tlb_resp_valid(tlb_resp_valid),
+      .i_l2tlb_resp      (tlb_resp),
+      .o_events          (events)
+  );
+
+  lk_axi_mem_bfm #(
+      .MEM_BASE (MEM_BASE),
+      .MEM_BYTES(MEM_BYTES)
+  ) u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_ar     (ar),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .o_r      (r)
+  );
+
+  lk_l2tlb_bfm #(
+      .MEM_BASE (MEM_BASE),
+      .MEM_BYTES(MEM_BYTES)
+  ) u_l2tlb (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_req_valid (tlb_req_valid),
+      .o_req_ready (tlb_req_ready),
+      .i_req       (tlb_req),
+      .o_resp_valid(tlb_resp_valid),
+      .o_resp      (tlb_resp)
+  );
+
+  lk_be_bfm #(
+      .MEM_BASE (MEM_BASE),
+      .MEM_BYTES(MEM_BYTES)
+  ) u_be (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_uop               (uop),
+      .i_uop_valid         (uop_valid),
+      .o_uop_ready         (uop_ready),
+      .o_redirect_valid    (redirect_valid),
+      .o_redirect          (redirect),
+      .o_retire_valid      (retire_valid),
+      .o_retire_ftq        (retire_ftq),
+      .o_csr_valid         (csr_valid),
+      .o_csr               (csr),
+      .i_events            (events),
+      .i_refill_last       (rvalid && r.last),
+      .i_refill_last_taken (rvalid && rready && r.last),
+      .i_refill_outstanding(refill_outstanding),
+      .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
+      .i_ras_top           (u_dut.u_ras_ind.o_ras_top)
+  );
+
+  lk_ifu_mon u_mon (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_uop               (uop),
+      .i_uop_valid         (uop_valid),
+      .i_uop_ready         (uop_ready),
+      .i_redirect_valid    (redirect_valid),
+      .i_arvalid           (arvalid),
+      .i_arready           (arready),
+      .i_ar                (ar),
+      .i_rvalid            (rvalid),
+      .i_rready            (rready),
+      .i_r                 (r),
+      .i_tlb_req_valid     (tlb_req_valid),
+      .i_tlb_req_ready     (tlb_req_ready),
+      .i_tlb_req           (tlb_req),
+      .i_tlb_resp_valid    (tlb_resp_valid),
+      .i_tlb_resp          (tlb_resp),
+      .o_refill_outstanding(refill_outstanding),
+      .o_tlb_outstanding   (tlb_outstanding)
+  );
+
+  // Reset, then an optional second reset in mid-traffic
+  int reset_at;
+  int reset_len;
+  bit require_reset_outstanding;
+  bit reset_met_refill;
+  bit reset_met_walk;
+  logic [VPN_W-1:0] fault_vpn;
+
+  initial begin
+    boot_pc   = BOOT_PC_DEFAULT;
+    reset_at  = 0;
+    reset_len = 4;
+    void'($value$plusargs("BOOT_PC=%h", boot_pc));
+    void'($value$plusargs("RESET_AT=%d", reset_at));
+    void'($value$plusargs("RESET_LEN=%d", reset_len));
+    require_reset_outstanding = $test$plusargs("REQUIRE_RESET_OUTSTANDING");
+    reset_met_refill = 0;
+    reset_met_walk = 0;
+
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      // Wait for a refill or walk in flight, so the reset cuts into traffic
+      for (int i = 0; i < RESET_WAIT_MAX && !(refill_outstanding || tlb_outstanding); i++)
+      @(posedge clk);
+      reset_met_refill = refill_outstanding;
+      reset_met_walk   = tlb_outstanding;
+      $display(
+          "tb_ifu: reset in mid-traffic at %0t, refill outstanding %0d, L2 TLB walk outstanding %0d",
+          $time, reset_met_refill, reset_met_walk);
+      if (require_reset_outstanding && !(reset_met_refill || reset_met_walk)) begin
+        $display("tb_ifu: FAIL no refill or walk outstanding at the mid-traffic reset");
+        $fatal(1, "no refill or walk outstanding at the mid-traffic reset");
+      end
+      rst_n <= 1'b0;
+      repeat (reset_len) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+  end
+
+  // Handler words, code patches and satp writes reach the memory and L2 TLB models between edges
+  initial begin
+    @(negedge clk);
+    if (u_be.handler_installed) begin
+      foreach (u_be.DEFAULT_HANDLER_WORDS[i]) begin
+        for (int b = 0; b < 4; b++)
+        u_mem.write_byte(u_be.handler_addr + 64'(4 * i + b), u_be.DEFAULT_HANDLER_WORDS[i][8*b+:8]);
+      end
+    end
+    if ($value$plusargs("TLB_FAULT_VPN=%h", fault_vpn)) u_l2tlb.inject_fault(fault_vpn);
+  end
+
+  always @(negedge clk) begin
+    while (u_be.patch_out.size() != 0) u_mem.apply_patch(u_be.patch_out.pop_front());
+    while (u_be.satp_out.size() != 0) u_l2tlb.set_satp(u_be.satp_out.pop_front());
+  end
+
+  final begin
+    $display(
+        "tb_ifu: AXI %0d refills, at most %0d outstanding; L2 TLB %0d walks, at most %0d outstanding",
+        u_mon.refills, u_mon.max_refills, u_mon.walks, u_mon.max_walks);
+  end
+
+endmodule
