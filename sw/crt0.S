@@ -50,8 +50,8 @@ lk_halt:
   # Interrupt handler for the testbench's injected interrupts. It is straight-line code that
   # touches no state the program sees, so the golden path stays valid around it.
   .balign 4
-  .globl lk_irq_handler
-lk_irq_handler:
+  .globl lk_irq_entry
+lk_irq_entry:
   addi x0, x0, 1
   c.nop
   fence

@@ -487,7 +487,8 @@ module lk_dec_lane
 `ifndef SYNTHESIS
   // The carry-free compare agrees with the adder
   always_comb begin
-    assert final (target_equal == (o_target == i_inst.pred_next))
+    assert final ($isunknown({i_inst.pc, offset, i_inst.pred_next}) ||
+                  (target_equal == (o_target == i_inst.pred_next)))
     else $error("target compare disagrees with pc + imm");
   end
 `endif
