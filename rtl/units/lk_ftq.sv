@@ -221,65 +221,67 @@ module lk_ftq
     end
   end
 
+  // Block data is written per entry through decoded enables, so every array is a
+  // bank of registers with constant write positions rather than an indexed memory.
   always_ff @(posedge i_clk) begin
-    if (p2_write) begin
-      for (int p = 0; p < 2; p++) pred_r[wr_r[FTQ_ENTRY_W-1:0]][p] <= i_p2_pred[p];
-    end
-    if (bad_write) begin
-      pred_r[wr_base[FTQ_ENTRY_W-1:0]][0]       <= '0;
-      pred_r[wr_base[FTQ_ENTRY_W-1:0]][0].valid <= 1'b1;
-      pred_r[wr_base[FTQ_ENTRY_W-1:0]][0].start <= i_restart.pc;
-      pred_r[wr_base[FTQ_ENTRY_W-1:0]][0].next  <= i_restart.pc;
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (i_align_actual[k].valid) begin
-        for (int i = 0; i < SLOTS; i++) begin
-          if (i_align_actual[k].known[i]) begin
-            act_types_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos][i] <=
-                i_align_actual[k].types[i];
-            act_offsets_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos][i] <=
-                i_align_actual[k].offsets[i];
+    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (p2_write && (wr_r[FTQ_ENTRY_W-1:0] == FTQ_ENTRY_W'(e))) begin
+          pred_r[e][p] <= i_p2_pred[p];
+        end
+        if (bad_write && (p == 0) && (wr_base[FTQ_ENTRY_W-1:0] == FTQ_ENTRY_W'(e))) begin
+          pred_r[e][p]       <= '0;
+          pred_r[e][p].valid <= 1'b1;
+          pred_r[e][p].start <= i_restart.pc;
+          pred_r[e][p].next  <= i_restart.pc;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (i_align_actual[k].valid && (i_align_actual[k].ftq.entry == FTQ_ENTRY_W'(e)) &&
+              (i_align_actual[k].ftq.pos == 1'(p))) begin
+            for (int i = 0; i < SLOTS; i++) begin
+              if (i_align_actual[k].known[i]) begin
+                act_types_r[e][p][i]   <= i_align_actual[k].types[i];
+                act_offsets_r[e][p][i] <= i_align_actual[k].offsets[i];
+              end
+            end
+            long_valid_r[e][p]  <= i_align_actual[k].long_valid;
+            long_target_r[e][p] <= i_align_actual[k].long_target;
+            long_slot_r[e][p]   <= i_align_actual[k].long_slot;
           end
         end
-        long_valid_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos] <=
-            i_align_actual[k].long_valid;
-        long_target_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos] <=
-            i_align_actual[k].long_target;
-        long_slot_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos] <=
-            i_align_actual[k].long_slot;
-      end
-    end
 
-    // Truncation: where the block now ends and whether the named instruction ran
-    if (redirect_live) begin
-      cut_slot_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= i_redirect.slot;
-      if (i_redirect.src != SRC_BE) begin
-        cut_exec_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= !i_redirect.refetch;
-        cut_taken_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= i_redirect.taken;
-        cut_next_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= i_redirect.target[PC_W-1:0];
-      end else begin
-        case (i_redirect.kind)
-          RD_BRANCH: begin
-            cut_exec_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= 1'b1;
-            cut_taken_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= i_redirect.taken;
-            cut_next_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= i_redirect.target[PC_W-1:0];
+        // Truncation: where the block now ends and whether the named instruction ran
+        if (redirect_live && (i_redirect.ftq.entry == FTQ_ENTRY_W'(e)) &&
+            (i_redirect.ftq.pos == 1'(p))) begin
+          cut_slot_r[e][p] <= i_redirect.slot;
+          if (i_redirect.src != SRC_BE) begin
+            cut_exec_r[e][p]  <= !i_redirect.refetch;
+            cut_taken_r[e][p] <= i_redirect.taken;
+            cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
+          end else begin
+            case (i_redirect.kind)
+              RD_BRANCH: begin
+                cut_exec_r[e][p]  <= 1'b1;
+                cut_taken_r[e][p] <= i_redirect.taken;
+                cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
+              end
+              RD_TRAP: begin
+                cut_exec_r[e][p] <= i_redirect.after;
+                cut_taken_r[e][p] <= i_redirect.after && hist_exit_valid(
+                    i_redirect.ftq
+                ) && (hist_exit_slot(
+                    i_redirect.ftq
+                ) == i_redirect.slot);
+                cut_next_r[e][p] <= hist_exit_next(i_redirect.ftq);
+              end
+              default: begin
+                cut_exec_r[e][p]  <= 1'b1;
+                cut_taken_r[e][p] <= 1'b0;
+                cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
+              end
+            endcase
           end
-          RD_TRAP: begin
-            cut_exec_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= i_redirect.after;
-            cut_taken_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= i_redirect.after &&
-                hist_exit_valid(
-                i_redirect.ftq
-            ) && (hist_exit_slot(
-                i_redirect.ftq
-            ) == i_redirect.slot);
-            cut_next_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= hist_exit_next(i_redirect.ftq);
-          end
-          default: begin
-            cut_exec_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= 1'b1;
-            cut_taken_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= 1'b0;
-            cut_next_r[i_redirect.ftq.entry][i_redirect.ftq.pos]  <= i_redirect.target[PC_W-1:0];
-          end
-        endcase
+        end
       end
     end
   end

@@ -146,9 +146,14 @@ module lk_hist_updq
     end
   end
 
+  // Queue slots written through decoded enables, so the queue stays a bank of registers
   always_ff @(posedge i_clk) begin
-    if (push[0]) queue_r[tail_r] <= incoming[0];
-    if (push[1]) queue_r[tail_r+QUEUE_PTR_W'(push[0])] <= incoming[1];
+    for (int s = 0; s < UPDQ_DEPTH; s++) begin
+      if (push[0] && (tail_r == QUEUE_PTR_W'(s))) queue_r[s] <= incoming[0];
+      if (push[1] && ((tail_r + QUEUE_PTR_W'(push[0])) == QUEUE_PTR_W'(s))) begin
+        queue_r[s] <= incoming[1];
+      end
+    end
   end
 
   // Update ports
