@@ -277,7 +277,8 @@ module lk_hist
     end
   end
 
-  assign o_walk.valid = walk_r;
+  // No table access while reset is low, whatever the registers held before it
+  assign o_walk.valid = walk_r && i_rst_n;
   assign o_walk.row   = walk_row_r;
 
   // Redirect registered for recovery
@@ -339,7 +340,7 @@ module lk_hist
 
   always_comb begin
     o_p0       = candidate;
-    o_p0.valid = issue;
+    o_p0.valid = issue && i_rst_n;
     o_p0_snap  = candidate_snap;
   end
 
@@ -379,9 +380,9 @@ module lk_hist
 
   always_comb begin
     o_p1       = p1_r;
-    o_p1.valid = p1_r.valid && !winner.valid;
+    o_p1.valid = p1_r.valid && !winner.valid && i_rst_n;
     o_p2       = p2_r;
-    o_p2.valid = p2_r.valid && !winner.valid;
+    o_p2.valid = p2_r.valid && !winner.valid && i_rst_n;
   end
 
   assign o_p2_snap  = p2_snap_r;
