@@ -1,0 +1,1310 @@
+// Predictor cluster testbench: the six predictor units against a synthetic program
+module tb_pred;
+  import lk_pkg::*;
+  import tb_pred_pkg::*;
+
+  localparam longint FETCH_LAT = 3;
+  localparam longint DEC_LAT = 1;
+  localparam longint RESOLVE = 8;
+  localparam int BE_WIDTH = 8;
+  localparam int RESET_CYCLES = 6;
+  localparam int WALK_WAIT = 1200;
+  localparam longint RETIRE_TIMEOUT = 3000;
+  localparam longint MAX_CYCLES = 200000;
+  localparam int PRINT_MAX = 10;
+
+  // Minimum activity for a passing run
+  localparam int MIN_COMPARES = 3000;
+  localparam int MIN_HIST_CHECKS = 200;
+  localparam int MIN_RETIRED = 2000;
+
+  logic                                clk;
+  logic                                rst_n;
+
+  // Redirect and restart
+  redirect_t                           redirect;
+  restart_t                            restart;
+  priv_e                               priv;
+  int_redirect_t                       dec_redirect;
+  int_redirect_t                       align_redirect;
+  logic                                be_redirect_valid;
+  be_redirect_t                        be_redirect;
+  logic                                satp_sv39;
+  logic                                csr_valid;
+  csr_write_t                          csr;
+
+  // Predictor pipeline
+  p0_lookup_t                          p0;
+  hist_snap_t                          p0_snap;
+  p0_lookup_t                          p1;
+  p0_lookup_t                          p2;
+  hist_snap_t                          p2_snap;
+  l0_result_t                          p2_claim;
+  logic                                l0_enable;
+  logic                                pred_enable;
+  logic                                prefetch_enable;
+  l0_result_t                          l0;
+  l0_write_t                           l0_write;
+  btb_result_t   [1:0]                 btb_result;
+  logic          [1:0][SLOTS-1:0][1:0] dir_ctr;
+  ind_result_t   [1:0]                 ind_result;
+  ras_top_t                            ras_top;
+  ras_spec_op_t  [1:0]                 ras_spec_op;
+  ras_recover_t                        ras_recover;
+  ras_commit_t   [1:0]                 ras_commit;
+  pred_block_t   [1:0]                 p2_pred;
+  p2_correct_t                         p2_correct;
+
+  // FTQ
+  logic                                ftq_stall;
+  logic                                ftq_restart_ok;
+  ftq_idx_t                            ftq_wr_idx;
+  ftq_idx_t                            ftq_hist_rd_idx;
+  ftq_recover_t                        ftq_hist_rd;
+  retire_block_t [1:0]                 retire_block;
+  logic                                retire_ready;
+  fetch_req_t                          fetch_req;
+  logic                                fetch_ready;
+  probe_t                              probe;
+  logic                                probe_ready;
+  ftq_idx_t      [1:0]                 align_rd_idx;
+  ftq_pred_t     [1:0]                 align_rd;
+  align_actual_t [1:0]                 align_actual;
+  logic                                retire_valid;
+  ftq_idx_t                            retire_ftq;
+
+  // Table updates
+  dir_update_t                         dir_upd;
+  btb_update_t                         btb_upd;
+  ind_update_t                         ind_upd;
+  walk_t                               walk;
+
+  // Events
+  logic                                ev_override;
+  logic                                ev_misselect;
+  logic                                ev_redirect_be;
+  logic                                ev_redirect_dec;
+  logic                                ev_redirect_align;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  lk_hist u_hist (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_boot_pc          (XLEN'(ENTRY_PC)),
+      .i_be_redirect_valid(be_redirect_valid),
+      .i_be_redirect      (be_redirect),
+      .i_dec_redirect     (dec_redirect),
+      .i_align_redirect   (align_redirect),
+      .o_redirect         (redirect),
+      .o_restart          (restart),
+      .o_priv             (priv),
+      .i_satp_sv39        (satp_sv39),
+      .i_csr_valid        (csr_valid),
+      .i_csr              (csr),
+      .o_p0               (p0),
+      .o_p0_snap          (p0_snap),
+      .o_p1               (p1),
+      .o_p2               (p2),
+      .o_p2_snap          (p2_snap),
+      .o_p2_claim         (p2_claim),
+      .o_l0_enable        (l0_enable),
+      .o_pred_enable      (pred_enable),
+      .o_prefetch_enable  (prefetch_enable),
+      .i_l0               (l0),
+      .i_p2_correct       (p2_correct),
+      .i_p2_pred          (p2_pred),
+      .i_ftq_stall        (ftq_stall),
+      .i_ftq_restart_ok   (ftq_restart_ok),
+      .i_ftq_wr_idx       (ftq_wr_idx),
+      .o_ftq_rd_idx       (ftq_hist_rd_idx),
+      .i_ftq_rd           (ftq_hist_rd),
+      .i_retire           (retire_block),
+      .o_retire_ready     (retire_ready),
+      .o_dir_upd          (dir_upd),
+      .o_btb_upd          (btb_upd),
+      .o_ind_upd          (ind_upd),
+      .o_walk             (walk),
+      .o_ras_recover      (ras_recover),
+      .o_ras_commit       (ras_commit),
+      .o_ev_redirect_be   (ev_redirect_be),
+      .o_ev_redirect_dec  (ev_redirect_dec),
+      .o_ev_redirect_align(ev_redirect_align)
+  );
+
+  lk_btb u_btb (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_p0       (p0),
+      .i_p1       (p1),
+      .i_l0_enable(l0_enable),
+      .o_l0       (l0),
+      .i_l0_write (l0_write),
+      .o_result   (btb_result),
+      .i_upd      (btb_upd),
+      .i_walk     (walk)
+  );
+
+  lk_bp_dir u_bp_dir (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_p0     (p0),
+      .i_p0_snap(p0_snap),
+      .o_ctr    (dir_ctr),
+      .i_upd    (dir_upd),
+      .i_walk   (walk)
+  );
+
+  lk_ras_ind u_ras_ind (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_p0     (p0),
+      .i_p0_snap(p0_snap),
+      .o_ind    (ind_result),
+      .o_ras_top(ras_top),
+      .i_spec_op(ras_spec_op),
+      .i_recover(ras_recover),
+      .i_commit (ras_commit),
+      .i_ind_upd(ind_upd),
+      .i_walk   (walk)
+  );
+
+  lk_bp_sel u_bp_sel (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_p2          (p2),
+      .i_p2_snap     (p2_snap),
+      .i_p2_claim    (p2_claim),
+      .i_pred_enable (pred_enable),
+      .i_btb         (btb_result),
+      .i_ctr         (dir_ctr),
+      .i_ind         (ind_result),
+      .i_ras_top     (ras_top),
+      .i_ftq_wr_idx  (ftq_wr_idx),
+      .o_pred        (p2_pred),
+      .o_correct     (p2_correct),
+      .o_l0_write    (l0_write),
+      .o_ras_op      (ras_spec_op),
+      .o_ev_override (ev_override),
+      .o_ev_misselect(ev_misselect)
+  );
+
+  lk_ftq u_ftq (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_p2_pred        (p2_pred),
+      .o_wr_idx         (ftq_wr_idx),
+      .o_stall          (ftq_stall),
+      .o_restart_ok     (ftq_restart_ok),
+      .i_hist_rd_idx    (ftq_hist_rd_idx),
+      .o_hist_rd        (ftq_hist_rd),
+      .o_retire         (retire_block),
+      .i_retire_ready   (retire_ready),
+      .i_redirect       (redirect),
+      .i_restart        (restart),
+      .i_prefetch_enable(prefetch_enable),
+      .o_fetch_req      (fetch_req),
+      .i_fetch_ready    (fetch_ready),
+      .o_probe          (probe),
+      .i_probe_ready    (probe_ready),
+      .i_align_rd_idx   (align_rd_idx),
+      .o_align_rd       (align_rd),
+      .i_align_actual   (align_actual),
+      .i_retire_valid   (retire_valid),
+      .i_retire_ftq     (retire_ftq)
+  );
+
+  lk_pred_monitor u_pred_mon (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_p2_pred    (u_ftq.i_p2_pred),
+      .i_p2         (u_hist.o_p2),
+      .i_pred_enable(u_hist.o_pred_enable),
+      .i_ras_top    (u_ras_ind.o_ras_top),
+      .i_dir_upd    (u_hist.o_dir_upd),
+      .i_btb_upd    (u_hist.o_btb_upd),
+      .i_ind_upd    (u_hist.o_ind_upd)
+  );
+
+  // Program and committed path
+  tb_program                       prog;
+  tb_program_gen                   gen;
+  tb_golden                        gold;
+
+  // Live blocks, oldest first, and the youngest retired one
+  blk_rec                          blocks           [$];
+  blk_rec                          last_retired;
+  int                              next_seq;
+  logic          [FTQ_ENTRY_W-1:0] next_entry;
+  bit                              entry_free;
+  bit                              restart_expected;
+  pc_t                             restart_pc;
+  pc_t                             last_next_pc;
+  bit                              chain_known;
+  hstate_t                         tail_state;
+  bit                              carry_valid;
+  bit                              prev_exit_call;
+  prog_inst_t                      carry_inst;
+
+  // Decode redirects waiting for their stage
+  typedef struct {
+    blk_rec  blk;
+    int      idx;
+    pc_t     target;
+    ras_op_e ras;
+    longint  due;
+  } dec_pending_t;
+  dec_pending_t                   dec_queue              [          $];
+
+  // History and stack expected for the first block after a redirect
+  bit                             hc_pending;
+  longint                         hc_cycle;
+  pc_t                            hc_start;
+  hstate_t                        hc_state;
+  logic         [FTQ_ENTRY_W-1:0] hc_entry;
+  bit                             hc_entry_known;
+
+  // FTQ writes since the last redirect
+  logic         [FTQ_ENTRIES-1:0] written_since_redirect;
+  pc_t                            written_start          [FTQ_ENTRIES];
+
+  // Redirect driven for the current cycle
+  bit                             drv_any;
+  rd_src_e                        drv_src;
+  ftq_idx_t                       drv_ftq;
+  slot_t                          drv_slot;
+  logic         [FTQ_ENTRY_W-1:0] rd_idx_prev;
+
+  // Knobs set by the directed tasks
+  int                             fetch_stall_pct;
+  int                             retire_skip_pct;
+  bit                             retire_hold;
+  bit                             be_freeze;
+  bit                             irq_req;
+  bit                             irq_after_req;
+  bit                             inject_req;
+  bit                             double_req;
+  bit                             youngest_req;
+  bit                             csr_req;
+  logic         [       XLEN-1:0] csr_data;
+  bit                             reset_redirect_req;
+  bit                             releasing;
+
+  // Counts
+  longint                         cycle;
+  longint                         last_retire_cycle;
+  int                             errors;
+  int                             hist_checks;
+  int                             retired_blocks;
+  int                             src_count              [          3];
+  int                             double_count;
+  int                             false_first;
+  int                             refetch_count;
+  int                             be_ret_redirects;
+  int                             be_icall_redirects;
+  int                             irq_count;
+  int                             irq_after_count;
+  int                             trap_ret_count;
+  int                             callret_pairs;
+  int                             probes;
+  int                             l0_hits;
+  int                             overrides;
+  int                             stall_cycles;
+  int                             youngest_count;
+  int                             restart_waits;
+  int                             straddles;
+  int                             resets_done;
+  int                             reset_redirects;
+  int                             retire_bursts;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= PRINT_MAX) $display("[tb_pred] cycle %0d: %s", cycle, text);
+    $error("[tb_pred] %s", text);
+  endfunction
+
+  // Harness state at reset
+  function automatic void harness_reset();
+    blocks.delete();
+    dec_queue.delete();
+    last_retired = null;
+    next_entry = '0;
+    entry_free = 1'b1;
+    restart_expected = 1'b1;
+    restart_pc = ENTRY_PC;
+    chain_known = 1'b0;
+    hs_reset(tail_state);
+    carry_valid = 1'b0;
+    hc_pending = 1'b1;
+    hc_cycle = cycle;
+    hc_start = ENTRY_PC;
+    hs_reset(hc_state);
+    hc_entry_known = 1'b0;
+    written_since_redirect = '0;
+    drv_any = 1'b0;
+    gold.reset(ENTRY_PC);
+  endfunction
+
+  // Keep the named block up to its first `keep` instructions, drop everything younger and
+  // expect the restart at target with the state after the kept part
+  function automatic void apply_redirect(blk_rec named, int keep, pc_t target);
+    int pos;
+    pos = -1;
+    foreach (blocks[i]) if (blocks[i] == named) pos = i;
+    if (pos >= 0) begin
+      while (blocks.size() > pos + 1) void'(blocks.pop_back());
+    end else begin
+      blocks.delete();
+    end
+    while (named.insts.size() > keep) void'(named.insts.pop_back());
+    if (named.executed > keep) named.executed = keep;
+    named.next_pc = target;
+    for (int i = dec_queue.size() - 1; i >= 0; i--) begin
+      if (dec_queue[i].blk.seq > named.seq ||
+          (dec_queue[i].blk == named && dec_queue[i].idx >= keep))
+        dec_queue.delete(i);
+    end
+    tail_state = named.after();
+    written_since_redirect = '0;
+    hc_pending = 1'b1;
+    hc_cycle = cycle + 1;
+    hc_start = target;
+    hc_state = tail_state;
+    hc_entry = named.entry + 1'b1;
+    hc_entry_known = 1'b1;
+    next_entry = named.entry + 1'b1;
+    entry_free = 1'b0;
+    restart_expected = 1'b1;
+    restart_pc = target;
+    last_next_pc = target;
+    chain_known = 1'b1;
+    carry_valid = 1'b0;
+  endfunction
+
+  function automatic blk_rec new_block(pc_t start, logic [FTQ_ENTRY_W-1:0] entry, bit restart_blk);
+    blk_rec b;
+    b = new();
+    b.seq = next_seq++;
+    b.entry = entry;
+    b.start = start;
+    b.fetched = cycle;
+    b.need_write = restart_blk;
+    b.aligned = 1'b0;
+    b.executed = 0;
+    if (!entry_free && entry != next_entry)
+      fail($sformatf("block %h took FTQ entry %0d, expected %0d", start, entry, next_entry));
+    entry_free = 1'b0;
+    next_entry = entry + 1'b1;
+    blocks.push_back(b);
+    return b;
+  endfunction
+
+  // Observe one cycle of the DUT
+  task automatic observe();
+    // Arbitration result
+    if (redirect.valid != drv_any) begin
+      fail($sformatf(
+           "redirect valid %0b, a redirect was %0sdriven", redirect.valid, drv_any ? "" : "not "));
+    end else if (drv_any &&
+                 (redirect.src != drv_src || redirect.ftq != drv_ftq || redirect.slot != drv_slot)) begin
+      fail($sformatf(
+           "redirect won by %s %0d/%0d, expected %s %0d/%0d",
+           redirect.src.name(),
+           redirect.ftq.entry,
+           redirect.slot,
+           drv_src.name(),
+           drv_ftq.entry,
+           drv_slot
+           ));
+    end
+    if (drv_any) src_count[drv_src]++;
+
+    // Blocks written into the FTQ
+    if (p2_pred[0].valid) begin
+      if (hc_pending && cycle > hc_cycle) begin
+        hist_snap_t want;
+        ras_top_t   want_top;
+        want = hs_snap(hc_state);
+        want.ptr = p2_pred[0].snap.ptr;
+        want_top = hs_top(hc_state);
+        hist_checks++;
+        if (p2_pred[0].start != hc_start)
+          fail($sformatf(
+               "first block after redirect starts at %h, expected %h", p2_pred[0].start, hc_start));
+        if (p2_pred[0].snap != want)
+          fail($sformatf(
+               "block %h: history fold %h/%h/%h path %h, expected %h/%h/%h path %h",
+               hc_start,
+               p2_pred[0].snap.fold_idx,
+               p2_pred[0].snap.fold_tag,
+               p2_pred[0].snap.fold_tag2,
+               p2_pred[0].snap.phist,
+               want.fold_idx,
+               want.fold_tag,
+               want.fold_tag2,
+               want.phist
+               ));
+        if (ras_top != want_top)
+          fail($sformatf(
+               "block %h: stack top %h %h %h, expected %h %h %h",
+               hc_start,
+               ras_top.top[0],
+               ras_top.top[1],
+               ras_top.top[2],
+               want_top.top[0],
+               want_top.top[1],
+               want_top.top[2]
+               ));
+        if (hc_entry_known && ftq_wr_idx.entry != hc_entry)
+          fail($sformatf(
+               "block %h written to FTQ entry %0d, expected %0d",
+               hc_start,
+               ftq_wr_idx.entry,
+               hc_entry
+               ));
+        hc_pending = 1'b0;
+      end
+      written_since_redirect[ftq_wr_idx.entry] = 1'b1;
+      written_start[ftq_wr_idx.entry] = p2_pred[0].start;
+      foreach (blocks[i]) begin
+        if (blocks[i].need_write && blocks[i].entry == ftq_wr_idx.entry) begin
+          blocks[i].need_write = 1'b0;
+          if (p2_pred[0].start != blocks[i].start)
+            fail($sformatf("restart block %h written as %h", blocks[i].start, p2_pred[0].start));
+        end
+      end
+    end
+    if (p2_pred[1].valid) fail("second block of a pair written in single-block mode");
+
+    // New fetch blocks: the restart first, then the FTQ's requests
+    if (restart.valid) begin
+      blk_rec b;
+      if (!restart_expected) fail($sformatf("unexpected restart at %h", restart.pc));
+      else if (restart.pc != restart_pc)
+        fail($sformatf("restart at %h, expected %h", restart.pc, restart_pc));
+      // The predictor may have written the block while the restart waited for an entry
+      b = new_block(
+          restart.pc,
+          restart.ftq.entry,
+          !(written_since_redirect[restart.ftq.entry] &&
+                      written_start[restart.ftq.entry] == restart.pc)
+      );
+      restart_expected = 1'b0;
+      if (cycle > hc_cycle + 1) restart_waits++;
+    end
+    if (fetch_req.valid && fetch_ready && !drv_any) begin
+      if (restart_expected) begin
+        fail($sformatf("fetch request for entry %0d before the restart", fetch_req.entry));
+      end else begin
+        if (fetch_req.blk_valid != 2'b01) fail("fetch request with a second block");
+        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0));
+      end
+    end
+
+    // Event pulses, privilege and the unused second position
+    if (ev_redirect_be != (drv_any && drv_src == SRC_BE) ||
+        ev_redirect_dec != (drv_any && drv_src == SRC_DEC) ||
+        ev_redirect_align != (drv_any && drv_src == SRC_ALIGN))
+      fail($sformatf(
+           "redirect events %0b%0b%0b do not name the winner",
+           ev_redirect_be,
+           ev_redirect_dec,
+           ev_redirect_align
+           ));
+    if (ev_misselect) fail("misselect event in single-block mode");
+    if (priv != PRIV_M) fail($sformatf("privilege %s, every redirect sets M", priv.name()));
+    if (align_rd[1].valid) fail("FTQ position 1 read as valid");
+
+    // Coverage
+    if (probe.valid && probe_ready) probes++;
+    if (l0.hit) l0_hits++;
+    if (ev_override) overrides++;
+    if (ftq_stall) stall_cycles++;
+  endtask
+
+  // Retire the youngest block whose instructions all executed
+  task automatic do_retire();
+    blk_rec cand;
+    int     upto;
+    retire_valid <= 1'b0;
+    cand = null;
+    upto = -1;
+    foreach (blocks[i]) begin
+      if (!blocks[i].aligned || blocks[i].executed < blocks[i].insts.size()) break;
+      if (blocks[i].insts.size() > 0) begin
+        cand = blocks[i];
+        upto = i;
+      end
+    end
+    if (cand == null || retire_hold || $urandom_range(0, 99) < retire_skip_pct) return;
+    retire_valid <= 1'b1;
+    retire_ftq   <= '{entry: cand.entry, pos: 1'b0};
+    for (int i = 0; i <= upto; i++) void'(blocks.pop_front());
+    retired_blocks += upto + 1;
+    last_retired = cand;
+    last_retire_cycle = cycle;
+  endtask
+
+  // Back end: execute in order against the golden path, redirect on the first difference
+  task automatic do_back_end(output bit valid, output be_redirect_t rd, output blk_rec named,
+                             output int keep, output pc_t target);
+    int n;
+    valid = 1'b0;
+    rd = '0;
+    named = null;
+    n = 0;
+
+    // Interrupt after the youngest retired instruction, with nothing executed beyond it
+    if (irq_after_req && last_retired != null && !gold.in_handler) begin
+      bit idle;
+      idle = 1'b1;
+      foreach (blocks[i]) if (blocks[i].executed > 0) idle = 1'b0;
+      if (idle && last_retired.insts.size() > 0) begin
+        fe_inst_t x;
+        x = last_retired.insts[last_retired.insts.size()-1];
+        valid = 1'b1;
+        rd.kind = RD_TRAP;
+        rd.ftq = '{entry: last_retired.entry, pos: 1'b0};
+        rd.slot = slot_t'(x.slot);
+        rd.taken = x.taken;
+        rd.after = 1'b1;
+        rd.target = XLEN'(VECTOR_PC);
+        rd.priv = PRIV_M;
+        named = last_retired;
+        keep = last_retired.insts.size();
+        target = VECTOR_PC;
+        gold.trap(VECTOR_PC);
+        irq_after_req = 1'b0;
+        irq_after_count++;
+        return;
+      end
+    end
+    if (be_freeze || irq_after_req) return;
+
+    // Redirect at the youngest block of a full FTQ once everything in it has executed
+    if (youngest_req && ftq_stall_seen() && blocks.size() > 0) begin
+      blk_rec y;
+      bit     drained;
+      y = blocks[blocks.size()-1];
+      drained = 1'b1;
+      foreach (blocks[i])
+      if (!blocks[i].aligned || blocks[i].executed < blocks[i].insts.size()) drained = 1'b0;
+      if (drained && y.insts.size() > 0) begin
+        fe_inst_t x;
+        x = y.insts[y.insts.size()-1];
+        valid = 1'b1;
+        rd.kind = RD_BRANCH;
+        rd.ftq = '{entry: y.entry, pos: 1'b0};
+        rd.slot = slot_t'(x.slot);
+        rd.taken = x.taken;
+        rd.target = XLEN'(gold.pc);
+        rd.priv = PRIV_M;
+        named = y;
+        keep = y.insts.size();
+        target = gold.pc;
+        youngest_req = 1'b0;
+        youngest_count++;
+        return;
+      end
+    end
+
+    foreach (blocks[b]) begin
+      if (!blocks[b].aligned) return;
+      while (blocks[b].executed < blocks[b].insts.size()) begin
+        fe_inst_t x;
+        bit       taken;
+        pc_t      next;
+        bit       mret;
+        x = blocks[b].insts[blocks[b].executed];
+        if (x.ready + RESOLVE > cycle + 1 || n >= BE_WIDTH) return;
+        n++;
+        rd.ftq  = '{entry: blocks[b].entry, pos: 1'b0};
+        rd.slot = slot_t'(x.slot);
+        rd.priv = PRIV_M;
+        named   = blocks[b];
+
+        // Interrupt before this instruction
+        if (irq_req && !gold.in_handler) begin
+          if (x.pc != gold.pc)
+            fail($sformatf("executing %h, committed path is at %h", x.pc, gold.pc));
+          valid = 1'b1;
+          rd.kind = RD_TRAP;
+          rd.target = XLEN'(VECTOR_PC);
+          keep = blocks[b].executed;
+          target = VECTOR_PC;
+          gold.trap(VECTOR_PC);
+          irq_req = 1'b0;
+          irq_count++;
+          return;
+        end
+
+        if (x.pc != gold.pc) begin
+          fail($sformatf(
+               "block %0d slot %0d delivers %h, committed path is at %h",
+               blocks[b].entry,
+               x.slot,
+               x.pc,
+               gold.pc
+               ));
+          // Resynchronise so one fault does not cascade
+          valid = 1'b1;
+          rd.kind = RD_TRAP;
+          rd.target = XLEN'(gold.pc);
+          keep = blocks[b].executed;
+          target = gold.pc;
+          return;
+        end
+        if (!gold.step(taken, next, mret)) begin
+          fail($sformatf("committed path left the program at %h", x.pc));
+          return;
+        end
+        blocks[b].executed++;
+        keep = blocks[b].executed;
+
+        if (mret) begin
+          valid = 1'b1;
+          rd.kind = RD_TRAP_RET;
+          rd.target = XLEN'(next);
+          blocks[b].insts[keep-1].taken = 1'b0;
+          blocks[b].insts[keep-1].ras = RAS_NONE;
+          target = next;
+          trap_ret_count++;
+          return;
+        end
+        if (x.pred_next != next || inject_req) begin
+          valid = 1'b1;
+          rd.kind = RD_BRANCH;
+          rd.taken = taken;
+          rd.target = XLEN'(next);
+          blocks[b].insts[keep-1].taken = taken;
+          blocks[b].insts[keep-1].pred_next = next;
+          blocks[b].insts[keep-1].ras = taken ? x.actual_ras : RAS_NONE;
+          target = next;
+          if (x.pred_next != next && x.stype == SLOT_RET) be_ret_redirects++;
+          if (x.pred_next != next && x.stype == SLOT_ICALL) be_icall_redirects++;
+          inject_req = 1'b0;
+          return;
+        end
+      end
+    end
+  endtask
+
+  longint last_stall_cycle;
+  function automatic bit ftq_stall_seen();
+    return cycle - last_stall_cycle < 4;
+  endfunction
+
+  // Align: slot contents, misfetch checks and the instructions handed on
+  task automatic do_align(output bit valid, output int_redirect_t rd, output blk_rec blk,
+                          output align_actual_t actual, output int keep, output pc_t target,
+                          output bit has_dec, output dec_pending_t dec);
+    ftq_pred_t                    pred;
+    int                           last_slot;
+    int                           nslots;
+    pc_t                          half;
+    bit                           mismatch;
+    bit                           done;
+    bit                           use_carry;
+    int                           long_slot;
+    prog_inst_t                   inst;
+    int                           last_complete;
+    pc_t                          after_last;
+    logic       [FTQ_ENTRY_W-1:0] prev_idx;
+    valid = 1'b0;
+    has_dec = 1'b0;
+    rd = '0;
+    actual = '0;
+    blk = null;
+    keep = 0;
+
+    foreach (blocks[i]) begin
+      if (!blocks[i].aligned) begin
+        blk = blocks[i];
+        break;
+      end
+    end
+    prev_idx = rd_idx_prev;
+    rd_idx_prev = align_rd_idx[0].entry;
+    if (blk == null) return;
+
+    // Hold the read index for two cycles, so a registered read port has answered too
+    align_rd_idx[0] <= '{entry: blk.entry, pos: 1'b0};
+    align_rd_idx[1] <= '{entry: blk.entry, pos: 1'b1};
+    if (blk.fetched + FETCH_LAT > cycle || blk.need_write || prev_idx != blk.entry ||
+        align_rd_idx[0].entry != blk.entry || !align_rd[0].valid || align_rd[0].start != blk.start) begin
+      blk = null;
+      return;
+    end
+    pred = align_rd[0];
+    blk.pred = pred;
+    blk.next_pc = pred.next;
+    nslots = int'(pred.nslots);
+    last_slot = pred.exit_valid ? int'(pred.exit_slot) : nslots - 1;
+    if (nslots != int'(lk_pred_model::block_slots(blk.start)))
+      fail($sformatf("block %h read with %0d slots", blk.start, nslots));
+    if (chain_known && blk.start != last_next_pc)
+      fail($sformatf(
+           "block %h in entry %0d does not follow the previous block (next %h)",
+           blk.start,
+           blk.entry,
+           last_next_pc
+           ));
+
+    actual.valid = 1'b1;
+    actual.ftq   = '{entry: blk.entry, pos: 1'b0};
+    for (int s = 0; s <= last_slot; s++) actual.known[s] = 1'b1;
+    for (int s = 0; s < SLOTS; s++) actual.types[s] = SLOT_NONE;
+
+    if (prev_exit_call && prog.decode(blk.start).stype == SLOT_RET) callret_pairs++;
+
+    use_carry = carry_valid && carry_inst.pc + 2 == blk.start;
+    carry_valid = 1'b0;
+    half = use_carry ? blk.start + 2 : blk.start;
+    mismatch = 1'b0;
+    done = 1'b0;
+    long_slot = -1;
+    last_complete = -1;
+    after_last = blk.start + pc_t'(2 * nslots);
+    while (!done) begin
+      int       ls;
+      int       first;
+      fe_inst_t fe;
+      if (use_carry) begin
+        inst = carry_inst;
+        use_carry = 1'b0;
+        ls = 0;
+        first = 0;
+        straddles++;
+      end else begin
+        if (int'((half - blk.start) >> 1) > last_slot) break;
+        inst = prog.decode(half);
+        first = int'((half - blk.start) >> 1);
+        ls = first + inst.len - 1;
+      end
+      half = inst.pc + pc_t'(2 * inst.len);
+
+      // Instruction running past the cut
+      if (ls > last_slot) begin
+        if (!pred.exit_valid) begin
+          carry_valid = 1'b1;
+          carry_inst  = inst;
+          after_last  = inst.pc;
+          for (int s = first; s <= last_slot; s++) if (is_cond(pred.types[s])) mismatch = 1'b1;
+        end else begin
+          valid = 1'b1;
+          rd.slot = slot_t'(last_slot);
+          rd.refetch = 1'b1;
+          rd.clear_slots = 2'(inst.len);
+          rd.target = inst.pc;
+          target = inst.pc;
+          refetch_count++;
+          if (inst.pc == blk.start) false_first++;
+        end
+        break;
+      end
+
+      // First halves of a 32-bit instruction hold no transfer
+      for (int s = first; s < ls; s++) if (is_cond(pred.types[s])) mismatch = 1'b1;
+      actual.types[ls]   = inst.stype;
+      actual.offsets[ls] = inst.target[LINE_OFF_W-1:1];
+      if (inst.stype inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG}) long_slot = ls;
+
+      fe.pc = inst.pc;
+      fe.len = inst.len;
+      fe.slot = ls;
+      fe.kind = inst.kind;
+      fe.stype = inst.stype;
+      fe.actual_ras = inst.ras;
+      fe.taken = 1'b0;
+      fe.pred_next = inst.pc + pc_t'(2 * inst.len);
+      fe.ras = RAS_NONE;
+      fe.ready = cycle + 1;
+
+      if (pred.exit_valid && ls == last_slot) begin
+        // The predicted exit
+        if (inst.stype == SLOT_NONE) begin
+          valid = 1'b1;
+          rd.slot = slot_t'(ls);
+          rd.refetch = 1'b1;
+          rd.clear_slots = 2'(inst.len);
+          rd.target = inst.pc;
+          target = inst.pc;
+          refetch_count++;
+          if (inst.pc == blk.start || (inst.pc + 2 == blk.start && inst.len == 2)) false_first++;
+          break;
+        end
+        fe.taken = 1'b1;
+        fe.pred_next = pred.next;
+        fe.ras = pred.ras_op;
+        if (inst.ras != pred.ras_op || mismatch) begin
+          valid = 1'b1;
+          rd.slot = slot_t'(ls);
+          rd.taken = 1'b1;
+          rd.ras_op = inst.ras;
+          rd.target = pred.next;
+          target = pred.next;
+          fe.ras = inst.ras;
+        end
+        blk.insts.push_back(fe);
+        if (inst.kind inside {K_JAL, K_COND} && inst.target != pred.next) begin
+          has_dec = 1'b1;
+          dec.blk = blk;
+          dec.idx = blk.insts.size() - 1;
+          dec.target = inst.target;
+          dec.ras = inst.ras;
+          dec.due = cycle + 1 + DEC_LAT;
+        end
+        done = 1'b1;
+      end else begin
+        if (inst.kind == K_JAL) begin
+          // Unpredicted direct jump
+          fe.taken = 1'b1;
+          fe.pred_next = inst.target;
+          fe.ras = inst.ras;
+          blk.insts.push_back(fe);
+          valid = 1'b1;
+          rd.slot = slot_t'(ls);
+          rd.taken = 1'b1;
+          rd.ras_op = inst.ras;
+          rd.target = inst.target;
+          target = inst.target;
+          for (int s = ls + 1; s < SLOTS; s++) actual.known[s] = 1'b0;
+          done = 1'b1;
+        end else begin
+          if (is_cond(pred.types[ls]) != (inst.kind == K_COND)) mismatch = 1'b1;
+          blk.insts.push_back(fe);
+          last_complete = ls;
+        end
+      end
+    end
+
+    // Conditionals differ in a block that falls through: cut after its last whole instruction
+    if (!valid && mismatch && !pred.exit_valid && last_complete >= 0) begin
+      valid = 1'b1;
+      rd.slot = slot_t'(last_complete);
+      rd.taken = 1'b0;
+      rd.target = after_last;
+      target = after_last;
+      carry_valid = 1'b0;
+    end
+
+    if (long_slot >= 0) begin
+      prog_inst_t l;
+      l = prog.decode(blk.insts[0].pc);
+      foreach (blk.insts[i]) begin
+        if (blk.insts[i].slot == long_slot) l = prog.decode(blk.insts[i].pc);
+      end
+      actual.long_valid  = 1'b1;
+      actual.long_target = l.target;
+      actual.long_slot   = slot_t'(long_slot);
+    end
+
+    rd.valid = valid;
+    rd.ftq = '{entry: blk.entry, pos: 1'b0};
+    keep = blk.insts.size();
+    if (!valid) blk.next_pc = pred.next;
+  endtask
+
+  // One cycle of the fetch side and the back end
+  task automatic step();
+    bit            be_valid;
+    be_redirect_t  be_rd;
+    blk_rec        be_blk;
+    int            be_keep;
+    pc_t           be_target;
+    bit            dec_valid;
+    dec_pending_t  dec;
+    bit            al_valid;
+    int_redirect_t al_rd;
+    blk_rec        al_blk;
+    align_actual_t al_actual;
+    int            al_keep;
+    pc_t           al_target;
+    bit            al_has_dec;
+    dec_pending_t  al_dec;
+    int_redirect_t dec_rd;
+
+    observe();
+    if (ftq_stall) last_stall_cycle = cycle;
+
+    // Retire, then the back end, decode and align for the next cycle
+    do_retire();
+    do_back_end(be_valid, be_rd, be_blk, be_keep, be_target);
+
+    dec_valid = 1'b0;
+    dec_rd = '0;
+    if (dec_queue.size() > 0 && dec_queue[0].due <= cycle + 1) begin
+      dec = dec_queue.pop_front();
+      dec_valid = 1'b1;
+      dec_rd.valid = 1'b1;
+      dec_rd.ftq = '{entry: dec.blk.entry, pos: 1'b0};
+      dec_rd.slot = slot_t'(dec.blk.insts[dec.idx].slot);
+      dec_rd.taken = 1'b1;
+      dec_rd.ras_op = dec.ras;
+      dec_rd.target = dec.target;
+    end
+
+    do_align(al_valid, al_rd, al_blk, al_actual, al_keep, al_target, al_has_dec, al_dec);
+
+    // Two sources in one cycle on request
+    if (double_req && al_valid && !be_valid && !dec_valid) begin
+      inject_req = 1'b1;
+      do_back_end(be_valid, be_rd, be_blk, be_keep, be_target);
+      inject_req = 1'b0;
+      if (be_valid) begin
+        double_req = 1'b0;
+      end
+    end
+    if (int'(be_valid) + int'(dec_valid) + int'(al_valid) > 1) double_count++;
+
+    // Drive this cycle's redirects
+    be_redirect_valid <= be_valid;
+    be_redirect <= be_rd;
+    dec_redirect <= dec_rd;
+    align_redirect <= al_rd;
+    align_actual[0] <= al_actual;
+    align_actual[1] <= '0;
+
+    // The winner's effect
+    drv_any = be_valid || dec_valid || al_valid;
+    if (al_blk != null && !be_valid && !dec_valid) begin
+      al_blk.aligned = 1'b1;
+      prev_exit_call = al_blk.insts.size() > 0 && al_blk.insts[al_blk.insts.size()-1].ras == RAS_PUSH;
+      al_blk.entry_state = tail_state;
+      tail_state = al_blk.after();
+      last_next_pc = al_blk.next_pc;
+      chain_known = 1'b1;
+      if (al_has_dec) dec_queue.push_back(al_dec);
+    end else if (al_blk != null) begin
+      al_blk.insts.delete();
+    end
+    if (be_valid) begin
+      drv_src  = SRC_BE;
+      drv_ftq  = be_rd.ftq;
+      drv_slot = be_rd.slot;
+      apply_redirect(be_blk, be_keep, be_target);
+    end else if (dec_valid) begin
+      blk_rec b;
+      b = dec.blk;
+      drv_src = SRC_DEC;
+      drv_ftq = dec_rd.ftq;
+      drv_slot = dec_rd.slot;
+      b.insts[dec.idx].taken = 1'b1;
+      b.insts[dec.idx].pred_next = dec.target;
+      b.insts[dec.idx].ras = dec.ras;
+      apply_redirect(b, dec.idx + 1, dec.target);
+    end else if (al_valid) begin
+      drv_src  = SRC_ALIGN;
+      drv_ftq  = al_rd.ftq;
+      drv_slot = al_rd.slot;
+      apply_redirect(al_blk, al_keep, al_target);
+    end
+
+    // Fetch backpressure, CSR writes
+    fetch_ready <= ($urandom_range(0, 99) >= fetch_stall_pct);
+    probe_ready <= ($urandom_range(0, 3) != 0);
+    csr_valid <= csr_req;
+    csr.addr <= CSR_FECTL;
+    csr.data <= csr_data;
+    csr_req = 1'b0;
+
+    if (cycle - last_retire_cycle > RETIRE_TIMEOUT && !retire_hold) begin
+      fail($sformatf("no block retired for %0d cycles", RETIRE_TIMEOUT));
+      dump_state();
+      last_retire_cycle = cycle;
+    end
+  endtask
+
+  function automatic void dump_state();
+    $display("  restart expected %0b at %h, next entry %0d, golden pc %h, fetch req %0b/%0d",
+             restart_expected, restart_pc, next_entry, gold.pc, fetch_req.valid, fetch_req.entry);
+    foreach (blocks[i]) begin
+      if (i < 6)
+        $display(
+            "  block seq %0d entry %0d start %h aligned %0b wait %0b insts %0d executed %0d",
+            blocks[i].seq,
+            blocks[i].entry,
+            blocks[i].start,
+            blocks[i].aligned,
+            blocks[i].need_write,
+            blocks[i].insts.size(),
+            blocks[i].executed
+        );
+    end
+    $display("  align read %0b %h", align_rd[0].valid, align_rd[0].start);
+  endfunction
+
+  // Inputs idle
+  task automatic drive_idle();
+    be_redirect_valid <= 1'b0;
+    be_redirect <= '0;
+    dec_redirect <= '0;
+    align_redirect <= '0;
+    align_actual <= '0;
+    align_rd_idx <= '0;
+    retire_valid <= 1'b0;
+    retire_ftq <= '0;
+    csr_valid <= 1'b0;
+    csr <= '0;
+    fetch_ready <= 1'b0;
+    probe_ready <= 1'b0;
+  endtask
+
+  initial
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+      if (!rst_n) begin
+        harness_reset();
+        drive_idle();
+        last_retire_cycle = cycle;
+        if (releasing && reset_redirect_req) begin
+          // Takes effect in the first cycle after reset
+          be_redirect_valid <= 1'b1;
+          be_redirect <= '{
+              kind: RD_TRAP,
+              ftq: '0,
+              slot: '0,
+              taken: 1'b0,
+              after: 1'b0,
+              target: XLEN'(MAIN_PC),
+              priv: PRIV_M,
+              sfence: '0
+          };
+          drv_any = 1'b1;
+          drv_src = SRC_BE;
+          drv_ftq = '0;
+          drv_slot = '0;
+          restart_pc = MAIN_PC;
+          hc_start = MAIN_PC;
+          gold.reset(MAIN_PC);
+          reset_redirect_req = 1'b0;
+          reset_redirects++;
+        end
+      end else begin
+        step();
+      end
+    end
+
+  // Directed cases
+  task automatic run_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_until_retired(int n, int limit);
+    int start;
+    start = retired_blocks;
+    for (int i = 0; i < limit && retired_blocks < start + n; i++) @(posedge clk);
+    if (retired_blocks < start + n)
+      fail($sformatf("fewer than %0d blocks retired in %0d cycles", n, limit));
+  endtask
+
+  // The harness sees releasing in the last cycle of reset
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    run_cycles(RESET_CYCLES - 1);
+    releasing <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    releasing <= 1'b0;
+    resets_done++;
+  endtask
+
+  task automatic case_random_traffic(int n);
+    fetch_stall_pct = 20;
+    retire_skip_pct = 30;
+    run_cycles(n);
+  endtask
+
+  task automatic case_l0_off_and_on();
+    int hits;
+    int over;
+    hits = l0_hits;
+    over = overrides;
+    csr_data = 64'h2;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(1500);
+    csr_data = 64'h0;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(1500);
+    if (l0_hits == hits) fail("no L0 hit after the L0 was turned back on");
+    if (overrides == over) fail("no override seen");
+  endtask
+
+  task automatic case_pred_off();
+    csr_data = 64'h1;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(1500);
+    csr_data = 64'h0;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(500);
+  endtask
+
+  task automatic case_redirects();
+    repeat (20) begin
+      run_cycles($urandom_range(20, 60));
+      inject_req = 1'b1;
+    end
+    repeat (20) begin
+      run_cycles($urandom_range(20, 60));
+      double_req = 1'b1;
+    end
+    run_cycles(200);
+    double_req = 1'b0;
+  endtask
+
+  task automatic case_update_queue_burst();
+    repeat (4) begin
+      retire_hold = 1'b1;
+      run_cycles(120);
+      retire_hold = 1'b0;
+      retire_skip_pct = 0;
+      retire_bursts++;
+      run_cycles(300);
+    end
+    retire_skip_pct = 30;
+  endtask
+
+  task automatic case_ftq_full();
+    int count;
+    // Redirect at the youngest block of a full FTQ, then a second one before anything retires
+    retire_hold = 1'b1;
+    fetch_stall_pct = 0;
+    count = youngest_count;
+    run_cycles(200);
+    youngest_req = 1'b1;
+    for (int i = 0; i < 400 && youngest_req; i++) @(posedge clk);
+    run_cycles(100);
+    youngest_req = 1'b1;
+    for (int i = 0; i < 400 && youngest_req; i++) @(posedge clk);
+    run_cycles(100);
+    youngest_req = 1'b0;
+    retire_hold = 1'b0;
+    fetch_stall_pct = 20;
+    wait_until_retired(50, 3000);
+    if (youngest_count < count + 2)
+      fail("fewer than two redirects at the youngest block of a full FTQ");
+  endtask
+
+  task automatic case_interrupts();
+    repeat (5) begin
+      run_cycles($urandom_range(100, 300));
+      irq_req = 1'b1;
+    end
+    repeat (5) begin
+      run_cycles($urandom_range(100, 300));
+      retire_skip_pct = 0;
+      irq_after_req   = 1'b1;
+      for (int i = 0; i < 500 && irq_after_req; i++) @(posedge clk);
+      if (irq_after_req) fail("interrupt after the youngest retired block never sent");
+      irq_after_req = 1'b0;
+    end
+    retire_skip_pct = 30;
+    run_cycles(500);
+  endtask
+
+  task automatic case_reset_mid_traffic();
+    run_cycles($urandom_range(50, 400));
+    do_reset();
+    run_cycles(WALK_WAIT + 800);
+    reset_redirect_req = 1'b1;
+    run_cycles($urandom_range(50, 400));
+    do_reset();
+    run_cycles(WALK_WAIT + 1500);
+  endtask
+
+  int unsigned mon_compared;
+  int unsigned mon_mismatched;
+
+  initial begin
+    prog = new();
+    gen  = new(prog);
+    gen.build();
+    gold = new(prog);
+    $display("[tb_pred] program of %0d instructions", prog.insts.size());
+    cycle = 0;
+    next_seq = 0;
+    errors = 0;
+    fetch_stall_pct = 20;
+    retire_skip_pct = 30;
+    retire_hold = 1'b0;
+    be_freeze = 1'b0;
+    irq_req = 1'b0;
+    irq_after_req = 1'b0;
+    inject_req = 1'b0;
+    double_req = 1'b0;
+    youngest_req = 1'b0;
+    csr_req = 1'b0;
+    csr_data = '0;
+    reset_redirect_req = 1'b0;
+    releasing = 1'b0;
+    satp_sv39 = 1'b0;
+    rd_idx_prev = '0;
+    last_stall_cycle = -100;
+    rst_n = 1'b0;
+    drive_idle();
+    run_cycles(RESET_CYCLES);
+    rst_n <= 1'b1;
+    run_cycles(WALK_WAIT);
+
+    case_random_traffic(6000);
+    case_l0_off_and_on();
+    case_redirects();
+    case_update_queue_burst();
+    case_ftq_full();
+    case_interrupts();
+    case_pred_off();
+    case_random_traffic(3000);
+    case_reset_mid_traffic();
+    case_random_traffic(2000);
+
+    // Final checks
+    u_pred_mon.report(mon_compared, mon_mismatched);
+    $display("[tb_pred] %0d cycles, %0d blocks retired, %0d history checks", cycle, retired_blocks,
+             hist_checks);
+    $display("[tb_pred] redirects: back end %0d, decode %0d, align %0d, two or more at once %0d",
+             src_count[SRC_BE], src_count[SRC_DEC], src_count[SRC_ALIGN], double_count);
+    $display("[tb_pred] refetch %0d (first instruction %0d), back-end ret %0d icall %0d",
+             refetch_count, false_first, be_ret_redirects, be_icall_redirects);
+    $display("[tb_pred] interrupts %0d, after retired %0d, mret %0d, straddles %0d", irq_count,
+             irq_after_count, trap_ret_count, straddles);
+    $display(
+        "[tb_pred] L0 hits %0d, overrides %0d, FTQ stall cycles %0d, youngest %0d, restart waits %0d",
+        l0_hits, overrides, stall_cycles, youngest_count, restart_waits);
+    $display("[tb_pred] resets %0d with redirect in first cycle %0d, retire bursts %0d",
+             resets_done, reset_redirects, retire_bursts);
+    $display("[tb_pred] call then return blocks %0d, probes %0d", callret_pairs, probes);
+    if (mon_compared < MIN_COMPARES) fail($sformatf("only %0d blocks compared", mon_compared));
+    if (hist_checks < MIN_HIST_CHECKS) fail($sformatf("only %0d history checks", hist_checks));
+    if (retired_blocks < MIN_RETIRED) fail($sformatf("only %0d blocks retired", retired_blocks));
+    if (src_count[SRC_BE] == 0 || src_count[SRC_DEC] == 0 || src_count[SRC_ALIGN] == 0)
+      fail("a redirect source never won");
+    if (double_count == 0) fail("no cycle with two redirect sources");
+    if (false_first == 0) fail("no false exit in a first instruction");
+    if (be_ret_redirects == 0) fail("no mispredicted return");
+    if (be_icall_redirects == 0) fail("no mispredicted indirect call");
+    if (irq_after_count == 0) fail("no interrupt after the youngest retired block");
+    if (straddles == 0) fail("no instruction straddling two blocks");
+    if (callret_pairs == 0) fail("no return block right after a call block");
+    if (probes == 0) fail("no prefetch probe");
+    if (errors == 0 && mon_mismatched == 0) $display("[tb_pred] PASS");
+    else
+      $display(
+          "[tb_pred] FAIL: %0d testbench errors, %0d model mismatches", errors, mon_mismatched
+      );
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(2 * MAX_CYCLES);
+    $error("[tb_pred] watchdog: %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+endmodule
