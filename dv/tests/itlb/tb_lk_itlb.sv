@@ -1,0 +1,842 @@
+// lk_itlb testbench with its own Sv39 page table, L2 TLB and PMP model
+
+module tb_lk_itlb;
+  import lk_pkg::*;
+
+  localparam int CLOCK_HALF_PERIOD = 5;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int FILL_GRACE = 2;
+  localparam int AGENTS = 2;
+  localparam int AGENT_FETCHES = 400;
+  localparam int MAX_L2_LAT = 12;
+  localparam int MAX_PRINTED_PER_KEY = 4;
+
+  // Fewer would mean the traffic went wrong, not that the ITLB is right
+  localparam int MIN_CHECKS = 20000;
+  localparam int MIN_HITS = 3000;
+  localparam int MIN_FILLS = 300;
+  localparam int MIN_SFENCE = 40;
+  localparam int MIN_SAME_CYCLE_DROPS = 5;
+  localparam int MIN_PAGE_FAULTS = 200;
+  localparam int MIN_ACCESS_FAULTS = 200;
+
+  // Page table: ASIDs and leaves
+  localparam logic [ASID_W-1:0] ASID_A = 16'd5;
+  localparam logic [ASID_W-1:0] ASID_B = 16'd6;
+  localparam logic [PPN_W-1:0] RAM_PPN = 44'h80000;
+
+  typedef struct {
+    logic [ASID_W-1:0] asid;
+    logic              g;
+    int                level;
+    logic [VPN_W-1:0]  vpn;
+    logic [PPN_W-1:0]  ppn;
+    logic              u;
+    logic              x;
+    int                cycle;
+  } entry_t;
+
+  typedef struct {
+    logic [VPN_W-1:0] vpn;
+    bit               fresh;
+    int               cycle;
+  } fault_rec_t;
+
+  typedef struct {
+    logic [L2TLB_ID_W-1:0] id;
+    logic [VPN_W-1:0]      vpn;
+    logic [ASID_W-1:0]     asid;
+    int                    due;
+    bit                    dropped;
+  } l2_pending_t;
+
+  logic clk;
+  logic rst_n;
+  logic csr_valid;
+  csr_write_t csr;
+  priv_e priv;
+  redirect_t redirect;
+  logic satp_sv39;
+  logic sv39;
+  tlb_lookup_t [ITLB_PORTS-1:0] lookup;
+  tlb_result_t [ITLB_PORTS-1:0] result;
+  tlb_miss_t miss;
+  logic miss_ready;
+  logic l2_req_valid;
+  logic l2_req_ready;
+  l2tlb_req_t l2_req;
+  logic l2_resp_valid;
+  l2tlb_resp_t l2_resp;
+  logic ev_miss;
+
+  lk_itlb u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_csr_valid    (csr_valid),
+      .i_csr          (csr),
+      .i_priv         (priv),
+      .i_redirect     (redirect),
+      .o_satp_sv39    (satp_sv39),
+      .o_sv39         (sv39),
+      .i_lookup       (lookup),
+      .o_result       (result),
+      .i_miss         (miss),
+      .o_miss_ready   (miss_ready),
+      .o_l2_req_valid (l2_req_valid),
+      .i_l2_req_ready (l2_req_ready),
+      .o_l2_req       (l2_req),
+      .i_l2_resp_valid(l2_resp_valid),
+      .i_l2_resp      (l2_resp),
+      .o_ev_miss      (ev_miss)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_PERIOD) clk = ~clk;
+  end
+
+  // Page table contents, one leaf per VPN and ASID
+  entry_t leaves[$];
+  logic [VPN_W-1:0] fault_vpns[$];
+  logic [VPN_W-1:0] pool[$];
+
+  // Reference state
+  logic [3:0] satp_mode;
+  logic [ASID_W-1:0] satp_asid;
+  logic [7:0] pmpcfg[PMP_ENTRIES];
+  logic [53:0] pmpaddr[PMP_ENTRIES];
+  entry_t installed[$];
+  fault_rec_t records[$];
+  l2_pending_t pending[$];
+  int fills_since_flush;
+  int cycle;
+  int priv_changed;
+  int errors;
+  int err_by_key[string];
+  int hit_by_kind[string];
+  int must_hits;
+  int checks;
+  int hits;
+  int fills;
+  int sfences;
+  int same_cycle_drops;
+  int page_faults;
+  int access_faults;
+  int ev_count;
+  int req_count;
+  int accepted_unsent;
+  int resp_seen[AGENTS];
+  bit in_sfence_cycle;
+
+  // Stimulus controls
+  priv_e priv_list[3] = '{PRIV_M, PRIV_S, PRIV_U};
+  bit sfence_all_req;
+  int l2_ready_pct;
+  int sfence_pct;
+  int same_cycle_pct;
+  bit quiet;
+  tlb_lookup_t agent_lookup[ITLB_PORTS];
+  tlb_miss_t agent_miss[AGENTS];
+  bit agent_miss_done[AGENTS];
+  logic [VPN_W-1:0] locked[AGENTS];
+  bit lock_valid[AGENTS];
+
+  function automatic void fail(string key, string msg);
+    errors++;
+    if (err_by_key.exists(key)) err_by_key[key]++;
+    else err_by_key[key] = 1;
+    if (err_by_key[key] <= MAX_PRINTED_PER_KEY) $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic bit covers(int level, logic [VPN_W-1:0] base, logic [VPN_W-1:0] vpn);
+    return (base >> (9 * level)) == (vpn >> (9 * level));
+  endfunction
+
+  function automatic logic [PPN_W-1:0] leaf_ppn(entry_t e, logic [VPN_W-1:0] vpn);
+    logic [PPN_W-1:0] mask;
+    mask = (44'd1 << (9 * e.level)) - 1;
+    return (e.ppn & ~mask) | ({17'd0, vpn} & mask);
+  endfunction
+
+  // PMA and PMP on one physical page
+  function automatic bit pma_ok(logic [PPN_W-1:0] ppn);
+    logic [PADDR_W-1:0] pa;
+    pa = {ppn, 12'd0};
+    for (int r = 0; r < PMA_REGIONS; r++)
+    if (pa >= PMA_BASE[r] && pa < PMA_BASE[r] + PMA_SIZE[r]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit pmp_ok(logic [PPN_W-1:0] ppn, priv_e mode);
+    logic [57:0] lo;
+    logic [57:0] hi;
+    logic [57:0] pa;
+    int ones;
+    pa = {2'b00, ppn, 12'd0};
+    for (int i = 0; i < PMP_ENTRIES; i++) begin
+      case (pmpcfg[i][4:3])
+        2'd1: begin
+          lo = (i == 0) ? 58'd0 : {2'b00, pmpaddr[i-1], 2'b00};
+          hi = {2'b00, pmpaddr[i], 2'b00};
+        end
+        2'd3: begin
+          ones = 0;
+          while (ones < 54 && pmpaddr[i][ones]) ones++;
+          lo = {2'b00, pmpaddr[i] & ~((54'd1 << ones) - 1), 2'b00};
+          hi = lo + (58'd1 << (ones + 3));
+        end
+        default: continue;
+      endcase
+      if (pa >= lo && pa < hi) begin
+        if (mode == PRIV_M && !pmpcfg[i][7]) return 1;
+        return pmpcfg[i][2];
+      end
+    end
+    return mode == PRIV_M;
+  endfunction
+
+  // Expected lookup outcome: must_hit, may_hit, ppn, fault
+  typedef struct {
+    bit               must_hit;
+    bit               may_hit;
+    bit               check_ppn;
+    logic [PPN_W-1:0] ppn;
+    fault_e           fault;
+    string            what;
+  } expect_t;
+
+  function automatic expect_t expect_lookup(tlb_lookup_t l);
+    expect_t x;
+    x = '{must_hit: 0, may_hit: 0, check_ppn: 0, ppn: '0, fault: FAULT_NONE, what: "miss"};
+    if (!l.valid) return x;
+
+    // Translation off
+    if (satp_mode != 4'd8 || priv == PRIV_M) begin
+      x.must_hit = 1;
+      x.may_hit = 1;
+      x.what = "bare";
+      x.ppn = {17'd0, l.vpn};
+      if (l.va_hi) x.fault = FAULT_ACCESS;
+      else if (!pma_ok(x.ppn) || !pmp_ok(x.ppn, priv)) x.fault = FAULT_ACCESS;
+      else x.check_ppn = 1;
+      return x;
+    end
+
+    // Sv39
+    if (l.va_hi != l.vpn[VPN_W-1]) begin
+      x.must_hit = 1;
+      x.may_hit = 1;
+      x.fault = FAULT_PAGE;
+      x.what = "non-canonical";
+      return x;
+    end
+    foreach (installed[i]) begin
+      entry_t e;
+      e = installed[i];
+      if ((e.g || e.asid == satp_asid) && covers(e.level, e.vpn, l.vpn)) begin
+        x.may_hit = 1;
+        x.must_hit = (cycle >= e.cycle + FILL_GRACE) && (fills_since_flush <= ITLB_ENTRIES);
+        x.ppn = leaf_ppn(e, l.vpn);
+        x.what = $sformatf("leaf level %0d asid %0d g %0d", e.level, e.asid, e.g);
+        if (!e.x || (priv == PRIV_U && !e.u) || (priv == PRIV_S && e.u)) x.fault = FAULT_PAGE;
+        else if (!pma_ok(x.ppn) || !pmp_ok(x.ppn, priv)) x.fault = FAULT_ACCESS;
+        else x.check_ppn = 1;
+        return x;
+      end
+    end
+    foreach (records[i]) begin
+      if (records[i].vpn == l.vpn) begin
+        x.may_hit = 1;
+        x.must_hit = records[i].fresh && (cycle >= records[i].cycle + FILL_GRACE);
+        x.fault = FAULT_PAGE;
+        x.what = "fault record";
+        return x;
+      end
+    end
+    return x;
+  endfunction
+
+  // Page-table walk of the L2 model
+  function automatic l2tlb_resp_t walk(l2_pending_t p);
+    l2tlb_resp_t r;
+    r = '0;
+    r.id = p.id;
+    r.fault = 1'b1;
+    foreach (leaves[i]) begin
+      if ((leaves[i].g || leaves[i].asid == p.asid) && covers(
+              leaves[i].level, leaves[i].vpn, p.vpn
+          )) begin
+        r.fault = 1'b0;
+        r.level = 2'(leaves[i].level);
+        r.ppn = leaves[i].ppn;
+        r.g = leaves[i].g;
+        r.u = leaves[i].u;
+        r.x = leaves[i].x;
+        r.r = 1'b1;
+        return r;
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic void apply_sfence(sfence_t s);
+    entry_t keep[$];
+    fault_rec_t keep_rec[$];
+    foreach (installed[i]) begin
+      entry_t e;
+      bit hit_addr;
+      bit hit_asid;
+      e = installed[i];
+      hit_addr = !s.addr_valid || covers(e.level, e.vpn, s.addr[38:12]);
+      hit_asid = !s.asid_valid || (!e.g && e.asid == s.asid);
+      if (!(hit_addr && hit_asid)) keep.push_back(e);
+    end
+    installed = keep;
+    foreach (records[i]) begin
+      if (s.addr_valid && records[i].vpn != s.addr[38:12]) begin
+        records[i].fresh = 0;
+        keep_rec.push_back(records[i]);
+      end
+    end
+    records = keep_rec;
+    foreach (pending[i]) pending[i].dropped = 1;
+    if (!s.addr_valid && !s.asid_valid) fills_since_flush = 0;
+  endfunction
+
+  function automatic void write_csr_model(csr_write_t w);
+    if (w.addr == CSR_SATP) begin
+      satp_mode = w.data[63:60];
+      satp_asid = w.data[59:44];
+    end else if (w.addr == CSR_PMPCFG0 || w.addr == CSR_PMPCFG0 + 12'd2) begin
+      for (int k = 0; k < 8; k++) begin
+        int i;
+        i = (w.addr == CSR_PMPCFG0) ? k : k + 8;
+        if (!pmpcfg[i][7]) pmpcfg[i] = w.data[8*k+:8];
+      end
+    end else if (w.addr >= CSR_PMPADDR0 && w.addr < CSR_PMPADDR0 + PMP_ENTRIES) begin
+      int i;
+      bit lock_by_next;
+      i = int'(w.addr - CSR_PMPADDR0);
+      lock_by_next = (i + 1 < PMP_ENTRIES) && pmpcfg[i+1][7] && (pmpcfg[i+1][4:3] == 2'd1);
+      if (!pmpcfg[i][7] && !lock_by_next) pmpaddr[i] = w.data[53:0];
+    end
+  endfunction
+
+  function automatic void reset_model();
+    satp_mode = 4'd0;
+    satp_asid = '0;
+    foreach (pmpcfg[i]) begin
+      pmpcfg[i]  = '0;
+      pmpaddr[i] = '0;
+    end
+    installed.delete();
+    records.delete();
+    pending.delete();
+    fills_since_flush = 0;
+    accepted_unsent   = 0;
+  endfunction
+
+  // Monitor: results, requests, responses, CSR and sfence effects
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+    if (!rst_n) begin
+      if (l2_req_valid !== 1'b0) fail("reset", "o_l2_req_valid high in reset");
+      reset_model();
+    end else begin
+      // Mode outputs
+      if (satp_sv39 !== (satp_mode == 4'd8))
+        fail("satp_sv39", $sformatf("o_satp_sv39 %b, satp mode %0d", satp_sv39, satp_mode));
+      if (cycle > priv_changed + 1 && sv39 !== (satp_mode == 4'd8 && priv != PRIV_M))
+        fail("sv39", $sformatf("o_sv39 %b, satp mode %0d priv %0d", sv39, satp_mode, priv));
+
+      // Lookup results
+      in_sfence_cycle = redirect.valid && redirect.kind == RD_SFENCE;
+      if (cycle > priv_changed + 1 && !in_sfence_cycle) begin
+        for (int p = 0; p < ITLB_PORTS; p++) begin
+          expect_t x;
+          string   where;
+          x = expect_lookup(lookup[p]);
+          where = $sformatf(
+              "port %0d va_hi %b vpn %h (%s, priv %0d, asid %0d)",
+              p,
+              lookup[p].va_hi,
+              lookup[p].vpn,
+              x.what,
+              priv,
+              satp_asid
+          );
+          checks++;
+          if (result[p].hit === 1'b1) begin
+            hits++;
+            if (hit_by_kind.exists(x.what)) hit_by_kind[x.what]++;
+            else hit_by_kind[x.what] = 1;
+            if (x.must_hit) must_hits++;
+            if (!x.may_hit) fail({"hit ", x.what}, {where, ": hit, expected a miss"});
+            else begin
+              if (result[p].fault !== x.fault)
+                fail({"fault ", x.what}, $sformatf(
+                     "%s: fault %s, expected %s", where, result[p].fault.name(), x.fault.name()));
+              if (x.check_ppn && result[p].ppn !== x.ppn)
+                fail({"ppn ", x.what}, $sformatf(
+                     "%s: ppn %h, expected %h", where, result[p].ppn, x.ppn));
+              if (x.fault == FAULT_PAGE) page_faults++;
+              if (x.fault == FAULT_ACCESS) access_faults++;
+            end
+          end else if (result[p].hit === 1'b0) begin
+            if (x.must_hit) fail({"miss ", x.what}, {where, ": miss, expected a hit"});
+          end else begin
+            fail("x", {where, ": hit unknown"});
+          end
+        end
+      end
+
+      // Miss accepted
+      if (miss.valid && miss_ready === 1'b1) begin
+        accepted_unsent++;
+        for (int a = 0; a < AGENTS; a++)
+        if (agent_miss[a].valid && agent_miss[a].vpn == miss.vpn) agent_miss_done[a] = 1;
+      end
+
+      // L2 request
+      if (ev_miss === 1'b1) ev_count++;
+      if (l2_req_valid === 1'b1 && l2_req_ready) begin
+        l2_pending_t p;
+        req_count++;
+        accepted_unsent--;
+        if (accepted_unsent < 0) fail("request", "L2 request without a miss");
+        foreach (pending[i])
+        if (pending[i].id == l2_req.id)
+          fail("request", $sformatf("request ID %0d reused while outstanding", l2_req.id));
+        if (pending.size() >= 2) fail("request", "more than two requests outstanding");
+        if (l2_req.asid !== satp_asid)
+          fail("request", $sformatf("request ASID %0d, satp ASID %0d", l2_req.asid, satp_asid));
+        p.id = l2_req.id;
+        p.vpn = l2_req.vpn;
+        p.asid = l2_req.asid;
+        p.due = cycle + $urandom_range(MAX_L2_LAT, 1);
+        p.dropped = 0;
+        pending.push_back(p);
+      end
+
+      // L2 response
+      if (l2_resp_valid) begin
+        int idx;
+        idx = -1;
+        foreach (pending[i]) if (pending[i].id == l2_resp.id) idx = i;
+        if (idx < 0) begin
+          fail("tb", "response without request");
+        end else begin
+          l2_pending_t p;
+          p = pending[idx];
+          pending.delete(idx);
+
+          // How many fault records the ITLB keeps is open, so only the newest must answer
+          foreach (records[i]) records[i].fresh = 0;
+          for (int a = 0; a < AGENTS; a++) if (lock_valid[a] && locked[a] == p.vpn) resp_seen[a]++;
+          if (in_sfence_cycle) same_cycle_drops++;
+          else if (!p.dropped) begin
+            if (l2_resp.fault) begin
+              fault_rec_t r;
+              r.vpn   = p.vpn;
+              r.fresh = 1;
+              r.cycle = cycle;
+              records.push_back(r);
+            end else begin
+              entry_t e;
+              e.asid = p.asid;
+              e.g = l2_resp.g;
+              e.level = int'(l2_resp.level);
+              e.vpn = p.vpn;
+              e.ppn = l2_resp.ppn;
+              e.u = l2_resp.u;
+              e.x = l2_resp.x;
+              e.cycle = cycle;
+              installed.push_back(e);
+              fills++;
+              fills_since_flush++;
+            end
+          end
+        end
+      end
+
+      // Updates seen at this edge take effect in the next cycle
+      if (in_sfence_cycle) begin
+        sfences++;
+        apply_sfence(redirect.sfence);
+      end else if (redirect.valid) begin
+        foreach (records[i]) records[i].fresh = 0;
+      end
+      if (csr_valid) write_csr_model(csr);
+    end
+  end
+
+  // L2 TLB, rename-side sfence and the shared miss port
+  always @(posedge clk) begin
+    #1;
+    l2_resp_valid = 1'b0;
+    l2_resp = '0;
+    redirect = '0;
+    miss = '0;
+    l2_req_ready = ($urandom_range(99) < l2_ready_pct);
+    if (rst_n && sfence_all_req) begin
+      redirect.valid = 1'b1;
+      redirect.src   = SRC_BE;
+      redirect.kind  = RD_SFENCE;
+      redirect.priv  = priv;
+      sfence_all_req = 0;
+    end else if (rst_n) begin
+      int due[$];
+      due.delete();
+      foreach (pending[i]) if (cycle >= pending[i].due) due.push_back(i);
+      if (due.size() != 0) begin
+        int pick;
+        pick = due[$urandom_range(due.size()-1)];
+        l2_resp_valid = 1'b1;
+        l2_resp = walk(pending[pick]);
+        if (!quiet && $urandom_range(99) < same_cycle_pct && accepted_unsent == 0 && !l2_req_valid)
+          redirect = make_sfence();
+      end else if (!quiet && $urandom_range(
+              999
+          ) < sfence_pct && accepted_unsent == 0 && !l2_req_valid) begin
+        redirect = make_sfence();
+      end
+      if (!redirect.valid) begin
+        for (int a = 0; a < AGENTS; a++) begin
+          if (agent_miss[a].valid && !agent_miss_done[a]) begin
+            miss = agent_miss[a];
+            break;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < ITLB_PORTS; p++) lookup[p] = agent_lookup[p];
+  end
+
+  function automatic redirect_t make_sfence();
+    redirect_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.src = SRC_BE;
+    r.kind = RD_SFENCE;
+    r.priv = priv;
+    r.sfence.addr_valid = $urandom_range(1);
+    r.sfence.addr = {25'd0, pool[$urandom_range(pool.size()-1)], 12'h123};
+    r.sfence.asid_valid = $urandom_range(1);
+    r.sfence.asid = $urandom_range(1) ? ASID_A : ASID_B;
+    return r;
+  endfunction
+
+  // Page table used by the Sv39 phases
+  task automatic build_page_table();
+    entry_t e;
+    leaves.delete();
+    pool.delete();
+    fault_vpns.delete();
+    e = '{asid: ASID_A, g: 0, level: 0, vpn: '0, ppn: '0, u: 0, x: 1, cycle: 0};
+
+    // 4 KiB pages of both ASIDs, some user, some without X, one outside the PMA
+    for (int k = 0; k < 8; k++) begin
+      e.asid = ASID_A;
+      e.vpn = 27'h00100 + k;
+      e.ppn = RAM_PPN + 44'h100 + k;
+      e.u = (k % 3 == 1);
+      e.x = (k != 5);
+      leaves.push_back(e);
+      e.asid = ASID_B;
+      e.ppn = RAM_PPN + 44'h200 + k;
+      e.u = (k % 3 == 2);
+      e.x = (k != 6);
+      leaves.push_back(e);
+      pool.push_back(27'h00100 + k);
+    end
+    e.asid = ASID_A;
+    e.vpn = 27'h00120;
+    e.ppn = 44'h3000;
+    e.u = 0;
+    e.x = 1;
+    leaves.push_back(e);
+    pool.push_back(e.vpn);
+
+    // A global page
+    e.g   = 1;
+    e.vpn = 27'h00140;
+    e.ppn = RAM_PPN + 44'h300;
+    leaves.push_back(e);
+    pool.push_back(e.vpn);
+    e.g = 0;
+
+    // 2 MiB pages, one per ASID
+    e.level = 1;
+    e.asid = ASID_A;
+    e.vpn = 27'h00400;
+    e.ppn = RAM_PPN + 44'h400;
+    e.u = 0;
+    leaves.push_back(e);
+    e.asid = ASID_B;
+    e.ppn = RAM_PPN + 44'h600;
+    e.u = 1;
+    leaves.push_back(e);
+    pool.push_back(27'h00400);
+    pool.push_back(27'h00537);
+
+    // 1 GiB pages, in the upper half of the address space
+    e.level = 2;
+    e.asid = ASID_A;
+    e.vpn = 27'h7fc0000;
+    e.ppn = RAM_PPN;
+    e.u = 0;
+    leaves.push_back(e);
+    e.asid = ASID_B;
+    e.u = 1;
+    leaves.push_back(e);
+    pool.push_back(27'h7fc0000);
+    pool.push_back(27'h7fd2345);
+
+    // Unmapped pages give an L2 fault
+    for (int k = 0; k < 3; k++) begin
+      fault_vpns.push_back(27'h00180 + k);
+      pool.push_back(27'h00180 + k);
+    end
+  endtask
+
+  function automatic bit same_leaf(logic [VPN_W-1:0] a, logic [VPN_W-1:0] b);
+    foreach (leaves[i])
+    if (covers(leaves[i].level, leaves[i].vpn, a) && covers(leaves[i].level, leaves[i].vpn, b))
+      return 1;
+    return a == b;
+  endfunction
+
+  task automatic step();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic write_csr(logic [11:0] addr, logic [63:0] data);
+    csr_valid = 1'b1;
+    csr.addr  = addr;
+    csr.data  = data;
+    step();
+    csr_valid = 1'b0;
+  endtask
+
+  task automatic set_priv(priv_e p);
+    priv = p;
+    priv_changed = cycle;
+    step();
+  endtask
+
+  // One fetch agent: look up, miss, wait for the fill, look up again
+  task automatic agent(int a, int fetches);
+    for (int n = 0; n < fetches; n++) begin
+      logic [VPN_W-1:0] vpn;
+      bit ok;
+      int tries;
+
+      // Pick a page that the other agent is not filling
+      do begin
+        vpn = pool[$urandom_range(pool.size()-1)];
+        if (vpn >= 27'h400 && vpn < 27'h600) vpn = 27'h400 + ($urandom_range(511));
+        if (vpn >= 27'h7fc0000) vpn = 27'h7fc0000 + $urandom_range(27'h3ffff);
+        ok = 1;
+        for (int b = 0; b < AGENTS; b++)
+        if (b != a && lock_valid[b] && same_leaf(locked[b], vpn)) ok = 0;
+      end while (!ok);
+      locked[a] = vpn;
+      lock_valid[a] = 1;
+
+      tries = 0;
+      while (tries < 4) begin
+        int start;
+        agent_lookup[a] = '{valid: 1'b1, va_hi: vpn[VPN_W-1], vpn: vpn};
+        step();
+        step();
+        if (result[a].hit === 1'b1) break;
+        agent_lookup[a] = '0;
+        agent_miss_done[a] = 0;
+        agent_miss[a] = '{valid: 1'b1, vpn: vpn};
+        while (!agent_miss_done[a]) step();
+        agent_miss[a] = '0;
+        start = resp_seen[a];
+        repeat (4 * MAX_L2_LAT + 20) begin
+          if (resp_seen[a] != start) break;
+          step();
+        end
+        repeat (FILL_GRACE) step();
+        tries++;
+      end
+      agent_lookup[a] = '0;
+      lock_valid[a]   = 0;
+      repeat ($urandom_range(3)) step();
+    end
+  endtask
+
+  // Random lookups on the third port
+  task automatic background(int cycles);
+    repeat (cycles) begin
+      logic [VPN_W-1:0] vpn;
+      vpn = pool[$urandom_range(pool.size()-1)];
+      if ($urandom_range(7) == 0) vpn = $urandom;
+      agent_lookup[2] = '{
+          valid: $urandom_range(7) != 0,
+          va_hi: vpn[VPN_W-1] ^ ($urandom_range(15) == 0),
+          vpn: vpn
+      };
+      step();
+    end
+    agent_lookup[2] = '0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (3) step();
+    rst_n = 1'b1;
+    step();
+  endtask
+
+  // Bare and M-mode: PMA, PMP entries, lock
+  task automatic bare_phase();
+    logic [VPN_W-1:0] vpns[$];
+    vpns = '{
+        27'h1,
+        27'h2,
+        27'h0,
+        27'h80000,
+        27'h80123,
+        27'hfffff,
+        27'h100000,
+        27'h7ffffff,
+        27'h3000
+    };
+    quiet = 1;
+    for (int mode = 0; mode < 4; mode++) begin
+      case (mode)
+        0: ;
+        1: begin
+          // TOR over the low RAM pages with X, NAPOT 64 KiB without X on top
+          write_csr(CSR_PMPADDR0 + 0, 64'(56'h8000_8000 >> 2));
+          write_csr(CSR_PMPADDR0 + 1, 64'((56'h8000_0000 >> 2) | 54'h1fff));
+          write_csr(CSR_PMPADDR0 + 2, 64'(56'h1_0000_0000 >> 2));
+          write_csr(CSR_PMPCFG0, 64'h00_0d_1b_0d);
+        end
+        2: begin
+          // Lock entry 1: M-mode now sees its missing X, and rewrites are ignored
+          write_csr(CSR_PMPCFG0, 64'h00_0d_9b_0d);
+          write_csr(CSR_PMPCFG0, 64'h00_0d_1f_0d);
+          write_csr(CSR_PMPADDR0 + 1, 64'h3f_ffff_ffff_ffff);
+        end
+        default: begin
+          // The satp mode alone does not translate in M-mode
+          write_csr(CSR_SATP, {4'd8, ASID_A, 44'h1234});
+        end
+      endcase
+      foreach (priv_list[k]) begin
+        set_priv(priv_list[k]);
+        for (int rep = 0; rep < 40; rep++) begin
+          foreach (vpns[i]) begin
+            for (int p = 0; p < ITLB_PORTS; p++) begin
+              logic [VPN_W-1:0] v;
+              v = vpns[(i+p)%vpns.size()] + ((rep % 4 == 3) ? 27'(rep) : 27'd0);
+              agent_lookup[p] = '{valid: (rep % 8) != 7, va_hi: (rep % 5 == 4), vpn: v};
+            end
+            step();
+          end
+        end
+      end
+    end
+    foreach (agent_lookup[p]) agent_lookup[p] = '0;
+  endtask
+
+  // Sv39 in S and U mode with traffic from two agents
+  task automatic sv39_phase(priv_e mode, logic [ASID_W-1:0] asid, int fetches);
+    quiet = 0;
+    write_csr(CSR_PMPADDR0, 64'h3f_ffff_ffff_ffff);
+    write_csr(CSR_PMPCFG0, 64'h0d);
+    write_csr(CSR_SATP, {4'd8, asid, 44'h0_0008_0000});
+    set_priv(mode);
+    fork
+      agent(0, fetches);
+      agent(1, fetches);
+      background(fetches * 12);
+    join
+    // Drain the L2 before the next phase changes the ASID
+    quiet = 1;
+    while (pending.size() != 0 || accepted_unsent != 0) step();
+    write_csr(CSR_SATP, {4'd8, asid ^ 16'd3, 44'h0_0008_0000});
+    redirect_sfence_all();
+  endtask
+
+  task automatic redirect_sfence_all();
+    sfence_all_req = 1;
+    while (sfence_all_req) step();
+    step();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    csr_valid = 1'b0;
+    csr = '0;
+    priv = PRIV_M;
+    priv_changed = 0;
+    l2_ready_pct = 70;
+    sfence_pct = 15;
+    same_cycle_pct = 25;
+    quiet = 1;
+    sfence_all_req = 0;
+    foreach (agent_lookup[p]) agent_lookup[p] = '0;
+    foreach (agent_miss[a]) begin
+      agent_miss[a] = '0;
+      lock_valid[a] = 0;
+      resp_seen[a]  = 0;
+    end
+    build_page_table();
+    do_reset();
+
+    // Lookup with valid low and translation off after reset
+    bare_phase();
+
+    // Sv39 phases, each from reset so no PMP lock survives
+    do_reset();
+    sv39_phase(PRIV_S, ASID_A, AGENT_FETCHES);
+    sv39_phase(PRIV_U, ASID_B, AGENT_FETCHES);
+    sv39_phase(PRIV_S, ASID_B, AGENT_FETCHES);
+    sv39_phase(PRIV_U, ASID_A, AGENT_FETCHES);
+
+    // Sv39 without a PMP entry: every translated page faults in S-mode
+    do_reset();
+    write_csr(CSR_SATP, {4'd8, ASID_A, 44'h0_0008_0000});
+    set_priv(PRIV_S);
+    quiet = 0;
+    fork
+      agent(0, 40);
+      agent(1, 40);
+    join
+    quiet = 1;
+    while (pending.size() != 0 || accepted_unsent != 0) step();
+    repeat (5) step();
+
+    foreach (hit_by_kind[key]) $display("hits %6d  %s", hit_by_kind[key], key);
+    foreach (err_by_key[key]) $display("mismatches %6d  %s", err_by_key[key], key);
+    $display("hits that were required %0d", must_hits);
+    $display(
+        "checks %0d, hits %0d, fills %0d, sfences %0d, same-cycle drops %0d, page faults %0d, access faults %0d, requests %0d, miss events %0d",
+        checks, hits, fills, sfences, same_cycle_drops, page_faults, access_faults, req_count,
+        ev_count);
+    if (ev_count != req_count)
+      fail("events", $sformatf("%0d miss events for %0d L2 requests", ev_count, req_count));
+    if (checks < MIN_CHECKS) fail("count", "too few lookups checked");
+    if (hits < MIN_HITS) fail("count", "too few hits");
+    if (fills < MIN_FILLS) fail("count", "too few fills");
+    if (sfences < MIN_SFENCE) fail("count", "too few sfences");
+    if (same_cycle_drops < MIN_SAME_CYCLE_DROPS) fail("count", "too few same-cycle sfence drops");
+    if (page_faults < MIN_PAGE_FAULTS) fail("count", "too few page faults");
+    if (access_faults < MIN_ACCESS_FAULTS) fail("count", "too few access faults");
+    if (errors != 0) $error("tb_lk_itlb: %0d errors", errors);
+    else $display("tb_lk_itlb: passed");
+    $finish;
+  end
+
+endmodule
