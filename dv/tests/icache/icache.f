@@ -1,0 +1,12 @@
+rtl/pkg/lk_pkg.sv
+rtl/pkg/lk_icache_pkg.sv
+-f rtl/common.f
+-f rtl/macros_sim.f
+rtl/units/lk_icache_data.sv
+rtl/units/lk_icache_meta.sv
+rtl/units/lk_icache_fill.sv
+rtl/units/lk_icache.sv
+dv/tests/icache/tb_lk_icache_pkg.sv
+dv/tests/icache/tb_lk_icache_tlb.sv
+dv/tests/icache/tb_lk_icache_axi.sv
+dv/tests/icache/tb_lk_icache.sv
