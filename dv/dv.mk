@@ -45,7 +45,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  $(if $(TB_IRQ_HANDLER),+IRQ_HANDLER=$(TB_IRQ_HANDLER)) \
 	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(RUN_ARGS) > $(TB_LOG) 2>&1; \
 	  status=$$?; \
-	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|AXI|reset)' $(TB_LOG); \
+	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|PRED|AXI|reset)' $(TB_LOG); \
 	  if [ $$status -ne 0 ]; then \
 	    echo "$(TB_PROG) seed $(SEED): simulator exit $$status, first errors:"; \
 	    grep -m 5 -E '^(ERROR|FATAL)' $(TB_LOG); \

@@ -209,7 +209,26 @@ module tb_ifu;
     while (u_be.satp_out.size() != 0) u_l2tlb.set_satp(u_be.satp_out.pop_front());
   end
 
+  // Predictor reference model, compared on every block written into the FTQ
+  lk_pred_monitor u_pred_mon (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_p2_pred    (u_dut.u_ftq.i_p2_pred),
+      .i_p2         (u_dut.u_hist.o_p2),
+      .i_pred_enable(u_dut.u_hist.o_pred_enable),
+      .i_ras_top    (u_dut.u_ras_ind.o_ras_top),
+      .i_dir_upd    (u_dut.u_hist.o_dir_upd),
+      .i_btb_upd    (u_dut.u_hist.o_btb_upd),
+      .i_ind_upd    (u_dut.u_hist.o_ind_upd)
+  );
+
   final begin
+    int unsigned pred_compared;
+    int unsigned pred_mismatched;
+    u_pred_mon.report(pred_compared, pred_mismatched);
+    $display("tb_ifu: PRED %0d lookups compared with the reference model, %0d mismatched",
+             pred_compared, pred_mismatched);
+    if (pred_compared == 0) $error("tb_ifu: the predictor reference model compared no lookup");
     $display(
         "tb_ifu: AXI %0d refills, at most %0d outstanding; L2 TLB %0d walks, at most %0d outstanding",
         u_mon.refills, u_mon.max_refills, u_mon.walks, u_mon.max_walks);
