@@ -25,25 +25,30 @@ First review
      - high
      - Align compares the conditionals before the exit with the predicted ones and on a difference
        redirects to the block's next start with the actual count.
-     - Not yet run: top-level history check after every redirect from a cold predictor
+     - Every top-level run (``top_*`` in ``make test``) starts from a cold predictor and checks
+       history against the committed path after every back-end redirect
    * - 2
      - Two exits of one block reach the same target (``if (a && b)``). B2's start matches FP(B1)
        but its history update does not, so B2 is checkpointed with a wrong history.
      - high
      - Override and misselect compare the history updates as well as the start.
-     - Not yet run: predictor unit test with two exits to one target
+     - The history update is part of the L0 claim check in ``lk_bp_sel`` and of every lookup the
+       reference model compares (``pred_cluster_*``, ``top_*``). A directed case with two exits to
+       one target is not written yet
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
        same holds for a mispredicted return's pop.
      - high
      - After the checkpoint is restored, the redirected instruction's own stack action is applied.
-     - Not yet run: return-stack check after every redirect on the interpreter kernel
+     - ``top_interp``, ``top_recurse`` and ``pred_cluster_*`` (mispredicted indirect calls and
+       returns) check the return stack after every redirect
    * - 4
      - With retire held and the FTQ full, a mispredict at the youngest block frees nothing, so the
        restart has no entry.
      - high
      - The predictor stalls while only one entry is free.
-     - Not yet run: directed test holding retire with a full FTQ
+     - ``pred_cluster_s1`` (redirect at the youngest block of a full FTQ), ``top_fence_full``,
+       ``top_sfence_full``
    * - 5
      - A restart made of the rest of the block plus the precomputed alternate start misselects by
        construction.
@@ -57,46 +62,50 @@ First review
      - high
      - A dropped buffer takes no waiters and forwards nothing. A miss on its line waits until it
        frees. A last beat in the fence.i cycle counts as dropped.
-     - Not yet run: cache unit test and fence.i with the FTQ full and fills outstanding
+     - ``icache_fence`` (fence.i with fills outstanding and on a last beat), ``top_fence_full``
    * - 7
      - A false exit slot that is the first half of a 32-bit instruction restarts fetch at the
        upper half and loses the instruction.
      - high
      - Restart at the start of the instruction that holds the false slot.
-     - Not yet run: self-modifying kernel
+     - ``top_selfmod`` runs false exits from patched code. A false slot on the first half of a
+       32-bit instruction is not yet shown by a directed test
    * - 8
      - Sv39 code that falls through the top of the lower half wraps into kernel addresses or
        reports the wrong PC.
      - high
      - PCs are 40 bits inside the unit and leaving the canonical range faults.
-     - Not yet run: directed tests at the top of the Sv39 lower half and past 2^39 in Bare mode
+     - ``itlb_seed1`` (bit 39 differing from bit 38 under Sv39, a Bare PC at or above 2^39). The
+       top-level fall-through at the top of the Sv39 lower half is not yet run
    * - 9
      - An indirect table indexed by the exit address and path history needs P2's directions in P0.
      - high
      - Path history takes target bits of taken transfers. The index hashes the block start with
        path history, both known in P0.
-     - Index function in the specification. Not yet run: synthesis timing of the P0 index path
+     - Index function in the specification, checked on every lookup by the reference model.
+       ``make synth`` times the whole design (see the README)
    * - 10
      - P2 exit selection with two line adds and variable history folding in P0 takes 3.3 to 4.8 ns.
      - high
      - Line adds move to P1. Indices use the registered history of the previous block.
-     - Not yet run: synthesis timing of the L0 loop and the P2-to-P0 path
+     - ``make synth`` (see the README for the figure)
    * - 11
      - With a 22-cycle block lifetime a 32-block FTQ caps prediction near 1.45 blocks per cycle.
      - high
      - Each of the 32 entries holds a pair, 64 blocks with 64 recovery entries.
-     - Not yet run: fetch rate with RESOLVE=14 (needs dual-block prediction)
+     - ``make rates`` with RESOLVE=14. The target is missed while one block is predicted per
+       cycle (README known issues)
    * - 12
      - With the update queue over half full, updates take the RAMs after a redirect and the
        redirect latency exceeds 7 cycles.
      - high
      - The first lookup after any redirect always wins.
-     - Not yet run: redirect latency on the pointer-chasing kernel
+     - ``make rates``: 6 cycles on ptrchase, where most retirements update
    * - 13
      - Cache data of 32 lines by 528 bits per bank and way matches no macro.
      - medium
      - Data banked by half-line, one 64 x 256 macro per bank and way, 32 in all, parity in flops.
-     - Not yet run: synthesis macro count
+     - ``make synth``: 32 data macros of 64 x 256 and 4 tag macros
 
 Second review
 -------------
@@ -117,26 +126,28 @@ Second review
      - high
      - The false-exit redirect carries the length of the instruction, and the restart block's
        first prediction treats those slots as non-branch (``clear_slots``).
-     - Not yet run: directed test with an aliasing target-array entry
+     - ``pred_cluster_s1`` (false exits in a block's first instruction, each followed by progress)
    * - 15
      - A second redirect before anything retires finds no free FTQ entry for its restart block.
      - high
      - The squash happens at once and the restart is held until retirement frees an entry.
-     - Not yet run: directed test with retire held across two redirects
+     - ``pred_cluster_s1`` (a second redirect at a full FTQ before anything retires)
    * - 16
      - An interrupt with no instruction in flight has no live block to name, or loses the history
        bit and stack action of the last retired instruction.
      - high
      - The youngest retired block keeps its FTQ and recovery entries until a younger block
        retires. The redirect's ``after`` flag applies the named instruction's own effects.
-     - Not yet run: back-end model interrupting with an empty back end
+     - ``top_interp_irq``, ``top_recurse_irq_stall``, ``top_vm_sv39_lat`` and ``pred_cluster_s1``
+       (interrupts with ``after`` set naming the youngest retired block)
    * - 17
      - A jump patched into a call with the same target is not redirected, so no push is made and
        the return stack stays off by one.
      - high
      - Align compares the exit's stack action with the predicted one and redirects on a
        difference with the actual action.
-     - Not yet run: self-modifying kernel patching a jump into a call
+     - ``top_selfmod`` patches a jump into a call and checks the return stack after every
+       redirect
    * - 18
      - On an override the second block's line add comes after the first block's exit selection
        and the path exceeds the clock period.
