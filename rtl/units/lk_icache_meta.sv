@@ -63,12 +63,24 @@ module lk_icache_meta
     end
   end
 
+  // Hits update the replacement state one cycle late. The hit way is known only at the end
+  // of F1's tag compare, and the tree update behind it did not fit in the same cycle.
+  way_touch_t [IC_PAIR_HALVES-1:0] touch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_r <= '0;
+    end else begin
+      touch_r <= i_touch;
+    end
+  end
+
   // Replacement update, hits in pair order then the install
   always_comb begin
     plru_nxt = plru_r;
     for (int t = 0; t < IC_PAIR_HALVES; t++) begin
-      if (i_touch[t].valid) begin
-        plru_nxt[i_touch[t].set] = plru_touch(plru_nxt[i_touch[t].set], i_touch[t].way);
+      if (touch_r[t].valid) begin
+        plru_nxt[touch_r[t].set] = plru_touch(plru_nxt[touch_r[t].set], touch_r[t].way);
       end
     end
     if (i_install) begin
