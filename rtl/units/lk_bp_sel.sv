@@ -126,7 +126,19 @@ module lk_bp_sel
   assign o_l0_write.pair.upd[0] = upd[0];
   assign o_l0_write.pair.upd[1] = '0;
 
-  assign o_ev_override = correct && i_p2_claim.hit;
+  // Event pulses leave from a register, one cycle after the override, to keep the P2
+  // compare off the output port
+  logic override_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      override_r <= 1'b0;
+    end else begin
+      override_r <= correct && i_p2_claim.hit;
+    end
+  end
+
+  assign o_ev_override  = override_r;
   assign o_ev_misselect = 1'b0;
 
   logic unused_top;
@@ -144,7 +156,7 @@ module lk_bp_sel
   else $error("lk_bp_sel: blk_valid %b in P2", i_p2.blk_valid);
 
   a_override_is_correct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> o_correct.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> $past(o_correct.valid))
   else $error("lk_bp_sel: override without correction");
 
   a_correct_checks_claim :
