@@ -507,6 +507,7 @@ Redirect and restart
 * A retire that names a block older than one already retired is ignored.
 * The restart block's P0 is in the cycle after ``o_restart``, and its FTQ write three cycles after
   ``o_restart``.
+* The ``override`` event pulses one cycle after the P2 correction it counts.
 
 Fetch
 ~~~~~
@@ -517,7 +518,8 @@ Fetch
 * A miss that finds its line's buffer in the two install cycles re-reads the cache instead of
   joining. A miss that finds no free buffer re-reads until one frees.
 * Replacement is tree pseudo-LRU with invalid ways first (lowest invalid way). It is updated by
-  every fetch hit in pair order and by each install. Probe hits do not update it.
+  every fetch hit in pair order, one cycle after the hit, and then by each install. Probe hits do
+  not update it.
 * An ITLB fault sets every slot of the block to that fault. An AXI error sets ``FAULT_ACCESS`` on
   the valid slots that come from the bad line.
 * Probes are dropped on a redirect. A probe never joins or waits on a fill buffer.
