@@ -5,6 +5,7 @@
 #   ELAB_CMD, SYNTH_CMD, SYN_DIR, PNR_DIR, SDC_FILE, PNR_CONFIG.
 # Targets (each reads TOP and FILELIST):
 #   tools-sim      simulate, exit 1 on $error or a failed assertion
+#   tools-sim-build  compile and elaborate only
 #   tools-elab     refuse latches, loops, undriven and multiply driven nets
 #   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v
 #   tools-eqcheck  prove $(SYN_DIR)/out/net.v equal to the RTL
@@ -59,7 +60,7 @@ SYNTH_THREADS ?= $(NPROC)
 
 SYNTH_CMD = $(GATESYN) --top $(TOP) $(PARAMS) \
   $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
-  --sdc $(SDC_FILE) \
+  --sdc $(SDC_FILE) --sdc-dir $(dir $(SDC_FILE)) \
   $(foreach cell,$(DONT_USE),--dont-use '$(cell)') \
   --same-polarity --threads $(SYNTH_THREADS) \
   --stages $(SYN_DIR)/out/st \
@@ -83,7 +84,7 @@ quoted_list = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
 PNR_CONFIG ?= syn/config.mk
 PNR_DIR ?= build/pnr/$(TOP)
 
-.PHONY: tools-check-vars tools-sim tools-elab tools-synth tools-eqcheck tools-pnr tools-versions
+.PHONY: tools-check-vars tools-sim tools-sim-build tools-elab tools-synth tools-eqcheck tools-pnr tools-versions
 
 tools-check-vars:
 	@test -n "$(TOP)" || { echo "TOP is not set"; exit 1; }
@@ -92,6 +93,10 @@ tools-check-vars:
 tools-sim: tools-check-vars
 	$(SIM_CMD)
 
+# Compile and elaborate a testbench without running it
+tools-sim-build: tools-check-vars
+	$(POPPY) elab -f $(FILELIST) --top $(TOP) $(PARAMS)
+
 tools-elab: tools-check-vars
 	$(ELAB_CMD)
 
@@ -99,7 +104,10 @@ tools-synth: tools-check-vars
 	rm -rf $(SYN_DIR)/out
 	mkdir -p $(SYN_DIR)/out
 	$(SYNTH_CMD) > $(SYN_DIR)/synth.log 2>&1; \
-	  status=$$?; grep -E 'ERROR|Warning|FLOW-04[06]' $(SYN_DIR)/synth.log; exit $$status
+	  status=$$?; grep -E 'ERROR|Warning|FLOW-04[06]' $(SYN_DIR)/synth.log; \
+	  if grep -qE 'SDC-002|no path is timed' $(SYN_DIR)/synth.log; then \
+	    echo "constraints not fully read: timing was not checked"; exit 1; fi; \
+	  exit $$status
 
 # The checker wants its inputs one folder below its working folder, not behind a link
 tools-eqcheck: tools-check-vars
