@@ -18,6 +18,10 @@ ci: lint test elab
 include tools/tools.mk
 -include sw/sw.mk
 -include dv/dv.mk
+-include dv/tests/cases/cases.mk
+-include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
 
 # Lint
 lint: lint-verilator lint-slang
@@ -38,7 +42,7 @@ test:
 
 # Full-size synthesis and the layout flow
 synth:
-	$(MAKE) --no-print-directory tools-synth TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
+	$(MAKE) --no-print-directory tools-synth TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST) SDC_FILE=syn/lk_ifu_synth.sdc
 
 pnr:
 	$(MAKE) --no-print-directory tools-pnr TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
