@@ -42,6 +42,72 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 ## Features
 
+- One fetch block of up to 32 bytes predicted per cycle through a three-stage predictor (P0, P1,
+  P2) with a zero-bubble 64-entry L0 and a one-bubble P2 override. Every structure of the pair
+  scheme is in place (FTQ pair entries, two read copies of every table, position-1 paths), but
+  the select tables and the second block of a pair are not built yet.
+- Target array of 4,096 entries in four ways with per-slot types, near-block targets formed by
+  line-index adds in P1, and long targets. Base direction table of 4,096 entries with a two-bit
+  counter per halfword slot.
+- Global history shifted once per block, path history, folded histories for four tagged tables
+  (the tables themselves are not built yet), and a recovery entry for every in-flight block.
+- 32-entry return stack with per-block checkpoints and exact recovery, including the redirected
+  instruction's own push or pop. 512-entry indirect table indexed by block start and path history.
+- 32-entry FTQ of pairs with prefetch up to four lines ahead, restart held when no entry is free,
+  and the youngest retired block kept for interrupts with no instruction in flight.
+- Retire update queue with read-modify-write only for blocks that change a table. The first lookup
+  after a redirect always wins the RAMs.
+- 64 KiB four-way VIPT instruction cache in eight half-line banks (32 macros of 64 x 256), eight
+  fill buffers on AXI4 with one ID each, hit under miss, synonyms, fence.i drop rules and AXI
+  error faults. Parity is generated and stored, the parity check is not built yet.
+- 32-entry ITLB with 4 KiB, 2 MiB and 1 GiB pages, ASID, two L2 TLB misses, sfence.vma, PMP (16
+  entries) and PMA checks, and canonical-address faults on a 40-bit internal PC.
+- Aligner with stitching across blocks, lines and pages, misfetch redirects (unpredicted jump,
+  false exit, unknown conditionals, changed stack action) and a 24-instruction buffer.
+- Eight-wide RV64GC decode with compressed expansion, illegal-instruction marking and the
+  direct-target check.
+
 ## Measured results
 
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Fetch rate, loops | >= 6.5 | 1.30 | `make rates` |
+| Fetch rate, straight | >= 6.5 | 6.63 | `make rates` |
+| Fetch rate, average over the eight kernels | >= 4.0 | 2.01 | `make rates` |
+| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.91 / 2.36 / 0.83 / 0.76 / 0.32 / 0.95 | `make rates` |
+| Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
+| Misselects after warm-up | < 4% | not measured: one block per prediction | `make rates` |
+| Predictor lookups that differ from the reference model | 0 | 0 (about 14,000 to 46,000 per kernel run) | `make test` |
+| Kernels matching the golden path to the end | all | 8 of 8, 22 top-level runs | `make test` |
+| Cells, registers, area | | 431,981 cells, 55,726 registers, 162,847 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps | met with 6 ps to spare (estimate of the layout, reset untimed before placement) | `make synth` |
+| RAM macros | | 36 of 64 x 256, 16 of 256 x 256, 4 of 256 x 128, 2 of 256 x 64, 7 of 32 x 46 | `make synth` |
+
+The fetch rates come from runs with RESOLVE=14 and a back end that never stalls. On every kernel
+but straight, most cycles go to conditional mispredictions resolved 14 cycles after rename,
+which a base table of two-bit counters cannot avoid. The synthesis figures are for the design as
+it stands, which reads only one copy of each two-copy table, so synthesis removes the unused
+copy (16 instead of 32 target-array macros, for example).
+
+Place and route (`make pnr`), the equivalence check of a routed netlist and a gate-level run were
+not done.
+
 ## Known issues
+
+- Fetch rate misses its targets on every kernel but straight (table above). Dual-block selection,
+  the select tables and the tagged direction tables are not built yet.
+- Misselect rate cannot be measured until dual-block selection exists.
+- Timing is met only by the synthesis estimate, with 6 ps to spare. Place and route, the routed
+  netlist's equivalence check and the gate-level run of a release were not done, so the slow and
+  fast corners of a layout are not known.
+- The parity check with invalidate and refetch is not built, so `o_events.parity` never pulses.
+- The target array can hold one tag in two ways of a set after an allocation for a block whose
+  lookup missed. The lowest way is used. This wastes a way, it is not a correctness fault.
+- The history buffer stalls the predictor when more than 304 speculative history bits lie beyond
+  the oldest block a redirect can name.
+- The interrupt handler of the testbench must be straight-line code ending in mret, and
+  sfence.vma operands other than x0 are sent as a full flush, because the golden trace carries no
+  register values.
+- The top-level fall-through at the top of the Sv39 lower half, a false slot on the first half of
+  a 32-bit instruction, and a block pair in one bank have no directed top-level test yet.
+- Coverage, formal and mutant results: see below.
