@@ -13,7 +13,8 @@ module lk_pred_monitor
     input ras_top_t          i_ras_top,
     input dir_update_t       i_dir_upd,
     input btb_update_t       i_btb_upd,
-    input ind_update_t       i_ind_upd
+    input ind_update_t       i_ind_upd,
+    input l0_write_t         i_l0_write
 );
 
   // An update read at t writes at t+1 and is seen by lookups from t+2. A block in P2 at c was
@@ -28,7 +29,7 @@ module lk_pred_monitor
   } update_rec_t;
 
   pred_tables        model;
-  update_rec_t       pending        [$];
+  update_rec_t       pending           [$];
   longint            cycle;
   logic        [2:0] update_history;
   int unsigned       compares;
@@ -38,7 +39,12 @@ module lk_pred_monitor
   int unsigned       busy_lookups;
   int unsigned       same_row;
   int unsigned       update_cycles;
-  pc_t               recent_start   [$];
+  int unsigned       l0_checks;
+  int unsigned       l0_from_ftq;
+  int unsigned       l0_from_model;
+  int unsigned       l0_next_unchecked;
+  int unsigned       l0_mismatches;
+  pc_t               recent_start      [$];
 
   initial begin
     model = new();
@@ -51,6 +57,11 @@ module lk_pred_monitor
     busy_lookups = 0;
     same_row = 0;
     update_cycles = 0;
+    l0_checks = 0;
+    l0_from_ftq = 0;
+    l0_from_model = 0;
+    l0_next_unchecked = 0;
+    l0_mismatches = 0;
   end
 
   function automatic string show(pred_block_t blk);
@@ -114,6 +125,68 @@ module lk_pred_monitor
     end
   endfunction
 
+  // An L0 write must hold the pair that follows its key: the key's own next start and history
+  // update. The block written into the FTQ in the same cycle gives them when it is the key,
+  // otherwise the model's prediction of the block in P2. A P2 block that is not written has no
+  // snapshot on these ports, so its next start is left unchecked when it comes from the
+  // indirect table.
+  function automatic void check_l0_write(l0_write_t wr);
+    pc_t          want_next;
+    hist_upd_t    want_upd;
+    bit           next_known;
+    string        source;
+    string        diff;
+    pred_expect_t model_pred;
+    if (!wr.valid) return;
+    diff = "";
+    if (i_p2_pred[0].valid && i_p2_pred[0].start[PC_W-1:1] == wr.key[PC_W-1:1]) begin
+      want_next  = i_p2_pred[0].next;
+      want_upd   = i_p2_pred[0].upd;
+      next_known = 1'b1;
+      source     = "FTQ write";
+      l0_from_ftq++;
+    end else if (i_p2.valid && i_p2.blk_valid[0] && i_p2.start[0][PC_W-1:1] == wr.key[PC_W-1:1]) begin
+      model_pred = model.lookup(i_p2.start[0], '0, i_p2.clear_slots[0], i_pred_enable, i_ras_top);
+      want_next = model_pred.blk.next;
+      want_upd = model_pred.blk.upd;
+      next_known = model_pred.next_known &&
+          !(model_pred.blk.exit_valid && model_pred.blk.types[model_pred.blk.exit_slot]
+            inside {SLOT_ICALL, SLOT_IJUMP});
+      source = "model";
+      l0_from_model++;
+      if (!next_known) l0_next_unchecked++;
+    end else begin
+      want_next  = '0;
+      want_upd   = '0;
+      next_known = 1'b0;
+      source     = "none";
+      diff       = " key";
+    end
+    if (wr.pair.blk_valid != 2'b01) diff = {diff, " blk_valid"};
+    if (next_known && wr.pair.start[0] != want_next) diff = {diff, " start[0]"};
+    if (source != "none" && wr.pair.upd[0] != want_upd) diff = {diff, " upd[0]"};
+    l0_checks++;
+    if (diff != "") begin
+      l0_mismatches++;
+      if (l0_mismatches <= PRINT_MAX)
+        $display(
+            "[pred_mon] cycle %0d L0 write key %h mismatch in:%s\n  seen: valid %b start %h upd %0d/%0b\n  %s: next %h upd %0d/%0b",
+            cycle,
+            wr.key,
+            diff,
+            wr.pair.blk_valid,
+            wr.pair.start[0],
+            wr.pair.upd[0].nt_count,
+            wr.pair.upd[0].taken,
+            source,
+            want_next,
+            want_upd.nt_count,
+            want_upd.taken
+        );
+      $error("[pred_mon] L0 write for %h does not hold the pair that follows it", wr.key);
+    end
+  endfunction
+
   initial
     forever begin
       @(posedge i_clk);
@@ -131,6 +204,8 @@ module lk_pred_monitor
           model.apply_ind(pending[0].ind);
           pending.pop_front();
         end
+
+        if (i_l0_write.valid === 1'b1) check_l0_write(i_l0_write);
 
         for (int k = 0; k < 2; k++) begin
           if (i_p2_pred[k].valid) begin
@@ -183,6 +258,11 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d direction, %0d target merges, %0d allocations (%0d victims), %0d indirect",
         model.dir_updates, model.btb_merges, model.btb_allocs, model.btb_victims,
         model.ind_updates);
+    $display(
+        "[pred_mon] %0d L0 writes checked (%0d against the FTQ write, %0d against the model, %0d with next unchecked), %0d mismatches",
+        l0_checks, l0_from_ftq, l0_from_model, l0_next_unchecked, l0_mismatches);
+    if (compares > 0 && l0_checks == 0)
+      $error("[pred_mon] blocks were predicted but no L0 write was checked");
   endtask
 
 endmodule

@@ -17,6 +17,11 @@ module tb_pred;
   localparam int MIN_COMPARES = 3000;
   localparam int MIN_HIST_CHECKS = 200;
   localparam int MIN_RETIRED = 2000;
+  localparam int MIN_DIR_CHECKS = 500;
+  localparam int MIN_BTB_CHECKS = 300;
+  localparam int MIN_IND_CHECKS = 20;
+  localparam int MIN_QUIET_BLOCKS = 500;
+  localparam int MIN_L0_CHECKS = 300;
 
   logic                                clk;
   logic                                rst_n;
@@ -224,7 +229,8 @@ module tb_pred;
       .i_ras_top    (u_ras_ind.o_ras_top),
       .i_dir_upd    (u_hist.o_dir_upd),
       .i_btb_upd    (u_hist.o_btb_upd),
-      .i_ind_upd    (u_hist.o_ind_upd)
+      .i_ind_upd    (u_hist.o_ind_upd),
+      .i_l0_write   (u_btb.i_l0_write)
   );
 
   // Program and committed path
@@ -268,6 +274,21 @@ module tb_pred;
   // FTQ writes since the last redirect
   logic         [FTQ_ENTRIES-1:0] written_since_redirect;
   pc_t                            written_start          [FTQ_ENTRIES];
+
+  // Last prediction written into each FTQ entry
+  pred_block_t                    written_pred           [FTQ_ENTRIES];
+
+  // Retired blocks whose table updates are still to be matched, oldest first
+  upd_expect_t                    upd_queue              [          $];
+  int                             upd_dir_checks;
+  int                             upd_btb_checks;
+  int                             upd_ind_checks;
+  int                             upd_quiet_blocks;
+  int                             upd_required;
+  int                             upd_weak;
+  int                             upd_weak_written;
+  int                             upd_cycles;
+  bit                             upd_trace;
 
   // Redirect driven for the current cycle
   bit                             drv_any;
@@ -342,6 +363,7 @@ module tb_pred;
     hs_reset(hc_state);
     hc_entry_known = 1'b0;
     written_since_redirect = '0;
+    upd_queue.delete();
     drv_any = 1'b0;
     gold.reset(ENTRY_PC);
   endfunction
@@ -467,6 +489,7 @@ module tb_pred;
       end
       written_since_redirect[ftq_wr_idx.entry] = 1'b1;
       written_start[ftq_wr_idx.entry] = p2_pred[0].start;
+      written_pred[ftq_wr_idx.entry] = p2_pred[0];
       foreach (blocks[i]) begin
         if (blocks[i].need_write && blocks[i].entry == ftq_wr_idx.entry) begin
           blocks[i].need_write = 1'b0;
@@ -516,12 +539,121 @@ module tb_pred;
     if (priv != PRIV_M) fail($sformatf("privilege %s, every redirect sets M", priv.name()));
     if (align_rd[1].valid) fail("FTQ position 1 read as valid");
 
+    match_updates();
+
     // Coverage
     if (probe.valid && probe_ready) probes++;
     if (l0.hit) l0_hits++;
     if (ev_override) overrides++;
     if (ftq_stall) stall_cycles++;
   endtask
+
+  // A block is done once the update of a younger block has been matched
+  function automatic void finalize_update(upd_expect_t e);
+    if (upd_quiet(e)) upd_quiet_blocks++;
+    if (e.need_dir || e.need_btb || e.need_ind) upd_required++;
+    if (e.weak_counter) upd_weak++;
+    if (e.weak_counter && e.got_dir) upd_weak_written++;
+    if ((e.need_dir && !e.got_dir) || (e.need_btb && !e.got_btb) || (e.need_ind && !e.got_ind))
+      fail($sformatf(
+           "retired block got updates %0b%0b%0b, needs %0b%0b%0b (dir, target, indirect): %s",
+           e.got_dir,
+           e.got_btb,
+           e.got_ind,
+           e.need_dir,
+           e.need_btb,
+           e.need_ind,
+           upd_show(
+               e
+           )
+           ));
+  endfunction
+
+  // Every update cycle belongs to one retired block. It goes to the oldest queued block with the
+  // same start that may still take these tables and whose outcome the update matches, else to the
+  // oldest one that may take them. Blocks it passes over are done.
+  function automatic void match_updates();
+    pc_t   start;
+    int    pick;
+    int    first;
+    string diff;
+    if (!dir_upd.valid && !btb_upd.valid && !ind_upd.valid) return;
+    upd_cycles++;
+    if (upd_trace)
+      $display(
+          "[upd] cycle %0d dir %0b %h cond %h taken %h | btb %0b %h known %h | ind %0b %h %h",
+          cycle,
+          dir_upd.valid,
+          dir_upd.start,
+          dir_upd.cond,
+          dir_upd.taken,
+          btb_upd.valid,
+          btb_upd.start,
+          btb_upd.known,
+          ind_upd.valid,
+          ind_upd.start,
+          ind_upd.target
+      );
+    start = dir_upd.valid ? dir_upd.start : btb_upd.valid ? btb_upd.start : ind_upd.start;
+    if ((btb_upd.valid && btb_upd.start != start) || (ind_upd.valid && ind_upd.start != start))
+      fail(
+          $sformatf(
+          "one update cycle names blocks %h, %h and %h", dir_upd.start, btb_upd.start, ind_upd.start
+          ));
+    pick  = -1;
+    first = -1;
+    foreach (upd_queue[i]) begin
+      if (upd_queue[i].start == start && upd_accepts(
+              upd_queue[i], dir_upd.valid, btb_upd.valid, ind_upd.valid
+          )) begin
+        if (first < 0) first = i;
+        if (upd_differences(upd_queue[i], dir_upd, btb_upd, ind_upd) == "") begin
+          pick = i;
+          break;
+        end
+      end
+    end
+    if (pick < 0) pick = first;
+    if (pick < 0) begin
+      fail($sformatf(
+           "update (dir %0b target %0b indirect %0b) of block %h belongs to no retired block that needs one",
+           dir_upd.valid,
+           btb_upd.valid,
+           ind_upd.valid,
+           start
+           ));
+      foreach (upd_queue[i])
+      if (upd_queue[i].start == start && errors <= PRINT_MAX)
+        $display("  queued %s", upd_show(upd_queue[i]));
+      return;
+    end
+    repeat (pick) finalize_update(upd_queue.pop_front());
+
+    diff = upd_differences(upd_queue[0], dir_upd, btb_upd, ind_upd);
+    if (diff != "") begin
+      fail($sformatf("update of block %h differs in:%s", start, diff));
+      if (errors <= PRINT_MAX) begin
+        $display("  expected %s", upd_show(upd_queue[0]));
+        $display("  dir %0b cond %h taken %h", dir_upd.valid, dir_upd.cond, dir_upd.taken);
+        $display("  target %0b hit %0b/%0d known %h long %0b/%0d %h", btb_upd.valid, btb_upd.hit,
+                 btb_upd.way, btb_upd.known, btb_upd.long_valid, btb_upd.long_slot,
+                 btb_upd.long_target);
+        $display("  indirect %0b target %h phist %h", ind_upd.valid, ind_upd.target, ind_upd.phist);
+      end
+    end
+    if (dir_upd.valid) begin
+      upd_queue[0].got_dir = 1'b1;
+      upd_dir_checks++;
+    end
+    if (btb_upd.valid) begin
+      upd_queue[0].got_btb = 1'b1;
+      upd_btb_checks++;
+    end
+    if (ind_upd.valid) begin
+      upd_queue[0].got_ind = 1'b1;
+      upd_ind_checks++;
+    end
+  endfunction
 
   // Retire the youngest block whose instructions all executed
   task automatic do_retire();
@@ -540,7 +672,12 @@ module tb_pred;
     if (cand == null || retire_hold || $urandom_range(0, 99) < retire_skip_pct) return;
     retire_valid <= 1'b1;
     retire_ftq   <= '{entry: cand.entry, pos: 1'b0};
-    for (int i = 0; i <= upto; i++) void'(blocks.pop_front());
+    for (int i = 0; i <= upto; i++) begin
+      upd_expect_t e;
+      e = upd_expect_new(blocks.pop_front(), cycle);
+      upd_queue.push_back(e);
+      if (upd_trace) $display("[ret] cycle %0d %s ctr %h", cycle, upd_show(e), e.blk.lookup.ctr);
+    end
     retired_blocks += upto + 1;
     last_retired = cand;
     last_retire_cycle = cycle;
@@ -970,6 +1107,12 @@ module tb_pred;
     drv_any = be_valid || dec_valid || al_valid;
     if (al_blk != null && !be_valid && !dec_valid) begin
       al_blk.aligned = 1'b1;
+      al_blk.sent = al_actual;
+      al_blk.lookup = written_pred[al_blk.entry];
+      al_blk.lookup_valid = written_pred[al_blk.entry].valid &&
+          written_pred[al_blk.entry].start == al_blk.start;
+      if (!al_blk.lookup_valid)
+        fail($sformatf("no FTQ write seen for block %h in entry %0d", al_blk.start, al_blk.entry));
       prev_exit_call = al_blk.insts.size() > 0 && al_blk.insts[al_blk.insts.size()-1].ras == RAS_PUSH;
       al_blk.entry_state = tail_state;
       tail_state = al_blk.after();
@@ -1222,8 +1365,9 @@ module tb_pred;
   int unsigned mon_mismatched;
 
   initial begin
+    upd_trace = $test$plusargs("UPD_TRACE");
     prog = new();
-    gen  = new(prog);
+    gen = new(prog);
     gen.build();
     gold = new(prog);
     $display("[tb_pred] program of %0d instructions", prog.insts.size());
@@ -1279,9 +1423,25 @@ module tb_pred;
     $display("[tb_pred] resets %0d with redirect in first cycle %0d, retire bursts %0d",
              resets_done, reset_redirects, retire_bursts);
     $display("[tb_pred] call then return blocks %0d, probes %0d", callret_pairs, probes);
+    $display(
+        "[tb_pred] update checks: %0d cycles, direction %0d, target %0d, indirect %0d; blocks: %0d quiet, %0d with a required update, %0d weak counters (%0d written), %0d still queued",
+        upd_cycles, upd_dir_checks, upd_btb_checks, upd_ind_checks, upd_quiet_blocks, upd_required,
+        upd_weak, upd_weak_written, upd_queue.size());
+    $display("[tb_pred] L0 writes checked %0d (%0d against the FTQ write, %0d against the model)",
+             u_pred_mon.l0_checks, u_pred_mon.l0_from_ftq, u_pred_mon.l0_from_model);
     if (mon_compared < MIN_COMPARES) fail($sformatf("only %0d blocks compared", mon_compared));
     if (hist_checks < MIN_HIST_CHECKS) fail($sformatf("only %0d history checks", hist_checks));
     if (retired_blocks < MIN_RETIRED) fail($sformatf("only %0d blocks retired", retired_blocks));
+    if (upd_dir_checks < MIN_DIR_CHECKS)
+      fail($sformatf("only %0d direction updates checked", upd_dir_checks));
+    if (upd_btb_checks < MIN_BTB_CHECKS)
+      fail($sformatf("only %0d target-array updates checked", upd_btb_checks));
+    if (upd_ind_checks < MIN_IND_CHECKS)
+      fail($sformatf("only %0d indirect updates checked", upd_ind_checks));
+    if (upd_quiet_blocks < MIN_QUIET_BLOCKS)
+      fail($sformatf("only %0d blocks checked for no update", upd_quiet_blocks));
+    if (u_pred_mon.l0_checks < MIN_L0_CHECKS)
+      fail($sformatf("only %0d L0 writes checked", u_pred_mon.l0_checks));
     if (src_count[SRC_BE] == 0 || src_count[SRC_DEC] == 0 || src_count[SRC_ALIGN] == 0)
       fail("a redirect source never won");
     if (double_count == 0) fail("no cycle with two redirect sources");
@@ -1292,10 +1452,14 @@ module tb_pred;
     if (straddles == 0) fail("no instruction straddling two blocks");
     if (callret_pairs == 0) fail("no return block right after a call block");
     if (probes == 0) fail("no prefetch probe");
-    if (errors == 0 && mon_mismatched == 0) $display("[tb_pred] PASS");
+    if (errors == 0 && mon_mismatched == 0 && u_pred_mon.l0_mismatches == 0)
+      $display("[tb_pred] PASS");
     else
       $display(
-          "[tb_pred] FAIL: %0d testbench errors, %0d model mismatches", errors, mon_mismatched
+          "[tb_pred] FAIL: %0d testbench errors, %0d model mismatches, %0d L0 write mismatches",
+          errors,
+          mon_mismatched,
+          u_pred_mon.l0_mismatches
       );
     $finish;
   end

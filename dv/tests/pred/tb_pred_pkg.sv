@@ -515,17 +515,20 @@ package tb_pred_pkg;
 
   // One fetch block from fetch to retire
   class blk_rec;
-    int                          seq;
-    logic      [FTQ_ENTRY_W-1:0] entry;
-    pc_t                         start;
-    longint                      fetched;
-    bit                          need_write;
-    bit                          aligned;
-    ftq_pred_t                   pred;
-    pc_t                         next_pc;
-    hstate_t                     entry_state;
-    fe_inst_t                    insts       [$];
-    int                          executed;
+    int                              seq;
+    logic          [FTQ_ENTRY_W-1:0] entry;
+    pc_t                             start;
+    longint                          fetched;
+    bit                              need_write;
+    bit                              aligned;
+    ftq_pred_t                       pred;
+    pc_t                             next_pc;
+    hstate_t                         entry_state;
+    fe_inst_t                        insts        [$];
+    int                              executed;
+    pred_block_t                     lookup;
+    bit                              lookup_valid;
+    align_actual_t                   sent;
 
     function hstate_t after();
       hstate_t state;
@@ -537,5 +540,204 @@ package tb_pred_pkg;
       return state;
     endfunction
   endclass
+
+  function automatic bit is_direct_long(slot_type_e t);
+    return t inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG};
+  endfunction
+
+  function automatic bit is_indirect(slot_type_e t);
+    return t inside {SLOT_ICALL, SLOT_IJUMP};
+  endfunction
+
+  // Table updates one retired block must, may or must not issue, from its actual outcome and
+  // the prediction its lookup wrote into the FTQ. Each table is judged on its own: it may be
+  // written only when the outcome differs from what the lookup read from it. This is a struct
+  // rather than a class because a new object draws a seed from the stepping thread and would
+  // change the stimulus of every later cycle.
+  typedef struct {
+    blk_rec           blk;
+    pc_t              start;
+    longint           retired;
+    bit               need_dir;
+    bit               need_btb;
+    bit               need_ind;
+    bit               allow_dir;
+    bit               allow_btb;
+    bit               allow_ind;
+    bit               weak_counter;
+    bit               got_dir;
+    bit               got_btb;
+    bit               got_ind;
+    logic [SLOTS-1:0] cond;
+    logic [SLOTS-1:0] taken;
+    logic [SLOTS-1:0] exec_mask;
+    bit               exit_valid;
+    int               exit_slot;
+    slot_type_e       exit_type;
+    pc_t              exit_target;
+    pc_t              ind_predicted;
+  } upd_expect_t;
+
+  function automatic upd_expect_t upd_expect_new(blk_rec b, longint now);
+    upd_expect_t e;
+    bit          types_differ;
+    bit          types_differ_exec;
+    bit          dir_miss;
+    bit          dir_change;
+    bit          exit_predicted;
+    bit          target_wrong;
+    fe_inst_t    last;
+    e.blk           = b;
+    e.start         = b.start;
+    e.retired       = now;
+    e.cond          = '0;
+    e.taken         = '0;
+    e.exec_mask     = '0;
+    e.exit_valid    = 1'b0;
+    e.exit_slot     = 0;
+    e.exit_type     = SLOT_NONE;
+    e.exit_target   = '0;
+    e.ind_predicted = '0;
+    e.got_dir       = 1'b0;
+    e.got_btb       = 1'b0;
+    e.got_ind       = 1'b0;
+
+    // Executed slots and conditional outcomes
+    foreach (b.insts[i]) begin
+      for (int s = b.insts[i].slot - b.insts[i].len + 1; s <= b.insts[i].slot; s++)
+      if (s >= 0) e.exec_mask[s] = 1'b1;
+      if (b.insts[i].kind == K_COND) begin
+        e.cond[b.insts[i].slot]  = 1'b1;
+        e.taken[b.insts[i].slot] = b.insts[i].taken;
+      end
+    end
+
+    // Actual exit: only the last instruction can be a taken transfer
+    exit_predicted = 1'b0;
+    if (b.insts.size() > 0) begin
+      last = b.insts[b.insts.size()-1];
+      if (last.taken) begin
+        e.exit_valid    = 1'b1;
+        e.exit_slot     = last.slot;
+        e.exit_type     = last.stype;
+        e.exit_target   = last.pred_next;
+        exit_predicted  = b.lookup.exit_valid && int'(b.lookup.exit_slot) == last.slot;
+        e.ind_predicted = exit_predicted ? b.lookup.next : last.pc + pc_t'(2 * last.len);
+      end
+    end
+
+    // Direction: a counter that disagrees with its outcome must move. One that agrees but is
+    // not saturated may move, the specification leaves that open.
+    dir_miss   = 1'b0;
+    dir_change = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (e.cond[s] && e.taken[s] != b.lookup.ctr[s][1]) dir_miss = 1'b1;
+      if (e.cond[s] && b.lookup.ctr[s] != (e.taken[s] ? 2'd3 : 2'd0)) dir_change = 1'b1;
+    end
+    e.weak_counter    = dir_change && !dir_miss;
+
+    // Target array: types that differ from the lookup's in an executed slot, or a direct exit
+    // predicted at the right slot with the wrong target, must be written. Types that differ
+    // only in slots align found past the executed part, or an exit whose stored target the
+    // lookup did not show, may be.
+    types_differ      = 1'b0;
+    types_differ_exec = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (b.sent.known[s] && b.lookup.types[s] != b.sent.types[s]) types_differ = 1'b1;
+      if (e.exec_mask[s] && b.lookup.types[s] != b.sent.types[s]) types_differ_exec = 1'b1;
+    end
+    target_wrong = e.exit_valid && exit_predicted && e.exit_target != b.lookup.next &&
+        (is_direct_long(e.exit_type) || is_cond(e.exit_type));
+
+    e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
+    e.need_ind = b.lookup_valid && e.allow_ind;
+    e.need_dir = b.lookup_valid && dir_miss;
+    e.allow_dir = !b.lookup_valid || dir_change;
+    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong);
+    e.allow_btb = !b.lookup_valid || types_differ || target_wrong ||
+          (e.exit_valid && !exit_predicted && (is_direct_long(e.exit_type) ||
+        is_cond(e.exit_type))) || e.allow_ind;
+    return e;
+  endfunction
+
+  function automatic bit upd_quiet(upd_expect_t e);
+    return !e.allow_dir && !e.allow_btb && !e.allow_ind;
+  endfunction
+
+  function automatic bit upd_accepts(upd_expect_t e, bit dir_valid, bit btb_valid, bit ind_valid);
+    if (dir_valid && (e.got_dir || !e.allow_dir)) return 1'b0;
+    if (btb_valid && (e.got_btb || !e.allow_btb)) return 1'b0;
+    if (ind_valid && (e.got_ind || !e.allow_ind)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Fields of one update cycle that differ from this block's outcome
+  function automatic string upd_differences(upd_expect_t e, dir_update_t dir, btb_update_t btb,
+                                            ind_update_t ind);
+    string diff;
+    diff = "";
+    if (dir.valid) begin
+      if (dir.start != e.start) diff = {diff, " dir.start"};
+      if (dir.cond != e.cond) diff = {diff, " dir.cond"};
+      if ((dir.taken & e.cond) != (e.taken & e.cond)) diff = {diff, " dir.taken"};
+    end
+    if (btb.valid) begin
+      if (btb.start != e.start) diff = {diff, " btb.start"};
+      if (btb.hit != e.blk.lookup.btb_hit) diff = {diff, " btb.hit"};
+      if (btb.hit && btb.way != e.blk.lookup.btb_way) diff = {diff, " btb.way"};
+      if ((btb.known & ~e.blk.sent.known) != '0) diff = {diff, " btb.known_beyond_block"};
+      if ((e.exec_mask & ~btb.known) != '0) diff = {diff, " btb.known_missing"};
+      for (int s = 0; s < SLOTS; s++) begin
+        if (btb.known[s] && btb.types[s] != e.blk.sent.types[s])
+          diff = {diff, $sformatf(" btb.types[%0d]", s)};
+        if (btb.known[s] && btb.offsets[s] != e.blk.sent.offsets[s])
+          diff = {diff, $sformatf(" btb.offsets[%0d]", s)};
+      end
+      if (e.exit_valid && is_direct_long(e.exit_type)) begin
+        if (!btb.long_valid || int'(btb.long_slot) != e.exit_slot || btb.long_target != e.exit_target)
+          diff = {diff, " btb.long"};
+      end else if (btb.long_valid) begin
+        if (!((e.blk.sent.long_valid && btb.long_slot == e.blk.sent.long_slot &&
+                 btb.long_target == e.blk.sent.long_target) ||
+                (e.exit_valid && is_indirect(
+                e.exit_type
+            ) && int'(btb.long_slot) == e.exit_slot && btb.long_target == e.exit_target)))
+          diff = {diff, " btb.long_unneeded"};
+      end
+    end
+    if (ind.valid) begin
+      if (ind.start != e.start) diff = {diff, " ind.start"};
+      if (ind.target != e.exit_target) diff = {diff, " ind.target"};
+      if (ind.phist != e.blk.lookup.snap.phist) diff = {diff, " ind.phist"};
+    end
+    return diff;
+  endfunction
+
+  function automatic string upd_show(upd_expect_t e);
+    return $sformatf(
+        "block %h entry %0d: need %0b%0b%0b allow %0b%0b%0b exit %0b/%0d %s %h cond %h taken %h exec %h known %h lookup hit %0b/%0d exit %0b/%0d next %h",
+        e.start,
+        e.blk.entry,
+        e.need_dir,
+        e.need_btb,
+        e.need_ind,
+        e.allow_dir,
+        e.allow_btb,
+        e.allow_ind,
+        e.exit_valid,
+        e.exit_slot,
+        e.exit_type.name(),
+        e.exit_target,
+        e.cond,
+        e.taken,
+        e.exec_mask,
+        e.blk.sent.known,
+        e.blk.lookup.btb_hit,
+        e.blk.lookup.btb_way,
+        e.blk.lookup.exit_valid,
+        e.blk.lookup.exit_slot,
+        e.blk.lookup.next
+    );
+  endfunction
 
 endpackage
