@@ -219,7 +219,8 @@ module tb_ifu;
       .i_ras_top    (u_dut.u_ras_ind.o_ras_top),
       .i_dir_upd    (u_dut.u_hist.o_dir_upd),
       .i_btb_upd    (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd    (u_dut.u_hist.o_ind_upd)
+      .i_ind_upd    (u_dut.u_hist.o_ind_upd),
+      .i_l0_write   (u_dut.u_btb.i_l0_write)
   );
 
   final begin
