@@ -57,7 +57,9 @@ module lk_align_buf
         entry_nxt[i] = entry_r[i];
       end
       for (int k = 0; k < WRITE; k++) begin
-        if (i_write_valid && (base + COUNT_W'(k) == COUNT_W'(i))) begin
+        // Compared one bit wider, so an uncounted lane past the last entry cannot wrap onto
+        // a waiting instruction
+        if (i_write_valid && ((COUNT_W + 1)'(base) + (COUNT_W + 1)'(k) == (COUNT_W + 1)'(i))) begin
           entry_nxt[i] = i_write[k];
         end
       end
