@@ -1,0 +1,120 @@
+# Directed top-level runs on the programs in dv/tests/cases, each called as make run-NAME
+
+BUILD ?= build
+
+CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
+  top_two_exits top_jump_to_call top_irq_empty
+
+CASE_DIR := dv/tests/cases
+CASE_LOG = $(BUILD)/tb/$(1).log
+
+# Expected fetch faults
+#
+# A fetch that traps never commits, so QEMU's trace runs from the instruction before it
+# straight into the handler, which checks mcause and mepc under QEMU and fails the program
+# otherwise. The trace the testbench reads is QEMU's, cut where the handler starts, with the
+# faulting fetch added as an I line. Its encoding is a placeholder because no instruction
+# is fetched whole there, and the testbench does not compare the encoding of an expected fault.
+CASE_FAULTS := sv39_top sv39_top_straddle bare_high bare_high_alias
+CASE_FAULT_PC_sv39_top := 0000004000000000
+CASE_FAULT_PRIV_sv39_top := S
+CASE_FAULT_CAUSE_sv39_top := 12
+CASE_FAULT_UPPER_sv39_top := 0
+CASE_FAULT_PC_sv39_top_straddle := 0000003ffffffffe
+CASE_FAULT_PRIV_sv39_top_straddle := S
+CASE_FAULT_CAUSE_sv39_top_straddle := 12
+CASE_FAULT_UPPER_sv39_top_straddle := 1
+CASE_FAULT_PC_bare_high := 0000008000000000
+CASE_FAULT_PRIV_bare_high := M
+CASE_FAULT_CAUSE_bare_high := 1
+CASE_FAULT_UPPER_bare_high := 0
+CASE_FAULT_PC_bare_high_alias := 0000010080000000
+CASE_FAULT_PRIV_bare_high_alias := M
+CASE_FAULT_CAUSE_bare_high_alias := 1
+CASE_FAULT_UPPER_bare_high_alias := 0
+CASE_FAULT_QUIET := 1000
+
+$(CASE_FAULTS:%=$(BUILD)/golden/%.qemu): $(BUILD)/golden/%.qemu: $(BUILD)/sw/%.elf dv/scripts/golden.py
+	@mkdir -p $(@D)
+	$(SW_GOLDEN) trace $< $@
+
+$(CASE_FAULTS:%=$(BUILD)/golden/%.trace): $(BUILD)/golden/%.trace: $(BUILD)/golden/%.qemu $(CASE_DIR)/cases.mk
+	@awk -v handler=$(call CASE_SYMBOL,$*,case_fault_trap) -v after=$(call CASE_SYMBOL,$*,case_fault_after) \
+	  -v fault=$(CASE_FAULT_PC_$*) -v priv=$(CASE_FAULT_PRIV_$*) -v cause=$(CASE_FAULT_CAUSE_$*) ' \
+	  /^I / && $$2 == handler { \
+	    if (previous != after) { \
+	      print "$@: the handler follows " previous ", not " after > "/dev/stderr"; exit 1 \
+	    } \
+	    print "# fetch at " fault " traps with cause " cause " under QEMU, placeholder encoding"; \
+	    print "I " fault " 0000 " priv; \
+	    print "E"; \
+	    found = 1; \
+	    exit 0 \
+	  } \
+	  /^I / { previous = $$2 } \
+	  /^E/ { exit 1 } \
+	  { print } \
+	  END { if (!found) exit 1 }' $< > $@.tmp || { rm -f $@.tmp; echo "$@: no fault found in $<"; exit 1; }
+	@mv $@.tmp $@
+	@echo "$@: expected fault at $(CASE_FAULT_PC_$*), cause $(CASE_FAULT_CAUSE_$*)"
+
+# The page ends in the lower half of a 32-bit instruction, whose upper half is at 2^38
+$(BUILD)/sw/sv39_top_straddle.elf: $(CASE_DIR)/sv39_top.S $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSTRADDLE -o $@ $(SW_COMMON) $< -lgcc
+
+# The alias target keeps bits 38:0 equal to the RAM base, so a PC cut to 39 or 40 bits
+# would fetch real code instead of faulting
+$(BUILD)/sw/bare_high_alias.elf: $(CASE_DIR)/bare_high.S $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DHIGH_TARGET=0x$(CASE_FAULT_PC_bare_high_alias) -o $@ \
+	  $(SW_COMMON) $< -lgcc
+
+CASE_FAULT_RUN = $(MAKE) --no-print-directory run RUN_NAME=$(1) PROG=$(CASE_DIR)/$(2).S SEED=$(3) \
+  $(4) RUN_ARGS="+FAULT_PC=$(CASE_FAULT_PC_$(2)) +FAULT_CAUSE=$(CASE_FAULT_CAUSE_$(2)) \
+  +FAULT_UPPER=$(CASE_FAULT_UPPER_$(2)) +FAULT_QUIET=$(CASE_FAULT_QUIET)"
+
+# Patched code must show up as P lines, or the patch never reached the golden path
+CASE_PATCHED = $(SW_GOLDEN) check $(BUILD)/golden/$(1).trace --patch
+
+# Interrupts with after set must be seen, at least this many
+CASE_IRQ_AFTER_MIN := 20
+
+run-top_sv39_top: $(BUILD)/golden/sv39_top.trace
+	@$(call CASE_FAULT_RUN,top_sv39_top,sv39_top,31,ITLB_LAT=30 STALL=10)
+
+run-top_sv39_top_straddle: $(BUILD)/golden/sv39_top_straddle.trace
+	@$(call CASE_FAULT_RUN,top_sv39_top_straddle,sv39_top_straddle,38,ITLB_LAT=30 STALL=10)
+
+run-top_bare_high: $(BUILD)/golden/bare_high.trace
+	@$(call CASE_FAULT_RUN,top_bare_high,bare_high,32,STALL=10)
+
+run-top_bare_high_alias: $(BUILD)/golden/bare_high_alias.trace
+	@$(call CASE_FAULT_RUN,top_bare_high_alias,bare_high_alias,33,STALL=10)
+
+run-top_false_half: $(BUILD)/golden/false_half.trace
+	@$(call CASE_PATCHED,false_half)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/false_half.S SEED=34 \
+	  STALL=10 RESOLVE=10
+
+run-top_two_exits:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=35 \
+	  STALL=15 RESOLVE=12
+
+run-top_jump_to_call: $(BUILD)/golden/jump_to_call.trace
+	@$(call CASE_PATCHED,jump_to_call)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/jump_to_call.S SEED=36 \
+	  STALL=10 RESOLVE=10
+
+run-top_irq_empty:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/irq_empty.S SEED=37 \
+	  L2_LAT=200 IRQ_EVERY=40 RESOLVE=8
+	@after=$$(sed -n 's/^tb_ifu: PASS .* interrupts (\([0-9]*\) after).*/\1/p' \
+	  $(call CASE_LOG,top_irq_empty)); \
+	if [ -z "$$after" ] || [ "$$after" -lt $(CASE_IRQ_AFTER_MIN) ]; then \
+	  echo "top_irq_empty: FAIL $${after:-no} interrupts with after set, fewer than $(CASE_IRQ_AFTER_MIN)"; \
+	  exit 1; \
+	fi; \
+	echo "top_irq_empty: $$after interrupts with after set"
+
+.PHONY: $(addprefix run-,$(CASE_TESTS))
