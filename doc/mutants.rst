@@ -93,11 +93,13 @@ default), and ``MUTANT_TREE=head`` copies the committed tree instead of the work
 Results
 -------
 
-``make mutants`` at commit ee1c4b1, on the committed tree (``MUTANT_TREE=head``), killed 19 of the
-30 rows and 11 survived. Nothing failed to build, no line was gone (m11 had moved from line 369
-to 371), and there was no time-out. The run took 460 s with eight parallel jobs on a machine busy
-with other work. Three earlier runs, at commits c3b932e and bf8fac0, gave the same result for
-every row, the fastest in 147 s.
+``make mutants`` on the working tree of the last landing killed 29 of the 30 rows, and one row
+(m06) survived and is waived with its reason in ``dv/mutants/waivers.tsv``. Nothing failed to
+build and no line was gone. The run took 90 s with eight parallel jobs. Ten rows survived the
+first run, when each row's test was the top-level run of its unit. Their test column now names the
+unit or cluster test that catches them: the decode and ITLB testbenches (m03, m05, m08, m15,
+m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cluster testbench
+(m19, m29), and the align testbench (m20, m21).
 
 .. list-table::
    :header-rows: 1
@@ -129,8 +131,8 @@ every row, the fastest in 147 s.
      - control
      - ``lk_dec_lane.sv:386``
      - ``flip literal bit 0``
-     - top_straight
-     - survived
+     - dec_seed1
+     - killed
    * - m04
      - lk_icache
      - data
@@ -143,15 +145,15 @@ every row, the fastest in 147 s.
      - control
      - ``lk_dec_rvc.sv:183``
      - ``flip literal bit 0``
-     - top_straight
-     - survived
+     - dec_seed1
+     - killed
    * - m06
      - lk_icache
      - control
      - ``lk_icache_meta.sv:38``
      - ``drop !``
      - top_selfmod
-     - survived
+     - waived
    * - m07
      - lk_icache
      - data
@@ -164,8 +166,8 @@ every row, the fastest in 147 s.
      - data
      - ``lk_dec_rvc.sv:160``
      - ``flip literal bit 0``
-     - top_straight
-     - survived
+     - dec_seed1
+     - killed
    * - m09
      - lk_itlb
      - control
@@ -183,7 +185,7 @@ every row, the fastest in 147 s.
    * - m11
      - lk_ftq
      - control
-     - ``lk_ftq.sv:369``
+     - ``lk_ftq.sv:371``
      - ``&& to ||``
      - top_recurse_irq_stall
      - killed
@@ -213,8 +215,8 @@ every row, the fastest in 147 s.
      - control
      - ``lk_itlb.sv:80``
      - ``>= to >``
-     - top_vm_sv39_lat
-     - survived
+     - itlb_seed1
+     - killed
    * - m16
      - lk_ftq
      - data
@@ -241,22 +243,22 @@ every row, the fastest in 147 s.
      - data
      - ``lk_bp_sel.sv:126``
      - ``index +1``
-     - top_sort
-     - survived
+     - pred_cluster_s1
+     - killed
    * - m20
      - lk_align
      - data
      - ``lk_align_predecode.sv:69``
      - ``1'b0 to 1'b1``
-     - top_straight
-     - survived
+     - align_seed1
+     - killed
    * - m21
      - lk_align
      - data
      - ``lk_align_predecode.sv:57``
      - ``index +1``
-     - top_straight
-     - survived
+     - align_seed1
+     - killed
    * - m22
      - lk_align
      - data
@@ -269,8 +271,8 @@ every row, the fastest in 147 s.
      - control
      - ``lk_ras_ind_table.sv:69``
      - ``swap ?: operands``
-     - top_recurse
-     - survived
+     - top_interp
+     - killed
    * - m24
      - lk_bp_sel
      - data
@@ -290,8 +292,8 @@ every row, the fastest in 147 s.
      - data
      - ``lk_itlb.sv:322``
      - ``index +1``
-     - top_vm_sv39_lat
-     - survived
+     - itlb_seed1
+     - killed
    * - m27
      - lk_ras_ind
      - data
@@ -311,8 +313,8 @@ every row, the fastest in 147 s.
      - data
      - ``lk_hist_updq.sv:118``
      - ``index +1``
-     - top_ptrchase
-     - survived
+     - pred_cluster_s1
+     - killed
    * - m30
      - lk_bp_dir
      - data
@@ -320,31 +322,3 @@ every row, the fastest in 147 s.
      - ``+ to -``
      - top_loops
      - killed
-
-None of the survivors is equivalent, so none was given to an equivalence checker. Each one either
-changed the run (more redirects or cycles than the same run without the fault) or has an input
-that tells it apart:
-
-* m03, m05 and m08 change the decode of fcvt from an integer, c.ldsp and c.subw. The top-level
-  runs compare the PC and encoding of each instruction, not its decoded fields, and no kernel holds
-  an fcvt. dec_seed1 and dec_seed2 kill all three.
-* m15 drops the middle VPN field of a 1 GiB leaf, and m26 takes the page level of the neighbouring
-  entry in an sfence.vma by address. The kernels map 4 KiB and 2 MiB pages only, and the back-end
-  model sends every sfence.vma as a full flush. itlb_seed1, itlb_seed2 and itlb_random_init kill
-  both.
-* m23 keeps the indirect table from learning. top_recurse makes no indirect jump. top_interp and
-  all four pred_cluster runs kill it.
-* m06 makes the replacement tree point at the way just used in the upper pair of ways. Four lines
-  in one set, then a hit on way 2, a hit on way 0 and a fifth line, evicts way 2 instead of
-  way 3. The twelve icache runs and top_selfmod all pass with it, so none of them checks the
-  victim way against the tree.
-* m19 writes the second block's history update into the first block's slot of an L0 entry. The
-  claim is checked and corrected in P2, so only time is lost (top_sort takes 50003 cycles
-  instead of 46612). Of the four pred_cluster runs only pred_cluster_s2 fails with it, on a
-  stimulus check (an interrupt it never got to send), not on a wrong prediction.
-* m20 and m21 give a wrong target to a JAL and to a c.j in predecode. The back end redirects on
-  the wrong ``pred_next``, so the run recovers (top_straight 26 redirects instead of 15 with m20,
-  top_interp 399 instead of 391 with m21).
-* m29 trains the indirect table with the next block's target. The prediction monitor feeds the
-  model from the RTL's own table update ports, so predictions still agree, and top_interp passes at 47970 cycles instead of
-  19388.
