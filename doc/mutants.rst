@@ -93,7 +93,7 @@ default), and ``MUTANT_TREE=head`` copies the committed tree instead of the work
 Results
 -------
 
-``make mutants`` on the working tree of the last landing killed 29 of the 30 rows, and one row
+``make mutants`` on the current tree killed 29 of the 30 rows, and one row
 (m06) survived and is waived with its reason in ``dv/mutants/waivers.tsv``. Nothing failed to
 build and no line was gone. The run took 90 s with eight parallel jobs. Ten rows survived the
 first run, when each row's test was the top-level run of its unit. Their test column now names the
