@@ -96,6 +96,13 @@ only XORs it with the new start. The speculative history itself stays exact for 
 The current build predicts one block per cycle. Each FTQ entry already holds a pair, and every table
 is built with two read copies, so dual-block selection goes in without reshaping the pipeline.
 
+When the second block comes in, an override or misselect must send both C1 = FP(B2) and C2 to P0
+in the same cycle. C2 is a line-index add from one of C1's lines, and C1 is known only after P2's
+slot priority and candidate mux, so an add after that mux would not fit the period. P1 will
+therefore compute, for every candidate next start of a block, its neighbouring lines and its
+fall-through address as well, and P2 selects C2 with the same select signals as C1, with no add
+after the mux. The misselect restart from FP(B1) uses the same precomputed values.
+
 History and recovery
 --------------------
 
