@@ -6,7 +6,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_two_exits top_jump_to_call top_irq_empty
 
 CASE_DIR := dv/tests/cases
-CASE_LOG = $(BUILD)/tb/$(1).log
+CASE_LOG = $(TB_OUT)/$(1).log
 
 # Expected fetch faults
 #

@@ -388,8 +388,9 @@ module tb_lk_icache;
       if (redirect.valid) begin
         exp_q.delete();
         if (restart.valid && !restart.bad) begin
-          exp_q.push_back('{entry: restart.ftq.entry, blk_valid: 2'b01, start: '{restart.pc, '0}
-                          });
+          pc_t restart_pc;
+          restart_pc = restart.pc;
+          exp_q.push_back('{entry: restart.ftq.entry, blk_valid: 2'b01, start: '{restart_pc, '0}});
         end
         last_progress <= cycle;
       end
