@@ -1,0 +1,293 @@
+Test plan
+=========
+
+langkawi-ifu is verified at two levels. The hardest units and the predictor cluster have
+testbenches of their own, each checked against a model written from the interface specification.
+The whole front end runs in ``tb_ifu`` against the golden path of the instruction-set simulator,
+with bus-functional models for the back end, the AXI memory and the L2 TLB (see the testbench
+description). Every test is listed in ``dv/tests/tests.list``. ``make test`` runs the list in the
+simulator, and ``make coverage`` runs the same list under Verilator to measure line and branch
+coverage and to check the cover points below.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``ram_seed1``, ``ram_seed2``
+     - ``lk_ram_1p`` and ``lk_ram_2copy`` in flop-built, single-macro, padded and tiled shapes
+       under random reads, writes and idle cycles, against an associative-array model. Read data
+       must stay on the output until the next read.
+   * - ``ram_random_init``
+     - The same from a random start state of ``lk_ram_1p``
+   * - ``axi_mem_bfm``, ``l2tlb_bfm``
+     - The memory and L2 TLB models themselves: bytes against the ELF program headers, error
+       lines, P-line patches, walks of the ``vm_sv39`` page map, and a reset with bursts or walks
+       in flight
+   * - ``sw_golden_check``
+     - Every golden trace holds 20,000 to 60,000 instructions, ``vm_sv39`` shows its satp write
+       and S-mode, and ``selfmod`` shows its patches. It simulates nothing.
+   * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
+     - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
+       illegal, random words, compressed expansion, exits with right and wrong targets, fetch
+       faults, a back-end flush of a held bundle and a non-canonical restart target, with random
+       rename backpressure
+   * - ``align_seed1``, ``align_seed2``, ``align_random_init``, ``align_no_stall``
+     - ``lk_align`` against its reference model on a random instruction image: single blocks and
+       pairs with right and wrong predictions (unpredicted jumps and calls, false exits, missed
+       and false conditional slots, wrong stack actions), late predictions, straddles across
+       blocks and pages, fetch faults on a page or a line, back-end, decode and align redirects
+       and resets. Each run fails unless it reached every case a minimum number of times.
+       ``align_no_stall`` keeps decode always ready.
+   * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
+     - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
+       PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
+       with two fetch agents missing at once, L2 faults, and sfence.vma
+   * - ``icache_*``
+     - ``lk_icache`` against a memory model and an ITLB stub, one case each: hits and misses,
+       bank conflicts, fills meeting hits in their banks, eight fills busy, two blocks on one
+       line, synonyms, a redirect on the last refill beat, fence.i with refills out and in the
+       cycle of a last beat, AXI errors, ITLB misses and faults, probes, reset in mid-traffic, a
+       bad restart, and 20,000 random pairs on three seeds and from a random start state
+   * - ``pred_cluster_s1``, ``pred_cluster_s2``
+     - The six predictor units together against a synthetic program and a golden executor:
+       random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
+       align redirects in one cycle, an update queue burst, a full FTQ, interrupts and a reset in
+       mid-traffic. History and return stack are compared after every redirect.
+   * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
+     - The same from a random start state of ``lk_ftq`` and of ``lk_hist``
+
+Top-level runs
+--------------
+
+Each run loads one kernel or directed program and passes only when the last instruction of its
+trace has been matched. The kernels are described with the golden path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Setting
+   * - ``top_loops`` to ``top_vm_sv39``
+     - Each of the eight kernels once, on its own seed, the back end never stalling
+       (``top_interp`` with 10% backpressure)
+   * - ``top_loops_stall``
+     - 25% backpressure
+   * - ``top_interp_irq``, ``top_recurse_irq_stall``
+     - Interrupts every 997 and 501 cycles, the second with 40% backpressure and branches resolved
+       after 3 cycles
+   * - ``top_vm_sv39_lat``
+     - ITLB and L2 latencies of 40 and 60 cycles, with interrupts
+   * - ``top_sort_lat1``
+     - Latencies of one cycle, branches resolved after one cycle, 15% backpressure
+   * - ``top_random_init``
+     - ``lk_ifu`` starts from a random state
+   * - ``top_reset_mid``
+     - A second reset while a refill or walk is outstanding, with a wrong boot PC and a redirect
+       held through reset
+   * - ``top_fence_full``, ``top_sfence_full``
+     - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
+   * - ``top_rlast_redirect``
+     - Redirects held for the last beat of a refill
+   * - ``top_callret``
+     - Calls whose target is a return, pop-then-push, compressed call and return, recursion past
+       the return stack, with interrupts
+   * - ``top_straddle``, ``top_straddle_axi_fault``, ``top_straddle_tlb_fault``
+     - 32-bit instructions across a block, a line and a page, then with an AXI error or a
+       page fault on the upper half
+   * - ``top_sv39_top``, ``top_sv39_top_straddle``
+     - S-mode code running off the last page of the lower half of Sv39: a page fault at
+       0x40_0000_0000, then on the upper half of a 32-bit instruction that ends there
+   * - ``top_bare_high``, ``top_bare_high_alias``
+     - An M-mode Bare jump to 2^39 must fault (cause 1), also when bits 38:0 of the target equal
+       the RAM base, so that a PC cut to 39 or 40 bits would fetch real code
+   * - ``top_false_half``
+     - Learned jump slots patched under fence.i into the first half of a 32-bit instruction and
+       back
+   * - ``top_two_exits``
+     - Two conditional branches of one block taken to one target in different iterations
+   * - ``top_jump_to_call``
+     - Learned jumps patched under fence.i into calls with the same target and back
+   * - ``top_irq_empty``
+     - Interrupts while the back end holds nothing (``after`` set), at least 20 of them, with
+       fetch waiting on cold lines
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Invariant
+     - Where it is checked
+     - Runs
+   * - After squashes, delivered instructions equal the committed stream in order, none lost or
+       duplicated
+     - ``lk_be_bfm`` compares every accepted lane on the correct path with the next trace
+       instruction, and the run fails unless the last one was matched
+     - Every ``top_*`` run
+   * - After any redirect, global history, path history and return stack equal those recomputed
+       from the committed path
+     - ``lk_commit_model`` against the first block written into the FTQ after each redirect and
+       after reset (start, path history, index and tag folds, three top stack entries). A run
+       with no comparison fails.
+     - Every ``top_*`` run, and ``pred_cluster_*`` with their own model
+   * - No line is held by two fill buffers
+     - ``lk_ifu_mon`` fails an AR whose line is already outstanding under another ID
+     - Every ``top_*`` run, and the ``icache_*`` cases through their AXI model
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Corner case
+     - Test
+     - Status
+   * - A 32-bit instruction straddling a block, a line and a page
+     - ``top_straddle``
+     - Covered
+   * - The same with an access fault on its second half only
+     - ``top_straddle_axi_fault`` (cause 1, ``upper`` set), ``top_straddle_tlb_fault`` and
+       ``top_sv39_top_straddle`` (cause 12, ``upper`` set)
+     - Covered
+   * - The same with an ITLB miss on its second half only
+     - ``top_vm_sv39`` runs the page-crossing add at 0x4060_0ffe
+     - Run, but the testbench does not check that the miss fell on the second half only
+   * - Both blocks in one bank, with a parity error in one of them
+     - ``icache_bank_conflict`` has both blocks of a pair in one bank
+     - The parity error is not covered: no testbench injects one
+   * - A call in the first block and a return in the second, in the same cycle
+     - ``top_callret`` predicts the two blocks back to back
+     - Not covered in one cycle, because the design predicts one block per cycle
+   * - A redirect in the same cycle as a refill return for a squashed line
+     - ``icache_redirect_rlast``, ``top_rlast_redirect``
+     - Covered in the unit test, which squashes the fill and requires three such redirects. At the
+       top a redirect meets a taken last beat, but whether that line was squashed is not known.
+   * - fence.i or sfence.vma with the FTQ full and fills outstanding
+     - ``top_fence_full`` (fence.i), ``top_sfence_full`` (sfence.vma), ``icache_fence``
+     - Covered for fence.i. For sfence.vma the full FTQ is required but fills in flight are not.
+
+Cover points
+------------
+
+The top-level testbench prints one ``COVER`` line per run. ``make coverage`` reads it from the
+listed run and fails when the counter is zero. The pairs are kept in
+``dv/coverage/cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Counter
+     - Counts
+     - Run that must hit it
+   * - ``wrong_path``
+     - Lanes accepted while a redirect was pending, so squashed by the back end
+     - ``top_loops``
+   * - ``fence_ftq_full``
+     - fence.i or sfence.vma redirects sent with 31 blocks written since the last retire
+     - ``top_fence_full``, ``top_sfence_full``
+   * - ``fence_ftq_full_fill``
+     - The same with a refill outstanding
+     - ``top_fence_full``
+   * - ``rlast_redirect``
+     - Redirects sent in the cycle of a taken last refill beat
+     - ``top_rlast_redirect``
+   * - ``sfence_widened``
+     - sfence.vma with a register operand, sent as a flush of everything
+     - ``top_vm_sv39``
+
+Code coverage
+-------------
+
+Verilator 5.052 builds every testbench of the list with ``--coverage-line --coverage-user
+--assert --timing`` and runs it with the list's seeds and plusargs. A random start state is
+Verilator's ``+verilator+rand+reset+2``, which randomizes the whole testbench rather than the one
+module that the simulator randomizes. Verilator counts a line point for each block of statements
+and a branch point for each arm of an ``if``, ``case`` or ``?:`` in procedural code. Continuous
+assignments and instances give no point, so ``lk_ifu`` itself has none. The data of all runs is
+merged over the instances and parameter sets of each module, and counted for ``rtl/units``,
+``rtl/common`` and ``rtl/top``. The target is 90% of the line points and 90% of the branch points.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason, and every one of
+them claims code that never runs. ``make coverage`` prints how many points each removes and fails
+if one of those points was hit. The shape-choosing constant functions of ``lk_ram_1p`` run only
+at elaboration (41 points). Position 1 of a pair is never valid in the one-block design, which
+leaves four branch arms of ``lk_hist_ghist`` and ``lk_ftq`` dead (history advanced by a second
+block, a back-end redirect naming position 1, a retire pointer on an unwritten position 1). The
+position-1 arms of ``lk_align`` are not excluded, because ``tb_lk_align`` presents pairs. Assertion
+support code under ``ifndef SYNTHESIS`` is counted like the rest.
+
+.. list-table:: Coverage measured by ``make coverage``
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Line points
+     - Branch points
+   * - lk_bp_dir
+     - 100% (11/11)
+     - 100% (20/20)
+   * - lk_bp_sel
+     - 100% (27/27)
+     - 100% (28/28)
+   * - lk_btb
+     - 100% (27/27)
+     - 100% (42/42)
+   * - lk_ras_ind
+     - 97.9% (47/48)
+     - 100% (48/48)
+   * - lk_hist
+     - 100% (53/53)
+     - 100% (106/106)
+   * - lk_ftq
+     - 100% (53/53)
+     - 94.4% (68/72)
+   * - lk_itlb
+     - 100% (51/51)
+     - 98.4% (61/62)
+   * - lk_icache
+     - 96.5% (82/85)
+     - 96.5% (137/142)
+   * - lk_align
+     - 100% (113/113)
+     - 99.1% (105/106)
+   * - lk_dec
+     - 100% (119/119)
+     - 100% (54/54)
+   * - ``rtl/common``
+     - 100% (2/2)
+     - 100% (8/8)
+   * - Total
+     - 99.3% (585/589)
+     - 98.4% (677/688)
+
+The ``icache_*`` runs are not in these figures. Under Verilator they fail on their first restart
+check, because the restart PC taken from a packed struct into an assignment pattern keeps a stray
+upper bit, and they write no data. Without any exclusion the totals are
+93.2% of the line points and 97.6% of the branch points.
+The points never hit are the ``case`` defaults of ``lk_icache_fill`` and ``lk_ras_ind_stack``,
+the hold answer of ``lk_icache_fill`` to a second request for a line in a different set, the
+page-end arm of the slot count in ``lk_icache`` and four more of its fill and way-select arms, replacement through the victim counter in
+``lk_itlb``, the truncated-block arms of the FTQ's history functions and one arm of its prefetch
+pointer, and one arm of the count comparison in ``lk_align_start``. ``make coverage`` lists them in
+``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
+
+Not covered
+-----------
+
+* Parity errors, because no testbench injects one.
+* Both blocks of a pair at the top level, the select tables and misselects, because the design
+  predicts one block per cycle. ``tb_lk_align`` alone presents pairs.
+* A call and a return in the same cycle, for the same reason.
+* An ITLB miss known to fall on the upper half of a straddling instruction only.
+* sfence.vma meeting a full FTQ with fills in flight at the top level.
