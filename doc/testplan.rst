@@ -256,8 +256,8 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - 100% (51/51)
      - 98.4% (61/62)
    * - lk_icache
-     - 96.5% (82/85)
-     - 96.5% (137/142)
+     - 97.6% (83/85)
+     - 98.6% (140/142)
    * - lk_align
      - 100% (113/113)
      - 99.1% (105/106)
@@ -268,13 +268,11 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - 100% (2/2)
      - 100% (8/8)
    * - Total
-     - 99.3% (585/589)
-     - 98.4% (677/688)
+     - 99.5% (586/589)
+     - 98.8% (680/688)
 
-The ``icache_*`` runs are not in these figures. Under Verilator they fail on their first restart
-check, because the restart PC taken from a packed struct into an assignment pattern keeps a stray
-upper bit, and they write no data. Without any exclusion the totals are
-93.2% of the line points and 97.6% of the branch points.
+The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
+stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The points never hit are the ``case`` defaults of ``lk_icache_fill`` and ``lk_ras_ind_stack``,
 the hold answer of ``lk_icache_fill`` to a second request for a line in a different set, the
 page-end arm of the slot count in ``lk_icache`` and four more of its fill and way-select arms, replacement through the victim counter in

@@ -103,6 +103,9 @@ not done.
 - The parity check with invalidate and refetch is not built, so `o_events.parity` never pulses.
 - The target array can hold one tag in two ways of a set after an allocation for a block whose
   lookup missed. The lowest way is used. This wastes a way, it is not a correctness fault.
+- An ITLB miss can send a second L2 TLB request for the same page a few cycles after the first
+  response (12 of 24 requests in vm_sv39 at ITLB_LAT=10), which doubles that miss's latency. No
+  rule of the specification is broken, and no test asserts one request per page yet.
 - The history buffer stalls the predictor when more than 304 speculative history bits lie beyond
   the oldest block a redirect can name.
 - The interrupt handler of the testbench must be straight-line code ending in mret, and
