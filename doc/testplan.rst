@@ -274,8 +274,8 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The points never hit are the ``case`` defaults of ``lk_icache_fill`` and ``lk_ras_ind_stack``,
-the answer of ``lk_icache_fill`` to a miss that finds the line's buffer serving another set and
-one arm of its install state, the page-end arm of the slot count in ``lk_icache``, replacement
+an arm of ``lk_icache_fill``'s check of two misses to one line in the same cycle and one arm of
+its buffer state, the page-end arm of the slot count in ``lk_icache``, replacement
 through the victim counter in ``lk_itlb``, the truncated-block arms of the FTQ's history functions
 and one arm of its prefetch pointer, and one arm of the count comparison in ``lk_align_start``.
 ``make coverage`` lists them in
