@@ -335,6 +335,11 @@ the block that follows it without a bubble. P2 checks the L0's claim (next start
 against FP and, on any difference, restarts P0 with FP's next start (one bubble) and rewrites the L0
 entry.
 
+Dual-block selection is not built yet. When it is, an override or misselect sends both blocks of
+the next pair to P0 in one cycle, and the second block's start is selected from values that P1
+has already computed for every candidate next start (its neighbouring lines and fall-through), so
+no add follows P2's exit mux.
+
 Full prediction
 ~~~~~~~~~~~~~~~
 

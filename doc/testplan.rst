@@ -288,5 +288,7 @@ Not covered
 * Both blocks of a pair at the top level, the select tables and misselects, because the design
   predicts one block per cycle. ``tb_lk_align`` alone presents pairs.
 * A call and a return in the same cycle, for the same reason.
+* The timing of the P2 correction path when it carries a second block, whose start comes from
+  values precomputed in P1. ``make synth`` is to time it once dual-block selection is built.
 * An ITLB miss known to fall on the upper half of a straddling instruction only.
 * sfence.vma meeting a full FTQ with fills in flight at the top level.
