@@ -32,9 +32,8 @@ First review
        but its history update does not, so B2 is checkpointed with a wrong history.
      - high
      - Override and misselect compare the history updates as well as the start.
-     - The history update is part of the L0 claim check in ``lk_bp_sel`` and of every lookup the
-       reference model compares (``pred_cluster_*``, ``top_*``). A directed case with two exits to
-       one target is not written yet
+     - ``top_two_exits`` (two exits of one block to one target, history checked after every
+       redirect), and every lookup the reference model compares (``pred_cluster_*``, ``top_*``)
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
        same holds for a mispredicted return's pop.
@@ -68,15 +67,16 @@ First review
        upper half and loses the instruction.
      - high
      - Restart at the start of the instruction that holds the false slot.
-     - ``top_selfmod`` runs false exits from patched code. A false slot on the first half of a
-       32-bit instruction is not yet shown by a directed test
+     - ``top_false_half`` (nine sites patched under fence.i so a learned slot becomes the first
+       half of a 32-bit instruction), ``top_selfmod``
    * - 8
      - Sv39 code that falls through the top of the lower half wraps into kernel addresses or
        reports the wrong PC.
      - high
      - PCs are 40 bits inside the unit and leaving the canonical range faults.
-     - ``itlb_seed1`` (bit 39 differing from bit 38 under Sv39, a Bare PC at or above 2^39). The
-       top-level fall-through at the top of the Sv39 lower half is not yet run
+     - ``top_sv39_top`` and ``top_sv39_top_straddle`` (falling through the top of the Sv39 lower
+       half), ``top_bare_high`` and ``top_bare_high_alias`` (Bare targets at or above 2^39),
+       ``itlb_seed1``
    * - 9
      - An indirect table indexed by the exit address and path history needs P2's directions in P0.
      - high
@@ -138,16 +138,16 @@ Second review
      - high
      - The youngest retired block keeps its FTQ and recovery entries until a younger block
        retires. The redirect's ``after`` flag applies the named instruction's own effects.
-     - ``top_interp_irq``, ``top_recurse_irq_stall``, ``top_vm_sv39_lat`` and ``pred_cluster_s1``
-       (interrupts with ``after`` set naming the youngest retired block)
+     - ``top_irq_empty`` (504 interrupts with ``after`` set), ``top_interp_irq``,
+       ``top_recurse_irq_stall``, ``top_vm_sv39_lat`` and ``pred_cluster_s1``
    * - 17
      - A jump patched into a call with the same target is not redirected, so no push is made and
        the return stack stays off by one.
      - high
      - Align compares the exit's stack action with the predicted one and redirects on a
        difference with the actual action.
-     - ``top_selfmod`` patches a jump into a call and checks the return stack after every
-       redirect
+     - ``top_jump_to_call`` (six sites) and ``top_selfmod`` patch a jump into a call and check the
+       return stack after every redirect
    * - 18
      - On an override the second block's line add comes after the first block's exit selection
        and the path exceeds the clock period.

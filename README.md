@@ -78,10 +78,14 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | Misselects after warm-up | < 4% | not measured: one block per prediction | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 (about 14,000 to 46,000 per kernel run) | `make test` |
-| Kernels matching the golden path to the end | all | 8 of 8, 22 top-level runs | `make test` |
+| Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, 30 top-level runs | `make test` |
 | Cells, registers, area | | 431,981 cells, 55,726 registers, 162,847 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps | met with 6 ps to spare (estimate of the layout, reset untimed before placement) | `make synth` |
 | RAM macros | | 36 of 64 x 256, 16 of 256 x 256, 4 of 256 x 128, 2 of 256 x 64, 7 of 32 x 46 | `make synth` |
+| Line points covered | >= 90% | 99.5% (586 of 589) | `make coverage` |
+| Branch points covered | >= 90% | 98.8% (680 of 688) | `make coverage` |
+| Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
+| Formal proofs | all | see below | `make formal` |
 
 The fetch rates come from runs with RESOLVE=14 and a back end that never stalls. On every kernel
 but straight, most cycles go to conditional mispredictions resolved 14 cycles after rename,
@@ -111,6 +115,8 @@ not done.
 - The interrupt handler of the testbench must be straight-line code ending in mret, and
   sfence.vma operands other than x0 are sent as a full flush, because the golden trace carries no
   register values.
-- The top-level fall-through at the top of the Sv39 lower half, a false slot on the first half of
-  a 32-bit instruction, and a block pair in one bank have no directed top-level test yet.
-- Coverage, formal and mutant results: see below.
+- Both blocks of a pair in one bank, with a parity error in one of them, and a call and a return
+  in the same cycle cannot occur at the top level while one block is predicted per cycle. The
+  cache unit testbench covers the bank conflict of a pair (``icache_bank_conflict``).
+- Coverage counts Verilator's line and branch points (one line point per block of statements),
+  over the unit and top-level tests. The points never hit are listed in doc/testplan.rst.
