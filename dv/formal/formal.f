@@ -1,0 +1,4 @@
+dv/formal/lk_icache_fill_props.sv
+dv/formal/lk_itlb_props.sv
+dv/formal/lk_ftq_props.sv
+dv/formal/lk_formal_bind.sv
