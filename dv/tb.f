@@ -12,3 +12,4 @@ dv/tb/lk_tb_pkg.sv
 dv/tb/lk_be_bfm.sv
 dv/tb/lk_ifu_mon.sv
 dv/tb/tb_ifu.sv
+-f dv/formal/formal.f
