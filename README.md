@@ -85,7 +85,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Line points covered | >= 90% | 99.5% (586 of 589) | `make coverage` |
 | Branch points covered | >= 90% | 98.8% (680 of 688) | `make coverage` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
-| Formal proofs | all | see below | `make formal` |
+| Formal proofs | all | fill-buffer ownership, ITLB miss tracking and FTQ ordering proved unbounded; fill progress bounded to 30 cycles after reset | `make formal` |
 
 The fetch rates come from runs with RESOLVE=14 and a back end that never stalls. On every kernel
 but straight, most cycles go to conditional mispredictions resolved 14 cycles after rename,
@@ -118,5 +118,7 @@ not done.
 - Both blocks of a pair in one bank, with a parity error in one of them, and a call and a return
   in the same cycle cannot occur at the top level while one block is predicted per cycle. The
   cache unit testbench covers the bank conflict of a pair (``icache_bank_conflict``).
+- The fill-buffer progress proof is bounded to 30 cycles after reset, which does not reach the
+  worst case of eight fills staged before a burst of last beats. Unbounded attempts did not finish.
 - Coverage counts Verilator's line and branch points (one line point per block of statements),
   over the unit and top-level tests. The points never hit are listed in doc/testplan.rst.
