@@ -221,6 +221,31 @@ module lk_ftq
     end
   end
 
+  // Outcome of a redirected block: where it now ends and whether the named instruction ran
+  logic cut_exec;
+  logic cut_taken;
+  pc_t  cut_next;
+
+  always_comb begin
+    cut_exec  = 1'b1;
+    cut_taken = i_redirect.taken;
+    cut_next  = i_redirect.target[PC_W-1:0];
+    if (i_redirect.src != SRC_BE) begin
+      cut_exec = !i_redirect.refetch;
+    end else begin
+      case (i_redirect.kind)
+        RD_BRANCH: ;
+        RD_TRAP: begin
+          cut_exec = i_redirect.after;
+          cut_taken = i_redirect.after && hist_exit_valid(i_redirect.ftq) &&
+              (hist_exit_slot(i_redirect.ftq) == i_redirect.slot);
+          cut_next = hist_exit_next(i_redirect.ftq);
+        end
+        default:   cut_taken = 1'b0;
+      endcase
+    end
+  end
+
   // Block data is written per entry through decoded enables, so every array is a
   // bank of registers with constant write positions rather than an indexed memory.
   always_ff @(posedge i_clk) begin
@@ -253,34 +278,10 @@ module lk_ftq
         // Truncation: where the block now ends and whether the named instruction ran
         if (redirect_live && (i_redirect.ftq.entry == FTQ_ENTRY_W'(e)) &&
             (i_redirect.ftq.pos == 1'(p))) begin
-          cut_slot_r[e][p] <= i_redirect.slot;
-          if (i_redirect.src != SRC_BE) begin
-            cut_exec_r[e][p]  <= !i_redirect.refetch;
-            cut_taken_r[e][p] <= i_redirect.taken;
-            cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
-          end else begin
-            case (i_redirect.kind)
-              RD_BRANCH: begin
-                cut_exec_r[e][p]  <= 1'b1;
-                cut_taken_r[e][p] <= i_redirect.taken;
-                cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
-              end
-              RD_TRAP: begin
-                cut_exec_r[e][p] <= i_redirect.after;
-                cut_taken_r[e][p] <= i_redirect.after && hist_exit_valid(
-                    i_redirect.ftq
-                ) && (hist_exit_slot(
-                    i_redirect.ftq
-                ) == i_redirect.slot);
-                cut_next_r[e][p] <= hist_exit_next(i_redirect.ftq);
-              end
-              default: begin
-                cut_exec_r[e][p]  <= 1'b1;
-                cut_taken_r[e][p] <= 1'b0;
-                cut_next_r[e][p]  <= i_redirect.target[PC_W-1:0];
-              end
-            endcase
-          end
+          cut_slot_r[e][p]  <= i_redirect.slot;
+          cut_exec_r[e][p]  <= cut_exec;
+          cut_taken_r[e][p] <= cut_taken;
+          cut_next_r[e][p]  <= cut_next;
         end
       end
     end
