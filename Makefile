@@ -6,7 +6,7 @@ DESIGN_TOP := lk_ifu
 DESIGN_LIST := rtl/lk_ifu.f
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test unit-tests elab synth pnr clean help
+.PHONY: all ci lint lint-verilator lint-slang test elab synth pnr clean help
 
 all: ci
 
