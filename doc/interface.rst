@@ -214,6 +214,10 @@ The ITLB sends at most two requests outstanding, with IDs 0 and 1. A request car
 and the current ASID. The response carries the same ID and either ``fault`` or a leaf: ``level``
 (0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB), ``ppn`` and the G, U, X and R bits. The ITLB checks X, and
 U against the privilege. A response may come in any cycle after its request and in any order.
+No request is sent for a VPN and ASID that an outstanding request already names, or that a valid
+ITLB entry covers, counting an entry that a response installs in the same cycle. A page is
+therefore requested again only after its entry was replaced or flushed, or after a fault response
+or an sfence.vma that dropped the request.
 
 Events
 ~~~~~~
@@ -343,12 +347,12 @@ no add follows P2's exit mux.
 Full prediction
 ~~~~~~~~~~~~~~~
 
-For a block S, with the target array entry E (when it hits) and base counters C:
+For a block S, with the target array entry E (when it hits):
 
 1. Slot i has type E.types[i] when the array hits, i < nslots and i >= the restart's
    ``clear_slots``, otherwise non-branch. With fectl bit 0 set every slot is non-branch.
-2. A conditional slot is predicted taken when C[i] >= 2. Calls, returns, jumps and indirect
-   transfers are always taken.
+2. A conditional slot is predicted taken when its direction (below) is taken. Calls, returns,
+   jumps and indirect transfers are always taken.
 3. The exit e is the lowest taken slot. The block falls through when there is none.
 4. The target of slot i is:
 
@@ -366,6 +370,43 @@ For a block S, with the target array entry E (when it hits) and base counters C:
 7. The stack action is the exit's: push of S + 2e + 2 for a call, pop for a return, pop then push for
    pop-then-push, none otherwise.
 
+Direction of a conditional slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The base table gives a two-bit counter B[i] for each slot of S. Four tagged tables T1 to T4, on
+global histories of 10, 25, 64 and 160 bits, each give the entry at their index. A tagged entry has
+a 9-bit tag, a valid bit v[i] and a three-bit counter c[i] for each of the 16 slots, and a two-bit
+usefulness counter u. Table t matches slot i when its entry's tag equals the lookup's tag for that
+table and v[i] is set.
+
+* The provider P[i] is the highest-numbered table that matches slot i, or 0 (the base table) when
+  none does. The alternate A[i] is the highest-numbered table below P[i] that matches, or 0.
+* A tagged table predicts taken when c[i] >= 4, the base table when B[i] >= 2.
+* The direction of slot i is the provider's prediction, except when P[i] > 0, the provider's c[i]
+  is 3 or 4 and its entry's u is 0: then it is the alternate's prediction.
+
+Every block records what its lookup saw in ``pred_block_t.dir`` (``dir_pred_t``), for every slot
+whatever its type:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Content
+   * - ``taken[i]``
+     - The direction of slot i
+   * - ``alt_taken[i]``
+     - The alternate's prediction for slot i
+   * - ``provider[i]``
+     - P[i], three bits, 0 for the base table
+   * - ``prov_ctr[i]``
+     - The provider's counter, three bits (B[i] zero-extended when P[i] is 0)
+   * - ``tag_hit[t-1]``
+     - The entry of table t holds the lookup's tag for that table
+   * - ``u[t-1]``
+     - The u of table t's entry when ``tag_hit[t-1]`` is set, else 0
+
 Index and tag functions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -378,6 +419,9 @@ Index and tag functions
    * - Base direction
      - ``idx = S[12:1] ^ S[24:13]`` (12 bits), row ``idx[11:2]``, entry ``idx[1:0]``, 16 two-bit
        counters, counter of slot i at bits 2i+1:2i
+   * - Tagged direction, table t = 1 to 4
+     - ``idx = S[10:1] ^ S[20:11] ^ snap.fold_idx[t-1]`` (10 bits), ``tag = S[9:1] ^ S[29:21] ^
+       snap.fold_tag[t-1] ^ {snap.fold_tag2[t-1], 1'b0}`` (9 bits), one entry per index
    * - Target array
      - set ``S[10:1] ^ S[20:11]``, tag ``S[22:11] ^ S[34:23]``, four ways
    * - Indirect
@@ -386,7 +430,8 @@ Index and tag functions
      - key ``S[39:1]``, 64 entries, fully associative
 
 Reset and walk values: every target array and indirect entry invalid, every base counter 1
-(weakly not taken), L0 entries invalid, return stack entries zero.
+(weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
+return stack entries zero.
 
 Updates
 ~~~~~~~
@@ -396,15 +441,37 @@ differs from what its lookup saw. Each write holds every predictor RAM for two c
 write it back), in which no lookup is issued. Lookups win over updates unless the queue is more than
 half full, and the first lookup after a redirect always wins.
 
-* Base direction: for every slot set in the update's conditional mask, the counter moves one step
-  toward the slot's outcome (saturating at 0 and 3), read from the current row.
+* Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
+  mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap`` and the lookup's directions
+  ``pred_taken``. It is issued when some slot i of ``cond`` changes a table by what the lookup saw
+  (``dir``), with outcome o:
+
+  - ``taken[i]`` differs from o, or
+  - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
+  - P[i] > 0 and ``prov_ctr[i]`` is not saturated toward o (7 or 0), or
+  - P[i] > 0, the provider's prediction (``prov_ctr[i] >= 4``) differs from ``alt_taken[i]``, and
+    ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
+
+  The update reads the base row and the four tagged entries at the block's indices in its first
+  cycle and writes them in its second. P[i] and A[i] are found again from the rows read. Then, for
+  each slot of ``cond`` from slot 0 up, the provider's counter moves one step toward o (B[i]
+  saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the provider's prediction before
+  the step differs from the alternate's, the provider entry's u moves one step, up when the
+  provider's prediction equals o and down otherwise (saturating at 0 and 3).
+
+  Then one allocation is made for the lowest slot i of ``cond`` whose ``pred_taken[i]`` differs
+  from o, when P[i] < 4. If a table above P[i] holds the block's tag, the lowest such table sets
+  v[i] and c[i] (4 for taken, 3 for not taken). Otherwise, if a table above P[i] has u = 0, the
+  lowest such table gets a fresh entry: the block's tag, only v[i] set, c[i] as before, every other
+  counter 0 and u = 0. Otherwise u of every table above P[i] moves down one step.
 * Target array: when the lookup hit and the way it hit still holds the block's tag, the known slots
   take their actual types and offsets and, when the block's exit needed one, the long target and
   its slot are written. Otherwise a way is allocated: the lowest invalid way of the set, else the
   way given by a two-bit victim counter, which advances by one each time it is used (reset 0, not
   changed by the walk). A new entry holds the known slots, non-branch with offset 0 elsewhere, and a
-  zero long target unless one is written. An allocation does not look for another way holding the
-  same tag, so a set can hold one tag twice. A lookup then reports the lowest of those ways.
+  zero long target unless one is written. An update whose lookup missed, or whose way no longer
+  holds its tag, first looks in the set as read by the update for a valid way holding its tag and
+  merges into that way, so a set never holds one tag in two ways.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
@@ -462,6 +529,26 @@ Errors
      - Cause 2 on that micro-op, fetch continues
 
 After a delivered fault (causes 1 and 12) no further micro-op is delivered until a redirect.
+
+Cache parity
+~~~~~~~~~~~~
+
+Every 32-bit word of a cache line has an even parity bit (the XOR of the word), and every way's tag
+has one over its physical line number. Both are written when the line is installed. Each read of
+the cache checks the tag parity of every valid way of the set, and the data parity of every word of
+every valid way in each half-line read. A way with a tag or data parity error is invalidated, and
+so are both ways when two valid ways hold the same tag. When the access would have hit in such a
+way, it is a miss instead, and the line is refilled over AXI through the normal miss path. The
+delivered instructions are therefore always the memory contents. ``o_events.parity`` is high for one
+cycle in each cycle in which at least one way is invalidated this way.
+
+Tests inject errors by flipping bits in the array contents, which are the ``mem`` arrays of the
+macro models in rtl/macros. The data of bank B (address bits 7:5), way W and row R (address bits
+13:8) is ``u_icache.u_data.g_bank[B].g_way[W].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[R]``,
+a 256-bit half-line with its byte k in bits 8k+7:8k. The tags of set S (address bits 13:6) are row
+S[7:2] of the same path under ``u_icache.u_data.g_tag_bank[S[1:0]]``, with way W's physical line
+number (address bits 55:12) in bits 44W+43:44W. The parity bits are kept in flops outside these
+arrays, so any flipped bit of a valid way's tag or data is an error.
 
 Observation points
 ------------------
