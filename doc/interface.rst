@@ -164,8 +164,9 @@ Retire
 block again, and it never names a block younger than the oldest one whose instructions are still in
 the back end. A block that delivered no instruction (a block truncated to nothing by a redirect) is
 retired by naming any younger block. Retired blocks move in order, at most two per cycle, into the
-update queue. An FTQ entry is freed when both its blocks have left the queue, except that the entry
-of the youngest retired block is kept until a younger block retires.
+update queue, which keeps what their updates need. An FTQ entry is freed when both its blocks have
+moved into the update queue, except that the entry of the youngest retired block is kept until a
+younger block retires. A block's table updates may therefore start after its entry was reused.
 
 A retire and a redirect in the same cycle are both taken: the retire is applied first. A retire
 never names a block younger than the block named by a redirect in the same cycle.
