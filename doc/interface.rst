@@ -215,8 +215,9 @@ The ITLB sends at most two requests outstanding, with IDs 0 and 1. A request car
 and the current ASID. The response carries the same ID and either ``fault`` or a leaf: ``level``
 (0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB), ``ppn`` and the G, U, X and R bits. The ITLB checks X, and
 U against the privilege. A response may come in any cycle after its request and in any order.
-No request is sent for a VPN and ASID that an outstanding request already names, or that a valid
-ITLB entry covers, counting an entry that a response installs in the same cycle. A page is
+A miss is taken one cycle before its request appears. No request is sent for a miss whose VPN and
+ASID, in the cycle the miss is taken, an outstanding request already names or a valid ITLB entry
+covers, counting an entry that a response installs in that cycle. A page is
 therefore requested again only after its entry was replaced or flushed, or after a fault response
 or an sfence.vma that dropped the request.
 
