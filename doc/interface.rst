@@ -217,7 +217,9 @@ and the current ASID. The response carries the same ID and either ``fault`` or a
 U against the privilege. A response may come in any cycle after its request and in any order.
 A miss is taken one cycle before its request appears. No request is sent for a miss whose VPN and
 ASID, in the cycle the miss is taken, an outstanding request already names or a valid ITLB entry
-covers, counting an entry that a response installs in that cycle. A page is
+covers, counting an entry that a response installs in that cycle. At the ports, a leaf response
+in the same cycle as a request therefore does not cover it, and one in any earlier cycle does. A
+page is
 therefore requested again only after its entry was replaced or flushed, or after a fault response
 or an sfence.vma that dropped the request.
 
