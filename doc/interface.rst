@@ -219,9 +219,8 @@ A miss is taken one cycle before its request appears. No request is sent for a m
 ASID, in the cycle the miss is taken, an outstanding request already names or a valid ITLB entry
 covers, counting an entry that a response installs in that cycle. At the ports, a leaf response
 in the same cycle as a request therefore does not cover it, and one in any earlier cycle does. A
-page is
-therefore requested again only after its entry was replaced or flushed, or after a fault response
-or an sfence.vma that dropped the request.
+page is therefore requested again only after its entry was replaced or flushed, or after a fault
+response or an sfence.vma that dropped the request.
 
 Events
 ~~~~~~
