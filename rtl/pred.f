@@ -5,6 +5,8 @@ rtl/units/lk_hist.sv
 rtl/units/lk_ftq.sv
 rtl/units/lk_btb_l0.sv
 rtl/units/lk_btb.sv
+rtl/units/lk_bp_dir_resolve.sv
+rtl/units/lk_bp_dir_update.sv
 rtl/units/lk_bp_dir.sv
 rtl/units/lk_bp_sel_fp.sv
 rtl/units/lk_bp_sel.sv

@@ -36,6 +36,8 @@ package lk_hist_pkg;
     pc_t                              start;
     logic [SLOTS-1:0]                 cond;
     logic [SLOTS-1:0]                 taken;
+    logic [SLOTS-1:0]                 pred_taken;
+    hist_snap_t                       snap;
     logic                             btb_hit;
     logic [BTB_WAY_W-1:0]             btb_way;
     logic [SLOTS-1:0]                 known;
@@ -44,7 +46,6 @@ package lk_hist_pkg;
     logic                             long_valid;
     pc_t                              long_target;
     slot_t                            long_slot;
-    logic [PHIST_W-1:0]               phist;
     pc_t                              ind_target;
   } upd_entry_t;
 

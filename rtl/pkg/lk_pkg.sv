@@ -323,6 +323,16 @@ package lk_pkg;
     pc_t     ret_addr;
   } ras_commit_t;
 
+  // Direction of every slot of one block and the tagged entries behind it
+  typedef struct packed {
+    logic [SLOTS-1:0]            taken;
+    logic [SLOTS-1:0]            alt_taken;
+    logic [SLOTS-1:0][2:0]       provider;
+    logic [SLOTS-1:0][2:0]       prov_ctr;
+    logic [TAGE_TABLES-1:0]      tag_hit;
+    logic [TAGE_TABLES-1:0][1:0] u;
+  } dir_pred_t;
+
   // Full prediction of one block, written from P2 into the FTQ
   typedef struct packed {
     logic                   valid;
@@ -334,7 +344,7 @@ package lk_pkg;
     hist_upd_t              upd;
     ras_op_e                ras_op;
     slot_type_e [SLOTS-1:0] types;
-    logic [SLOTS-1:0][1:0]  ctr;
+    dir_pred_t              dir;
     logic                   btb_hit;
     logic [BTB_WAY_W-1:0]   btb_way;
     logic                   ind_hit;
@@ -350,10 +360,12 @@ package lk_pkg;
 
   // Table update operations from the retire update queue
   typedef struct packed {
-    logic              valid;
-    pc_t               start;
-    logic [SLOTS-1:0]  cond;
-    logic [SLOTS-1:0]  taken;
+    logic             valid;
+    pc_t              start;
+    logic [SLOTS-1:0] cond;
+    logic [SLOTS-1:0] taken;
+    hist_snap_t       snap;
+    logic [SLOTS-1:0] pred_taken;
   } dir_update_t;
 
   typedef struct packed {
@@ -572,7 +584,7 @@ package lk_pkg;
     pc_t                              start;
     logic [SLOT_CNT_W-1:0]            nslots;
     slot_type_e [SLOTS-1:0]           pred_types;
-    logic [SLOTS-1:0][1:0]            pred_ctr;
+    dir_pred_t                        pred_dir;
     logic                             btb_hit;
     logic [BTB_WAY_W-1:0]             btb_way;
     logic                             ind_hit;

@@ -50,80 +50,80 @@ module lk_ifu
 );
 
   // Redirect and restart
-  redirect_t                                      redirect;
-  restart_t                                       restart;
-  priv_e                                          priv;
-  int_redirect_t                                  dec_redirect;
-  int_redirect_t                                  align_redirect;
+  redirect_t                      redirect;
+  restart_t                       restart;
+  priv_e                          priv;
+  int_redirect_t                  dec_redirect;
+  int_redirect_t                  align_redirect;
 
   // Predictor pipeline
-  p0_lookup_t                                     p0;
-  hist_snap_t                                     p0_snap;
-  p0_lookup_t                                     p1;
-  p0_lookup_t                                     p2;
-  hist_snap_t                                     p2_snap;
-  l0_result_t                                     p2_claim;
-  logic                                           l0_enable;
-  logic                                           pred_enable;
-  logic                                           prefetch_enable;
-  l0_result_t                                     l0;
-  l0_write_t                                      l0_write;
-  btb_result_t   [           1:0]                 btb_result;
-  logic          [           1:0][SLOTS-1:0][1:0] dir_ctr;
-  ind_result_t   [           1:0]                 ind_result;
-  ras_top_t                                       ras_top;
-  ras_spec_op_t  [           1:0]                 ras_spec_op;
-  ras_recover_t                                   ras_recover;
-  ras_commit_t   [           1:0]                 ras_commit;
-  pred_block_t   [           1:0]                 p2_pred;
-  p2_correct_t                                    p2_correct;
+  p0_lookup_t                     p0;
+  hist_snap_t                     p0_snap;
+  p0_lookup_t                     p1;
+  p0_lookup_t                     p2;
+  hist_snap_t                     p2_snap;
+  l0_result_t                     p2_claim;
+  logic                           l0_enable;
+  logic                           pred_enable;
+  logic                           prefetch_enable;
+  l0_result_t                     l0;
+  l0_write_t                      l0_write;
+  btb_result_t   [           1:0] btb_result;
+  dir_pred_t     [           1:0] dir_pred;
+  ind_result_t   [           1:0] ind_result;
+  ras_top_t                       ras_top;
+  ras_spec_op_t  [           1:0] ras_spec_op;
+  ras_recover_t                   ras_recover;
+  ras_commit_t   [           1:0] ras_commit;
+  pred_block_t   [           1:0] p2_pred;
+  p2_correct_t                    p2_correct;
 
   // FTQ
-  logic                                           ftq_stall;
-  logic                                           ftq_restart_ok;
-  ftq_idx_t                                       ftq_wr_idx;
-  ftq_idx_t                                       ftq_hist_rd_idx;
-  ftq_recover_t                                   ftq_hist_rd;
-  retire_block_t [           1:0]                 retire_block;
-  logic                                           retire_ready;
-  fetch_req_t                                     fetch_req;
-  logic                                           fetch_ready;
-  probe_t                                         probe;
-  logic                                           probe_ready;
-  ftq_idx_t      [           1:0]                 align_rd_idx;
-  ftq_pred_t     [           1:0]                 align_rd;
-  align_actual_t [           1:0]                 align_actual;
+  logic                           ftq_stall;
+  logic                           ftq_restart_ok;
+  ftq_idx_t                       ftq_wr_idx;
+  ftq_idx_t                       ftq_hist_rd_idx;
+  ftq_recover_t                   ftq_hist_rd;
+  retire_block_t [           1:0] retire_block;
+  logic                           retire_ready;
+  fetch_req_t                     fetch_req;
+  logic                           fetch_ready;
+  probe_t                         probe;
+  logic                           probe_ready;
+  ftq_idx_t      [           1:0] align_rd_idx;
+  ftq_pred_t     [           1:0] align_rd;
+  align_actual_t [           1:0] align_actual;
 
   // Table updates
-  dir_update_t                                    dir_upd;
-  btb_update_t                                    btb_upd;
-  ind_update_t                                    ind_upd;
-  walk_t                                          walk;
+  dir_update_t                    dir_upd;
+  btb_update_t                    btb_upd;
+  ind_update_t                    ind_upd;
+  walk_t                          walk;
 
   // Fetch path
-  tlb_lookup_t   [ITLB_PORTS-1:0]                 tlb_lookup;
-  tlb_result_t   [ITLB_PORTS-1:0]                 tlb_result;
-  tlb_miss_t                                      tlb_miss;
-  logic                                           tlb_miss_ready;
-  logic                                           satp_sv39;
-  logic                                           sv39;
-  fetch_block_t  [           1:0]                 fetch_block;
-  logic                                           block_ready;
-  inst_t         [ DEC_WIDTH-1:0]                 inst;
-  logic          [ DEC_WIDTH-1:0]                 inst_valid;
-  logic                                           inst_ready;
-  axi_ar_t                                        axi_ar;
-  axi_r_t                                         axi_r;
+  tlb_lookup_t   [ITLB_PORTS-1:0] tlb_lookup;
+  tlb_result_t   [ITLB_PORTS-1:0] tlb_result;
+  tlb_miss_t                      tlb_miss;
+  logic                           tlb_miss_ready;
+  logic                           satp_sv39;
+  logic                           sv39;
+  fetch_block_t  [           1:0] fetch_block;
+  logic                           block_ready;
+  inst_t         [ DEC_WIDTH-1:0] inst;
+  logic          [ DEC_WIDTH-1:0] inst_valid;
+  logic                           inst_ready;
+  axi_ar_t                        axi_ar;
+  axi_r_t                         axi_r;
 
   // Events
-  logic                                           ev_override;
-  logic                                           ev_misselect;
-  logic                                           ev_redirect_be;
-  logic                                           ev_redirect_dec;
-  logic                                           ev_redirect_align;
-  logic                                           ev_icache_miss;
-  logic                                           ev_itlb_miss;
-  logic                                           ev_parity;
+  logic                           ev_override;
+  logic                           ev_misselect;
+  logic                           ev_redirect_be;
+  logic                           ev_redirect_dec;
+  logic                           ev_redirect_align;
+  logic                           ev_icache_miss;
+  logic                           ev_itlb_miss;
+  logic                           ev_parity;
 
   lk_hist u_hist (
       .i_clk              (i_clk),
@@ -187,7 +187,7 @@ module lk_ifu
       .i_rst_n  (i_rst_n),
       .i_p0     (p0),
       .i_p0_snap(p0_snap),
-      .o_ctr    (dir_ctr),
+      .o_dir    (dir_pred),
       .i_upd    (dir_upd),
       .i_walk   (walk)
   );
@@ -214,7 +214,7 @@ module lk_ifu
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
       .i_btb         (btb_result),
-      .i_ctr         (dir_ctr),
+      .i_dir         (dir_pred),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),

@@ -1,19 +1,20 @@
-// Direction tables: base counters per slot
+// Direction tables: base counters and four tagged tables
 //
-// The base table holds a two-bit counter for each slot of 4,096 block entries, four entries to a
-// RAM row, with one RAM copy per lookup. P0 presents the row address, P1 picks the entry out of
-// the row, and the counters are registered onto o_ctr for P2. An update reads its row in one
-// cycle and writes the stepped counters back to both copies in the next.
+// Each table has one RAM copy per lookup. P0 presents the row addresses and registers the lookup
+// tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
+// alternate per slot, and the block's direction record is registered onto o_dir for P2. An update
+// reads its base row and tagged entries on copy 0 in one cycle and writes the new contents to both
+// copies in the next.
 module lk_bp_dir
   import lk_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  p0_lookup_t                        i_p0,
-    input  hist_snap_t                        i_p0_snap,
-    output logic        [1:0][SLOTS-1:0][1:0] o_ctr,
-    input  dir_update_t                       i_upd,
-    input  walk_t                             i_walk
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  p0_lookup_t        i_p0,
+    input  hist_snap_t        i_p0_snap,
+    output dir_pred_t   [1:0] o_dir,
+    input  dir_update_t       i_upd,
+    input  walk_t             i_walk
 );
 
   localparam int LOOKUPS = 2;
@@ -22,44 +23,89 @@ module lk_bp_dir
   localparam int ENTRY_W = 2 * SLOTS;
   localparam int ROW_W = BASE_PER_ROW * ENTRY_W;
   localparam logic [1:0] CTR_RESET = 2'b01;
-  localparam logic [1:0] CTR_MAX = 2'b11;
 
   typedef logic [SLOTS-1:0][1:0] entry_t;
   typedef entry_t [BASE_PER_ROW-1:0] row_t;
+
+  typedef struct packed {
+    logic [TAGE_TAG_W-1:0] tag;
+    logic [SLOTS-1:0]      slot_valid;
+    logic [SLOTS-1:0][2:0] ctr;
+    logic [1:0]            u;
+  } tagged_t;
+
+  localparam int TAGGED_W = $bits(tagged_t);
+
+  typedef logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] tagged_idx_t;
+  typedef logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tagged_tag_t;
 
   function automatic logic [BASE_IDX_W-1:0] base_index(input logic [24:1] start);
     return start[12:1] ^ start[24:13];
   endfunction
 
-  // Inputs outside the base index
+  function automatic tagged_idx_t tagged_index(input logic [20:1] start, input tagged_idx_t fold);
+    tagged_idx_t index;
+    for (int t = 0; t < TAGE_TABLES; t++) index[t] = start[10:1] ^ start[20:11] ^ fold[t];
+    return index;
+  endfunction
+
+  function automatic tagged_tag_t tagged_tag(
+      input logic [9:1] start_low, input logic [29:21] start_high, input tagged_tag_t fold,
+      input logic [TAGE_TABLES-1:0][TAGE_TAG_W-2:0] fold2);
+    tagged_tag_t tag;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      tag[t] = start_low ^ start_high ^ fold[t] ^ {fold2[t], 1'b0};
+    end
+    return tag;
+  endfunction
+
+  // Inputs outside the index and tag functions
   logic unused_inputs;
-  assign unused_inputs = ^{i_p0_snap, i_p0.clear_slots, i_p0.start[0][PC_W-1:25],
-                           i_p0.start[0][0], i_p0.start[1][PC_W-1:25], i_p0.start[1][0],
-                           i_upd.start[PC_W-1:25], i_upd.start[0]};
+  assign unused_inputs = ^{i_p0_snap.ptr, i_p0_snap.phist, i_p0.clear_slots,
+                           i_p0.start[0][PC_W-1:30], i_p0.start[0][0], i_p0.start[1][PC_W-1:30],
+                           i_p0.start[1][0], i_upd.start[PC_W-1:30], i_upd.start[0],
+                           i_upd.snap.ptr, i_upd.snap.phist};
 
-  // P0 row addresses
-  logic [   LOOKUPS-1:0]                 lookup_en;
-  logic [   LOOKUPS-1:0][BASE_IDX_W-1:0] lookup_idx;
-  logic [BASE_IDX_W-1:0]                 upd_idx;
-  logic [   LOOKUPS-1:0]                 rd_en;
-  logic [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
+  // P0 row addresses and tags
+  logic        [   LOOKUPS-1:0]                 lookup_en;
+  logic        [   LOOKUPS-1:0][BASE_IDX_W-1:0] lookup_idx;
+  tagged_idx_t [   LOOKUPS-1:0]                 lookup_tagged_idx;
+  tagged_tag_t [   LOOKUPS-1:0]                 lookup_tag;
+  logic        [BASE_IDX_W-1:0]                 upd_idx;
+  tagged_idx_t                                  upd_tagged_idx;
+  tagged_tag_t                                  upd_tag;
+  logic        [   LOOKUPS-1:0]                 rd_en;
+  logic        [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
+  tagged_idx_t [   LOOKUPS-1:0]                 tagged_rd_addr;
 
+  // The second block of a pair shares the pair's lagged snapshot
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
-    assign lookup_en[k]  = i_p0.valid && i_p0.blk_valid[k];
+    assign lookup_en[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_idx[k] = base_index(i_p0.start[k][24:1]);
+    assign lookup_tagged_idx[k] = tagged_index(i_p0.start[k][20:1], i_p0_snap.fold_idx);
+    assign lookup_tag[k] = tagged_tag(
+        i_p0.start[k][9:1], i_p0.start[k][29:21], i_p0_snap.fold_tag, i_p0_snap.fold_tag2
+    );
   end
 
-  // An update borrows copy 0 for its row read, in a cycle without lookups
+  // An update borrows copy 0 for its reads, in a cycle without lookups
   assign upd_idx = base_index(i_upd.start[24:1]);
+  assign upd_tagged_idx = tagged_index(i_upd.start[20:1], i_upd.snap.fold_idx);
+  assign upd_tag = tagged_tag(
+      i_upd.start[9:1], i_upd.start[29:21], i_upd.snap.fold_tag, i_upd.snap.fold_tag2
+  );
   assign rd_en[0] = lookup_en[0] || i_upd.valid;
   assign rd_en[1] = lookup_en[1];
   assign rd_addr[0] = i_upd.valid ? upd_idx[BASE_IDX_W-1:ENTRY_SEL_W]
                                   : lookup_idx[0][BASE_IDX_W-1:ENTRY_SEL_W];
   assign rd_addr[1] = lookup_idx[1][BASE_IDX_W-1:ENTRY_SEL_W];
+  assign tagged_rd_addr[0] = i_upd.valid ? upd_tagged_idx : lookup_tagged_idx[0];
+  assign tagged_rd_addr[1] = lookup_tagged_idx[1];
 
   // P0 to P1 registers
-  logic [LOOKUPS-1:0]                  p1_valid_r;
-  logic [LOOKUPS-1:0][ENTRY_SEL_W-1:0] p1_sel_r;
+  logic        [LOOKUPS-1:0]                  p1_valid_r;
+  logic        [LOOKUPS-1:0][ENTRY_SEL_W-1:0] p1_sel_r;
+  tagged_tag_t [LOOKUPS-1:0]                  p1_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,16 +119,20 @@ module lk_bp_dir
     for (int k = 0; k < LOOKUPS; k++) begin
       if (lookup_en[k]) begin
         p1_sel_r[k] <= lookup_idx[k][ENTRY_SEL_W-1:0];
+        p1_tag_r[k] <= lookup_tag[k];
       end
     end
   end
 
   // Update read to write registers
-  logic                   upd_wr_r;
-  logic [ BASE_ROW_W-1:0] upd_row_r;
-  logic [ENTRY_SEL_W-1:0] upd_sel_r;
-  logic [      SLOTS-1:0] upd_cond_r;
-  logic [      SLOTS-1:0] upd_taken_r;
+  logic                          upd_wr_r;
+  logic        [ BASE_ROW_W-1:0] upd_row_r;
+  logic        [ENTRY_SEL_W-1:0] upd_sel_r;
+  tagged_idx_t                   upd_tagged_idx_r;
+  tagged_tag_t                   upd_tag_r;
+  logic        [      SLOTS-1:0] upd_cond_r;
+  logic        [      SLOTS-1:0] upd_taken_r;
+  logic        [      SLOTS-1:0] upd_pred_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -94,10 +144,13 @@ module lk_bp_dir
 
   always_ff @(posedge i_clk) begin
     if (i_upd.valid) begin
-      upd_row_r   <= upd_idx[BASE_IDX_W-1:ENTRY_SEL_W];
-      upd_sel_r   <= upd_idx[ENTRY_SEL_W-1:0];
-      upd_cond_r  <= i_upd.cond;
-      upd_taken_r <= i_upd.taken;
+      upd_row_r        <= upd_idx[BASE_IDX_W-1:ENTRY_SEL_W];
+      upd_sel_r        <= upd_idx[ENTRY_SEL_W-1:0];
+      upd_tagged_idx_r <= upd_tagged_idx;
+      upd_tag_r        <= upd_tag;
+      upd_cond_r       <= i_upd.cond;
+      upd_taken_r      <= i_upd.taken;
+      upd_pred_taken_r <= i_upd.pred_taken;
     end
   end
 
@@ -127,18 +180,82 @@ module lk_bp_dir
     assign rd_row[k] = row_t'(rd_data[k]);
   end
 
-  // Counter step on the row read by the update
+  // Tagged tables
+  tagged_t [TAGE_TABLES-1:0]                              tagged_wr;
+  tagged_t [TAGE_TABLES-1:0]                              tagged_upd;
+  tagged_t [TAGE_TABLES-1:0][LOOKUPS-1:0]                 tagged_rd;
+  logic    [TAGE_TABLES-1:0][LOOKUPS-1:0][  TAGGED_W-1:0] tagged_rd_data;
+  logic    [TAGE_TABLES-1:0][LOOKUPS-1:0][TAGE_IDX_W-1:0] tagged_addr;
+
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_tagged
+    logic [TAGE_IDX_W-1:0] wr_addr_t;
+
+    for (genvar k = 0; k < LOOKUPS; k++) begin : g_copy
+      assign tagged_addr[t][k] = tagged_rd_addr[k][t];
+      assign tagged_rd[t][k]   = tagged_t'(tagged_rd_data[t][k]);
+    end
+
+    assign wr_addr_t    = i_walk.valid ? i_walk.row : upd_tagged_idx_r[t];
+    assign tagged_wr[t] = i_walk.valid ? '0 : tagged_upd[t];
+
+    lk_ram_2copy #(
+        .DEPTH(TAGE_ROWS),
+        .WIDTH(TAGGED_W)
+    ) u_table (
+        .i_clk    (i_clk),
+        .i_rd_en  (rd_en),
+        .i_rd_addr(tagged_addr[t]),
+        .i_wr_en  (wr_en),
+        .i_wr_addr(wr_addr_t),
+        .i_wr_data(tagged_wr[t]),
+        .o_rd_data(tagged_rd_data[t])
+    );
+  end
+
+  // New contents from the rows read by the update
+  logic   [TAGE_TABLES-1:0][TAGE_TAG_W-1:0]      upd_rd_tag;
+  logic   [TAGE_TABLES-1:0][     SLOTS-1:0]      upd_rd_valid;
+  logic   [TAGE_TABLES-1:0][     SLOTS-1:0][2:0] upd_rd_ctr;
+  logic   [TAGE_TABLES-1:0][           1:0]      upd_rd_u;
+  logic   [TAGE_TABLES-1:0][TAGE_TAG_W-1:0]      upd_new_tag;
+  logic   [TAGE_TABLES-1:0][     SLOTS-1:0]      upd_new_valid;
+  logic   [TAGE_TABLES-1:0][     SLOTS-1:0][2:0] upd_new_ctr;
+  logic   [TAGE_TABLES-1:0][           1:0]      upd_new_u;
+  entry_t                                        upd_new_base;
+
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_upd_fields
+    assign upd_rd_tag[t]            = tagged_rd[t][0].tag;
+    assign upd_rd_valid[t]          = tagged_rd[t][0].slot_valid;
+    assign upd_rd_ctr[t]            = tagged_rd[t][0].ctr;
+    assign upd_rd_u[t]              = tagged_rd[t][0].u;
+    assign tagged_upd[t].tag        = upd_new_tag[t];
+    assign tagged_upd[t].slot_valid = upd_new_valid[t];
+    assign tagged_upd[t].ctr        = upd_new_ctr[t];
+    assign tagged_upd[t].u          = upd_new_u[t];
+  end
+
+  lk_bp_dir_update u_update (
+      .i_clk       (i_clk),
+      .i_check     (upd_wr_r && i_rst_n),
+      .i_cond      (upd_cond_r),
+      .i_taken     (upd_taken_r),
+      .i_pred_taken(upd_pred_taken_r),
+      .i_lookup_tag(upd_tag_r),
+      .i_base      (rd_row[0][upd_sel_r]),
+      .i_tag       (upd_rd_tag),
+      .i_slot_valid(upd_rd_valid),
+      .i_ctr       (upd_rd_ctr),
+      .i_u         (upd_rd_u),
+      .o_base      (upd_new_base),
+      .o_tag       (upd_new_tag),
+      .o_slot_valid(upd_new_valid),
+      .o_ctr       (upd_new_ctr),
+      .o_u         (upd_new_u)
+  );
+
   always_comb begin
     upd_row = rd_row[0];
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (upd_cond_r[slot]) begin
-        if (upd_taken_r[slot] && upd_row[upd_sel_r][slot] != CTR_MAX) begin
-          upd_row[upd_sel_r][slot] = upd_row[upd_sel_r][slot] + 2'd1;
-        end else if (!upd_taken_r[slot] && upd_row[upd_sel_r][slot] != '0) begin
-          upd_row[upd_sel_r][slot] = upd_row[upd_sel_r][slot] - 2'd1;
-        end
-      end
-    end
+    upd_row[upd_sel_r] = upd_new_base;
   end
 
   assign walk_row = {(ROW_W / 2) {CTR_RESET}};
@@ -146,21 +263,52 @@ module lk_bp_dir
   assign wr_addr  = i_walk.valid ? i_walk.row : upd_row_r;
   assign wr_row   = i_walk.valid ? walk_row : upd_row;
 
-  // P1 entry select into the P2 register
-  logic [LOOKUPS-1:0][SLOTS-1:0][1:0] base_ctr_r;
+  // P1 provider and alternate select into the P2 register
+  dir_pred_t [LOOKUPS-1:0]                             p1_dir;
+  logic      [LOOKUPS-1:0][SLOTS-1:0][TAGE_TABLES-1:0] p1_provider_hot;
+  logic      [LOOKUPS-1:0][SLOTS-1:0]                  p1_provider_taken;
+  dir_pred_t [LOOKUPS-1:0]                             dir_r;
+
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_p1
+    logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0]      rd_tag;
+    logic [TAGE_TABLES-1:0][     SLOTS-1:0]      rd_valid;
+    logic [TAGE_TABLES-1:0][     SLOTS-1:0][2:0] rd_ctr;
+    logic [TAGE_TABLES-1:0][           1:0]      rd_u;
+
+    for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_fields
+      assign rd_tag[t]   = tagged_rd[t][k].tag;
+      assign rd_valid[t] = tagged_rd[t][k].slot_valid;
+      assign rd_ctr[t]   = tagged_rd[t][k].ctr;
+      assign rd_u[t]     = tagged_rd[t][k].u;
+    end
+
+    lk_bp_dir_resolve u_resolve (
+        .i_clk           (i_clk),
+        .i_check         (p1_valid_r[k] && i_rst_n),
+        .i_base          (rd_row[k][p1_sel_r[k]]),
+        .i_lookup_tag    (p1_tag_r[k]),
+        .i_tag           (rd_tag),
+        .i_slot_valid    (rd_valid),
+        .i_ctr           (rd_ctr),
+        .i_u             (rd_u),
+        .o_dir           (p1_dir[k]),
+        .o_provider_hot  (p1_provider_hot[k]),
+        .o_provider_taken(p1_provider_taken[k])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LOOKUPS; k++) begin
       if (p1_valid_r[k]) begin
-        base_ctr_r[k] <= rd_row[k][p1_sel_r[k]];
+        dir_r[k] <= p1_dir[k];
       end
     end
   end
 
-  // Provider select
-  // The four tagged tables are read beside the base table, and per slot the longest one that hits
-  // provides the counter here. Without them the base counters are the prediction.
-  assign o_ctr = base_ctr_r;
+  assign o_dir = dir_r;
+
+  logic unused_p1;
+  assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};
 
 `ifndef SYNTHESIS
   a_no_lookup_in_update :

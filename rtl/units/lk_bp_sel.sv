@@ -7,23 +7,23 @@
 module lk_bp_sel
   import lk_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  p0_lookup_t                         i_p2,
-    input  hist_snap_t                         i_p2_snap,
-    input  l0_result_t                         i_p2_claim,
-    input  logic                               i_pred_enable,
-    input  btb_result_t  [1:0]                 i_btb,
-    input  logic         [1:0][SLOTS-1:0][1:0] i_ctr,
-    input  ind_result_t  [1:0]                 i_ind,
-    input  ras_top_t                           i_ras_top,
-    input  ftq_idx_t                           i_ftq_wr_idx,
-    output pred_block_t  [1:0]                 o_pred,
-    output p2_correct_t                        o_correct,
-    output l0_write_t                          o_l0_write,
-    output ras_spec_op_t [1:0]                 o_ras_op,
-    output logic                               o_ev_override,
-    output logic                               o_ev_misselect
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  p0_lookup_t         i_p2,
+    input  hist_snap_t         i_p2_snap,
+    input  l0_result_t         i_p2_claim,
+    input  logic               i_pred_enable,
+    input  btb_result_t  [1:0] i_btb,
+    input  dir_pred_t    [1:0] i_dir,
+    input  ind_result_t  [1:0] i_ind,
+    input  ras_top_t           i_ras_top,
+    input  ftq_idx_t           i_ftq_wr_idx,
+    output pred_block_t  [1:0] o_pred,
+    output p2_correct_t        o_correct,
+    output l0_write_t          o_l0_write,
+    output ras_spec_op_t [1:0] o_ras_op,
+    output logic               o_ev_override,
+    output logic               o_ev_misselect
 );
 
   localparam int BLOCKS = 2;
@@ -67,7 +67,7 @@ module lk_bp_sel
         .i_clear_slots(i_p2.clear_slots[k]),
         .i_pred_enable(i_pred_enable),
         .i_btb        (i_btb[k]),
-        .i_ctr        (i_ctr[k]),
+        .i_taken      (i_dir[k].taken),
         .i_ind        (i_ind[k]),
         .i_ras_top    (ras_top[k]),
         .i_claim_start(claim_start[k]),
@@ -92,7 +92,7 @@ module lk_bp_sel
     assign o_pred[k].upd = upd[k];
     assign o_pred[k].ras_op = ras_op[k];
     assign o_pred[k].types = types[k];
-    assign o_pred[k].ctr = i_ctr[k];
+    assign o_pred[k].dir = i_dir[k];
     assign o_pred[k].btb_hit = i_btb[k].hit;
     assign o_pred[k].btb_way = i_btb[k].way;
     assign o_pred[k].ind_hit = i_ind[k].hit;

@@ -7,25 +7,25 @@
 module lk_bp_sel_fp
   import lk_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_valid,
-    input  pc_t                          i_start,
-    input  logic        [      1:0]      i_clear_slots,
-    input  logic                         i_pred_enable,
-    input  btb_result_t                  i_btb,
-    input  logic        [SLOTS-1:0][1:0] i_ctr,
-    input  ind_result_t                  i_ind,
-    input  pc_t                          i_ras_top,
-    input  pc_t                          i_claim_start,
-    input  hist_upd_t                    i_claim_upd,
-    output slot_type_e  [SLOTS-1:0]      o_types,
-    output logic                         o_exit_valid,
-    output slot_t                        o_exit_slot,
-    output pc_t                          o_next,
-    output hist_upd_t                    o_upd,
-    output ras_op_e                      o_ras_op,
-    output pc_t                          o_ret_addr,
-    output logic                         o_claim_match
+    input  logic                    i_clk,
+    input  logic                    i_valid,
+    input  pc_t                     i_start,
+    input  logic        [      1:0] i_clear_slots,
+    input  logic                    i_pred_enable,
+    input  btb_result_t             i_btb,
+    input  logic        [SLOTS-1:0] i_taken,
+    input  ind_result_t             i_ind,
+    input  pc_t                     i_ras_top,
+    input  pc_t                     i_claim_start,
+    input  hist_upd_t               i_claim_upd,
+    output slot_type_e  [SLOTS-1:0] o_types,
+    output logic                    o_exit_valid,
+    output slot_t                   o_exit_slot,
+    output pc_t                     o_next,
+    output hist_upd_t               o_upd,
+    output ras_op_e                 o_ras_op,
+    output pc_t                     o_ret_addr,
+    output logic                    o_claim_match
 );
 
   localparam int LINES = 5;
@@ -56,7 +56,7 @@ module lk_bp_sel_fp
       o_types[i] = active[i] ? i_btb.types[i] : SLOT_NONE;
 
       cond[i] = is_cond(o_types[i]);
-      taken[i] = is_uncond(o_types[i]) || (cond[i] && i_ctr[i][1]);
+      taken[i] = is_uncond(o_types[i]) || (cond[i] && i_taken[i]);
       is_near[i] = o_types[i] inside {SLOT_COND_PREV, SLOT_COND_SAME, SLOT_COND_NEXT,
                                       SLOT_COND_NEXT2};
       is_long[i] = o_types[i] inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG};

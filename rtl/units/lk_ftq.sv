@@ -387,7 +387,7 @@ module lk_ftq
     out.ftq = idx;
     out.start = pred_r[idx.entry][idx.pos].start;
     out.pred_types = pred_r[idx.entry][idx.pos].types;
-    out.pred_ctr = pred_r[idx.entry][idx.pos].ctr;
+    out.pred_dir = pred_r[idx.entry][idx.pos].dir;
     out.btb_hit = pred_r[idx.entry][idx.pos].btb_hit;
     out.btb_way = pred_r[idx.entry][idx.pos].btb_way;
     out.ind_hit = pred_r[idx.entry][idx.pos].ind_hit;

@@ -49,13 +49,29 @@ module lk_hist_updq
   ras_op_e     [            1:0]            commit_op;
   slot_type_e  [            1:0][SLOTS-1:0] actual;
   logic        [            1:0][SLOTS-1:0] executed;
-  logic        [            1:0][SLOTS-1:0] saturated;
+  logic        [            1:0][SLOTS-1:0] dir_changes;
   slot_type_e  [            1:0]            exit_type;
   logic        [            1:0]            exit_is_pred;
   logic        [            1:0]            exit_taken;
   logic        [            1:0]            type_changed;
   logic        [            1:0]            known_transfer;
   logic                                     unused_retire;
+
+  // A slot changes the direction tables when its direction was wrong, when its provider counter
+  // is not saturated toward the outcome, or when the provider's u would move
+  function automatic logic dir_slot_changes(logic taken, logic alt_taken, logic [2:0] provider,
+                                            logic [2:0] counter,
+                                            logic [TAGE_TABLES-1:0][1:0] table_u, logic outcome);
+    logic [1:0] u;
+    u = '0;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      if (provider == 3'(t + 1)) u = table_u[t];
+    end
+    if (taken != outcome) return 1'b1;
+    if (provider == '0) return counter != (outcome ? 3'd3 : 3'd0);
+    if (counter != (outcome ? 3'd7 : 3'd0)) return 1'b1;
+    return (counter[2] != alt_taken) && ((counter[2] == outcome) ? (u != 2'd3) : (u != 2'd0));
+  endfunction
 
   // Two free places are needed to take a pair
   assign o_retire_ready = int'(count_r) <= UPDQ_DEPTH - 2;
@@ -80,14 +96,22 @@ module lk_hist_updq
       end
       exit_type[k] = actual[k][i_retire[k].exit_slot];
 
-      // Direction: a counter that saw the slot and is not yet saturated the right way
+      // Direction: a conditional slot whose lookup would change a table
       for (int i = 0; i < SLOTS; i++) begin
         incoming[k].cond[i] = executed[k][i] && is_cond(actual[k][i]);
         incoming[k].taken[i] = exit_taken[k] && (slot_t'(i) == i_retire[k].exit_slot);
-        saturated[k][i] = incoming[k].taken[i] ? (i_retire[k].pred_ctr[i] == 2'd3) :
-            (i_retire[k].pred_ctr[i] == 2'd0);
+        dir_changes[k][i] = dir_slot_changes(
+          i_retire[k].pred_dir.taken[i],
+          i_retire[k].pred_dir.alt_taken[i],
+          i_retire[k].pred_dir.provider[i],
+          i_retire[k].pred_dir.prov_ctr[i],
+          i_retire[k].pred_dir.u,
+          incoming[k].taken[i]
+        );
       end
-      incoming[k].dir = |(incoming[k].cond & ~saturated[k]);
+      incoming[k].dir = |(incoming[k].cond & dir_changes[k]);
+      incoming[k].pred_taken = i_retire[k].pred_dir.taken;
+      incoming[k].snap = i_retire[k].snap;
 
       // Target array: a new or changed slot type, or a stored target that was wrong
       incoming[k].btb = (!i_retire[k].btb_hit && known_transfer[k]) ||
@@ -114,7 +138,6 @@ module lk_hist_updq
       // Indirect: an indirect exit that went elsewhere than predicted
       incoming[k].ind = exit_taken[k] && (exit_type[k] inside {SLOT_ICALL, SLOT_IJUMP}) &&
           !(exit_is_pred[k] && (i_retire[k].pred_next == i_retire[k].next));
-      incoming[k].phist = i_retire[k].snap.phist;
       incoming[k].ind_target = i_retire[k].next;
 
       needs[k] = incoming[k].dir || incoming[k].btb || incoming[k].ind;
@@ -162,6 +185,8 @@ module lk_hist_updq
     o_dir_upd.start       = head.start;
     o_dir_upd.cond        = head.cond;
     o_dir_upd.taken       = head.taken;
+    o_dir_upd.snap        = head.snap;
+    o_dir_upd.pred_taken  = head.pred_taken;
 
     o_btb_upd.valid       = o_issue && head.btb;
     o_btb_upd.start       = head.start;
@@ -176,7 +201,7 @@ module lk_hist_updq
 
     o_ind_upd.valid       = o_issue && head.ind;
     o_ind_upd.start       = head.start;
-    o_ind_upd.phist       = head.phist;
+    o_ind_upd.phist       = head.snap.phist;
     o_ind_upd.target      = head.ind_target;
   end
 
@@ -200,11 +225,8 @@ module lk_hist_updq
   assign o_retired = accept;
   assign o_retired_idx = i_retire[1].valid ? i_retire[1].ftq : i_retire[0].ftq;
 
-  assign unused_retire = ^{i_retire[0].ind_hit, i_retire[1].ind_hit, i_retire[0].snap.ptr,
-                           i_retire[1].snap.ptr, i_retire[0].snap.fold_idx,
-                           i_retire[1].snap.fold_idx, i_retire[0].snap.fold_tag,
-                           i_retire[1].snap.fold_tag, i_retire[0].snap.fold_tag2,
-                           i_retire[1].snap.fold_tag2};
+  assign unused_retire = ^{i_retire[0].ind_hit, i_retire[1].ind_hit, i_retire[0].pred_dir.tag_hit,
+                           i_retire[1].pred_dir.tag_hit};
 
 `ifndef SYNTHESIS
   a_no_overflow :
