@@ -147,9 +147,8 @@ module lk_btb
     );
   end
 
-  // P1 tag compare and way select
-  // Two ways can hold one tag when an update allocates for a block whose lookup missed after an
-  // older update had installed it. The lowest of them is taken.
+  // P1 tag compare and way select. Updates keep a tag in one way of its set, so at most one way
+  // hits. The lowest hitting way is taken all the same.
   btb_result_t [LOOKUPS-1:0] result_nxt;
 
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p1
@@ -232,18 +231,24 @@ module lk_btb
 
   assign o_result = result_r;
 
-  // Update merge or allocation on the set read through copy 0
-  // The way to write is chosen as a one-hot from the tag match of every way, so the late RAM
-  // data passes one compare and one AND-OR before the write enables.
+  // Update merge or allocation on the set read through copy 0. The update merges into the way
+  // its lookup hit while that way still holds the tag, else into the way that holds the tag now
+  // (an older update may have installed the block since its lookup), and allocates only when no
+  // way holds it. The way to write is a one-hot from the tag match of every way, so the late RAM
+  // data passes one compare, a four-way priority and one AND-OR before the write enables.
   entry_t [ BTB_WAYS-1:0] upd_old;
   logic   [ BTB_WAYS-1:0] upd_way_valid;
   logic   [ BTB_WAYS-1:0] upd_tag_match;
   logic   [ BTB_WAYS-1:0] upd_named;
+  logic   [ BTB_WAYS-1:0] upd_match_first;
+  logic   [ BTB_WAYS-1:0] upd_merge_sel;
+  logic   [  ENTRY_W-1:0] upd_merge_bits;
   logic   [ BTB_WAYS-1:0] upd_free_first;
   logic   [ BTB_WAYS-1:0] upd_victim;
   logic   [ BTB_WAYS-1:0] upd_alloc;
   logic   [ BTB_WAYS-1:0] upd_sel;
   logic                   upd_still;
+  logic                   upd_merge;
   logic                   upd_any_free;
   logic   [BTB_WAY_W-1:0] victim_r;
   entry_t                 upd_entry;
@@ -256,15 +261,25 @@ module lk_btb
     assign upd_victim[w]    = victim_r == BTB_WAY_W'(w);
   end
 
-  assign upd_still      = upd_hit_r && |(upd_tag_match & upd_named);
-  assign upd_any_free   = !(&upd_way_valid);
-  assign upd_free_first = ~upd_way_valid & (upd_way_valid + BTB_WAYS'(1));
-  assign upd_alloc      = upd_any_free ? upd_free_first : upd_victim;
-  assign upd_sel        = upd_still ? upd_named : upd_alloc;
+  assign upd_still       = upd_hit_r && |(upd_tag_match & upd_named);
+  assign upd_match_first = upd_tag_match & (~upd_tag_match + BTB_WAYS'(1));
+  assign upd_merge       = |upd_tag_match;
+  assign upd_merge_sel   = upd_still ? upd_named : upd_match_first;
+  assign upd_any_free    = !(&upd_way_valid);
+  assign upd_free_first  = ~upd_way_valid & (upd_way_valid + BTB_WAYS'(1));
+  assign upd_alloc       = upd_any_free ? upd_free_first : upd_victim;
+  assign upd_sel         = upd_merge ? upd_merge_sel : upd_alloc;
 
   always_comb begin
-    if (upd_still) begin
-      upd_entry = upd_old[upd_way_r];
+    upd_merge_bits = '0;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      upd_merge_bits = upd_merge_bits | (upd_old[w] & {ENTRY_W{upd_merge_sel[w]}});
+    end
+  end
+
+  always_comb begin
+    if (upd_merge) begin
+      upd_entry = entry_t'(upd_merge_bits);
     end else begin
       upd_entry       = '0;
       upd_entry.valid = 1'b1;
@@ -286,7 +301,7 @@ module lk_btb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       victim_r <= '0;
-    end else if (upd_wr_r && !upd_still && !upd_any_free) begin
+    end else if (upd_wr_r && !upd_merge && !upd_any_free) begin
       victim_r <= victim_r + BTB_WAY_W'(1);
     end
   end
@@ -332,6 +347,37 @@ module lk_btb
   a_update_writes_one_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> $onehot(wr_en))
   else $error("lk_btb: update write-back not to exactly one way");
+
+  // The set as the write-back leaves it holds each valid tag in one way only
+  entry_t [BTB_WAYS-1:0] upd_after;
+  logic                  upd_after_dup;
+
+  always_comb begin
+    upd_after_dup = 1'b0;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      upd_after[w] = upd_sel[w] ? upd_entry : upd_old[w];
+    end
+    for (int a = 0; a < BTB_WAYS; a++) begin
+      for (int b = a + 1; b < BTB_WAYS; b++) begin
+        if (upd_after[a].valid && upd_after[b].valid && upd_after[a].tag == upd_after[b].tag) begin
+          upd_after_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_update_one_way_per_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> !upd_after_dup)
+  else
+    $error("lk_btb: update write-back leaves tag %h in two ways of set %0d", upd_tag_r, upd_set_r);
+
+  for (genvar k = 0; k < LOOKUPS; k++) begin : g_hit_check
+    a_lookup_one_way :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r[k] |-> $onehot0(
+        g_p1[k].way_hit
+    ))
+    else $error("lk_btb: lookup %0d hit more than one way", k);
+  end
 `endif
 
 endmodule
