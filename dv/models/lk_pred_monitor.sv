@@ -5,16 +5,21 @@ module lk_pred_monitor
 #(
     parameter int PRINT_MAX = 5
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input pred_block_t [1:0] i_p2_pred,
-    input p0_lookup_t        i_p2,
-    input logic              i_pred_enable,
-    input ras_top_t          i_ras_top,
-    input dir_update_t       i_dir_upd,
-    input btb_update_t       i_btb_upd,
-    input ind_update_t       i_ind_upd,
-    input l0_write_t         i_l0_write
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input pred_block_t [          1:0] i_p2_pred,
+    input ftq_idx_t                    i_wr_idx,
+    input p0_lookup_t                  i_p2,
+    input hist_snap_t                  i_p2_snap,
+    input logic                        i_pred_enable,
+    input ras_top_t                    i_ras_top,
+    input redirect_t                   i_redirect,
+    input dir_update_t                 i_dir_upd,
+    input btb_update_t                 i_btb_upd,
+    input ind_update_t                 i_ind_upd,
+    input l0_write_t                   i_l0_write,
+    // Global history of the committed path up to the last back-end redirect, newest bit 0
+    input logic        [GHIST_BUF-1:0] i_commit_ghist
 );
 
   // An update read at t writes at t+1 and is seen by lookups from t+2. A block in P2 at c was
@@ -28,7 +33,30 @@ module lk_pred_monitor
     ind_update_t ind;
   } update_rec_t;
 
+  // One block written into the FTQ, kept until its direction update or a younger one
+  typedef struct {
+    longint     seq;
+    ftq_idx_t   idx;
+    pc_t        start;
+    hist_snap_t snap;
+    dir_pred_t  dir;
+  } written_t;
+
+  // Updates lose to lookups while the update queue is at most half full, so a block can retire
+  // and wait there for hundreds of blocks (straight-line code does this)
+  localparam int WRITTEN_KEEP = 16384;
+
   pred_tables        model;
+  written_t          written           [$];
+  longint            write_seq;
+  bit                fold_armed;
+  longint            fold_armed_cycle;
+  int unsigned       fold_checks;
+  int unsigned       fold_mismatches;
+  int unsigned       dir_issue_checks;
+  int unsigned       dir_issue_errors;
+  int unsigned       dir_unmatched;
+  int unsigned       dir_later_match;
   update_rec_t       pending           [$];
   longint            cycle;
   logic        [2:0] update_history;
@@ -45,6 +73,7 @@ module lk_pred_monitor
   int unsigned       l0_next_unchecked;
   int unsigned       l0_mismatches;
   pc_t               recent_start      [$];
+  int unsigned       field_mismatches  [string];
 
   initial begin
     model = new();
@@ -62,6 +91,15 @@ module lk_pred_monitor
     l0_from_model = 0;
     l0_next_unchecked = 0;
     l0_mismatches = 0;
+    write_seq = 0;
+    fold_armed = 1'b1;
+    fold_armed_cycle = 0;
+    fold_checks = 0;
+    fold_mismatches = 0;
+    dir_issue_checks = 0;
+    dir_issue_errors = 0;
+    dir_unmatched = 0;
+    dir_later_match = 0;
   end
 
   function automatic string show(pred_block_t blk);
@@ -86,9 +124,32 @@ module lk_pred_monitor
     );
     text = {text, "        types="};
     for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d ", blk.types[s])};
-    text = {text, " ctr="};
-    for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d", blk.ctr[s])};
+    text = {
+      text,
+      $sformatf(
+          "\n        dir taken=%h alt=%h tag_hit=%b u=",
+          blk.dir.taken,
+          blk.dir.alt_taken,
+          blk.dir.tag_hit
+      )
+    };
+    for (int t = TAGE_TABLES - 1; t >= 0; t--) text = {text, $sformatf("%0d", blk.dir.u[t])};
+    text = {text, " provider="};
+    for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d", blk.dir.provider[s])};
+    text = {text, " prov_ctr="};
+    for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d", blk.dir.prov_ctr[s])};
     return text;
+  endfunction
+
+  function automatic void split_fields(string text, ref string fields[$]);
+    int from;
+    from = 1;
+    for (int i = 1; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " ") begin
+        if (i > from) fields.push_back(text.substr(from, i - 1));
+        from = i + 1;
+      end
+    end
   endfunction
 
   function automatic void check_block(int k, pred_block_t seen, pred_expect_t want);
@@ -104,15 +165,24 @@ module lk_pred_monitor
     if (seen.upd != exp.upd) diff = {diff, " upd"};
     if (seen.ras_op != exp.ras_op) diff = {diff, " ras_op"};
     if (seen.types != exp.types) diff = {diff, " types"};
-    if (seen.ctr != exp.ctr) diff = {diff, " ctr"};
+    if (seen.dir.taken != exp.dir.taken) diff = {diff, " dir.taken"};
+    if (seen.dir.alt_taken != exp.dir.alt_taken) diff = {diff, " dir.alt_taken"};
+    if (seen.dir.provider != exp.dir.provider) diff = {diff, " dir.provider"};
+    if (seen.dir.prov_ctr != exp.dir.prov_ctr) diff = {diff, " dir.prov_ctr"};
+    if (seen.dir.tag_hit != exp.dir.tag_hit) diff = {diff, " dir.tag_hit"};
+    if (seen.dir.u != exp.dir.u) diff = {diff, " dir.u"};
     if (seen.btb_hit != exp.btb_hit) diff = {diff, " btb_hit"};
     if (exp.btb_hit && seen.btb_way != exp.btb_way) diff = {diff, " btb_way"};
     if (seen.ind_hit != exp.ind_hit) diff = {diff, " ind_hit"};
-    field_checks += 12;
+    field_checks += 17;
+    model.count_providers(exp);
     compares++;
     if (!want.next_known) next_unknown++;
     if (diff != "") begin
+      string fields[$];
       mismatches++;
+      split_fields(diff, fields);
+      foreach (fields[i]) field_mismatches[fields[i]]++;
       if (mismatches <= PRINT_MAX) begin
         $display("[pred_mon] cycle %0d block %0d mismatch in:%s", cycle, k, diff);
         $display("  seen:   %s", show(seen));
@@ -127,9 +197,8 @@ module lk_pred_monitor
 
   // An L0 write must hold the pair that follows its key: the key's own next start and history
   // update. The block written into the FTQ in the same cycle gives them when it is the key,
-  // otherwise the model's prediction of the block in P2. A P2 block that is not written has no
-  // snapshot on these ports, so its next start is left unchecked when it comes from the
-  // indirect table.
+  // otherwise the model's prediction of the block in P2 with the P2 snapshot. That snapshot is
+  // not an observation point, so a next start from the indirect table is left unchecked there.
   function automatic void check_l0_write(l0_write_t wr);
     pc_t          want_next;
     hist_upd_t    want_upd;
@@ -146,7 +215,8 @@ module lk_pred_monitor
       source     = "FTQ write";
       l0_from_ftq++;
     end else if (i_p2.valid && i_p2.blk_valid[0] && i_p2.start[0][PC_W-1:1] == wr.key[PC_W-1:1]) begin
-      model_pred = model.lookup(i_p2.start[0], '0, i_p2.clear_slots[0], i_pred_enable, i_ras_top);
+      model_pred =
+          model.lookup(i_p2.start[0], i_p2_snap, i_p2.clear_slots[0], i_pred_enable, i_ras_top);
       want_next = model_pred.blk.next;
       want_upd = model_pred.blk.upd;
       next_known = model_pred.next_known &&
@@ -187,6 +257,107 @@ module lk_pred_monitor
     end
   endfunction
 
+  // Folds of the first block after a back-end redirect or reset, against the committed history
+  function automatic void check_folds(pred_block_t blk);
+    string diff;
+    diff = "";
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      logic [ TAGE_IDX_W-1:0] want_idx;
+      logic [ TAGE_TAG_W-1:0] want_tag;
+      logic [FOLD_TAG2_W-1:0] want_tag2;
+      want_idx  = TAGE_IDX_W'(fold_history(i_commit_ghist, TAGE_HIST_LEN[t], TAGE_IDX_W));
+      want_tag  = TAGE_TAG_W'(fold_history(i_commit_ghist, TAGE_HIST_LEN[t], TAGE_TAG_W));
+      want_tag2 = FOLD_TAG2_W'(fold_history(i_commit_ghist, TAGE_HIST_LEN[t], FOLD_TAG2_W));
+      if (blk.snap.fold_idx[t] != want_idx)
+        diff = {diff, $sformatf(" fold_idx[%0d] %h/%h", t, blk.snap.fold_idx[t], want_idx)};
+      if (blk.snap.fold_tag[t] != want_tag)
+        diff = {diff, $sformatf(" fold_tag[%0d] %h/%h", t, blk.snap.fold_tag[t], want_tag)};
+      if (blk.snap.fold_tag2[t] != want_tag2)
+        diff = {diff, $sformatf(" fold_tag2[%0d] %h/%h", t, blk.snap.fold_tag2[t], want_tag2)};
+    end
+    fold_checks++;
+    if (diff != "") begin
+      fold_mismatches++;
+      if (fold_mismatches <= PRINT_MAX)
+        $display(
+            "[pred_mon] cycle %0d first block %h after the redirect of cycle %0d, seen/expected:%s",
+            cycle,
+            blk.start,
+            fold_armed_cycle,
+            diff
+        );
+      $error("[pred_mon] folded history of block %h differs from the committed path", blk.start);
+    end
+  endfunction
+
+  // A redirect discards every block written after the block it names
+  function automatic void drop_younger(ftq_idx_t named);
+    int cut;
+    int prev;
+    cut  = -1;
+    prev = -1;
+    for (int i = written.size() - 1; i >= 0 && (cut < 0 || prev < 0); i--) begin
+      if (cut < 0 && written[i].idx.entry == named.entry) cut = i;
+      if (prev < 0 && written[i].idx.entry == named.entry - 1'b1) prev = i;
+    end
+    // A bad restart takes an entry without a write, so its last write is stale
+    if (prev > cut) cut = prev;
+    if (cut >= 0) begin
+      while (written.size() > cut + 1) void'(written.pop_back());
+    end
+  endfunction
+
+  // An issued direction update: its block's lookup, pred_taken and the issue rule
+  function automatic void check_dir_update(dir_update_t upd);
+    int    pos;
+    string diff;
+    // Two blocks can share start and snapshot: the first two blocks after a redirect use the
+    // same history, and a block cut to nothing by a trap is fetched again after mret. Of those,
+    // the oldest whose directions the update carries and whose lookup makes it due is taken,
+    // else the oldest with those directions, else the oldest.
+    pos = -1;
+    for (int pass = 0; pass < 3 && pos < 0; pass++) begin
+      foreach (written[i]) begin
+        if (written[i].start != upd.start || written[i].snap != upd.snap) continue;
+        if (pass < 2 && written[i].dir.taken != upd.pred_taken) continue;
+        if (pass == 0 && !dir_update_due(upd.cond, upd.taken, written[i].dir)) continue;
+        pos = i;
+        break;
+      end
+    end
+    for (int i = 0; i < pos; i++) begin
+      if (written[i].start == upd.start && written[i].snap == upd.snap) begin
+        dir_later_match++;
+        break;
+      end
+    end
+    if (pos < 0) begin
+      dir_unmatched++;
+      dir_issue_errors++;
+      $display("[pred_mon] cycle %0d direction update of %h cond %h matches no block written",
+               cycle, upd.start, upd.cond);
+      $error("[pred_mon] direction update of block %h with no FTQ write", upd.start);
+      return;
+    end
+    repeat (pos) void'(written.pop_front());
+    diff = "";
+    if (upd.pred_taken != written[0].dir.taken) diff = {diff, " pred_taken"};
+    if (!dir_update_due(upd.cond, upd.taken, written[0].dir)) diff = {diff, " not_due"};
+    dir_issue_checks++;
+    if (diff != "") begin
+      dir_issue_errors++;
+      if (dir_issue_errors <= PRINT_MAX) begin
+        $display(
+            "[pred_mon] cycle %0d direction update of %h differs in:%s\n  update cond %h taken %h pred_taken %h\n  lookup taken %h alt %h tag_hit %b u %h provider %h prov_ctr %h",
+            cycle, upd.start, diff, upd.cond, upd.taken, upd.pred_taken, written[0].dir.taken,
+            written[0].dir.alt_taken, written[0].dir.tag_hit, written[0].dir.u,
+            written[0].dir.provider, written[0].dir.prov_ctr);
+      end
+      $error("[pred_mon] direction update of block %h breaks the issue rule", upd.start);
+    end
+    void'(written.pop_front());
+  endfunction
+
   initial
     forever begin
       @(posedge i_clk);
@@ -195,6 +366,9 @@ module lk_pred_monitor
         model.reset();
         pending.delete();
         recent_start.delete();
+        written.delete();
+        fold_armed = 1'b1;
+        fold_armed_cycle = cycle;
         update_history <= '0;
       end else begin
         // Updates the lookups in this cycle's P2 could see
@@ -209,6 +383,7 @@ module lk_pred_monitor
 
         for (int k = 0; k < 2; k++) begin
           if (i_p2_pred[k].valid) begin
+            written_t rec;
             // Bit j of the history is the cycle c-1-j: the read at c-2 or the write at c-2
             if (update_history[1] || update_history[2]) begin
               busy_lookups++;
@@ -221,8 +396,33 @@ module lk_pred_monitor
             check_block(
                 k, i_p2_pred[k], model.lookup(
                 i_p2.start[k], i_p2_pred[k].snap, i_p2.clear_slots[k], i_pred_enable, i_ras_top));
+            if (k == 0 && fold_armed) begin
+              check_folds(i_p2_pred[k]);
+              fold_armed = 1'b0;
+            end
+            rec.seq = write_seq++;
+            rec.idx = i_wr_idx;
+            rec.idx.pos = 1'(k);
+            rec.start = i_p2_pred[k].start;
+            rec.snap = i_p2_pred[k].snap;
+            rec.dir = i_p2_pred[k].dir;
+            written.push_back(rec);
+            if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
           end
         end
+
+        // Redirects after this cycle's write, which is younger than any block they name
+        if (i_redirect.valid) begin
+          drop_younger(i_redirect.ftq);
+          if (i_redirect.src == SRC_BE) begin
+            fold_armed = 1'b1;
+            fold_armed_cycle = cycle;
+          end else begin
+            fold_armed = 1'b0;
+          end
+        end
+
+        if (i_dir_upd.valid) check_dir_update(i_dir_upd);
 
         // Record this cycle's updates
         if (i_dir_upd.valid || i_btb_upd.valid || i_ind_upd.valid) begin
@@ -247,22 +447,56 @@ module lk_pred_monitor
       end
     end
 
-  task automatic report(output int unsigned compared, output int unsigned mismatched);
+  function automatic void report(output int unsigned compared, output int unsigned mismatched);
+    string line;
     compared   = compares;
-    mismatched = mismatches;
+    mismatched = mismatches + fold_mismatches + dir_issue_errors;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
              update_cycles, same_row);
+    if (mismatches > 0) begin
+      line = "";
+      foreach (field_mismatches[name])
+      line = {line, $sformatf(" %s %0d", name, field_mismatches[name])};
+      $display("[pred_mon] mismatches by field:%s", line);
+    end
     $display(
-        "[pred_mon] applied: %0d direction, %0d target merges, %0d allocations (%0d victims), %0d indirect",
-        model.dir_updates, model.btb_merges, model.btb_allocs, model.btb_victims,
-        model.ind_updates);
+        "[pred_mon] applied: %0d direction, %0d target merges (%0d into another way holding the tag), %0d allocations (%0d victims), %0d indirect",
+        model.dir_updates, model.btb_merges, model.btb_tag_merges, model.btb_allocs,
+        model.btb_victims, model.ind_updates);
+    line = "";
+    for (int t = 0; t < TAGE_TABLES; t++)
+    line = {
+      line,
+      $sformatf(
+          " T%0d %0d/%0d/%0d/%0d/%0d/%0d",
+          t + 1,
+          model.tage_provided[t],
+          model.tage_allocs[t],
+          model.tage_merges[t],
+          model.tage_u_up[t],
+          model.tage_u_down[t],
+          model.tage_aged[t]
+      )
+    };
+    $display(
+        "[pred_mon] tagged tables (provided slots/allocations/merges/u up/u down/aged):%s, alternate used %0d, no allocation %0d",
+        line, model.tage_alt_used, model.tage_no_alloc);
+    $display(
+        "[pred_mon] %0d direction updates checked against their lookup, %0d errors (%0d with no FTQ write, %0d matched past an older block of the same start and snapshot)",
+        dir_issue_checks, dir_issue_errors, dir_unmatched, dir_later_match);
+    $display("[pred_mon] %0d restart folds checked against the committed history, %0d mismatches",
+             fold_checks, fold_mismatches);
     $display(
         "[pred_mon] %0d L0 writes checked (%0d against the FTQ write, %0d against the model, %0d with next unchecked), %0d mismatches",
         l0_checks, l0_from_ftq, l0_from_model, l0_next_unchecked, l0_mismatches);
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
-  endtask
+    if (compares > 0 && fold_checks == 0)
+      $error("[pred_mon] blocks were predicted but no restart folds were checked");
+    if (model.dir_updates > 0 && dir_issue_checks == 0)
+      $error("[pred_mon] direction updates were applied but none was checked");
+  endfunction
 
 endmodule

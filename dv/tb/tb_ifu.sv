@@ -210,17 +210,24 @@ module tb_ifu;
   end
 
   // Predictor reference model, compared on every block written into the FTQ
+  logic [GHIST_BUF-1:0] commit_ghist;
+  always @(negedge clk) if (u_be.snap != null) commit_ghist <= GHIST_BUF'(u_be.snap.ghist);
+
   lk_pred_monitor u_pred_mon (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_p2_pred    (u_dut.u_ftq.i_p2_pred),
-      .i_p2         (u_dut.u_hist.o_p2),
-      .i_pred_enable(u_dut.u_hist.o_pred_enable),
-      .i_ras_top    (u_dut.u_ras_ind.o_ras_top),
-      .i_dir_upd    (u_dut.u_hist.o_dir_upd),
-      .i_btb_upd    (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd    (u_dut.u_hist.o_ind_upd),
-      .i_l0_write   (u_dut.u_btb.i_l0_write)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_p2_pred     (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx      (u_dut.u_ftq.o_wr_idx),
+      .i_p2          (u_dut.u_hist.o_p2),
+      .i_p2_snap     (u_dut.u_hist.o_p2_snap),
+      .i_pred_enable (u_dut.u_hist.o_pred_enable),
+      .i_ras_top     (u_dut.u_ras_ind.o_ras_top),
+      .i_redirect    (u_dut.u_hist.o_redirect),
+      .i_dir_upd     (u_dut.u_hist.o_dir_upd),
+      .i_btb_upd     (u_dut.u_hist.o_btb_upd),
+      .i_ind_upd     (u_dut.u_hist.o_ind_upd),
+      .i_l0_write    (u_dut.u_btb.i_l0_write),
+      .i_commit_ghist(commit_ghist)
   );
 
   final begin

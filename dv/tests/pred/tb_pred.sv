@@ -12,6 +12,7 @@ module tb_pred;
   localparam longint RETIRE_TIMEOUT = 3000;
   localparam longint MAX_CYCLES = 200000;
   localparam int PRINT_MAX = 10;
+  localparam int TAGE_VISIT_MAX = 40000;
 
   // Minimum activity for a passing run
   localparam int MIN_COMPARES = 3000;
@@ -23,73 +24,73 @@ module tb_pred;
   localparam int MIN_QUIET_BLOCKS = 500;
   localparam int MIN_L0_CHECKS = 300;
 
-  logic                                clk;
-  logic                                rst_n;
+  logic                clk;
+  logic                rst_n;
 
   // Redirect and restart
-  redirect_t                           redirect;
-  restart_t                            restart;
-  priv_e                               priv;
-  int_redirect_t                       dec_redirect;
-  int_redirect_t                       align_redirect;
-  logic                                be_redirect_valid;
-  be_redirect_t                        be_redirect;
-  logic                                satp_sv39;
-  logic                                csr_valid;
-  csr_write_t                          csr;
+  redirect_t           redirect;
+  restart_t            restart;
+  priv_e               priv;
+  int_redirect_t       dec_redirect;
+  int_redirect_t       align_redirect;
+  logic                be_redirect_valid;
+  be_redirect_t        be_redirect;
+  logic                satp_sv39;
+  logic                csr_valid;
+  csr_write_t          csr;
 
   // Predictor pipeline
-  p0_lookup_t                          p0;
-  hist_snap_t                          p0_snap;
-  p0_lookup_t                          p1;
-  p0_lookup_t                          p2;
-  hist_snap_t                          p2_snap;
-  l0_result_t                          p2_claim;
-  logic                                l0_enable;
-  logic                                pred_enable;
-  logic                                prefetch_enable;
-  l0_result_t                          l0;
-  l0_write_t                           l0_write;
-  btb_result_t   [1:0]                 btb_result;
-  logic          [1:0][SLOTS-1:0][1:0] dir_ctr;
-  ind_result_t   [1:0]                 ind_result;
-  ras_top_t                            ras_top;
-  ras_spec_op_t  [1:0]                 ras_spec_op;
-  ras_recover_t                        ras_recover;
-  ras_commit_t   [1:0]                 ras_commit;
-  pred_block_t   [1:0]                 p2_pred;
-  p2_correct_t                         p2_correct;
+  p0_lookup_t          p0;
+  hist_snap_t          p0_snap;
+  p0_lookup_t          p1;
+  p0_lookup_t          p2;
+  hist_snap_t          p2_snap;
+  l0_result_t          p2_claim;
+  logic                l0_enable;
+  logic                pred_enable;
+  logic                prefetch_enable;
+  l0_result_t          l0;
+  l0_write_t           l0_write;
+  btb_result_t   [1:0] btb_result;
+  dir_pred_t     [1:0] dir_pred;
+  ind_result_t   [1:0] ind_result;
+  ras_top_t            ras_top;
+  ras_spec_op_t  [1:0] ras_spec_op;
+  ras_recover_t        ras_recover;
+  ras_commit_t   [1:0] ras_commit;
+  pred_block_t   [1:0] p2_pred;
+  p2_correct_t         p2_correct;
 
   // FTQ
-  logic                                ftq_stall;
-  logic                                ftq_restart_ok;
-  ftq_idx_t                            ftq_wr_idx;
-  ftq_idx_t                            ftq_hist_rd_idx;
-  ftq_recover_t                        ftq_hist_rd;
-  retire_block_t [1:0]                 retire_block;
-  logic                                retire_ready;
-  fetch_req_t                          fetch_req;
-  logic                                fetch_ready;
-  probe_t                              probe;
-  logic                                probe_ready;
-  ftq_idx_t      [1:0]                 align_rd_idx;
-  ftq_pred_t     [1:0]                 align_rd;
-  align_actual_t [1:0]                 align_actual;
-  logic                                retire_valid;
-  ftq_idx_t                            retire_ftq;
+  logic                ftq_stall;
+  logic                ftq_restart_ok;
+  ftq_idx_t            ftq_wr_idx;
+  ftq_idx_t            ftq_hist_rd_idx;
+  ftq_recover_t        ftq_hist_rd;
+  retire_block_t [1:0] retire_block;
+  logic                retire_ready;
+  fetch_req_t          fetch_req;
+  logic                fetch_ready;
+  probe_t              probe;
+  logic                probe_ready;
+  ftq_idx_t      [1:0] align_rd_idx;
+  ftq_pred_t     [1:0] align_rd;
+  align_actual_t [1:0] align_actual;
+  logic                retire_valid;
+  ftq_idx_t            retire_ftq;
 
   // Table updates
-  dir_update_t                         dir_upd;
-  btb_update_t                         btb_upd;
-  ind_update_t                         ind_upd;
-  walk_t                               walk;
+  dir_update_t         dir_upd;
+  btb_update_t         btb_upd;
+  ind_update_t         ind_upd;
+  walk_t               walk;
 
   // Events
-  logic                                ev_override;
-  logic                                ev_misselect;
-  logic                                ev_redirect_be;
-  logic                                ev_redirect_dec;
-  logic                                ev_redirect_align;
+  logic                ev_override;
+  logic                ev_misselect;
+  logic                ev_redirect_be;
+  logic                ev_redirect_dec;
+  logic                ev_redirect_align;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -156,7 +157,7 @@ module tb_pred;
       .i_rst_n  (rst_n),
       .i_p0     (p0),
       .i_p0_snap(p0_snap),
-      .o_ctr    (dir_ctr),
+      .o_dir    (dir_pred),
       .i_upd    (dir_upd),
       .i_walk   (walk)
   );
@@ -183,7 +184,7 @@ module tb_pred;
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
       .i_btb         (btb_result),
-      .i_ctr         (dir_ctr),
+      .i_dir         (dir_pred),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
@@ -220,17 +221,24 @@ module tb_pred;
       .i_retire_ftq     (retire_ftq)
   );
 
+  // Committed history as the back end's last redirect left it, for the monitor's fold check
+  logic [GHIST_BUF-1:0] commit_ghist;
+
   lk_pred_monitor u_pred_mon (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_p2_pred    (u_ftq.i_p2_pred),
-      .i_p2         (u_hist.o_p2),
-      .i_pred_enable(u_hist.o_pred_enable),
-      .i_ras_top    (u_ras_ind.o_ras_top),
-      .i_dir_upd    (u_hist.o_dir_upd),
-      .i_btb_upd    (u_hist.o_btb_upd),
-      .i_ind_upd    (u_hist.o_ind_upd),
-      .i_l0_write   (u_btb.i_l0_write)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_p2_pred     (u_ftq.i_p2_pred),
+      .i_wr_idx      (u_ftq.o_wr_idx),
+      .i_p2          (u_hist.o_p2),
+      .i_p2_snap     (u_hist.o_p2_snap),
+      .i_pred_enable (u_hist.o_pred_enable),
+      .i_ras_top     (u_ras_ind.o_ras_top),
+      .i_redirect    (u_hist.o_redirect),
+      .i_dir_upd     (u_hist.o_dir_upd),
+      .i_btb_upd     (u_hist.o_btb_upd),
+      .i_ind_upd     (u_hist.o_ind_upd),
+      .i_l0_write    (u_btb.i_l0_write),
+      .i_commit_ghist(commit_ghist)
   );
 
   // Program and committed path
@@ -303,6 +311,8 @@ module tb_pred;
   bit                             retire_hold;
   bit                             be_freeze;
   bit                             irq_req;
+  bit                             tage_req;
+  pc_t                            tage_target;
   bit                             irq_after_req;
   bit                             inject_req;
   bit                             double_req;
@@ -325,6 +335,7 @@ module tb_pred;
   int                             be_ret_redirects;
   int                             be_icall_redirects;
   int                             irq_count;
+  int                             tage_visits;
   int                             irq_after_count;
   int                             trap_ret_count;
   int                             callret_pairs;
@@ -361,6 +372,7 @@ module tb_pred;
     hc_cycle = cycle;
     hc_start = ENTRY_PC;
     hs_reset(hc_state);
+    commit_ghist <= '0;
     hc_entry_known = 1'b0;
     written_since_redirect = '0;
     upd_queue.delete();
@@ -441,6 +453,7 @@ module tb_pred;
            ));
     end
     if (drv_any) src_count[drv_src]++;
+    if (drv_any && drv_src == SRC_BE) commit_ghist <= GHIST_BUF'(hc_state.ghist);
 
     // Blocks written into the FTQ
     if (p2_pred[0].valid) begin
@@ -676,7 +689,8 @@ module tb_pred;
       upd_expect_t e;
       e = upd_expect_new(blocks.pop_front(), cycle);
       upd_queue.push_back(e);
-      if (upd_trace) $display("[ret] cycle %0d %s ctr %h", cycle, upd_show(e), e.blk.lookup.ctr);
+      if (upd_trace)
+        $display("[ret] cycle %0d %s dir %h", cycle, upd_show(e), e.blk.lookup.dir.taken);
     end
     retired_blocks += upto + 1;
     last_retired = cand;
@@ -717,10 +731,10 @@ module tb_pred;
         return;
       end
     end
-    if (be_freeze || irq_after_req) return;
+    if (be_freeze) return;
 
     // Redirect at the youngest block of a full FTQ once everything in it has executed
-    if (youngest_req && ftq_stall_seen() && blocks.size() > 0) begin
+    if (youngest_req && !irq_after_req && ftq_stall_seen() && blocks.size() > 0) begin
       blk_rec y;
       bit     drained;
       y = blocks[blocks.size()-1];
@@ -748,6 +762,8 @@ module tb_pred;
 
     foreach (blocks[b]) begin
       if (!blocks[b].aligned) return;
+      // A waiting interrupt after the youngest retired block lets only a started block finish
+      if (irq_after_req && blocks[b].executed == 0) return;
       while (blocks[b].executed < blocks[b].insts.size()) begin
         fe_inst_t x;
         bit       taken;
@@ -761,18 +777,22 @@ module tb_pred;
         rd.priv = PRIV_M;
         named   = blocks[b];
 
-        // Interrupt before this instruction
-        if (irq_req && !gold.in_handler) begin
+        // Interrupt before this instruction, or a trap into the tagged-table gadget
+        if ((irq_req || tage_req) && !gold.in_handler) begin
+          pc_t vector;
           if (x.pc != gold.pc)
             fail($sformatf("executing %h, committed path is at %h", x.pc, gold.pc));
+          vector = irq_req ? VECTOR_PC : tage_target;
           valid = 1'b1;
           rd.kind = RD_TRAP;
-          rd.target = XLEN'(VECTOR_PC);
+          rd.target = XLEN'(vector);
           keep = blocks[b].executed;
-          target = VECTOR_PC;
-          gold.trap(VECTOR_PC);
-          irq_req = 1'b0;
-          irq_count++;
+          target = vector;
+          gold.trap(vector);
+          if (irq_req) irq_count++;
+          else tage_visits++;
+          if (irq_req) irq_req = 1'b0;
+          else tage_req = 1'b0;
           return;
         end
 
@@ -1065,9 +1085,12 @@ module tb_pred;
     observe();
     if (ftq_stall) last_stall_cycle = cycle;
 
-    // Retire, then the back end, decode and align for the next cycle
+    // Retire, then the back end, decode and align for the next cycle. While two sources in one
+    // cycle are wanted the back end runs only every eighth cycle, so it has a ready instruction
+    // to redirect on when align redirects.
     do_retire();
-    do_back_end(be_valid, be_rd, be_blk, be_keep, be_target);
+    be_valid = 1'b0;
+    if (!double_req || cycle % 8 == 0) do_back_end(be_valid, be_rd, be_blk, be_keep, be_target);
 
     dec_valid = 1'b0;
     dec_rd = '0;
@@ -1298,6 +1321,10 @@ module tb_pred;
       double_req = 1'b1;
     end
     run_cycles(200);
+    for (int i = 0; i < 20000 && double_count == 0; i++) begin
+      double_req = 1'b1;
+      @(posedge clk);
+    end
     double_req = 1'b0;
   endtask
 
@@ -1361,6 +1388,50 @@ module tb_pred;
     run_cycles(WALK_WAIT + 1500);
   endtask
 
+  // Traps into the tagged-table gadget. Each visit runs one copy TAGE_ROUNDS times and returns
+  // by mret. The first copy's visits make its T4 entries useful, then the second copy's late
+  // branch misses below T4 and finds them in the way, so T4 ages. Every tagged table must
+  // provide, allocate and merge a slot into an entry holding the tag.
+  task automatic case_tagged_tables(int visits);
+    int unsigned provided[TAGE_TABLES];
+    int unsigned allocs  [TAGE_TABLES];
+    int unsigned merges  [TAGE_TABLES];
+    int unsigned aged    [TAGE_TABLES];
+    int unsigned u_up    [TAGE_TABLES];
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      provided[t] = u_pred_mon.model.tage_provided[t];
+      allocs[t]   = u_pred_mon.model.tage_allocs[t];
+      merges[t]   = u_pred_mon.model.tage_merges[t];
+      aged[t]     = u_pred_mon.model.tage_aged[t];
+      u_up[t]     = u_pred_mon.model.tage_u_up[t];
+    end
+    for (int v = 0; v < visits; v++) begin
+      int waited;
+      run_cycles($urandom_range(50, 200));
+      tage_target = (v < visits / 2) ? TAGE_PC : TAGE_X_PC;
+      tage_req = 1'b1;
+      waited = 0;
+      while ((tage_req || gold.in_handler) && waited < TAGE_VISIT_MAX) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= TAGE_VISIT_MAX) fail("tagged-table gadget visit did not return");
+      tage_req = 1'b0;
+    end
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      provided[t] = u_pred_mon.model.tage_provided[t] - provided[t];
+      allocs[t]   = u_pred_mon.model.tage_allocs[t] - allocs[t];
+      merges[t]   = u_pred_mon.model.tage_merges[t] - merges[t];
+      u_up[t]     = u_pred_mon.model.tage_u_up[t] - u_up[t];
+      aged[t]     = u_pred_mon.model.tage_aged[t] - aged[t];
+      $display("[tb_pred] gadget T%0d: provided %0d, allocated %0d, merged %0d, u up %0d, aged %0d",
+               t + 1, provided[t], allocs[t], merges[t], u_up[t], aged[t]);
+      if (provided[t] == 0 || allocs[t] == 0 || merges[t] == 0)
+        fail($sformatf("gadget left T%0d without a provided slot, allocation or merge", t + 1));
+    end
+    if (aged[TAGE_TABLES-1] == 0) fail("gadget never aged u in T4");
+  endtask
+
   int unsigned mon_compared;
   int unsigned mon_mismatched;
 
@@ -1379,6 +1450,9 @@ module tb_pred;
     retire_hold = 1'b0;
     be_freeze = 1'b0;
     irq_req = 1'b0;
+    tage_req = 1'b0;
+    tage_target = TAGE_PC;
+    tage_visits = 0;
     irq_after_req = 1'b0;
     inject_req = 1'b0;
     double_req = 1'b0;
@@ -1397,6 +1471,7 @@ module tb_pred;
     run_cycles(WALK_WAIT);
 
     case_random_traffic(6000);
+    case_tagged_tables(4);
     case_l0_off_and_on();
     case_redirects();
     case_update_queue_burst();
@@ -1424,7 +1499,7 @@ module tb_pred;
              resets_done, reset_redirects, retire_bursts);
     $display("[tb_pred] call then return blocks %0d, probes %0d", callret_pairs, probes);
     $display(
-        "[tb_pred] update checks: %0d cycles, direction %0d, target %0d, indirect %0d; blocks: %0d quiet, %0d with a required update, %0d weak counters (%0d written), %0d still queued",
+        "[tb_pred] update checks: %0d cycles, direction %0d, target %0d, indirect %0d; blocks: %0d quiet, %0d with a required update, %0d due with no direction miss (%0d written), %0d still queued",
         upd_cycles, upd_dir_checks, upd_btb_checks, upd_ind_checks, upd_quiet_blocks, upd_required,
         upd_weak, upd_weak_written, upd_queue.size());
     $display("[tb_pred] L0 writes checked %0d (%0d against the FTQ write, %0d against the model)",
@@ -1440,6 +1515,11 @@ module tb_pred;
       fail($sformatf("only %0d indirect updates checked", upd_ind_checks));
     if (upd_quiet_blocks < MIN_QUIET_BLOCKS)
       fail($sformatf("only %0d blocks checked for no update", upd_quiet_blocks));
+    if (u_pred_mon.dir_issue_checks < MIN_DIR_CHECKS)
+      fail($sformatf(
+           "only %0d direction updates checked against their lookup", u_pred_mon.dir_issue_checks));
+    if (u_pred_mon.fold_checks < MIN_HIST_CHECKS / 2)
+      fail($sformatf("only %0d restart folds checked", u_pred_mon.fold_checks));
     if (u_pred_mon.l0_checks < MIN_L0_CHECKS)
       fail($sformatf("only %0d L0 writes checked", u_pred_mon.l0_checks));
     if (src_count[SRC_BE] == 0 || src_count[SRC_DEC] == 0 || src_count[SRC_ALIGN] == 0)

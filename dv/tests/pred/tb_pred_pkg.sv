@@ -301,6 +301,18 @@ package tb_pred_pkg;
   localparam pc_t ALIAS_PC = 40'h00_8000_6000;
   // Flipping these bits keeps both the target-array set and tag
   localparam pc_t ALIAS_FLIP = 40'h00_0080_0802;
+  // Tagged-table gadget, two copies each entered by a trap and left by mret. The late block of
+  // the second copy starts TAGE_FLIP away from the first's, which keeps every tagged index and
+  // changes the tags.
+  localparam pc_t TAGE_PC = 40'h00_8000_9000;
+  localparam pc_t TAGE_X_PC = 40'h00_8000_9800;
+  localparam pc_t TAGE_LATE_PC = 40'h00_8000_8100;
+  localparam pc_t TAGE_TAIL_PC = 40'h00_8000_8040;
+  localparam pc_t TAGE_FLIP = 40'h00_0000_0802;
+  localparam int TAGE_FILL_TRIPS = 40;
+  localparam int TAGE_NEAR_TRIPS = 14;
+  localparam int TAGE_ROUNDS = 32;
+  localparam int TAGE_PERIOD = 61;
   localparam int NUM_FUNCS = 8;
   localparam int REC_DEPTH = 39;
 
@@ -444,6 +456,60 @@ package tb_pred_pkg;
       else straight(1, 4);
     endfunction
 
+    // Loop of one backward conditional taken trips-1 times, then falling through
+    function void fill_loop(int trips);
+      pc_t top;
+      top = prog.cursor;
+      void'(prog.plain(1));
+      void'(prog.cond(1, top, trips, ~(64'd1 << (trips - 1))));
+    endfunction
+
+    // Forward conditional over one plain instruction, with a random pattern
+    function void tage_cond(bit [63:0] pattern);
+      int br;
+      br = prog.cond(2, '0, TAGE_PERIOD, pattern);
+      void'(prog.plain(1));
+      prog.insts[br].target = prog.cursor;
+    endfunction
+
+    // One copy: three conditionals with random patterns (early, mid and near), then a late
+    // block whose three conditionals repeat the near, mid and early outcomes in that order.
+    // 80 history bits of loops follow the early one and 14 the mid one, so the late block's
+    // first conditional can be learned by every tagged table, its second by T2 to T4 and its
+    // third by T4 only. All three share one entry per table, so the tables hold useful entries
+    // that the other copy, aliased onto the same indices, has to age before it can allocate.
+    // The copy loops TAGE_ROUNDS times and returns by mret.
+    function void tage_copy(pc_t copy_pc, pc_t late_pc, pc_t tail_pc);
+      bit [63:0] pattern[3];
+      int        late   [3];
+      foreach (pattern[k]) pattern[k] = rand_pattern(TAGE_PERIOD);
+      prog.org(copy_pc);
+      tage_cond(pattern[0]);
+      fill_loop(TAGE_FILL_TRIPS);
+      fill_loop(TAGE_FILL_TRIPS);
+      tage_cond(pattern[1]);
+      fill_loop(TAGE_NEAR_TRIPS);
+      tage_cond(pattern[2]);
+      void'(prog.jal(2, 0, late_pc));
+      prog.org(late_pc);
+      foreach (late[k]) begin
+        late[k] = prog.cond(2, '0, TAGE_PERIOD, pattern[2-k]);
+        void'(prog.plain(1));
+      end
+      foreach (late[k]) prog.insts[late[k]].target = prog.cursor;
+      void'(prog.jal(2, 0, tail_pc));
+      prog.org(tail_pc);
+      void'(prog.cond(2, copy_pc, TAGE_ROUNDS, ~(64'd1 << (TAGE_ROUNDS - 1))));
+      void'(prog.emit(2, K_MRET));
+    endfunction
+
+    function void tage_gadget();
+      pc_t late_x;
+      late_x = TAGE_LATE_PC ^ TAGE_FLIP;
+      tage_copy(TAGE_PC, TAGE_LATE_PC, TAGE_TAIL_PC);
+      tage_copy(TAGE_X_PC, late_x, TAGE_TAIL_PC + 40'h40);
+    endfunction
+
     function void build();
       int ret;
       prog.insts.delete();
@@ -472,6 +538,8 @@ package tb_pred_pkg;
       prog.org(VECTOR_PC);
       straight(2, 5);
       void'(prog.emit(2, K_MRET));
+
+      tage_gadget();
 
       // Boot entry
       prog.org(ENTRY_PC);
@@ -626,14 +694,13 @@ package tb_pred_pkg;
       end
     end
 
-    // Direction: a counter that disagrees with its outcome must move. One that agrees but is
-    // not saturated may move, the specification leaves that open.
-    dir_miss   = 1'b0;
-    dir_change = 1'b0;
+    // Direction: issued exactly when some executed conditional changes a table by what the
+    // lookup saw
+    dir_miss = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (e.cond[s] && e.taken[s] != b.lookup.ctr[s][1]) dir_miss = 1'b1;
-      if (e.cond[s] && b.lookup.ctr[s] != (e.taken[s] ? 2'd3 : 2'd0)) dir_change = 1'b1;
+      if (e.cond[s] && e.taken[s] != b.lookup.dir.taken[s]) dir_miss = 1'b1;
     end
+    dir_change        = lk_pred_model::dir_update_due(e.cond, e.taken, b.lookup.dir);
     e.weak_counter    = dir_change && !dir_miss;
 
     // Target array: types that differ from the lookup's in an executed slot, or a direct exit
@@ -651,7 +718,7 @@ package tb_pred_pkg;
 
     e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
     e.need_ind = b.lookup_valid && e.allow_ind;
-    e.need_dir = b.lookup_valid && dir_miss;
+    e.need_dir = b.lookup_valid && dir_change;
     e.allow_dir = !b.lookup_valid || dir_change;
     e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong);
     e.allow_btb = !b.lookup_valid || types_differ || target_wrong ||
@@ -680,6 +747,9 @@ package tb_pred_pkg;
       if (dir.start != e.start) diff = {diff, " dir.start"};
       if (dir.cond != e.cond) diff = {diff, " dir.cond"};
       if ((dir.taken & e.cond) != (e.taken & e.cond)) diff = {diff, " dir.taken"};
+      if (e.blk.lookup_valid && dir.snap != e.blk.lookup.snap) diff = {diff, " dir.snap"};
+      if (e.blk.lookup_valid && dir.pred_taken != e.blk.lookup.dir.taken)
+        diff = {diff, " dir.pred_taken"};
     end
     if (btb.valid) begin
       if (btb.start != e.start) diff = {diff, " btb.start"};
