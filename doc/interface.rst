@@ -545,10 +545,11 @@ cycle in each cycle in which at least one way is invalidated this way.
 Tests inject errors by flipping bits in the array contents, which are the ``mem`` arrays of the
 macro models in rtl/macros. The data of bank B (address bits 7:5), way W and row R (address bits
 13:8) is ``u_icache.u_data.g_bank[B].g_way[W].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[R]``,
-a 256-bit half-line with its byte k in bits 8k+7:8k. The tags of set S (address bits 13:6) are row
-S[7:2] of the same path under ``u_icache.u_data.g_tag_bank[S[1:0]]``, with way W's physical line
-number (address bits 55:12) in bits 44W+43:44W. The parity bits are kept in flops outside these
-arrays, so any flipped bit of a valid way's tag or data is an error.
+a 256-bit half-line with its byte k in bits 8k+7:8k. The tags of set S (address bits 13:6) are
+``u_icache.u_data.g_tag_bank[S[1:0]].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[S[7:2]]``,
+with way W's physical page number (address bits 55:12) in bits 44W+43:44W. Bits 255:176 of a tag
+row are unused. The parity bits are kept in flops outside these arrays, so any flipped bit of a
+valid way's tag or data is an error.
 
 Observation points
 ------------------

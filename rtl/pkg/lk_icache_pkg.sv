@@ -15,7 +15,9 @@ package lk_icache_pkg;
   localparam int IC_EV_W = 3;
 
   // Parity per 32 data bits
-  localparam int IC_LINE_WORDS = IC_LINE_BITS / 32;
+  localparam int IC_WORD_BITS = 32;
+  localparam int IC_LINE_WORDS = IC_LINE_BITS / IC_WORD_BITS;
+  localparam int IC_HALF_WORDS = IC_HALF_BITS / IC_WORD_BITS;
 
   // Fill buffers: one requester per half-line of a pair, then the probe
   localparam int IC_FILL_W = AXI_ID_W;
@@ -78,5 +80,11 @@ package lk_icache_pkg;
     logic [IC_SET_W-1:0] set;
     logic [IC_WAY_W-1:0] way;
   } way_touch_t;
+
+  // Ways of one set found bad by a read
+  typedef struct packed {
+    logic [IC_SET_W-1:0] set;
+    logic [IC_WAYS-1:0]  ways;
+  } way_inval_t;
 
 endpackage

@@ -3,7 +3,8 @@
 // in its own bank, F1 translates, compares tags and selects the way, and F2
 // hands the oldest entry to align once all its half-lines hold data or a fault.
 // A half-line that misses waits in its entry for a fill buffer, and every
-// younger entry waits behind it.
+// younger entry waits behind it. F1 also checks the parity of every valid way
+// it reads and invalidates bad ways, and a read that would hit one misses.
 module lk_icache
   import lk_pkg::*;
   import lk_icache_pkg::*;
@@ -80,8 +81,9 @@ module lk_icache
   logic [IC_TAG_BANKS-1:0][IC_ROW_W-1:0] tag_rd_row;
 
   // Probe
-  logic probe_q_valid_r;
-  line_t probe_q_line_r;
+  logic [1:0] probe_q_valid_r;
+  line_t [1:0] probe_q_line_r;
+  logic probe_accept;
   logic probe_go;
   logic [1:0] probe_bank;
   logic pf1_valid_r;
@@ -109,8 +111,20 @@ module lk_icache
   logic [IC_FILL_REQS-1:0] fill_alloc;
   logic [IC_FILL_REQS-1:0][IC_SET_W-1:0] meta_set;
   logic [IC_FILL_REQS-1:0][IC_WAYS-1:0] meta_valid;
-  logic [HALVES-1:0][IC_WAYS-1:0] meta_tag_parity;
-  logic [HALVES-1:0][IC_WAYS-1:0][IC_LINE_WORDS-1:0] meta_data_parity;
+  logic [IC_BANKS-1:0][IC_ROW_W-1:0] f1_bank_row;
+  logic [IC_TAG_BANKS-1:0][IC_ROW_W-1:0] f1_tag_row;
+  logic [IC_BANKS-1:0][IC_WAYS-1:0][IC_HALF_WORDS-1:0] bank_parity;
+  logic [IC_TAG_BANKS-1:0][IC_WAYS-1:0] tag_parity;
+
+  // F1 parity and multiple-hit check
+  logic [IC_BANKS-1:0][IC_WAYS-1:0] data_bad;
+  logic [IC_TAG_BANKS-1:0][IC_WAYS-1:0] tag_bad;
+  logic [IC_TAG_BANKS-1:0][IC_WAYS-1:0][IC_WAYS-1:0] same_tag;
+  logic [IC_FILL_REQS-1:0] req_read;
+  logic [IC_FILL_REQS-1:0][1:0] req_tag_bank;
+  logic [IC_FILL_REQS-1:0][IC_WAYS-1:0] way_bad;
+  logic [HALVES-1:0][IC_WAYS-1:0] way_kill;
+  way_inval_t [IC_FILL_REQS-1:0] inval;
 
   // Arrays
   logic [IC_BANKS-1:0][IC_WAYS-1:0][IC_HALF_BITS-1:0] ram_data;
@@ -258,7 +272,7 @@ module lk_icache
     tag_rd_row = fetch_tag_row;
     if (probe_go) begin
       tag_rd_en[probe_bank]  = 1'b1;
-      tag_rd_row[probe_bank] = probe_q_line_r[IC_SET_W-1:2];
+      tag_rd_row[probe_bank] = probe_q_line_r[0][IC_SET_W-1:2];
     end
     if (fill_tag_read) begin
       tag_rd_en[fill_tag_read_set[1:0]]  = 1'b1;
@@ -266,25 +280,38 @@ module lk_icache
     end
   end
 
-  // Probe queue, read in cycles that leave its tag bank free
-  assign probe_bank = probe_q_line_r[1:0];
-  assign probe_go = probe_q_valid_r && !flush && !tag_busy[probe_bank] && !fetch_tag_en[probe_bank];
-  assign o_probe_ready = i_rst_n && !flush && (!probe_q_valid_r || probe_go);
+  // Probe queue of two lines, the head read in cycles that leave its tag bank
+  // free. Ready only looks at the second entry, which keeps the F0 bank grants
+  // off the FTQ's probe path.
+  assign probe_bank = probe_q_line_r[0][1:0];
+  assign probe_go = probe_q_valid_r[0] && !flush && !tag_busy[probe_bank] &&
+      !fetch_tag_en[probe_bank];
+  assign o_probe_ready = i_rst_n && !flush && !probe_q_valid_r[1];
+  assign probe_accept = i_probe.valid && o_probe_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      probe_q_valid_r <= 1'b0;
+      probe_q_valid_r <= '0;
       pf1_valid_r     <= 1'b0;
     end else begin
-      if (i_probe.valid && o_probe_ready) probe_q_valid_r <= 1'b1;
-      else if (probe_go) probe_q_valid_r <= 1'b0;
+      if (probe_go) begin
+        probe_q_valid_r <= {1'b0, probe_q_valid_r[1]};
+        if (probe_accept) probe_q_valid_r[probe_q_valid_r[1]] <= 1'b1;
+      end else if (probe_accept) begin
+        probe_q_valid_r[probe_q_valid_r[0]] <= 1'b1;
+      end
       pf1_valid_r <= probe_go;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_probe.valid && o_probe_ready) probe_q_line_r <= i_probe.line;
-    if (probe_go) pf1_line_r <= probe_q_line_r;
+    if (probe_go) begin
+      probe_q_line_r[0] <= probe_q_line_r[1];
+      if (probe_accept) probe_q_line_r[probe_q_valid_r[1]] <= i_probe.line;
+      pf1_line_r <= probe_q_line_r[0];
+    end else if (probe_accept) begin
+      probe_q_line_r[probe_q_valid_r[0]] <= i_probe.line;
+    end
   end
 
   // F1 stage register
@@ -344,7 +371,8 @@ module lk_icache
     assign ppn         = i_tlb_result[h/2].ppn;
 
     for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
-      assign way_hit[h][w] = meta_valid[h][w] && (tags[w*IC_TAG_W+:IC_TAG_W] == ppn);
+      assign way_hit[h][w] = meta_valid[h][w] && !way_kill[h][w] &&
+          (tags[w*IC_TAG_W+:IC_TAG_W] == ppn);
     end
 
     assign hit[h] = |way_hit[h];
@@ -381,8 +409,88 @@ module lk_icache
   assign probe_ok = i_tlb_result[2].hit && (i_tlb_result[2].fault == FAULT_NONE);
 
   for (genvar w = 0; w < IC_WAYS; w++) begin : g_probe_way
-    assign probe_way_hit[w] = meta_valid[IC_PROBE_REQ][w] &&
+    assign probe_way_hit[w] = meta_valid[IC_PROBE_REQ][w] && !way_bad[IC_PROBE_REQ][w] &&
         (ram_tags[pf1_line_r[1:0]][w*IC_TAG_W+:IC_TAG_W] == i_tlb_result[2].ppn);
+  end
+
+  // F1: rows read in F0, found again from the F1 addresses so that the F0
+  // address nets carry no extra load
+  always_comb begin
+    f1_bank_row = '0;
+    f1_tag_row  = '0;
+    for (int h = HALVES - 1; h >= 0; h--) begin
+      if (f1_read_r[h]) begin
+        f1_bank_row[f1_addr[h][2:0]] = f1_addr[h][8:3];
+        f1_tag_row[f1_addr[h][2:1]]  = f1_addr[h][8:3];
+      end
+    end
+    if (pf1_valid_r) f1_tag_row[pf1_line_r[1:0]] = pf1_line_r[IC_SET_W-1:2];
+  end
+
+  // F1: parity of every way of each bank and tag bank read in F0. Only the
+  // ways valid in the set read count, and the check needs no translation, so
+  // it settles long before the tag compare and only masks its result.
+  for (genvar b = 0; b < IC_BANKS; b++) begin : g_data_check
+    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+      logic [IC_HALF_WORDS-1:0] word_bad;
+      for (genvar i = 0; i < IC_HALF_WORDS; i++) begin : g_word
+        assign word_bad[i] = ^{ram_data[b][w][i*IC_WORD_BITS+:IC_WORD_BITS], bank_parity[b][w][i]};
+      end
+      assign data_bad[b][w] = |word_bad;
+    end
+  end
+
+  for (genvar t = 0; t < IC_TAG_BANKS; t++) begin : g_tag_check
+    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+      assign tag_bad[t][w] = ^{ram_tags[t][w*IC_TAG_W+:IC_TAG_W], tag_parity[t][w]};
+      for (genvar v = 0; v < IC_WAYS; v++) begin : g_other
+        if (v == w) begin : g_self
+          assign same_tag[t][w][v] = 1'b0;
+        end else begin : g_pair
+          assign same_tag[t][w][v] =
+              (ram_tags[t][w*IC_TAG_W+:IC_TAG_W] == ram_tags[t][v*IC_TAG_W+:IC_TAG_W]);
+        end
+      end
+    end
+  end
+
+  // Bad ways per requester: the four half-lines and the probe, which reads
+  // tags only
+  for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_req_check
+    if (r == IC_PROBE_REQ) begin : g_probe
+      assign req_read[r]     = pf1_valid_r;
+      assign req_tag_bank[r] = pf1_line_r[1:0];
+    end else begin : g_half
+      assign req_read[r]     = f1_valid_r && f1_read_r[r];
+      assign req_tag_bank[r] = f1_addr[r][2:1];
+    end
+
+    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+      logic dup;
+      logic bad_data;
+      assign dup = |(same_tag[req_tag_bank[r]][w] & meta_valid[r]);
+      if (r == IC_PROBE_REQ) begin : g_no_data
+        assign bad_data = 1'b0;
+      end else begin : g_data
+        assign bad_data = data_bad[f1_addr[r][2:0]][w];
+      end
+      assign way_bad[r][w] = req_read[r] && meta_valid[r][w] &&
+          (tag_bad[req_tag_bank[r]][w] || dup || bad_data);
+    end
+
+    assign inval[r] = '{set: meta_set[r], ways: way_bad[r]};
+  end
+
+  // A way found bad by one half-line misses for every half-line of its set.
+  // Half-lines of one set read the same tag bank row, and those of another
+  // set never meet a bad way of this one.
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      way_kill[h] = '0;
+      for (int g = 0; g < HALVES; g++) begin
+        if (meta_set[g] == meta_set[h]) way_kill[h] = way_kill[h] | way_bad[g];
+      end
+    end
   end
 
   assign fill_req[IC_PROBE_REQ] = '{
@@ -397,8 +505,11 @@ module lk_icache
       .i_clear              (fence),
       .i_rd_set             (meta_set),
       .o_rd_valid           (meta_valid),
-      .o_rd_tag_parity      (meta_tag_parity),
-      .o_rd_data_parity     (meta_data_parity),
+      .i_bank_row           (f1_bank_row),
+      .o_bank_parity        (bank_parity),
+      .i_tag_row            (f1_tag_row),
+      .o_tag_parity         (tag_parity),
+      .i_inval              (inval),
       .i_touch              (touch),
       .i_victim_set         (fill_done.set),
       .o_victim_way         (victim_way),
@@ -636,13 +747,23 @@ module lk_icache
     end
   end
 
-  assign o_ev_miss   = (ev_count_r != '0);
-  assign o_ev_parity = 1'b0;
+  // Parity event, registered to keep the check off the port budget
+  logic ev_parity_r;
 
-  // Parity is stored at install and not yet checked on reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_parity_r <= 1'b0;
+    end else begin
+      ev_parity_r <= |way_bad;
+    end
+  end
+
+  assign o_ev_miss   = (ev_count_r != '0);
+  assign o_ev_parity = ev_parity_r;
+
   logic unused_parity;
   logic unused_fields;
-  assign unused_parity = ^{meta_tag_parity, meta_data_parity, fill_fwd.set, fill_fwd.ppn};
+  assign unused_parity = ^{fill_fwd.set, fill_fwd.ppn};
   assign unused_fields = ^{fill_alloc, i_redirect.ftq, i_redirect.slot, i_redirect.taken,
                            i_redirect.after, i_redirect.refetch, i_redirect.clear_slots,
                            i_redirect.ras_op, i_redirect.target, i_redirect.priv,
@@ -678,6 +799,10 @@ module lk_icache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fetch_tag_en & tag_busy)))
   else $error("lk_icache: tag bank read while the install uses it");
 
+  a_probe_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_q_valid_r[1] |-> probe_q_valid_r[0])
+  else $error("lk_icache: probe queue holds its second entry alone");
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r <= (IC_ENTRY_W + 1)'(IC_ENTRIES) &&
@@ -695,6 +820,50 @@ module lk_icache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_count_r < IC_EV_W'((1 << IC_EV_W) - 2))
   else $error("lk_icache: miss event counter overflow");
+
+  // Parity: an invalidated way is not hit in the next cycle, a read that
+  // matches a bad way misses, and the event pulses with every invalidation
+  way_inval_t [IC_FILL_REQS-1:0] inval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inval_r <= '0;
+    else inval_r <= inval;
+  end
+
+  a_parity_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |way_bad |=> o_ev_parity)
+  else $error("lk_icache: invalidation without a parity event");
+
+  a_parity_event_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_parity |-> $past(|way_bad))
+  else $error("lk_icache: parity event without an invalidation");
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_parity_check
+    logic [IC_WAYS-1:0] tag_match;
+    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+      assign tag_match[w] = meta_valid[h][w] &&
+          (ram_tags[f1_addr[h][2:1]][w*IC_TAG_W+:IC_TAG_W] == i_tlb_result[h/2].ppn);
+    end
+
+    a_one_way_hits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_read[h] && tlb_hit[h/2] |-> $onehot0(
+        way_hit[h]
+    ))
+    else $error("lk_icache: half-line %0d hits two ways", h);
+
+    a_bad_way_misses :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_read[h] && tlb_hit[h/2] && |(tag_match & way_bad[h]) |-> !hit[h] && fill_req[h].valid)
+    else $error("lk_icache: half-line %0d hit a way with bad parity", h);
+
+    for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_prev
+      a_inval_not_hit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          req_read[h] && (meta_set[h] == inval_r[r].set) |-> (way_hit[h] & inval_r[r].ways) == '0)
+      else $error("lk_icache: half-line %0d hit a way invalidated in the cycle before", h);
+    end
+  end
 
   for (genvar e = 0; e < IC_ENTRIES; e++) begin : g_entry_check
     for (genvar k = 0; k < 2; k++) begin : g_blk

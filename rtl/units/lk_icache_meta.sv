@@ -1,7 +1,8 @@
 // Instruction cache state held in flops: valid bits, tree pseudo-LRU per set
 // and the parity of every tag entry and 32 data bits. Valid bits clear in one
-// cycle, and the clear wins over an install in the same cycle. The victim of a
-// fill is the lowest invalid way, else the way the tree points at.
+// cycle, and the clear wins over an install in the same cycle. A read that
+// finds bad parity or a multiple hit clears the valid bits of those ways. The
+// victim of a fill is the lowest invalid way, else the way the tree points at.
 module lk_icache_meta
   import lk_pkg::*;
   import lk_icache_pkg::*;
@@ -11,8 +12,11 @@ module lk_icache_meta
     input  logic                                                             i_clear,
     input  logic       [  IC_FILL_REQS-1:0][IC_SET_W-1:0]                    i_rd_set,
     output logic       [  IC_FILL_REQS-1:0][ IC_WAYS-1:0]                    o_rd_valid,
-    output logic       [IC_PAIR_HALVES-1:0][ IC_WAYS-1:0]                    o_rd_tag_parity,
-    output logic       [IC_PAIR_HALVES-1:0][ IC_WAYS-1:0][IC_LINE_WORDS-1:0] o_rd_data_parity,
+    input  logic       [      IC_BANKS-1:0][IC_ROW_W-1:0]                    i_bank_row,
+    output logic       [      IC_BANKS-1:0][ IC_WAYS-1:0][IC_HALF_WORDS-1:0] o_bank_parity,
+    input  logic       [  IC_TAG_BANKS-1:0][IC_ROW_W-1:0]                    i_tag_row,
+    output logic       [  IC_TAG_BANKS-1:0][ IC_WAYS-1:0]                    o_tag_parity,
+    input  way_inval_t [  IC_FILL_REQS-1:0]                                  i_inval,
     input  way_touch_t [IC_PAIR_HALVES-1:0]                                  i_touch,
     input  logic       [      IC_SET_W-1:0]                                  i_victim_set,
     output logic       [      IC_WAY_W-1:0]                                  o_victim_way,
@@ -24,6 +28,7 @@ module lk_icache_meta
 );
 
   logic [IC_SETS-1:0][  IC_WAYS-1:0]                    valid_r;
+  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    valid_nxt;
   logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_r;
   logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_nxt;
   logic [IC_SETS-1:0][  IC_WAYS-1:0]                    tag_parity_r;
@@ -45,9 +50,18 @@ module lk_icache_meta
     assign o_rd_valid[r] = valid_r[i_rd_set[r]];
   end
 
-  for (genvar r = 0; r < IC_PAIR_HALVES; r++) begin : g_parity_read
-    assign o_rd_tag_parity[r]  = tag_parity_r[i_rd_set[r]];
-    assign o_rd_data_parity[r] = data_parity_r[i_rd_set[r]];
+  // Parity reads at the rows the banks and tag banks were read at. Bank b
+  // holds half b[0] of the lines of the sets with low bits b[2:1].
+  for (genvar b = 0; b < IC_BANKS; b++) begin : g_bank_parity
+    logic [IC_SET_W-1:0] set;
+    assign set = {i_bank_row[b], 2'(b >> 1)};
+    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+      assign o_bank_parity[b][w] = data_parity_r[set][w][(b%2)*IC_HALF_WORDS+:IC_HALF_WORDS];
+    end
+  end
+
+  for (genvar t = 0; t < IC_TAG_BANKS; t++) begin : g_tag_parity
+    assign o_tag_parity[t] = tag_parity_r[{i_tag_row[t], 2'(t)}];
   end
 
   // Victim choice
@@ -88,17 +102,32 @@ module lk_icache_meta
     end
   end
 
+  // Valid bits. An install never meets an invalidation of its own set, because
+  // the install's tag read keeps every other read off that tag bank.
+  always_comb begin
+    for (int s = 0; s < IC_SETS; s++) begin
+      logic [IC_WAYS-1:0] clear;
+      clear = '0;
+      for (int r = 0; r < IC_FILL_REQS; r++) begin
+        if (i_inval[r].set == IC_SET_W'(s)) clear = clear | i_inval[r].ways;
+      end
+      valid_nxt[s] = valid_r[s] & ~clear;
+    end
+    if (i_install) begin
+      valid_nxt[i_install_set][i_install_way] = 1'b1;
+    end
+    if (i_clear) begin
+      valid_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       plru_r  <= '0;
     end else begin
-      plru_r <= plru_nxt;
-      if (i_clear) begin
-        valid_r <= '0;
-      end else if (i_install) begin
-        valid_r[i_install_set][i_install_way] <= 1'b1;
-      end
+      valid_r <= valid_nxt;
+      plru_r  <= plru_nxt;
     end
   end
 
@@ -114,6 +143,25 @@ module lk_icache_meta
   a_install_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_install))
   else $error("lk_icache_meta: install enable unknown");
+
+  way_inval_t [IC_FILL_REQS-1:0] inval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inval_r <= '0;
+    else inval_r <= i_inval;
+  end
+
+  for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_inval_check
+    a_inval_not_install :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_install && |i_inval[r].ways |-> i_inval[r].set != i_install_set)
+    else $error("lk_icache_meta: install and invalidation of one set in one cycle");
+
+    a_inval_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (valid_r[inval_r[r].set] & inval_r[r].ways) == '0)
+    else $error("lk_icache_meta: invalidated way still valid");
+  end
 
   a_victim_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_install |-> !$isunknown(o_victim_way))
