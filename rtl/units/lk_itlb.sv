@@ -207,26 +207,64 @@ module lk_itlb
       .o_ok       (pmp_ok)
   );
 
-  // Miss intake: a VPN already outstanding is taken without a second request
-  logic [    MISSES-1:0] slot_same;
-  logic                  miss_dup;
-  logic                  miss_new;
-  logic                  slot_free;
-  logic [L2TLB_ID_W-1:0] free_id;
+  // Response: fill, fault record or drop
+  miss_slot_t resp_slot;
+  logic       resp_live;
+  logic       resp_misaligned;
+  logic       fill;
+  logic       fault_set;
+
+  assign resp_slot = slot_r[i_l2_resp.id];
+  assign resp_misaligned = (i_l2_resp.level == 2'd1 && i_l2_resp.ppn[VPN_PART_W-1:0] != '0) ||
+                           (i_l2_resp.level >= 2'd2 && i_l2_resp.ppn[2*VPN_PART_W-1:0] != '0);
+  assign resp_live = i_l2_resp_valid && resp_slot.busy && !resp_slot.drop && !sfence;
+  assign fill = resp_live && !i_l2_resp.fault && !resp_misaligned;
+  assign fault_set = resp_live && (i_l2_resp.fault || resp_misaligned);
+
+  entry_t fill_entry;
+
+  assign fill_entry = '{
+          valid: 1'b1,
+          level: i_l2_resp.level,
+          vpn: resp_slot.vpn,
+          asid: resp_slot.asid,
+          g: i_l2_resp.g,
+          ppn: i_l2_resp.ppn,
+          u: i_l2_resp.u,
+          x: i_l2_resp.x
+      };
+
+  // Miss intake. The F1 lookup that found the miss may have read the entries before a fill
+  // landed, so the page is checked again against the entries and this cycle's fill. A covered
+  // or outstanding page is taken without a request and the lookup repeats.
+  logic [      MISSES-1:0] slot_same;
+  logic [ITLB_ENTRIES-1:0] miss_entry_match;
+  logic                    miss_fill_match;
+  logic                    miss_known;
+  logic                    miss_new;
+  logic                    slot_free;
+  logic [  L2TLB_ID_W-1:0] free_id;
 
   always_comb begin
     for (int m = 0; m < MISSES; m++) begin
       slot_same[m] = slot_r[m].busy && !slot_r[m].drop && slot_r[m].vpn == i_miss.vpn &&
                      slot_r[m].asid == asid_r;
     end
-    miss_dup  = |slot_same;
+    for (int e = 0; e < ITLB_ENTRIES; e++) begin
+      miss_entry_match[e] = entry_r[e].valid &&
+          vpn_match(entry_r[e].level, entry_r[e].vpn, i_miss.vpn) &&
+          (entry_r[e].g || entry_r[e].asid == asid_r);
+    end
+    miss_fill_match = fill && vpn_match(fill_entry.level, fill_entry.vpn, i_miss.vpn) &&
+        (fill_entry.g || fill_entry.asid == asid_r);
+    miss_known = |slot_same || |miss_entry_match || miss_fill_match;
     slot_free = !slot_r[0].busy || !slot_r[1].busy;
-    free_id   = slot_r[0].busy ? 1'b1 : 1'b0;
+    free_id = slot_r[0].busy ? 1'b1 : 1'b0;
   end
 
   assign o_miss_ready = i_rst_n && !sfence &&
-                        (miss_dup || (slot_free && (!req_valid_r || i_l2_req_ready)));
-  assign miss_new = i_miss.valid && o_miss_ready && !miss_dup;
+                        (miss_known || (slot_free && (!req_valid_r || i_l2_req_ready)));
+  assign miss_new = i_miss.valid && o_miss_ready && !miss_known;
 
   // Request register
   always_ff @(posedge i_clk) begin
@@ -247,38 +285,14 @@ module lk_itlb
   assign o_l2_req       = req_r;
   assign o_ev_miss      = o_l2_req_valid && i_l2_req_ready;
 
-  // Response: fill, fault record or drop
-  miss_slot_t resp_slot;
-  logic       resp_live;
-  logic       resp_misaligned;
-  logic       fill;
-  logic       fault_set;
-
-  assign resp_slot = slot_r[i_l2_resp.id];
-  assign resp_misaligned = (i_l2_resp.level == 2'd1 && i_l2_resp.ppn[VPN_PART_W-1:0] != '0) ||
-                           (i_l2_resp.level >= 2'd2 && i_l2_resp.ppn[2*VPN_PART_W-1:0] != '0);
-  assign resp_live = i_l2_resp_valid && resp_slot.busy && !resp_slot.drop && !sfence;
-  assign fill = resp_live && !i_l2_resp.fault && !resp_misaligned;
-  assign fault_set = resp_live && (i_l2_resp.fault || resp_misaligned);
-
   // Fill placement: over an overlapping entry, else first invalid, else round robin
-  entry_t                    fill_entry;
-  logic   [ITLB_ENTRIES-1:0] overlap;
-  logic   [ITLB_ENTRIES-1:0] fill_kill;
-  logic   [     ENTRY_W-1:0] fill_index;
-  logic                      use_victim;
+  logic [ITLB_ENTRIES-1:0] overlap;
+  logic [ITLB_ENTRIES-1:0] fill_kill;
+  logic [     ENTRY_W-1:0] fill_index;
+  logic                    use_victim;
 
   always_comb begin
     logic found;
-    fill_entry.valid = 1'b1;
-    fill_entry.level = i_l2_resp.level;
-    fill_entry.vpn   = resp_slot.vpn;
-    fill_entry.asid  = resp_slot.asid;
-    fill_entry.g     = i_l2_resp.g;
-    fill_entry.ppn   = i_l2_resp.ppn;
-    fill_entry.u     = i_l2_resp.u;
-    fill_entry.x     = i_l2_resp.x;
-
     for (int e = 0; e < ITLB_ENTRIES; e++) begin
       logic [LEVEL_W-1:0] coarse;
       coarse = (entry_r[e].level > fill_entry.level) ? entry_r[e].level : fill_entry.level;
@@ -398,7 +412,48 @@ module lk_itlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> slot_r[req_r.id].busy)
   else $error("L2 TLB request without an outstanding slot");
 
-  // Two live misses never share a page
+  // One request per page. A request in its first cycle names no page that a live request
+  // names or that a valid entry covers. The entries then hold every fill up to the cycle the
+  // miss was taken, which is the last response the request could have seen.
+  logic                    req_wait_r;
+  logic                    req_first;
+  logic [ITLB_ENTRIES-1:0] req_entry_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_wait_r <= 1'b0;
+    end else begin
+      req_wait_r <= o_l2_req_valid && !i_l2_req_ready;
+    end
+  end
+
+  assign req_first = o_l2_req_valid && !req_wait_r;
+
+  always_comb begin
+    for (int e = 0; e < ITLB_ENTRIES; e++) begin
+      logic page_hit;
+      page_hit = vpn_match(entry_r[e].level, entry_r[e].vpn, req_r.vpn);
+      req_entry_match[e] = entry_r[e].valid && page_hit &&
+          (entry_r[e].g || entry_r[e].asid == req_r.asid);
+    end
+  end
+
+  a_req_page_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_first |-> !(|req_entry_match))
+  else
+    $error("L2 TLB request for VPN %h ASID %h, which an ITLB entry covers", req_r.vpn, req_r.asid);
+
+  miss_slot_t other_slot;
+  assign other_slot = slot_r[req_r.id^1'b1];
+
+  a_req_page_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   req_first |-> !(other_slot.busy && !other_slot.drop &&
+                                   other_slot.vpn == req_r.vpn && other_slot.asid == req_r.asid))
+  else
+    $error("L2 TLB request for VPN %h ASID %h, which a live request names", req_r.vpn, req_r.asid);
+
+  a_live_pages_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(slot_r[0].busy && !slot_r[0].drop && slot_r[1].busy && !slot_r[1].drop &&
                      slot_r[0].vpn == slot_r[1].vpn && slot_r[0].asid == slot_r[1].asid))
