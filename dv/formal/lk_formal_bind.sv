@@ -45,7 +45,11 @@ bind lk_itlb lk_itlb_props u_itlb_props (
     .fill_vpn       (fill_entry.vpn),
     .fill_asid      (fill_entry.asid),
     .slot_r         (slot_r),
-    .satp_asid      (asid_r)
+    .satp_asid      (asid_r),
+    .fill_level     (fill_entry.level),
+    .fill_g         (fill_entry.g),
+    .entry_r        (entry_r),
+    .unit_covered   (|miss_entry_match || miss_fill_match)
 );
 
 bind lk_ftq lk_ftq_props u_ftq_props (

@@ -2,25 +2,45 @@
 module lk_itlb_props
   import lk_pkg::*;
 (
-    input logic                                         i_clk,
-    input logic                                         i_rst_n,
-    input logic                                         i_csr_valid,
-    input csr_write_t                                   i_csr,
-    input redirect_t                                    i_redirect,
-    input tlb_miss_t                                    i_miss,
-    input logic                                         o_miss_ready,
-    input logic                                         o_l2_req_valid,
-    input logic                                         i_l2_req_ready,
-    input l2tlb_req_t                                   o_l2_req,
-    input logic                                         i_l2_resp_valid,
-    input l2tlb_resp_t                                  i_l2_resp,
-    input logic                                         fill,
-    input logic                                         fault_set,
-    input logic        [ VPN_W-1:0]                     fill_vpn,
-    input logic        [ASID_W-1:0]                     fill_asid,
-    input logic        [       1:0][2+VPN_W+ASID_W-1:0] slot_r,
-    input logic        [ASID_W-1:0]                     satp_asid
+    input logic                                                       i_clk,
+    input logic                                                       i_rst_n,
+    input logic                                                       i_csr_valid,
+    input csr_write_t                                                 i_csr,
+    input redirect_t                                                  i_redirect,
+    input tlb_miss_t                                                  i_miss,
+    input logic                                                       o_miss_ready,
+    input logic                                                       o_l2_req_valid,
+    input logic                                                       i_l2_req_ready,
+    input l2tlb_req_t                                                 o_l2_req,
+    input logic                                                       i_l2_resp_valid,
+    input l2tlb_resp_t                                                i_l2_resp,
+    input logic                                                       fill,
+    input logic                                                       fault_set,
+    input logic        [       VPN_W-1:0]                             fill_vpn,
+    input logic        [      ASID_W-1:0]                             fill_asid,
+    input logic        [             1:0][        2+VPN_W+ASID_W-1:0] slot_r,
+    input logic        [      ASID_W-1:0]                             satp_asid,
+    input logic        [             1:0]                             fill_level,
+    input logic                                                       fill_g,
+    input logic        [ITLB_ENTRIES-1:0][4+VPN_W+ASID_W+PPN_W+2-1:0] entry_r,
+    input logic                                                       unit_covered
 );
+
+  // Entry layout of the unit: valid, level, vpn, asid, g, ppn, u, x
+  localparam int ENTRY_LOW = PPN_W + 2;
+  logic [ITLB_ENTRIES-1:0]             entry_valid;
+  logic [ITLB_ENTRIES-1:0][       1:0] entry_level;
+  logic [ITLB_ENTRIES-1:0][ VPN_W-1:0] entry_vpn;
+  logic [ITLB_ENTRIES-1:0][ASID_W-1:0] entry_asid;
+  logic [ITLB_ENTRIES-1:0]             entry_g;
+
+  for (genvar e = 0; e < ITLB_ENTRIES; e++) begin : g_entry
+    assign entry_g[e]     = entry_r[e][ENTRY_LOW];
+    assign entry_asid[e]  = entry_r[e][ENTRY_LOW+1+:ASID_W];
+    assign entry_vpn[e]   = entry_r[e][ENTRY_LOW+1+ASID_W+:VPN_W];
+    assign entry_level[e] = entry_r[e][ENTRY_LOW+1+ASID_W+VPN_W+:2];
+    assign entry_valid[e] = entry_r[e][ENTRY_LOW+3+ASID_W+VPN_W];
+  end
 
   localparam int IDS = 2;
   localparam int SATP_ASID_LSB = 44;
@@ -75,8 +95,38 @@ module lk_itlb_props
     end
   end
 
+  // Sv39 page match: a 4 KiB leaf compares VPN[2:0], 2 MiB VPN[2:1], 1 GiB VPN[2]
+  function automatic logic page_covers(logic [1:0] level, logic [VPN_W-1:0] page,
+                                       logic [VPN_W-1:0] vpn);
+    logic same2;
+    logic same1;
+    logic same0;
+    same2 = page[26:18] == vpn[26:18];
+    same1 = page[17:9] == vpn[17:9];
+    same0 = page[8:0] == vpn[8:0];
+    return same2 && (level[1] || same1) && (level != 2'd0 || same0);
+  endfunction
+
+  // A miss needs no request when a live request, a valid entry or this cycle's fill covers it.
+  // The proof cuts the unit's own coverage match free (itlb.sby) and takes it as given, so the
+  // entry array leaves the cone. Simulation compares it with our match instead.
+  logic covered;
+
   always_comb begin
-    miss_dup = 1'b0;
+    covered = fill && page_covers(fill_level, fill_vpn, i_miss.vpn) &&
+        (fill_g || (fill_asid == cur_asid_r));
+    for (int e = 0; e < ITLB_ENTRIES; e++) begin
+      if (entry_valid[e] && page_covers(
+              entry_level[e], entry_vpn[e], i_miss.vpn
+          ) && (entry_g[e] || (entry_asid[e] == cur_asid_r))) begin
+        covered = 1'b1;
+      end
+    end
+`ifdef FORMAL
+    miss_dup = unit_covered;
+`else
+    miss_dup = covered;
+`endif
     for (int m = 0; m < IDS; m++) begin
       if (view_busy[m] && !view_stale[m] && (view_vpn[m] == i_miss.vpn) &&
           (view_asid[m] == cur_asid_r)) begin
@@ -219,6 +269,10 @@ module lk_itlb_props
   a_page_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_page_once)
   else $error("itlb props: two live L2 TLB requests for one page");
+
+  a_covered_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_miss.valid || (unit_covered == covered))
+  else $error("itlb props: the unit's page coverage of a miss differs from the entries");
 
   a_miss_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_miss_request)
