@@ -69,7 +69,8 @@ TOP_TESTS := \
   top_loops top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
   top_random_init top_reset_mid top_fence_full top_sfence_full top_rlast_redirect \
-  top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault
+  top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
+  top_parity_loops top_parity_interp top_parity_selfmod
 
 run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=1
 run-top_straight: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=2
@@ -101,6 +102,12 @@ run-top_straddle_axi_fault: $(BUILD)/sw/straddle.elf
 	  +AXI_ERR=$(call CASE_SYMBOL,straddle,straddle_fault_line)"
 run-top_straddle_tlb_fault: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=24 \
   RUN_ARGS="+FAULT_PC=40600ffe +FAULT_CAUSE=12 +FAULT_UPPER=1 +TLB_FAULT_VPN=40601"
+run-top_parity_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=41 \
+  RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=41"
+run-top_parity_interp: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=42 STALL=25 \
+  RUN_ARGS="+PARITY_EVERY=400 +PARITY_SEED=42"
+run-top_parity_selfmod: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=43 \
+  RUN_ARGS="+PARITY_EVERY=250 +PARITY_SEED=43"
 
 .PHONY: $(addprefix run-,$(TOP_TESTS))
 

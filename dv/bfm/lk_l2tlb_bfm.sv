@@ -9,6 +9,7 @@ module lk_l2tlb_bfm
     parameter int MEM_BYTES = 32'h0040_0000,
     parameter int SEED = 1,
     parameter int REQ_STALL_PCT = 0,
+    parameter bit PAGE_RULE = 1'b0,
     parameter string IMAGE = ""
 ) (
     input  logic        i_clk,
@@ -61,6 +62,31 @@ module lk_l2tlb_bfm
   int                     faults;
   int                     reordered;
 
+  // One request per page: what the ITLB must still hold or wait for
+  typedef struct {
+    bit                valid;
+    bit                dropped;
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+  } named_t;
+
+  typedef struct {
+    bit                valid;
+    logic [VPN_W-1:0]  vpn;
+    logic [1:0]        level;
+    logic [ASID_W-1:0] asid;
+    logic              g;
+  } held_leaf_t;
+
+  named_t     named             [IDS];
+  held_leaf_t held_leaf;
+  bit         sfence_seen;
+  bit         satp_seen;
+  int         rule_requests;
+  int         rule_beside_named;
+  int         rule_beside_leaf;
+  int         rule_errors;
+
   function automatic logic [31:0] next_random();
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 17;
@@ -91,6 +117,67 @@ module lk_l2tlb_bfm
   task automatic set_satp(logic [63:0] satp);
     if (int'(satp[63:60]) == SATP_MODE_SV39) root_of_asid[int'(satp[59:44])] = satp[PPN_W-1:0];
   endtask
+
+  // The testbench reports sfence.vma and satp writes at the ports, between edges
+  task automatic note_sfence();
+    sfence_seen = 1'b1;
+  endtask
+
+  task automatic note_satp();
+    satp_seen = 1'b1;
+  endtask
+
+  function automatic bit leaf_covers(held_leaf_t leaf, logic [VPN_W-1:0] vpn,
+                                     logic [ASID_W-1:0] asid);
+    int shift;
+    shift = VPN_PART_W * int'(leaf.level);
+    return leaf.valid && (leaf.g || leaf.asid == asid) && (leaf.vpn >> shift) == (vpn >> shift);
+  endfunction
+
+  function automatic void rule_clear();
+    held_leaf.valid = 1'b0;
+    foreach (named[i]) named[i].valid = 1'b0;
+    sfence_seen = 1'b0;
+    satp_seen   = 1'b0;
+  endfunction
+
+  // Only the newest leaf is known to be held: any other fill may have replaced it. A leaf that
+  // meets an sfence.vma, or answers a request an sfence.vma dropped, is not installed.
+  function automatic void rule_response(l2tlb_resp_t resp);
+    int id;
+    id = int'(resp.id);
+    if (!sfence_seen && named[id].valid && !named[id].dropped && !resp.fault) begin
+      held_leaf.valid = resp.x;
+      held_leaf.vpn = named[id].vpn;
+      held_leaf.level = resp.level;
+      held_leaf.asid = named[id].asid;
+      held_leaf.g = resp.g;
+    end
+    named[id].valid = 1'b0;
+  endfunction
+
+  function automatic void rule_request(l2tlb_req_t req);
+    rule_requests++;
+    foreach (named[i]) begin
+      if (named[i].valid && !named[i].dropped) begin
+        rule_beside_named++;
+        if (named[i].vpn == req.vpn && named[i].asid == req.asid) begin
+          rule_errors++;
+          $error("lk_l2tlb_bfm: request for VPN %h ASID %0d while ID %0d names it", req.vpn,
+                 req.asid, i);
+        end
+      end
+    end
+    if (held_leaf.valid) begin
+      rule_beside_leaf++;
+      if (leaf_covers(held_leaf, req.vpn, req.asid)) begin
+        rule_errors++;
+        $error(
+            "lk_l2tlb_bfm: request for VPN %h ASID %0d, which the leaf of VPN %h level %0d ASID %0d returned last covers",
+            req.vpn, req.asid, held_leaf.vpn, held_leaf.level, held_leaf.asid);
+      end
+    end
+  endfunction
 
   // The next walk of this VPN returns a fault whatever the tables hold
   task automatic inject_fault(logic [VPN_W-1:0] vpn);
@@ -194,12 +281,18 @@ module lk_l2tlb_bfm
     reordered = 0;
     cycle = 0;
     foreach (walks[i]) walks[i].valid = 1'b0;
+    rule_requests = 0;
+    rule_beside_named = 0;
+    rule_beside_leaf = 0;
+    rule_errors = 0;
+    rule_clear();
 
     forever begin
       @(posedge i_clk);
       if (!i_rst_n) begin
         if (i_req_valid) $error("lk_l2tlb_bfm: request during reset");
         foreach (walks[i]) walks[i].valid = 1'b0;
+        rule_clear();
         req_waiting <= 1'b0;
         o_req_ready <= 1'b0;
         o_resp_valid <= 1'b0;
@@ -211,6 +304,28 @@ module lk_l2tlb_bfm
         // request stays put until taken
         if (req_waiting && (!i_req_valid || i_req != req_held))
           $error("lk_l2tlb_bfm: request changed or dropped before ready");
+
+        // Page rule: the response on the port in this cycle counts, and so do sfence.vma and
+        // satp writes of this cycle. A request is judged in the cycle it is raised.
+        if (PAGE_RULE) begin
+          if (o_resp_valid) rule_response(o_resp);
+          if (sfence_seen) begin
+            foreach (named[i]) named[i].dropped = 1'b1;
+            held_leaf.valid = 1'b0;
+          end
+          if (satp_seen) held_leaf.valid = 1'b0;
+          sfence_seen = 1'b0;
+          satp_seen   = 1'b0;
+          if (i_req_valid && !req_waiting) rule_request(i_req);
+          if (i_req_valid && o_req_ready) begin
+            named[int'(i_req.id)] = '{
+                valid: 1'b1,
+                dropped: 1'b0,
+                vpn: i_req.vpn,
+                asid: i_req.asid
+            };
+          end
+        end
         if (i_req_valid && o_req_ready) accept(i_req);
         req_waiting <= i_req_valid && !o_req_ready;
         req_held <= i_req;
@@ -228,6 +343,16 @@ module lk_l2tlb_bfm
 
         o_req_ready <= !chance(REQ_STALL_PCT);
       end
+    end
+  end
+
+  final begin
+    if (PAGE_RULE) begin
+      $display(
+          "lk_l2tlb_bfm: page rule judged %0d requests, %0d beside an outstanding one, %0d beside a held leaf, %0d broke it",
+          rule_requests, rule_beside_named, rule_beside_leaf, rule_errors);
+      if (rule_requests > 1 && rule_beside_leaf + rule_beside_named == 0)
+        $error("lk_l2tlb_bfm: no request was judged against a held leaf or a live request");
     end
   end
 

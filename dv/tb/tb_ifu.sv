@@ -93,7 +93,8 @@ module tb_ifu;
 
   lk_l2tlb_bfm #(
       .MEM_BASE (MEM_BASE),
-      .MEM_BYTES(MEM_BYTES)
+      .MEM_BYTES(MEM_BYTES),
+      .PAGE_RULE(1'b1)
   ) u_l2tlb (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -149,6 +150,27 @@ module tb_ifu;
       .o_tlb_outstanding   (tlb_outstanding)
   );
 
+  // Parity flips into the cache arrays and the parity event checks
+  bind lk_icache lk_icache_arrays u_tb_arrays ();
+
+  lk_parity_inject u_parity (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_arvalid       (arvalid),
+      .i_arready       (arready),
+      .i_ar            (ar),
+      .i_rvalid        (rvalid),
+      .i_rready        (rready),
+      .i_r             (r),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect      (redirect),
+      .i_csr_valid     (csr_valid),
+      .i_csr           (csr),
+      .i_uop           (uop),
+      .i_uop_valid     (uop_valid),
+      .i_events        (events)
+  );
+
   // Reset, then an optional second reset in mid-traffic
   int reset_at;
   int reset_len;
@@ -202,6 +224,12 @@ module tb_ifu;
       end
     end
     if ($value$plusargs("TLB_FAULT_VPN=%h", fault_vpn)) u_l2tlb.inject_fault(fault_vpn);
+  end
+
+  // sfence.vma and satp writes as the ports carry them, for the L2 TLB page rule
+  always @(negedge clk) begin
+    if (rst_n && redirect_valid && redirect.kind == RD_SFENCE) u_l2tlb.note_sfence();
+    if (rst_n && csr_valid && csr.addr == CSR_SATP) u_l2tlb.note_satp();
   end
 
   always @(negedge clk) begin

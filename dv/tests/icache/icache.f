@@ -6,6 +6,7 @@ rtl/units/lk_icache_data.sv
 rtl/units/lk_icache_meta.sv
 rtl/units/lk_icache_fill.sv
 rtl/units/lk_icache.sv
+dv/tb/lk_icache_arrays.sv
 dv/tests/icache/tb_lk_icache_pkg.sv
 dv/tests/icache/tb_lk_icache_tlb.sv
 dv/tests/icache/tb_lk_icache_axi.sv

@@ -4,6 +4,8 @@ module tb_lk_icache;
   import lk_pkg::*;
   import tb_lk_icache_pkg::*;
 
+  bind lk_icache lk_icache_arrays u_tb_arrays ();
+
   localparam int CLOCK_HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 6;
   localparam int STALL_LIMIT = 5000;
@@ -110,6 +112,13 @@ module tb_lk_icache;
   int fault_page_ars = 0;
   int redirect_on_last = 0;
   int fence_on_last = 0;
+  int parity_expected = 0;
+  int parity_flips = 0;
+  int parity_checks = 0;
+  int placement_checks = 0;
+  int parity_every = 0;
+  bit parity_free = 1'b0;
+  pc_t last_start = '0;
   string test_name;
 
   initial begin
@@ -327,6 +336,7 @@ module tb_lk_icache;
     end
     expected = exp_q.pop_front();
     pairs_checked++;
+    last_start = expected.start[0];
     for (int k = 0; k < 2; k++) begin
       if (block[k].valid != expected.blk_valid[k]) begin
         report($sformatf(
@@ -379,6 +389,7 @@ module tb_lk_icache;
     end else begin
       if (ev_miss) ev_miss_count++;
       if (ev_parity) ev_parity_count++;
+      if ($isunknown(ev_parity)) report("o_ev_parity unknown");
 
       if ((block[0].valid || block[1].valid) && block_ready) begin
         check_pair();
@@ -390,7 +401,8 @@ module tb_lk_icache;
         if (restart.valid && !restart.bad) begin
           pc_t restart_pc;
           restart_pc = restart.pc;
-          exp_q.push_back('{entry: restart.ftq.entry, blk_valid: 2'b01, start: '{restart_pc, '0}});
+          exp_q.push_back('{entry: restart.ftq.entry, blk_valid: 2'b01, start: '{restart_pc, '0}
+                          });
         end
         last_progress <= cycle;
       end
@@ -1190,6 +1202,357 @@ module tb_lk_icache;
     settle();
   endtask
 
+  // Parity: arrays as the specification names them
+
+  localparam string DUT_PATH = "tb_lk_icache.u_dut";
+  localparam string DATA_MACRO_FORMAT =
+      "u_data.g_bank[%0d].g_way[%0d].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro";
+  localparam string TAG_MACRO_FORMAT =
+      "u_data.g_tag_bank[%0d].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro";
+  localparam int PLN_W = PADDR_W - PAGE_OFF_W;
+  localparam int PARITY_OFFSET = 'h5c0;
+
+  typedef logic [PADDR_W-1:0] paddr_t;
+
+  function automatic string data_macro(int bank, int way);
+    return {DUT_PATH, ".", $sformatf(DATA_MACRO_FORMAT, bank, way)};
+  endfunction
+
+  function automatic string tag_macro(int tag_bank);
+    return {DUT_PATH, ".", $sformatf(TAG_MACRO_FORMAT, tag_bank)};
+  endfunction
+
+  function automatic int set_of(paddr_t pa);
+    return int'(pa[LINE_OFF_W+:IC_SET_W]);
+  endfunction
+
+  function automatic int bank_of(paddr_t pa);
+    return int'(pa[7:5]);
+  endfunction
+
+  function automatic int row_of(paddr_t pa);
+    return int'(pa[13:8]);
+  endfunction
+
+  function automatic logic [IC_HALF_BITS-1:0] half_read(paddr_t pa, int way);
+    return u_dut.u_tb_arrays.data_read(bank_of(pa), way, row_of(pa));
+  endfunction
+
+  function automatic logic [PLN_W-1:0] tag_read(paddr_t pa, int way);
+    logic [IC_HALF_BITS-1:0] row;
+    row = u_dut.u_tb_arrays.tag_read(set_of(pa) % IC_TAG_BANKS, set_of(pa) / 4);
+    return row[PLN_W*way+:PLN_W];
+  endfunction
+
+  function automatic logic [IC_HALF_BITS-1:0] half_expected(paddr_t pa);
+    logic [IC_HALF_BITS-1:0] value;
+    paddr_t base;
+    base = {pa[PADDR_W-1:5], 5'd0};
+    for (int half = 0; half < IC_HALF_BITS / 16; half++) begin
+      value[16*half+:16] = mem_half(base + PADDR_W'(2 * half), epoch);
+    end
+    return value;
+  endfunction
+
+  // Flip one bit of the half-line holding pa, or of the line's tag
+  function automatic void flip_data_row(int bank, int way, int row_index, int bit_index);
+    logic [IC_HALF_BITS-1:0] row;
+    row = u_dut.u_tb_arrays.data_read(bank, way, row_index);
+    row[bit_index] = !row[bit_index];
+    u_dut.u_tb_arrays.data_write(bank, way, row_index, row);
+    parity_flips++;
+  endfunction
+
+  function automatic void flip_tag_row_bit(int set, int bit_index);
+    logic [IC_HALF_BITS-1:0] row;
+    row = u_dut.u_tb_arrays.tag_read(set % IC_TAG_BANKS, set / 4);
+    row[bit_index] = !row[bit_index];
+    u_dut.u_tb_arrays.tag_write(set % IC_TAG_BANKS, set / 4, row);
+    parity_flips++;
+  endfunction
+
+  // Flip one bit of the half-line holding pa, or of the line's tag
+  function automatic void flip_data(paddr_t pa, int way, int bit_index);
+    flip_data_row(bank_of(pa), way, row_of(pa), bit_index);
+  endfunction
+
+  function automatic void flip_tag(paddr_t pa, int way, int bit_index);
+    flip_tag_row_bit(set_of(pa), PLN_W * way + bit_index);
+  endfunction
+
+  function automatic void flip_tag_row(paddr_t pa, int bit_index);
+    flip_tag_row_bit(set_of(pa), bit_index);
+  endfunction
+
+  function automatic int random_data_bit();
+    return int'($urandom % IC_HALF_BITS);
+  endfunction
+
+  function automatic int random_tag_bit();
+    return int'($urandom % PLN_W);
+  endfunction
+
+  // The line just installed must sit in the way our replacement model chose, as laid out
+  task automatic expect_placed(pc_t va, int way);
+    paddr_t pa;
+    paddr_t half_pa;
+    pa = phys_of(va);
+    placement_checks++;
+    if (tag_read(pa, way) != pa[PADDR_W-1:PAGE_OFF_W]) begin
+      report($sformatf(
+             "line %h (set %0d) not in way %0d of %s row %0d: tag %h, expected %h",
+             pa,
+             set_of(
+                 pa
+             ),
+             way,
+             tag_macro(
+                 set_of(pa) % IC_TAG_BANKS
+             ),
+             set_of(
+                 pa
+             ) / 4,
+             tag_read(
+                 pa, way
+             ),
+             pa[PADDR_W-1:PAGE_OFF_W]
+             ));
+    end
+    for (int half = 0; half < 2; half++) begin
+      half_pa = {pa[PADDR_W-1:LINE_OFF_W], 1'(half), 5'd0};
+      if (half_read(half_pa, way) != half_expected(half_pa)) begin
+        report($sformatf(
+               "line %h half %0d not in way %0d of %s row %0d",
+               pa,
+               half,
+               way,
+               data_macro(
+                   bank_of(half_pa), way
+               ),
+               row_of(
+                   half_pa
+               )
+               ));
+      end
+    end
+  endtask
+
+  // One access and what it must do: ARs for its line, parity events, miss events
+  task automatic parity_access(string what, pc_t start, pc_t second, bit pair, pc_t refill_va,
+                               int want_ars, int want_events);
+    int ar_before;
+    int events_before;
+    int blocks_before;
+    int misses_before;
+    ar_before = ars(refill_va);
+    misses_before = ev_miss_count;
+    events_before = ev_parity_count;
+    blocks_before = blocks_checked;
+    if (pair) push_pair(start, second);
+    else push_block(start);
+    settle();
+    expect_count({what, ": ARs for ", $sformatf("%h", refill_va)}, ars(refill_va) - ar_before,
+                 want_ars);
+    expect_count({what, ": parity events"}, ev_parity_count - events_before, want_events);
+    expect_count({what, ": blocks checked"}, blocks_checked - blocks_before, pair ? 2 : 1);
+    if (want_ars > 0) expect_at_least({what, ": miss events"}, ev_miss_count - misses_before, 1);
+    parity_expected += want_events;
+    parity_checks++;
+  endtask
+
+  // Four lines of one set, one per page whose frame is 0 modulo 4
+  pc_t quad[4];
+
+  task automatic fill_quad(int offset);
+    quad = '{main_va(4, offset), main_va(12, offset), main_va(0, offset), main_va(8, offset)};
+    for (int way = 1; way < IC_WAYS; way++) begin
+      if (set_of(phys_of(quad[way])) != set_of(phys_of(quad[0]))) begin
+        report("parity lines are not in one set");
+      end
+    end
+    for (int way = 0; way < IC_WAYS; way++) begin
+      parity_access($sformatf("install way %0d", way), quad[way] + 'h04, '0, 1'b0, quad[way], 1, 0);
+      expect_placed(quad[way], way);
+    end
+  endtask
+
+  task automatic begin_parity_case(string name);
+    begin_case(name);
+  endtask
+
+  task automatic case_parity_data();
+    begin_parity_case("parity_data");
+    fill_quad(PARITY_OFFSET);
+
+    // Error in the upper half of the hitting way: the lower half still hits
+    flip_data(phys_of(quad[2]) + 32, 2, random_data_bit());
+    parity_access("clean half of a line with an error", quad[2], '0, 1'b0, quad[2], 0, 0);
+    parity_access("half with an error", quad[2] + 'h22, '0, 1'b0, quad[2], 1, 1);
+    expect_placed(quad[2], 2);
+    parity_access("refilled half", quad[2] + 'h20, '0, 1'b0, quad[2], 0, 0);
+
+    // A block across both halves, error in the lower one
+    flip_data(phys_of(quad[0]), 0, random_data_bit());
+    parity_access("block across both halves", quad[0] + 'h12, '0, 1'b0, quad[0], 1, 1);
+    expect_placed(quad[0], 0);
+
+    // Lowest and highest bit of a half
+    flip_data(phys_of(quad[3]), 3, 0);
+    parity_access("bit 0 of a half", quad[3] + 'h02, '0, 1'b0, quad[3], 1, 1);
+    flip_data(phys_of(quad[1]) + 32, 1, IC_HALF_BITS - 1);
+    parity_access("bit 255 of a half", quad[1] + 'h3e, '0, 1'b0, quad[1], 1, 1);
+    expect_placed(quad[1], 1);
+  endtask
+
+  task automatic case_parity_tag();
+    begin_parity_case("parity_tag");
+    fill_quad(PARITY_OFFSET);
+
+    // Tag error in the way the access would hit
+    flip_tag(phys_of(quad[1]), 1, random_tag_bit());
+    parity_access("tag error in the hitting way", quad[1] + 'h08, '0, 1'b0, quad[1], 1, 1);
+    expect_placed(quad[1], 1);
+
+    // Tag error in another valid way: the access hits, that way goes
+    flip_tag(phys_of(quad[3]), 3, random_tag_bit());
+    parity_access("tag error in another way", quad[0] + 'h20, '0, 1'b0, quad[0], 0, 1);
+    parity_access("line of the invalidated way", quad[3] + 'h10, '0, 1'b0, quad[3], 1, 0);
+    expect_placed(quad[3], 3);
+
+    // Top bit of the frame number
+    flip_tag(phys_of(quad[2]), 2, PLN_W - 1);
+    parity_access("tag bit 43", quad[2], '0, 1'b0, quad[2], 1, 1);
+    expect_placed(quad[2], 2);
+
+    // Bits above the four tags belong to no way
+    flip_tag_row(phys_of(quad[0]), IC_WAYS * PLN_W);
+    flip_tag_row(phys_of(quad[0]), IC_HALF_BITS - 1);
+    parity_access("unused tag row bits", quad[0] + 'h10, '0, 1'b0, quad[0], 0, 0);
+  endtask
+
+  task automatic case_parity_other_way();
+    begin_parity_case("parity_other_way");
+    fill_quad(PARITY_OFFSET);
+
+    // Data error in a way that does not hit, in the half-line read
+    flip_data(phys_of(quad[3]), 3, random_data_bit());
+    parity_access("data error in another way", quad[1] + 'h06, '0, 1'b0, quad[1], 0, 1);
+    parity_access("line of the invalidated way", quad[3] + 'h06, '0, 1'b0, quad[3], 1, 0);
+    expect_placed(quad[3], 3);
+
+    // The other half-line is not read, so its error waits for a read of that half
+    flip_data(phys_of(quad[2]) + 32, 2, random_data_bit());
+    parity_access("error in the half not read", quad[1], '0, 1'b0, quad[1], 0, 0);
+    parity_access("error in the half read", quad[1] + 'h24, '0, 1'b0, quad[1], 0, 1);
+    parity_access("line of the invalidated way", quad[2] + 'h30, '0, 1'b0, quad[2], 1, 0);
+    expect_placed(quad[2], 2);
+
+    // Two ways found bad by one read give one event
+    flip_data(phys_of(quad[2]), 2, random_data_bit());
+    flip_tag(phys_of(quad[3]), 3, random_tag_bit());
+    parity_access("errors in two other ways", quad[0], '0, 1'b0, quad[0], 0, 1);
+    parity_access("first of two invalidated ways", quad[2] + 'h04, '0, 1'b0, quad[2], 1, 0);
+    parity_access("second of two invalidated ways", quad[3] + 'h08, '0, 1'b0, quad[3], 1, 0);
+    expect_placed(quad[2], 2);
+    expect_placed(quad[3], 3);
+  endtask
+
+  task automatic case_parity_invalid();
+    begin_parity_case("parity_invalid");
+    fill_quad(PARITY_OFFSET);
+
+    // After a fence the four ways keep their contents but are invalid
+    do_redirect(SRC_BE, RD_FENCE_I, main_va(0, 'h000));
+    drain();
+    parity_access("first line after the fence", quad[0] + 'h08, '0, 1'b0, quad[0], 1, 0);
+    expect_placed(quad[0], 0);
+    for (int way = 1; way < IC_WAYS; way++) begin
+      flip_tag(phys_of(quad[way]), way, random_tag_bit());
+      flip_data(phys_of(quad[way]), way, random_data_bit());
+      flip_data(phys_of(quad[way]) + 32, way, random_data_bit());
+    end
+    parity_access("errors in invalid ways, lower half", quad[0] + 'h02, '0, 1'b0, quad[0], 0, 0);
+    parity_access("errors in invalid ways, upper half", quad[0] + 'h30, '0, 1'b0, quad[0], 0, 0);
+    parity_access("errors in invalid ways, both halves", quad[0] + 'h1a, '0, 1'b0, quad[0], 0, 0);
+
+    // A stale line in an invalid way misses and lands in the lowest invalid way
+    parity_access("stale line after the fence", quad[2] + 'h2c, '0, 1'b0, quad[2], 1, 0);
+    expect_placed(quad[2], 1);
+  endtask
+
+  task automatic case_parity_pair_bank();
+    pc_t other;
+    int conflicts_before;
+    int base[pc_t];
+    begin_parity_case("parity_pair_bank");
+    other = main_va(4, PARITY_OFFSET + 'h100);
+    base[other] = ars(other);
+    for (int page = 0; page < 16; page += 4)
+      base[main_va(page, PARITY_OFFSET)] = ars(main_va(page, PARITY_OFFSET));
+    conflicts_before = conflict_pairs;
+    fill_quad(PARITY_OFFSET);
+
+    // Same bank, rows four sets apart
+    parity_access("install the other row", other, '0, 1'b0, other, 1, 0);
+    expect_placed(other, 0);
+    if (bank_of(
+            phys_of(other)
+        ) != bank_of(
+            phys_of(quad[0])
+        ) || row_of(
+            phys_of(other)
+        ) == row_of(
+            phys_of(quad[0])
+        )) begin
+      report("pair blocks are not in one bank on two rows");
+    end
+
+    flip_data(phys_of(quad[0]), 0, random_data_bit());
+    parity_access("pair, error in the first block", quad[0], other, 1'b1, quad[0], 1, 1);
+    expect_count("ARs for the clean block of the pair", ars(other) - base[other], 1);
+    flip_data(phys_of(other), 0, random_data_bit());
+    parity_access("pair, error in the second block", quad[0] + 'h02, other + 'h04, 1'b1, other, 1,
+                  1);
+    expect_count("ARs for the clean first block", ars(quad[0]) - base[quad[0]], 2);
+    flip_data(phys_of(quad[0]), 0, random_data_bit());
+    parity_access("pair swapped, error in the second block", other + 'h08, quad[0] + 'h0a, 1'b1,
+                  quad[0], 1, 1);
+    expect_count("ARs for the clean first block", ars(other) - base[other], 2);
+
+    // Same bank and row: the first block's read finds the error in the second block's way
+    flip_data(phys_of(quad[2]), 2, random_data_bit());
+    parity_access("pair on one row, error in the second", quad[1] + 'h04, quad[2] + 'h06, 1'b1,
+                  quad[2], 1, 1);
+    expect_count("ARs for the clean block on the row", ars(quad[1]) - base[quad[1]], 1);
+    expect_placed(quad[2], 2);
+    expect_at_least("parity pairs with a bank conflict", conflict_pairs - conflicts_before, 3);
+  endtask
+
+  // Two flips keep the tag parity and copy another way's tag into this one
+  task automatic case_parity_multi_hit();
+    logic [PLN_W-1:0] difference;
+    int flips;
+    int way3_base;
+    begin_parity_case("parity_multi_hit");
+    way3_base = ars(main_va(8, PARITY_OFFSET));
+    fill_quad(PARITY_OFFSET);
+    difference = phys_of(quad[0]) >> PAGE_OFF_W ^ phys_of(quad[1]) >> PAGE_OFF_W;
+    flips = $countones(difference);
+    if (flips != 2) report($sformatf("frames of ways 0 and 1 differ in %0d bits, not 2", flips));
+    for (int index = 0; index < PLN_W; index++) begin
+      if (difference[index]) flip_tag(phys_of(quad[1]), 1, index);
+    end
+    if (tag_read(phys_of(quad[1]), 1) != tag_read(phys_of(quad[0]), 0)) begin
+      report("forged tag of way 1 does not equal the tag of way 0");
+    end
+    parity_access("two ways with one tag", quad[0] + 'h0c, '0, 1'b0, quad[0], 1, 1);
+    expect_placed(quad[0], 0);
+    parity_access("line whose tag was copied over", quad[1] + 'h0c, '0, 1'b0, quad[1], 1, 0);
+    expect_placed(quad[1], 1);
+    parity_access("ways 2 and 3 untouched", quad[2] + 'h2e, quad[3], 1'b1, quad[2], 0, 0);
+    expect_count("ARs for way 3", ars(quad[3]) - way3_base, 1);
+  endtask
+
   // Random traffic
 
   function automatic pc_t random_va();
@@ -1227,8 +1590,21 @@ module tb_lk_icache;
     probe_gap_pct = int'($urandom % 50);
   endtask
 
+  // A random bit of the tag or data of a set near recent fetches, any way, valid or not
+  task automatic random_flip();
+    pc_t va;
+    int  set;
+    int  way;
+    va  = ($urandom % 2 == 1) ? last_start : random_va();
+    set = int'(va[LINE_OFF_W+:IC_SET_W]);
+    way = int'($urandom % IC_WAYS);
+    if ($urandom % 2 == 1) flip_tag_row_bit(set, PLN_W * way + int'($urandom % PLN_W));
+    else flip_data_row(2 * (set % 4) + int'($urandom % 2), way, set / 4, random_data_bit());
+  endtask
+
   task automatic case_random(int pairs);
     int pushed;
+    int flip_wait;
     int hold_left;
     int redirects_before;
     int fences_before;
@@ -1246,8 +1622,13 @@ module tb_lk_icache;
     pairs_before = pairs_checked;
     pushed = 0;
     hold_left = 0;
+    flip_wait = parity_every;
     while (pushed < pairs) begin
       tick();
+      if (parity_every > 0 && --flip_wait == 0) begin
+        random_flip();
+        flip_wait = parity_every;
+      end
       if (pair_q.size() < 4 && ($urandom % 100) < 70) begin
         pc_t first;
         first = random_va();
@@ -1301,6 +1682,13 @@ module tb_lk_icache;
     expect_at_least("random resets", resets, 2);
     expect_at_least("random last beats in a redirect cycle", redirect_on_last, 1);
     expect_at_least("random last beats in a fence cycle", fence_on_last, 1);
+    if (parity_every > 0) begin
+      expect_at_least("parity events under random flips", ev_parity_count, 20);
+      if (ev_parity_count > parity_flips) begin
+        report($sformatf("%0d parity events for %0d flipped bits", ev_parity_count, parity_flips));
+      end
+      parity_free = 1'b1;
+    end
   endtask
 
   // Run and verdict
@@ -1315,6 +1703,8 @@ module tb_lk_icache;
              u_axi.ar_count, u_axi.err_bursts, u_axi.max_outstanding, probes_taken);
     $display("tb_lk_icache: L2 TLB requests %0d miss events %0d parity events %0d resets %0d",
              u_tlb.miss_count, ev_miss_count, ev_parity_count, resets);
+    $display("tb_lk_icache: parity flips %0d accesses %0d events expected %0d placements %0d",
+             parity_flips, parity_checks, parity_expected, placement_checks);
     $display("tb_lk_icache: held last beats %0d taken with the redirect, %0d later",
              u_axi.held_hits, u_axi.held_misses);
     $display("tb_lk_icache: last beats in a redirect cycle %0d, in a fence cycle %0d",
@@ -1353,6 +1743,7 @@ module tb_lk_icache;
     int pairs;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 20000;
+    void'($value$plusargs("PARITY_EVERY=%d", parity_every));
     setup_pages();
     tick(RESET_CYCLES + 2);
     case (test_name)
@@ -1369,6 +1760,12 @@ module tb_lk_icache;
       "probe": case_probe();
       "reset_mid": case_reset_mid();
       "bad_restart": case_bad_restart();
+      "parity_data": case_parity_data();
+      "parity_tag": case_parity_tag();
+      "parity_other_way": case_parity_other_way();
+      "parity_invalid": case_parity_invalid();
+      "parity_pair_bank": case_parity_pair_bank();
+      "parity_multi_hit": case_parity_multi_hit();
       "random": case_random(pairs);
       "all": begin
         case_hits_misses();
@@ -1384,10 +1781,21 @@ module tb_lk_icache;
         case_probe();
         case_reset_mid();
         case_bad_restart();
+        case_parity_data();
+        case_parity_tag();
+        case_parity_other_way();
+        case_parity_invalid();
+        case_parity_pair_bank();
+        case_parity_multi_hit();
       end
       default: report($sformatf("unknown test %s", test_name));
     endcase
-    expect_count("parity events", ev_parity_count, 0);
+    if (!parity_free) expect_count("parity events", ev_parity_count, parity_expected);
+    if (test_name.substr(0, 6) == "parity") begin
+      expect_at_least("parity accesses checked", parity_checks, 8);
+      expect_at_least("lines found where the specification places them", placement_checks, 5);
+      expect_at_least("bits flipped", parity_flips, 1);
+    end
     expect_at_least("pairs checked", pairs_checked, 3);
     expect_at_least("data slots checked", data_slots, 40);
     finish();

@@ -19,6 +19,9 @@ module tb_lk_itlb;
   localparam int MIN_SAME_CYCLE_DROPS = 5;
   localparam int MIN_PAGE_FAULTS = 200;
   localparam int MIN_ACCESS_FAULTS = 200;
+  localparam int MIN_RULE_JOINS = 8;
+  localparam int MIN_RULE_SAME_CYCLE = 5;
+  localparam int RULE_WAIT_LIMIT = 2000;
 
   // Page table: ASIDs and leaves
   localparam logic [ASID_W-1:0] ASID_A = 16'd5;
@@ -41,6 +44,11 @@ module tb_lk_itlb;
     bit               fresh;
     int               cycle;
   } fault_rec_t;
+
+  typedef struct {
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+  } miss_rec_t;
 
   typedef struct {
     logic [L2TLB_ID_W-1:0] id;
@@ -125,6 +133,17 @@ module tb_lk_itlb;
   int ev_count;
   int req_count;
   int accepted_unsent;
+  miss_rec_t unsent[$];
+  bit req_held_prev;
+  int rule_requests;
+  int rule_joins;
+  int rule_same_cycle;
+  int rule_errors;
+
+  // A miss presented with the response that fills its page
+  logic [VPN_W-1:0] shadow_vpn;
+  bit shadow_armed;
+  bit shadow_live;
   int resp_seen[AGENTS];
   bit in_sfence_cycle;
 
@@ -334,6 +353,54 @@ module tb_lk_itlb;
     pending.delete();
     fills_since_flush = 0;
     accepted_unsent   = 0;
+    unsent.delete();
+    req_held_prev = 0;
+  endfunction
+
+  // One request per page: a page that a live request names or a held entry covers, counting
+  // the response of this cycle, is never requested. Entries are trusted while no more fills
+  // than entries came in since the last full flush, as for required hits.
+  function automatic bit entry_covers(entry_t e, logic [VPN_W-1:0] vpn, logic [ASID_W-1:0] asid);
+    return (e.g || e.asid == asid) && covers(e.level, e.vpn, vpn);
+  endfunction
+
+  function automatic bit response_now(output entry_t e);
+    if (!l2_resp_valid || in_sfence_cycle) return 0;
+    foreach (pending[i]) begin
+      if (pending[i].id == l2_resp.id && !pending[i].dropped && !l2_resp.fault) begin
+        e = '{
+            asid: pending[i].asid,
+            g: l2_resp.g,
+            level: int'(l2_resp.level),
+            vpn: pending[i].vpn,
+            ppn: l2_resp.ppn,
+            u: l2_resp.u,
+            x: l2_resp.x,
+            cycle: cycle
+        };
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic string page_taken(logic [VPN_W-1:0] vpn, logic [ASID_W-1:0] asid);
+    entry_t e;
+    foreach (pending[i]) begin
+      if (!pending[i].dropped && pending[i].vpn == vpn && pending[i].asid == asid)
+        return $sformatf("request ID %0d names it", pending[i].id);
+    end
+    if (response_now(e) && entry_covers(e, vpn, asid))
+      return $sformatf("the response of this cycle fills VPN %h level %0d", e.vpn, e.level);
+    if (fills_since_flush <= ITLB_ENTRIES) begin
+      foreach (installed[i]) begin
+        if (entry_covers(installed[i], vpn, asid))
+          return $sformatf(
+              "the entry of VPN %h level %0d holds it", installed[i].vpn, installed[i].level
+          );
+      end
+    end
+    return "";
   endfunction
 
   // Monitor: results, requests, responses, CSR and sfence effects
@@ -396,18 +463,52 @@ module tb_lk_itlb;
 
       // Miss accepted
       if (miss.valid && miss_ready === 1'b1) begin
-        accepted_unsent++;
+        string taken;
+        bit queued;
+        taken  = page_taken(miss.vpn, satp_asid);
+        queued = 0;
+        foreach (unsent[i])
+        if (unsent[i].vpn == miss.vpn && unsent[i].asid == satp_asid) queued = 1;
+        if (l2_req_valid === 1'b1 && l2_req.vpn == miss.vpn && l2_req.asid == satp_asid) queued = 1;
+        if (taken != "" || queued) begin
+          rule_joins++;
+          entry_t filled;
+          if (response_now(filled) && entry_covers(filled, miss.vpn, satp_asid)) rule_same_cycle++;
+        end else begin
+          unsent.push_back('{vpn: miss.vpn, asid: satp_asid});
+        end
+        if (shadow_live && miss.vpn == shadow_vpn) begin
+          shadow_live  = 0;
+          shadow_armed = 0;
+        end
+        accepted_unsent = unsent.size();
         for (int a = 0; a < AGENTS; a++)
         if (agent_miss[a].valid && agent_miss[a].vpn == miss.vpn) agent_miss_done[a] = 1;
       end
 
       // L2 request
       if (ev_miss === 1'b1) ev_count++;
+      if (l2_req_valid === 1'b1 && !req_held_prev) begin
+        string taken;
+        rule_requests++;
+        taken = page_taken(l2_req.vpn, l2_req.asid);
+        if (taken != "") begin
+          rule_errors++;
+          fail("page rule", $sformatf(
+               "L2 request for VPN %h ASID %0d while %s", l2_req.vpn, l2_req.asid, taken));
+        end
+      end
+      req_held_prev = l2_req_valid === 1'b1 && !l2_req_ready;
       if (l2_req_valid === 1'b1 && l2_req_ready) begin
         l2_pending_t p;
+        int match;
         req_count++;
-        accepted_unsent--;
-        if (accepted_unsent < 0) fail("request", "L2 request without a miss");
+        match = -1;
+        foreach (unsent[i]) if (match < 0 && unsent[i].vpn == l2_req.vpn) match = i;
+        if (match < 0)
+          fail("request", $sformatf("L2 request for VPN %h without a miss", l2_req.vpn));
+        else unsent.delete(match);
+        accepted_unsent = unsent.size();
         foreach (pending[i])
         if (pending[i].id == l2_req.id)
           fail("request", $sformatf("request ID %0d reused while outstanding", l2_req.id));
@@ -504,7 +605,15 @@ module tb_lk_itlb;
           ) < sfence_pct && accepted_unsent == 0 && !l2_req_valid) begin
         redirect = make_sfence();
       end
-      if (!redirect.valid) begin
+      if (!redirect.valid && shadow_armed && !shadow_live && l2_resp_valid && !l2_resp.fault &&
+          covers(
+              int'(l2_resp.level), pending_vpn_of(l2_resp.id), shadow_vpn
+          )) begin
+        shadow_live = 1;
+      end
+      if (!redirect.valid && shadow_live) begin
+        miss = '{valid: 1'b1, vpn: shadow_vpn};
+      end else if (!redirect.valid) begin
         for (int a = 0; a < AGENTS; a++) begin
           if (agent_miss[a].valid && !agent_miss_done[a]) begin
             miss = agent_miss[a];
@@ -515,6 +624,11 @@ module tb_lk_itlb;
     end
     for (int p = 0; p < ITLB_PORTS; p++) lookup[p] = agent_lookup[p];
   end
+
+  function automatic logic [VPN_W-1:0] pending_vpn_of(logic [L2TLB_ID_W-1:0] id);
+    foreach (pending[i]) if (pending[i].id == id) return pending[i].vpn;
+    return '0;
+  endfunction
 
   function automatic redirect_t make_sfence();
     redirect_t r;
@@ -775,6 +889,114 @@ module tb_lk_itlb;
     step();
   endtask
 
+  // One request per page at the unit ports
+  task automatic wait_l2_idle();
+    int waited;
+    waited = 0;
+    while ((pending.size() != 0 || unsent.size() != 0 || l2_req_valid === 1'b1) &&
+           waited < RULE_WAIT_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (waited >= RULE_WAIT_LIMIT)
+      fail("page rule", $sformatf("L2 did not go idle: %0d unsent misses", unsent.size()));
+  endtask
+
+  task automatic rule_miss(int a, logic [VPN_W-1:0] vpn);
+    int waited;
+    agent_miss_done[a] = 0;
+    agent_miss[a] = '{valid: 1'b1, vpn: vpn};
+    waited = 0;
+    while (!agent_miss_done[a] && waited < RULE_WAIT_LIMIT) begin
+      step();
+      waited++;
+    end
+    agent_miss[a] = '0;
+    if (waited >= RULE_WAIT_LIMIT) fail("page rule", $sformatf("miss for VPN %h never taken", vpn));
+  endtask
+
+  function automatic bit named(logic [VPN_W-1:0] vpn);
+    foreach (pending[i]) if (pending[i].vpn == vpn) return 1;
+    return 0;
+  endfunction
+
+  task automatic page_rule_phase();
+    logic [VPN_W-1:0] firsts [$];
+    logic [VPN_W-1:0] seconds[$];
+    do_reset();
+    quiet = 1;
+    write_csr(CSR_PMPADDR0, 64'h3f_ffff_ffff_ffff);
+    write_csr(CSR_PMPCFG0, 64'h0d);
+    write_csr(CSR_SATP, {4'd8, ASID_A, 44'h0_0008_0000});
+    set_priv(PRIV_S);
+
+    // A second miss for a page whose request is out, the same VPN or another under its leaf
+    firsts  = '{27'h00101, 27'h00102, 27'h00140, 27'h00400, 27'h7fc0012, 27'h00104};
+    seconds = '{27'h00101, 27'h00102, 27'h00140, 27'h00400, 27'h7fc0012, 27'h00104};
+    foreach (firsts[k]) begin
+      int waited;
+      redirect_sfence_all();
+      rule_miss(0, firsts[k]);
+      waited = 0;
+      while (!named(
+          firsts[k]
+      ) && waited < RULE_WAIT_LIMIT) begin
+        step();
+        waited++;
+      end
+      if (named(firsts[k])) rule_miss(1, seconds[k]);
+      else fail("page rule", $sformatf("no request for VPN %h", firsts[k]));
+      wait_l2_idle();
+    end
+
+    // A miss in the cycle of the response that fills its page
+    for (int round = 0; round < 40; round++) begin
+      logic [VPN_W-1:0] vpn;
+      logic [VPN_W-1:0] shadow;
+      int waited;
+      case (round % 4)
+        0: begin
+          vpn = 27'h00100 + 27'(round % 8);
+          shadow = vpn;
+        end
+        1: begin
+          vpn = 27'h00400 + 27'(round);
+          shadow = 27'h00400 + 27'(3 * round + 1);
+        end
+        2: begin
+          vpn = 27'h7fc0000 + 27'(round * 77);
+          shadow = 27'h7fc0000 + 27'(round * 91 + 5);
+        end
+        default: begin
+          vpn = 27'h00140;
+          shadow = vpn;
+        end
+      endcase
+      redirect_sfence_all();
+      shadow_vpn   = shadow;
+      shadow_armed = 1;
+      rule_miss(0, vpn);
+      waited = 0;
+      while (shadow_armed && waited < RULE_WAIT_LIMIT) begin
+        step();
+        waited++;
+      end
+      if (shadow_armed) begin
+        fail("page rule", $sformatf("miss for VPN %h never met the response", shadow));
+        shadow_armed = 0;
+        shadow_live  = 0;
+      end
+      wait_l2_idle();
+
+      // Both pages now hit
+      agent_lookup[0] = '{valid: 1'b1, va_hi: vpn[VPN_W-1], vpn: vpn};
+      agent_lookup[1] = '{valid: 1'b1, va_hi: shadow[VPN_W-1], vpn: shadow};
+      repeat (FILL_GRACE + 2) step();
+      agent_lookup[0] = '0;
+      agent_lookup[1] = '0;
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     csr_valid = 1'b0;
@@ -787,6 +1009,12 @@ module tb_lk_itlb;
     quiet = 1;
     sfence_all_req = 0;
     foreach (agent_lookup[p]) agent_lookup[p] = '0;
+    shadow_armed = 0;
+    shadow_live = 0;
+    rule_requests = 0;
+    rule_joins = 0;
+    rule_same_cycle = 0;
+    rule_errors = 0;
     foreach (agent_miss[a]) begin
       agent_miss[a] = '0;
       lock_valid[a] = 0;
@@ -818,6 +1046,8 @@ module tb_lk_itlb;
     while (pending.size() != 0 || accepted_unsent != 0) step();
     repeat (5) step();
 
+    page_rule_phase();
+
     foreach (hit_by_kind[key]) $display("hits %6d  %s", hit_by_kind[key], key);
     foreach (err_by_key[key]) $display("mismatches %6d  %s", err_by_key[key], key);
     $display("hits that were required %0d", must_hits);
@@ -825,6 +1055,12 @@ module tb_lk_itlb;
         "checks %0d, hits %0d, fills %0d, sfences %0d, same-cycle drops %0d, page faults %0d, access faults %0d, requests %0d, miss events %0d",
         checks, hits, fills, sfences, same_cycle_drops, page_faults, access_faults, req_count,
         ev_count);
+    $display(
+        "page rule: %0d requests judged, %0d misses joined a request or entry, %0d of them in the cycle of the filling response, %0d broke it",
+        rule_requests, rule_joins, rule_same_cycle, rule_errors);
+    if (rule_joins < MIN_RULE_JOINS) fail("count", "too few misses joined a request or entry");
+    if (rule_same_cycle < MIN_RULE_SAME_CYCLE)
+      fail("count", "too few misses in the cycle of the filling response");
     if (ev_count != req_count)
       fail("events", $sformatf("%0d miss events for %0d L2 requests", ev_count, req_count));
     if (checks < MIN_CHECKS) fail("count", "too few lookups checked");
