@@ -321,4 +321,11 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
      - ``lk_bp_dir.sv:136``
      - ``+ to -``
      - top_loops
-     - killed
+     - left the table: the base counter step it faulted was rewritten with the tagged tables
+   * - m31
+     - lk_align
+     - data
+     - ``lk_align_check.sv:167``
+     - ``index +1``
+     - top_straight
+     - not yet run
