@@ -168,9 +168,9 @@ module lk_bp_dir
       .WIDTH(ROW_W)
   ) u_base (
       .i_clk    (i_clk),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
       .i_rd_addr(rd_addr),
-      .i_wr_en  (wr_en),
+      .i_wr_en  (wr_en && i_rst_n),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_row),
       .o_rd_data(rd_data)
@@ -203,9 +203,9 @@ module lk_bp_dir
         .WIDTH(TAGGED_W)
     ) u_table (
         .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
+        .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
         .i_rd_addr(tagged_addr[t]),
-        .i_wr_en  (wr_en),
+        .i_wr_en  (wr_en && i_rst_n),
         .i_wr_addr(wr_addr_t),
         .i_wr_data(tagged_wr[t]),
         .o_rd_data(tagged_rd_data[t])

@@ -138,9 +138,9 @@ module lk_btb
         .WIDTH(ENTRY_W)
     ) u_way (
         .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
+        .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
         .i_rd_addr(rd_addr),
-        .i_wr_en  (wr_en[w]),
+        .i_wr_en  (wr_en[w] && i_rst_n),
         .i_wr_addr(wr_addr),
         .i_wr_data(wr_entry),
         .o_rd_data(rd_data[w])

@@ -329,13 +329,13 @@ module lk_icache
 
   lk_icache_data u_data (
       .i_clk        (i_clk),
-      .i_rd_en      (rd_en),
+      .i_rd_en      (rd_en & {IC_BANKS{i_rst_n}}),
       .i_rd_row     (rd_row),
       .o_rd_data    (ram_data),
-      .i_tag_rd_en  (tag_rd_en),
+      .i_tag_rd_en  (tag_rd_en & {IC_TAG_BANKS{i_rst_n}}),
       .i_tag_rd_row (tag_rd_row),
       .o_tag_rd_data(ram_tags),
-      .i_wr_en      (install),
+      .i_wr_en      (install && i_rst_n),
       .i_wr_set     (fill_done.set),
       .i_wr_way     (victim_way),
       .i_wr_line    (fill_line),

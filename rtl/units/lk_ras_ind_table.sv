@@ -85,9 +85,9 @@ module lk_ras_ind_table
       .WIDTH(ENTRY_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (rd_en & {BLOCKS{i_rst_n}}),
       .i_rd_addr(rd_addr),
-      .i_wr_en  (wr_en),
+      .i_wr_en  (wr_en && i_rst_n),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_entry),
       .o_rd_data(rd_data)
