@@ -537,7 +537,7 @@ Cache parity
 ~~~~~~~~~~~~
 
 Every 32-bit word of a cache line has an even parity bit (the XOR of the word), and every way's tag
-has one over its physical line number. Both are written when the line is installed. Each read of
+has one over its physical page number. Both are written when the line is installed. Each read of
 the cache checks the tag parity of every valid way of the set, and the data parity of every word of
 every valid way in each half-line read. A way with a tag or data parity error is invalidated, and
 so are both ways when two valid ways hold the same tag. When the access would have hit in such a
@@ -580,6 +580,9 @@ specification.
      - The table updates, in the cycle they start (read in that cycle, write in the next)
    * - ``u_btb.i_l0_write``
      - L0 writes
+   * - ``u_hist.o_p2_snap``
+     - The history snapshot of the lookup in P2, which the block written into the FTQ in that
+       cycle carries
 
 Unit rules
 ----------
@@ -619,6 +622,13 @@ Fetch
 * An ITLB fault sets every slot of the block to that fault. An AXI error sets ``FAULT_ACCESS`` on
   the valid slots that come from the bad line.
 * Probes are dropped on a redirect. A probe never joins or waits on a fill buffer.
+* The parity check runs in the cycle the arrays' read data arrives (F1), for fetch reads and probe
+  tag reads alike, and does not wait for the translation: a read whose ITLB lookup misses or
+  faults, or which a redirect squashes, still invalidates the bad ways it finds. Probes check tag
+  parity and multiple hits only. A way found bad by any half-line read misses for every half-line
+  of its set read in that cycle. ``o_events.parity`` is high in the cycle after the check, the
+  first cycle in which the way reads invalid. The tag row that an install reads before rewriting
+  it is not checked.
 * In S or U mode an address that matches no PMP entry takes an access fault. After reset every PMP
   entry is off, so software programs PMP before it leaves M-mode. NA4 matches the 4 KiB page that
   holds the address.

@@ -3,7 +3,9 @@
 BUILD ?= build
 
 CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
-  top_two_exits top_jump_to_call top_irq_empty
+  top_two_exits top_jump_to_call top_irq_empty top_pmp_straddle top_fence_stale top_sfence_walk \
+  top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
+  top_redirect_meet_dec
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -15,7 +17,7 @@ CASE_LOG = $(TB_OUT)/$(1).log
 # otherwise. The trace the testbench reads is QEMU's, cut where the handler starts, with the
 # faulting fetch added as an I line. Its encoding is a placeholder because no instruction
 # is fetched whole there, and the testbench does not compare the encoding of an expected fault.
-CASE_FAULTS := sv39_top sv39_top_straddle bare_high bare_high_alias
+CASE_FAULTS := sv39_top sv39_top_straddle bare_high bare_high_alias pmp_straddle
 CASE_FAULT_PC_sv39_top := 0000004000000000
 CASE_FAULT_PRIV_sv39_top := S
 CASE_FAULT_CAUSE_sv39_top := 12
@@ -32,6 +34,10 @@ CASE_FAULT_PC_bare_high_alias := 0000010080000000
 CASE_FAULT_PRIV_bare_high_alias := M
 CASE_FAULT_CAUSE_bare_high_alias := 1
 CASE_FAULT_UPPER_bare_high_alias := 0
+CASE_FAULT_PC_pmp_straddle := 0000000080032ffe
+CASE_FAULT_PRIV_pmp_straddle := S
+CASE_FAULT_CAUSE_pmp_straddle := 1
+CASE_FAULT_UPPER_pmp_straddle := 1
 CASE_FAULT_QUIET := 1000
 
 $(CASE_FAULTS:%=$(BUILD)/golden/%.qemu): $(BUILD)/golden/%.qemu: $(BUILD)/sw/%.elf dv/scripts/golden.py
@@ -118,3 +124,40 @@ run-top_irq_empty:
 	echo "top_irq_empty: $$after interrupts with after set"
 
 .PHONY: $(addprefix run-,$(CASE_TESTS))
+
+run-top_pmp_straddle: $(BUILD)/golden/pmp_straddle.trace
+	@$(call CASE_FAULT_RUN,top_pmp_straddle,pmp_straddle,49,STALL=10)
+
+run-top_fence_stale: $(BUILD)/golden/fence_stale.trace
+	@$(call CASE_PATCHED,fence_stale)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/fence_stale.S SEED=41 \
+	  L2_LAT=40 RESOLVE=4 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+
+run-top_sfence_walk:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_walk.S SEED=53 \
+	  ITLB_LAT=60 RESOLVE=20
+
+run-top_sfence_walk_full:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_walk.S SEED=45 \
+	  ITLB_LAT=30 L2_LAT=150 RUN_ARGS="+FENCE_HOLD=100 +REQUIRE_FENCE_FULL +REQUIRE_FENCE_FILL"
+
+run-top_rlast_squash:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=46 \
+	  L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+
+run-top_synonym:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/synonym.S SEED=47 \
+	  L2_LAT=60 RESOLVE=8 STALL=10
+
+run-top_straddle_itlb:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/straddle_itlb.S SEED=48 \
+	  ITLB_LAT=60 STALL=20 RESOLVE=9 IRQ_EVERY=900
+
+run-top_redirect_meet:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet.S SEED=50 \
+	  RESOLVE=4
+
+run-top_redirect_meet_dec: $(BUILD)/golden/redirect_meet_dec.trace
+	@$(call CASE_PATCHED,redirect_meet_dec)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=52 \
+	  RESOLVE=1 STALL=30
