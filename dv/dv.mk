@@ -68,7 +68,7 @@ rates:
 TOP_TESTS := \
   top_loops top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
-  top_random_init top_reset_mid top_fence_full top_sfence_full top_rlast_redirect \
+  top_random_init top_random_init_recurse top_reset_mid top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
   top_parity_loops top_parity_interp top_parity_selfmod
 
@@ -86,6 +86,7 @@ run-top_recurse_irq_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-
 run-top_vm_sv39_lat: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=14 ITLB_LAT=40 L2_LAT=60 IRQ_EVERY=1500
 run-top_sort_lat1: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=15 ITLB_LAT=1 L2_LAT=1 STALL=15 RESOLVE=1
 run-top_random_init: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=16 RANDOM_INIT_MODULE=lk_ifu
+run-top_random_init_recurse: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=27186 RANDOM_INIT_MODULE=lk_ifu
 run-top_reset_mid: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=17 L2_LAT=40 \
   RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +BOOT_REDIRECT +BOOT_PC=80070100"
 run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=18 L2_LAT=150 \

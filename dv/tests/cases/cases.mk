@@ -5,7 +5,7 @@ BUILD ?= build
 CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
   top_two_exits top_jump_to_call top_irq_empty top_pmp_straddle top_fence_stale top_sfence_walk \
   top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
-  top_redirect_meet_dec
+  top_redirect_meet_dec top_random_init_rams
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -161,3 +161,8 @@ run-top_redirect_meet_dec: $(BUILD)/golden/redirect_meet_dec.trace
 	@$(call CASE_PATCHED,redirect_meet_dec)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=52 \
 	  RESOLVE=1 STALL=30
+
+# Random state before reset, on a seed whose state enabled a RAM read and write together
+run-top_random_init_rams:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=40506 \
+	  RANDOM_INIT_MODULE=lk_ifu

@@ -1,0 +1,127 @@
+// satp switched between two roots of one ASID that map page 1 to different code. The switch
+// and its sfence.vma sit at the end of page 0, so fetch runs into page 1 and walks it under
+// the old root before the write retires. That walk must never serve the code after the
+// sfence.vma, whether it answers before, with or after it.
+
+#define ROUNDS 96
+#define RAM_BASE 0x80000000
+#define PT_BASE 0x80040000
+#define ROOT_OLD PT_BASE
+#define ROOT_NEW (PT_BASE + 0x1000)
+#define MID_OLD (PT_BASE + 0x2000)
+#define MID_NEW (PT_BASE + 0x3000)
+#define LEAF_OLD (PT_BASE + 0x4000)
+#define LEAF_NEW (PT_BASE + 0x5000)
+#define PAGE0_PA 0x80031000
+#define PAGE1_OLD_PA 0x80030000
+#define PAGE1_NEW_PA 0x80032000
+
+#define PTE_V 0x01
+#define PTE_R 0x02
+#define PTE_W 0x04
+#define PTE_X 0x08
+#define PTE_A 0x40
+#define PTE_D 0x80
+#define PTE(pa, flags) ((((pa) >> 12) << 10) | (flags))
+#define LEAF_RX (PTE_V | PTE_R | PTE_X | PTE_A)
+
+#define ASID 5
+#define SATP(root) ((8 << 60) | (ASID << 44) | ((root) >> 12))
+
+#define PAGE0 0x40600000
+#define PAGE1 0x40601000
+#define LOOP_OFFSET 0xf00
+#define LK_SYS_EXIT 93
+
+  .option norvc
+  .option norelax
+
+  .text
+  .globl main
+  .balign 4
+main:
+  // one NAPOT region over everything, then Sv39 on the old root and S-mode in page 0
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
+  li t0, SATP(ROOT_OLD)
+  csrw satp, t0
+  sfence.vma zero, zero
+  li t0, PAGE0
+  csrw mepc, t0
+  li t0, 3 << 11
+  csrc mstatus, t0
+  li t0, 1 << 11
+  csrs mstatus, t0
+  mret
+
+  // Page 0: setup, then the switch loop at the end of the page
+  .section .vm_page0, "ax"
+page0_start:
+  li s0, ROUNDS
+  li s1, 0
+  li s3, SATP(ROOT_NEW)
+  li s4, SATP(ROOT_OLD)
+  li s5, PAGE1
+  j switch_loop
+
+  .org LOOP_OFFSET
+switch_loop:
+  // page 1 out of the ITLB, so the run-ahead fetch below has to walk it
+  sfence.vma s5, zero
+  mv t0, s3
+  mv s3, s4
+  mv s4, t0
+  csrw satp, s3
+  .rept (0x1000 - 4 - LOOP_OFFSET - 20) / 4
+  nop
+  .endr
+  sfence.vma zero, zero
+
+  // Page 1 under the old root, then under the new one
+  .section .vm_page1, "ax"
+  addi s1, s1, 1
+  addi s0, s0, -1
+  beqz s0, 1f
+  li t0, PAGE0 + LOOP_OFFSET
+  jr t0
+1:
+  li a0, 0
+  li a7, LK_SYS_EXIT
+  ecall
+
+  .section .vm_alt, "ax"
+  addi s1, s1, 3
+  addi s0, s0, -1
+  beqz s0, 1f
+  li t0, PAGE0 + LOOP_OFFSET
+  jr t0
+1:
+  li a0, 0
+  li a7, LK_SYS_EXIT
+  ecall
+
+  .section .vm_pt, "a"
+  .balign 4096
+  // old root, new root
+  .skip 8
+  .quad PTE(MID_OLD, PTE_V)
+  .skip 510 * 8
+  .skip 8
+  .quad PTE(MID_NEW, PTE_V)
+  .skip 510 * 8
+  // old and new middle tables, VPN[1] 3
+  .skip 3 * 8
+  .quad PTE(LEAF_OLD, PTE_V)
+  .skip 508 * 8
+  .skip 3 * 8
+  .quad PTE(LEAF_NEW, PTE_V)
+  .skip 508 * 8
+  // old and new leaf tables: page 0 shared, page 1 on different code
+  .quad PTE(PAGE0_PA, LEAF_RX)
+  .quad PTE(PAGE1_OLD_PA, LEAF_RX)
+  .skip 510 * 8
+  .quad PTE(PAGE0_PA, LEAF_RX)
+  .quad PTE(PAGE1_NEW_PA, LEAF_RX)
+  .skip 510 * 8
