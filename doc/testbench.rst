@@ -64,6 +64,37 @@ After every back-end redirect, and after reset, the first block written into the
 index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top entries (``top[0]``
 taken as the top of the stack). A run that made no such comparison fails.
 
+Predictor reference model
+-------------------------
+
+``lk_pred_monitor`` holds a transaction-level model of the base and tagged direction tables, the
+target array and the indirect table. Every block written into the FTQ (``u_ftq.i_p2_pred``) is
+compared field by field, ``dir`` included, with the model's prediction for the same start,
+snapshot, ``clear_slots``, fectl bit 0 and stack top. Each update at ``u_hist.o_dir_upd``,
+``o_btb_upd`` and ``o_ind_upd`` is applied to the model four cycles after it starts. A direction
+update must match an FTQ write with the same start and snapshot, carry that lookup's ``dir.taken``
+as ``pred_taken``, and be due by the specification's four conditions. The folds of each tagged
+table in the first block after every back-end redirect and after reset are recomputed from the
+committed global history with the monitor's own fold. A run fails on any difference, and when
+blocks were predicted but no L0 write, direction update or fold was checked.
+
+Parity injection
+----------------
+
+With ``+PARITY_EVERY=N`` (and ``+PARITY_SEED=S``) the testbench flips one bit every N cycles,
+while no earlier flip is waiting and Sv39 has never been turned on. The line is the one holding
+the newest delivered instruction, or else the newest installed line, and only a line that is
+surely cached (at most four lines came into its set since the last fence.i). The flip goes into
+the tag or into the half-line of that instruction, in every way whose tag names the line, since
+the others are stale copies from before a fence.i. The macros are reached at the paths the
+specification gives, so a wrong path stops the run with the missing path named.
+
+A flip then must be followed by a parity event before any refill of its line, and by a refill of
+the line before any of its instructions is delivered again after a back-end redirect. A data flip
+counts as read only when an instruction of its own half-line is delivered. A fence.i drops the
+flip. The run fails unless at least five flips were detected and refilled, and prints a
+``tb_ifu: PARITY`` line with the counts.
+
 Monitors and stops
 ------------------
 
@@ -77,7 +108,20 @@ Monitors and stops
      - AR fields of a line refill, no ID reused while outstanding, no line held by two IDs,
        R beats only for outstanding IDs with ``rlast`` on the fourth
    * - L2 TLB
-     - No ID reused while outstanding (so at most two), responses only for outstanding IDs
+     - No ID reused while outstanding (so at most two), responses only for outstanding IDs. No
+       request raised for a VPN and ASID that a live request names, or that the newest leaf
+       response covers (level, and any ASID when G is set) while no other leaf, sfence.vma or
+       satp write came after it. A leaf meeting an sfence.vma, or answering a request that an
+       sfence.vma dropped, counts as not installed. A run with two or more requests fails
+       unless one was judged beside a live request or a held leaf
+   * - Cache arrays
+     - 32 cycles after each refill installs a line (no error beat, no fence.i since its AR or in
+       its last-beat cycle), and while at most four lines came into its set since the last
+       fence.i, some way of its set must hold its tag at the specification's tag path and its
+       refill data at the data path. Once Sv39 has been on, the four sets its virtual bits 13:12
+       may select are searched
+   * - Parity events
+     - ``o_events.parity`` never pulses unless a flipped bit is waiting in a valid way
    * - Micro-ops
      - Valid lanes contiguous from lane 0, and a held bundle keeps each valid lane until it moves
        or a redirect arrives
@@ -153,8 +197,27 @@ Directed cases
      - A second reset once a refill or walk is outstanding (fails if none is), with all models
        reset, a wrong ``i_boot_pc`` and a redirect to the trace start held through reset into
        the first cycle after it
-   * - ``top_random_init``
-     - The design starts from random two-state contents
+   * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
+     - The design starts from random two-state contents. The last two use seeds whose state
+       enabled a read and a write of one RAM in the first reset cycle before the enables were
+       held low in reset
+   * - ``top_parity_loops``, ``top_parity_interp``, ``top_parity_selfmod``
+     - Parity flips every 300, 400 and 250 cycles (``top_parity_interp`` with 25% backpressure,
+       ``top_parity_selfmod`` with lines patched under fence.i). The golden path must still
+       match, with the parity checks above
+   * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
+       ``top_synonym``, ``top_straddle_itlb``, ``top_pmp_straddle``, ``top_redirect_meet``,
+       ``top_redirect_meet_dec``
+     - Programs in ``dv/tests/cases`` aimed at one meeting each: fence.i in the cycle of the
+       last beat of a fill of old code, sfence.vma and satp switches against a walk in flight
+       (also with a full FTQ and fills outstanding), redirects onto a line whose refill is
+       arriving, eight virtual pages on one physical page, an ITLB miss on the upper half of a
+       straddling instruction only, a PMP fault on the upper half only (cause 1, ``upper``
+       set), back-end and align redirects in one cycle, and decode redirects on jump targets
+       patched under fence.i. Only the runs with ``REQUIRE_*`` arguments fail when their
+       meeting does not happen; the others were seen to reach it in a probe run, and the
+       testbench does not count it
 
-Not covered yet: both blocks of a pair in one bank and parity errors, because the design predicts
-one block per cycle and the testbench has no parity injection.
+Not covered yet: both blocks of a pair in one bank at the top level, because the design predicts
+one block per cycle, and parity flips under Sv39, because the set is chosen by virtual address
+bits the testbench does not see on the AXI port.

@@ -46,18 +46,28 @@ Unit tests
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
      - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
-       with two fetch agents missing at once, L2 faults, and sfence.vma
+       with two fetch agents missing at once, L2 faults, and sfence.vma, and one L2 TLB request
+       per page: a second miss for a page whose request is out, and 40 misses presented with the
+       response that fills their page (4 KiB, under a 2 MiB and a 1 GiB leaf, and a global page)
    * - ``icache_*``
      - ``lk_icache`` against a memory model and an ITLB stub, one case each: hits and misses,
        bank conflicts, fills meeting hits in their banks, eight fills busy, two blocks on one
        line, synonyms, a redirect on the last refill beat, fence.i with refills out and in the
        cycle of a last beat, AXI errors, ITLB misses and faults, probes, reset in mid-traffic, a
-       bad restart, and 20,000 random pairs on three seeds and from a random start state
-   * - ``pred_cluster_s1``, ``pred_cluster_s2``
+       bad restart, and 20,000 random pairs on three seeds and from a random start state.
+       Parity (``icache_parity_*``): a data error in the hitting way, in another valid way and in
+       the half-line not read, a tag error in the hitting and in another way, errors in invalid
+       ways, two bad ways found by one read, unused tag-row bits, both blocks of a pair in one
+       bank with an error in one of them, and two valid ways holding one tag (two flips that keep
+       parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic
+   * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
        align redirects in one cycle, an update queue burst, a full FTQ, interrupts and a reset in
-       mid-traffic. History and return stack are compared after every redirect.
+       mid-traffic. History and return stack are compared after every redirect. A direction
+       update must be issued exactly when the specification's conditions hold, and trap-entered
+       program gadgets must make every tagged table provide, allocate and merge a slot, and make
+       T4 age u.
    * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
      - The same from a random start state of ``lk_ftq`` and of ``lk_hist``
 
@@ -85,8 +95,9 @@ trace has been matched. The kernels are described with the golden path.
      - ITLB and L2 latencies of 40 and 60 cycles, with interrupts
    * - ``top_sort_lat1``
      - Latencies of one cycle, branches resolved after one cycle, 15% backpressure
-   * - ``top_random_init``
-     - ``lk_ifu`` starts from a random state
+   * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
+     - ``lk_ifu`` starts from a random state (the last two on seeds that once enabled a RAM read
+       and write together in the first reset cycle)
    * - ``top_reset_mid``
      - A second reset while a refill or walk is outstanding, with a wrong boot PC and a redirect
        held through reset
@@ -116,6 +127,14 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_irq_empty``
      - Interrupts while the back end holds nothing (``after`` set), at least 20 of them, with
        fetch waiting on cold lines
+   * - ``top_parity_loops``, ``top_parity_interp``, ``top_parity_selfmod``
+     - Parity flips into executing lines (see the testbench description), with backpressure and
+       with fence.i patches
+   * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
+       ``top_synonym``, ``top_straddle_itlb``, ``top_pmp_straddle``, ``top_redirect_meet``,
+       ``top_redirect_meet_dec``
+     - One meeting each, listed in the testbench description; ``top_pmp_straddle`` expects cause
+       1 with ``upper`` set
 
 Invariants
 ----------
@@ -163,8 +182,9 @@ Corner cases
      - ``top_vm_sv39`` runs the page-crossing add at 0x4060_0ffe
      - Run, but the testbench does not check that the miss fell on the second half only
    * - Both blocks in one bank, with a parity error in one of them
-     - ``icache_bank_conflict`` has both blocks of a pair in one bank
-     - The parity error is not covered: no testbench injects one
+     - ``icache_parity_pair_bank``
+     - Covered in the unit test (error in the first, in the second and in the swapped pair, and
+       on one row). Not at the top level, which never forms pairs
    * - A call in the first block and a return in the second, in the same cycle
      - ``top_callret`` predicts the two blocks back to back
      - Not covered in one cycle, because the design predicts one block per cycle
@@ -284,11 +304,15 @@ and one arm of its prefetch pointer, and one arm of the count comparison in ``lk
 Not covered
 -----------
 
-* Parity errors, because no testbench injects one.
+* Parity flips under Sv39 at the top level, multiple hits at the top level, and a parity error
+  met in the cycle of a redirect or a fence.i.
+* Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
+  direction update and got none is not detected (``tb_pred`` detects it).
 * Both blocks of a pair at the top level, the select tables and misselects, because the design
   predicts one block per cycle. ``tb_lk_align`` alone presents pairs.
 * A call and a return in the same cycle, for the same reason.
 * The timing of the P2 correction path when it carries a second block, whose start comes from
   values precomputed in P1. ``make synth`` is to time it once dual-block selection is built.
-* An ITLB miss known to fall on the upper half of a straddling instruction only.
-* sfence.vma meeting a full FTQ with fills in flight at the top level.
+* An ITLB miss known to fall on the upper half of a straddling instruction only, and
+  sfence.vma meeting a full FTQ with fills in flight: ``top_straddle_itlb`` and
+  ``top_sfence_walk_full`` aim at them, but only the second counts its meeting.
