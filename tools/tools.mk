@@ -2,14 +2,14 @@
 #
 # Variables: TOP, FILELIST, PARAMS (-G NAME=VALUE ...), SEED, RANDOM_INIT_MODULE,
 #   POPPY_SIM, SIM_SEED_OPTS, SIM_RANDOM_INIT_OPTS, GATESYN, LAYPNR, EQCHECK,
-#   ELAB_CMD, SYNTH_CMD, SYN_DIR, PNR_DIR, SDC_FILE, PNR_CONFIG.
+#   ELAB_CMD, SYNTH_CMD, SYN_DIR, SDC_FILE.
 # Targets (each reads TOP and FILELIST):
 #   tools-sim      simulate, exit 1 on $error or a failed assertion
 #   tools-sim-build  compile and elaborate only
 #   tools-elab     refuse latches, loops, undriven and multiply driven nets
 #   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v
 #   tools-eqcheck  prove $(SYN_DIR)/out/net.v equal to the RTL
-#   tools-pnr      synthesis, then the stock layout flow into $(PNR_DIR)
+#   tools-pnr      each unit through synthesis, layout and equivalence (pnr.mk)
 #   tools-versions print the version of each tool
 
 FLOW_HOME ?= /opt/orfs/flow
@@ -81,10 +81,7 @@ empty :=
 space := $(empty) $(empty)
 quoted_list = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
 
-PNR_CONFIG ?= syn/config.mk
-PNR_DIR ?= build/pnr/$(TOP)
-
-.PHONY: tools-check-vars tools-sim tools-sim-build tools-elab tools-synth tools-eqcheck tools-pnr tools-versions
+.PHONY: tools-check-vars tools-sim tools-sim-build tools-elab tools-synth tools-eqcheck tools-versions
 
 tools-check-vars:
 	@test -n "$(TOP)" || { echo "TOP is not set"; exit 1; }
@@ -132,18 +129,11 @@ tools-eqcheck: tools-check-vars
 	  status=$$?; tail -3 eq.log; \
 	  if [ $$status -ne 0 ]; then echo "equivalence not proved (exit $$status)"; exit 1; fi
 
-tools-pnr: tools-synth
-	mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  DESIGN_NAME=$(TOP) \
-	  SDC_FILE=$(abspath $(SDC_FILE)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/out/net.v) \
-	  OPENROAD_EXE=$(LAYPNR) \
-	  NUM_CORES=$(NPROC)
-
 tools-versions:
 	@$(GATESYN) --version | head -1
 	@$(LAYPNR) --version | head -1
 	@$(POPPY) --version | head -1
 	@$(EQCHECK) --version | head -1
+
+include tools/pnr.mk
+include tools/gls.mk
