@@ -6,12 +6,12 @@ DESIGN_TOP := lk_ifu
 DESIGN_LIST := rtl/lk_ifu.f
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth pnr clean help
+.PHONY: all ci lint lint-verilator lint-slang test elab synth pnr gls equiv clean help
 
 all: ci
 
 help:
-	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | pnr"
+	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | pnr | gls | equiv"
 
 ci: lint test elab
 
@@ -44,8 +44,16 @@ test:
 synth:
 	$(MAKE) --no-print-directory tools-synth TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST) SDC_FILE=syn/lk_ifu_synth.sdc
 
+# Layout unit by unit, because the whole IFU is far past the flow's size
 pnr:
-	$(MAKE) --no-print-directory tools-pnr TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
+	$(MAKE) --no-print-directory tools-pnr FILELIST=$(DESIGN_LIST) PNR_BUILD=$(BUILD)/pnr
+
+# Gate-level run of the synthesized netlist, and its equivalence to the RTL unit by unit
+gls:
+	$(MAKE) --no-print-directory tools-gls
+
+equiv:
+	$(MAKE) --no-print-directory tools-eqcheck-units
 
 clean:
 	rm -rf $(BUILD)

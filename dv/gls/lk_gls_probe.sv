@@ -1,0 +1,16 @@
+// Stand-in for a unit inside lk_ifu whose signals the top-level testbench reads by name
+
+module lk_gls_probe
+  import lk_pkg::*;
+(
+    input pred_block_t [1:0] i_p2_pred,
+    input ras_top_t          o_ras_top,
+    input p0_lookup_t        o_p2,
+    input logic              o_pred_enable,
+    input dir_update_t       o_dir_upd,
+    input btb_update_t       o_btb_upd,
+    input ind_update_t       o_ind_upd,
+    input l0_write_t         i_l0_write
+);
+
+endmodule
