@@ -46,8 +46,9 @@ Units
      - L0 pair predictor and main target array with slot types and near offsets
      - L0 64 entries in flops, 4 x 1,024 entries in RAM, two copies
    * - lk_bp_dir
-     - Conditional directions
-     - 1,024 rows of four 32-bit entries, two copies
+     - Conditional directions, provider and alternate per slot, update and allocation
+     - Base 1,024 rows of four 32-bit entries, four tagged tables of 1,024 75-bit entries, two
+       copies each
    * - lk_bp_sel
      - Full prediction of each block in P2, check of the L0
      - none yet
@@ -61,8 +62,8 @@ Units
      - Sv39 translation, L2 TLB misses, permission and PMA checks
      - 32 entries in flops
    * - lk_icache
-     - F0 to F2, banks, tags, fill buffers, AXI refill
-     - 32 data macros, 4 tag RAMs, valid bits in flops
+     - F0 to F2, banks, tags, fill buffers, AXI refill, parity check
+     - 32 data macros, 4 tag RAMs, valid and parity bits in flops
    * - lk_align
      - Instruction boundaries, stitching, misfetch checks, instruction buffer
      - 24-entry buffer
@@ -92,6 +93,15 @@ which costs one bubble, and rewrites the L0 entry.
 Table indices must be ready at the end of P0, and a P2 correction arrives late in that cycle. We
 therefore index with the history as it stood before the previous block, which is registered, and P0
 only XORs it with the new start. The speculative history itself stays exact for every block.
+
+Each slot's direction comes from the longest-history tagged table whose entry holds the block's
+tag and has the slot's valid bit set, or from the base table. The tag compares and the provider
+and alternate choice happen in P1 on the RAM outputs, so P2 reads one taken bit per slot as it
+did with the base counters alone. A weak provider in an entry that has not yet proved useful
+hands the slot to the alternate. The retire queue steps the provider's counter and usefulness
+and, on a misprediction, claims an entry in a longer table, ageing the candidates when none is
+free. Because the write decision uses what the lookup saw, a block whose counters are all
+saturated the right way costs the lookup side nothing.
 
 The current build predicts one block per cycle. Each FTQ entry already holds a pair, and every table
 is built with two read copies, so dual-block selection goes in without reshaping the pipeline.
@@ -159,6 +169,12 @@ line address, and no line is ever held by two of them. A miss on a line held by 
 same set joins it. A miss on a line held by a buffer of another set, or by one dropped by a fence.i,
 waits until that buffer frees and then starts its own fill. Fills complete even when the fetch that
 started them was squashed.
+
+Every 32 data bits and every way's tag carry a parity bit in flops. F1 checks every valid way it
+reads, data and tag, and also looks for two ways holding one tag. A bad way is invalidated at the
+end of that cycle, and a read that would have hit it misses and refills the line through the
+normal path. The check needs no translation, so it only masks the tag compare's result and stays
+off the page-number path.
 
 Align and decode
 ----------------
