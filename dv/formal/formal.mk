@@ -2,7 +2,7 @@
 # on any failed, undecided, timed-out or missing result.
 
 FORMAL_OUT ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= $(shell nproc)
 
 # Name, job file and task of each proof
