@@ -76,7 +76,13 @@ if [ -z "$report_only" ]; then
   pids=()
   tops=()
   while read -r top filelist; do
-    build_one "$top" "$filelist" "$out" "${verilator_flags[@]}" &
+    flags=("${verilator_flags[@]}")
+    # The cache testbench's array accesses are inlined into one very large function, which
+    # takes the C++ compiler over ten minutes at -O1 and about one at -O0
+    if [ "$top" = tb_lk_icache ]; then
+      flags=("${flags[@]/OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1/OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}")
+    fi
+    build_one "$top" "$filelist" "$out" "${flags[@]}" &
     pids+=($!)
     tops+=("$top")
   done < <(printf '%s\n' "${builds[@]}" | sort -u)

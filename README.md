@@ -161,7 +161,8 @@ its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
 - The ITLB property proof takes the unit's own page match as given; simulation checks that match
   against the checker's. The fill-buffer progress proof is bounded to 30 cycles after reset, which
   does not reach the worst case of eight fills staged before a burst of last beats.
-- The coverage build of the cache unit testbench takes several minutes of C++ compilation,
-  because Verilator inlines the array-access functions of the parity tests at every call.
+- The coverage build of the cache unit testbench is compiled without C++ optimization, because
+  Verilator inlines the array-access functions of the parity tests at every call and the one
+  resulting function takes the compiler over ten minutes at -O1.
 - Coverage counts Verilator's line and branch points (one line point per block of statements),
   over the unit and top-level tests. The points never hit are listed in doc/testplan.rst.
