@@ -471,8 +471,8 @@ module tb_lk_itlb;
         if (unsent[i].vpn == miss.vpn && unsent[i].asid == satp_asid) queued = 1;
         if (l2_req_valid === 1'b1 && l2_req.vpn == miss.vpn && l2_req.asid == satp_asid) queued = 1;
         if (taken != "" || queued) begin
-          rule_joins++;
           entry_t filled;
+          rule_joins++;
           if (response_now(filled) && entry_covers(filled, miss.vpn, satp_asid)) rule_same_cycle++;
         end else begin
           unsent.push_back('{vpn: miss.vpn, asid: satp_asid});
