@@ -328,4 +328,4 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
      - ``lk_align_check.sv:167``
      - ``index +1``
      - top_straight
-     - not yet run
+     - killed
