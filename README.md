@@ -89,7 +89,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | RAM macros | | 36 of 64 x 256, 16 of 256 x 256, 4 of 256 x 128, 2 of 256 x 64, 7 of 32 x 46, 80 of 512 x 8 | `make synth` |
 | Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | 10 of 10 units met it, each routed netlist proved equal to its RTL; three of them (lk_bp_dir, lk_hist, lk_icache) in an earlier form (see below) | `make pnr` |
 | Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel, seed 2: 47,354 instructions matched, no unknown control output, outputs equal to the RTL's every cycle; on the design before the tagged tables and the parity check | `make gls` |
-| Equivalence of the synthesized netlists | proved | 10 of 10 units proved (one after a one-cycle reset); the whole lk_ifu netlist undecided | `make equiv` |
+| Equivalence of the synthesized netlists | proved | 10 of 10 units proved (one after a one-cycle reset) on the design before the tagged tables and the parity check; the whole lk_ifu netlist undecided | `make equiv` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
 | Formal proofs | all | fill-buffer ownership, ITLB miss tracking and FTQ ordering proved unbounded; fill progress bounded to 30 cycles after reset | `make formal` |
 
