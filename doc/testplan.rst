@@ -255,29 +255,29 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100% (11/11)
-     - 100% (20/20)
+     - 100% (38/38)
+     - 100% (66/66)
    * - lk_bp_sel
      - 100% (27/27)
      - 100% (28/28)
    * - lk_btb
-     - 100% (27/27)
-     - 100% (42/42)
+     - 100% (33/33)
+     - 93.8% (45/48)
    * - lk_ras_ind
-     - 97.9% (47/48)
+     - 100% (48/48)
      - 100% (48/48)
    * - lk_hist
-     - 100% (53/53)
-     - 100% (106/106)
+     - 100% (55/55)
+     - 97.3% (109/112)
    * - lk_ftq
-     - 100% (53/53)
+     - 100% (54/54)
      - 94.4% (68/72)
    * - lk_itlb
-     - 100% (51/51)
-     - 98.4% (61/62)
+     - 100% (55/55)
+     - 98.4% (63/64)
    * - lk_icache
-     - 97.6% (83/85)
-     - 98.6% (140/142)
+     - 99.0% (95/96)
+     - 98.8% (158/160)
    * - lk_align
      - 100% (113/113)
      - 99.1% (105/106)
@@ -288,16 +288,19 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - 100% (2/2)
      - 100% (8/8)
    * - Total
-     - 99.5% (586/589)
-     - 98.8% (680/688)
+     - 99.8% (639/640)
+     - 98.2% (752/766)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
-The points never hit are the ``case`` defaults of ``lk_icache_fill`` and ``lk_ras_ind_stack``,
-an arm of ``lk_icache_fill``'s check of two misses to one line in the same cycle and one arm of
-its buffer state, the page-end arm of the slot count in ``lk_icache``, replacement
-through the victim counter in ``lk_itlb``, the truncated-block arms of the FTQ's history functions
-and one arm of its prefetch pointer, and one arm of the count comparison in ``lk_align_start``.
+The points never hit are the ``case`` default of ``lk_icache_fill`` and one arm of its buffer
+state, the page-end arm of the slot count in ``lk_icache``, replacement through the victim counter
+in ``lk_itlb`` and in the target array (no kernel fills all four ways of a target-array set), the
+target array's check for one tag in two ways, the truncated-block arms of the FTQ's history
+functions and one arm of its prefetch pointer, the direction-update rule applied to position 1
+of a pair in ``lk_hist_updq``, and one arm of the count comparison in ``lk_align_start``. The
+``pred_cluster_s2`` run fails in the coverage build (see the README's known issues), and its
+data is merged all the same.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 

@@ -90,6 +90,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | 10 of 10 units met it, each routed netlist proved equal to its RTL; three of them (lk_bp_dir, lk_hist, lk_icache) in an earlier form (see below) | `make pnr` |
 | Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel, seed 2: 47,354 instructions matched, no unknown control output, outputs equal to the RTL's every cycle; on the design before the tagged tables and the parity check | `make gls` |
 | Equivalence of the synthesized netlists | proved | 10 of 10 units proved (one after a one-cycle reset) on the design before the tagged tables and the parity check; the whole lk_ifu netlist undecided | `make equiv` |
+| Line points covered | >= 90% | 99.8% (639 of 640) | `make coverage` |
+| Branch points covered | >= 90% | 98.2% (752 of 766) | `make coverage` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
 | Formal proofs | all | fill-buffer ownership, ITLB miss tracking and FTQ ordering proved unbounded; fill progress bounded to 30 cycles after reset | `make formal` |
 
@@ -158,6 +160,9 @@ its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
 - Several directed programs (for example ``top_straddle_itlb`` and ``top_redirect_meet``) were
   seen to reach their meeting in a probe run, but the testbench does not count it, so they would
   still pass if the meeting stopped happening.
+- ``pred_cluster_s2`` fails in the coverage build (Verilator): with that simulator's random
+  stream its tagged-table gadget made no merge in T4, which the run requires. It passes under the
+  project simulator, and it is listed in ``dv/tests/known_failures.txt``.
 - The ITLB property proof takes the unit's own page match as given; simulation checks that match
   against the checker's. The fill-buffer progress proof is bounded to 30 cycles after reset, which
   does not reach the worst case of eight fills staged before a burst of last beats.
