@@ -126,7 +126,8 @@ the gate-level run and the unit equivalence runs were made on the design as it s
 tagged direction tables, the cache parity check and the ITLB request rule were added. Of those,
 lk_align and lk_dec are unchanged since, while lk_bp_dir, lk_bp_sel, lk_ftq (whose entries grew
 by 108 bits a block), lk_ras_ind and lk_icache have not been laid out in their present form.
-lk_itlb meets setup at the slow corner only with low-threshold cells on about 28% of its cells. The whole lk_ifu netlist is not proved equal to
+lk_itlb meets setup at the slow corner only with low-threshold cells on about 28% of its cells.
+lk_bp_dir as it stands failed: see the known issues. The whole lk_ifu netlist is not proved equal to
 its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
 
 ## Known issues
@@ -143,7 +144,10 @@ its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
   check and the ITLB request rule, so five units are not laid out in their present form, and the gate-level run and the unit equivalence are not repeated on it. lk_itlb meets setup in layout only with low-threshold cells. The whole
   lk_ifu netlist is not proved equal to its RTL.
 - Each tagged table copy is tiled onto twenty 512 x 8 macros by the RAM wrapper's cost rule (80
-  after synthesis removes the unread copies), which is many small macros for a layout.
+  after synthesis removes the unread copies). Laid out alone, lk_bp_dir as it stands (168 macros
+  with both copies) stops in global routing with congestion (GRT-0116) after 15 minutes of
+  `make pnr`, so the unit needs a wider macro shape for its tagged tables or a larger core. Its
+  row in the layout table is from the design before the tagged tables.
 - The cache parity bits are kept in about 17,000 flops, which costs about 90,000 cells. They could
   go into the unused 80 bits of each tag row, which would change the array layout.
 - The history buffer stalls the predictor when more than 304 speculative history bits lie beyond
