@@ -4,9 +4,12 @@ module lk_gls_probe
   import lk_pkg::*;
 (
     input pred_block_t [1:0] i_p2_pred,
+    input ftq_idx_t          o_wr_idx,
     input ras_top_t          o_ras_top,
     input p0_lookup_t        o_p2,
+    input hist_snap_t        o_p2_snap,
     input logic              o_pred_enable,
+    input redirect_t         o_redirect,
     input dir_update_t       o_dir_upd,
     input btb_update_t       o_btb_upd,
     input ind_update_t       o_ind_upd,

@@ -130,50 +130,28 @@ module lk_ifu_gls
       .o_events          (rtl_events)
   );
 
-  // Probes under the instance names the testbench uses
+  // Probes under the instance names the testbench uses, each with the signals of its unit
   lk_gls_probe u_ftq (
-      .i_p2_pred    (u_rtl.u_ftq.i_p2_pred),
-      .o_ras_top    (u_rtl.u_ras_ind.o_ras_top),
-      .o_p2         (u_rtl.u_hist.o_p2),
-      .o_pred_enable(u_rtl.u_hist.o_pred_enable),
-      .o_dir_upd    (u_rtl.u_hist.o_dir_upd),
-      .o_btb_upd    (u_rtl.u_hist.o_btb_upd),
-      .o_ind_upd    (u_rtl.u_hist.o_ind_upd),
-      .i_l0_write   (u_rtl.u_btb.i_l0_write)
+      .i_p2_pred(u_rtl.u_ftq.i_p2_pred),
+      .o_wr_idx (u_rtl.u_ftq.o_wr_idx)
   );
 
-  lk_gls_probe u_ras_ind (
-      .i_p2_pred    (u_rtl.u_ftq.i_p2_pred),
-      .o_ras_top    (u_rtl.u_ras_ind.o_ras_top),
-      .o_p2         (u_rtl.u_hist.o_p2),
-      .o_pred_enable(u_rtl.u_hist.o_pred_enable),
-      .o_dir_upd    (u_rtl.u_hist.o_dir_upd),
-      .o_btb_upd    (u_rtl.u_hist.o_btb_upd),
-      .o_ind_upd    (u_rtl.u_hist.o_ind_upd),
-      .i_l0_write   (u_rtl.u_btb.i_l0_write)
-  );
+  lk_gls_probe u_ras_ind (.o_ras_top(u_rtl.u_ras_ind.o_ras_top));
 
   lk_gls_probe u_hist (
-      .i_p2_pred    (u_rtl.u_ftq.i_p2_pred),
-      .o_ras_top    (u_rtl.u_ras_ind.o_ras_top),
       .o_p2         (u_rtl.u_hist.o_p2),
+      .o_p2_snap    (u_rtl.u_hist.o_p2_snap),
       .o_pred_enable(u_rtl.u_hist.o_pred_enable),
+      .o_redirect   (u_rtl.u_hist.o_redirect),
       .o_dir_upd    (u_rtl.u_hist.o_dir_upd),
       .o_btb_upd    (u_rtl.u_hist.o_btb_upd),
-      .o_ind_upd    (u_rtl.u_hist.o_ind_upd),
-      .i_l0_write   (u_rtl.u_btb.i_l0_write)
+      .o_ind_upd    (u_rtl.u_hist.o_ind_upd)
   );
 
-  lk_gls_probe u_btb (
-      .i_p2_pred    (u_rtl.u_ftq.i_p2_pred),
-      .o_ras_top    (u_rtl.u_ras_ind.o_ras_top),
-      .o_p2         (u_rtl.u_hist.o_p2),
-      .o_pred_enable(u_rtl.u_hist.o_pred_enable),
-      .o_dir_upd    (u_rtl.u_hist.o_dir_upd),
-      .o_btb_upd    (u_rtl.u_hist.o_btb_upd),
-      .o_ind_upd    (u_rtl.u_hist.o_ind_upd),
-      .i_l0_write   (u_rtl.u_btb.i_l0_write)
-  );
+  lk_gls_probe u_btb (.i_l0_write(u_rtl.u_btb.i_l0_write));
+
+  // The cache arrays the testbench reads and flips are those of the RTL beside the netlist
+  lk_gls_icache u_icache ();
 
   // Control outputs: valids, readies and event pulses
   localparam int CONTROL_W = DEC_WIDTH + 3 + $bits(events_t);
