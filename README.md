@@ -88,7 +88,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Clock at the slow corner, synthesis estimate | 2,500 ps | met with 6 ps to spare (estimate of the layout, reset untimed before placement) | `make synth` |
 | RAM macros | | 36 of 64 x 256, 16 of 256 x 256, 4 of 256 x 128, 2 of 256 x 64, 7 of 32 x 46, 80 of 512 x 8 | `make synth` |
 | Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | 10 of 10 units met it, each routed netlist proved equal to its RTL; five of them in an earlier form (see below) | `make pnr` |
-| Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel, seed 2: 47,354 instructions matched, no unknown control output, outputs equal to the RTL's every cycle; on the design before the tagged tables and the parity check | `make gls` |
+| Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel, seed 2: 47,354 instructions matched in 8,359 cycles, no unknown control output, outputs equal to the RTL's every cycle | `make gls` |
 | Equivalence of the synthesized netlists | proved | 10 of 10 units proved (one after a one-cycle reset) on the design before the tagged tables and the parity check; the whole lk_ifu netlist undecided | `make equiv` |
 | Line points covered | >= 90% | 99.8% (639 of 640) | `make coverage` |
 | Branch points covered | >= 90% | 98.2% (752 of 766) | `make coverage` |
@@ -121,8 +121,8 @@ template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten, and the
 lk_icache row was made with an earlier revision of the constraint template whose hold figures
 were not rerun. The port budgets are fixed shares of the period, not derived from top-level
-timing. The lk_btb, lk_hist and lk_itlb rows are for the units as they stand. The other rows,
-the gate-level run and the unit equivalence runs were made on the design as it stood before the
+timing. The lk_btb, lk_hist and lk_itlb rows are for the units as they stand. The other rows
+and the unit equivalence runs were made on the design as it stood before the
 tagged direction tables, the cache parity check and the ITLB request rule were added. Of those,
 lk_align and lk_dec are unchanged since, while lk_bp_dir, lk_bp_sel, lk_ftq (whose entries grew
 by 108 bits a block), lk_ras_ind and lk_icache have not been laid out in their present form.
@@ -141,7 +141,9 @@ its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
   one written during warm-up. No rule of the specification is broken.
 - Timing is met only by the synthesis estimate, with 6 ps to spare. Place and route, the routed
   equivalence and the gate-level run were made on the design before the tagged tables, the parity
-  check and the ITLB request rule, so five units are not laid out in their present form, and the gate-level run and the unit equivalence are not repeated on it. lk_itlb meets setup in layout only with low-threshold cells. The whole
+  check and the ITLB request rule, so five units are not laid out in their present form, and the
+  unit equivalence is not repeated on it. In the gate-level run the testbench's predictor checks
+  and cache-array accesses reach the RTL that runs beside the netlist, not the gates. lk_itlb meets setup in layout only with low-threshold cells. The whole
   lk_ifu netlist is not proved equal to its RTL.
 - Each tagged table copy is tiled onto twenty 512 x 8 macros by the RAM wrapper's cost rule (80
   after synthesis removes the unread copies). Laid out alone, lk_bp_dir as it stands (168 macros
