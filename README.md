@@ -140,11 +140,11 @@ its RTL because synthesis removes 22 unread RAM copies that the reference keeps.
   the indirect table, so the target array's fallback target of an indirect jump stays at the last
   one written during warm-up. No rule of the specification is broken.
 - Timing is met only by the synthesis estimate, with 6 ps to spare. Place and route, the routed
-  equivalence and the gate-level run were made on the design before the tagged tables, the parity
-  check and the ITLB request rule, so five units are not laid out in their present form, and the
-  unit equivalence is not repeated on it. In the gate-level run the testbench's predictor checks
-  and cache-array accesses reach the RTL that runs beside the netlist, not the gates. lk_itlb meets setup in layout only with low-threshold cells. The whole
-  lk_ifu netlist is not proved equal to its RTL.
+  equivalence and the unit equivalence of five units were made on the design before the tagged
+  tables, the parity check and the ITLB request rule, so those units are not laid out or proved
+  in their present form. In the gate-level run the testbench's predictor checks and cache-array
+  accesses reach the RTL that runs beside the netlist, not the gates. lk_itlb meets setup in
+  layout only with low-threshold cells. The whole lk_ifu netlist is not proved equal to its RTL.
 - Each tagged table copy is tiled onto twenty 512 x 8 macros by the RAM wrapper's cost rule (80
   after synthesis removes the unread copies). Laid out alone, lk_bp_dir as it stands (168 macros
   with both copies) stops in global routing with congestion (GRT-0116) after 15 minutes of
