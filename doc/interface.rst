@@ -275,6 +275,14 @@ Requests that meet
        then starts a fresh fill
    * - CSR write and the redirect after it
      - The redirect sees the write, also in the same cycle
+   * - A redirect and a misselect or override in one cycle
+     - The redirect wins. The pair in P2 is dropped: nothing of it enters the FTQ and P2 writes
+       neither the select tables nor the L0
+   * - Select writes from P2 and from the update queue in one cycle
+     - Both are made. On the same entry the P2 write is kept
+   * - A misselect with one FTQ entry free
+     - B1 enters the FTQ and P0 takes the correction pair, which then waits while the FTQ stall
+       holds, as any lookup does
 
 History
 -------
@@ -296,9 +304,13 @@ The folded history of a tagged table with history length L and folded width W is
 W-bit chunks of the newest L history bits, ``fold = h[W-1:0] ^ h[2W-1:W] ^ ...``, the last chunk
 taking the remaining bits. Index folds use W = 10, tag folds W = 9 and a second tag fold W = 8.
 
-Table indices are formed in P0 from the block start and the history *before the previous block* in
-the predicted stream (one block of lag). For the first block after a redirect or after reset the
-history before that block itself is used. ``pred_block_t.snap`` carries the values used.
+Table indices are formed in P0 from the block start and a history that lags the predicted stream by
+two blocks. Number the blocks of the predicted stream from the last restart block, which is block 0
+(a restart follows every redirect and reset, not a misselect or override). Block n is looked up with
+the history before block n - 2, and blocks 0 and 1 with the history before block 0. For example,
+in the stream R, X1, X2, Y1, Y2 after a restart at R, both R and X1 use the history before R, X2
+uses the history before R as well, Y1 the history before X1 and Y2 the history before X2.
+``pred_block_t.snap`` carries the values used, for each block of a pair its own.
 
 Return stack
 ------------
@@ -335,17 +347,119 @@ three entries on top of the speculative stack are visible on ``lk_ras_ind.o_ras_
 Predictor
 ---------
 
-The predictor runs three stages. P0 chooses the next block and issues the table reads (RAM
-addresses). P1 reads the tables, compares tags and forms the near-target lines. P2 computes the full
-prediction FP(S) and writes it into the FTQ. The L0 is looked up in P1 with the block in P1 and gives
-the block that follows it without a bubble. P2 checks the L0's claim (next start and history update)
-against FP and, on any difference, restarts P0 with FP's next start (one bubble) and rewrites the L0
-entry.
+The predictor looks up a pair of blocks, B1 and B2, each cycle in three stages. P0 chooses the next
+pair and issues the table reads (RAM addresses) for both blocks, each block on its own copy of
+every table. P1 reads the tables, compares tags and forms the near-target lines. P2 computes the
+full predictions FP(B1) and FP(B2), checks the pair, and writes the checked blocks into one FTQ
+entry. A pair may hold B1 alone: the first pair after every restart does, and so does a pair whose
+select entry gives no second block.
 
-Dual-block selection is not built yet. When it is, an override or misselect sends both blocks of
-the next pair to P0 in one cycle, and the second block's start is selected from values that P1
-has already computed for every candidate next start (its neighbouring lines and fall-through), so
-no add follows P2's exit mux.
+The second block of a pair is never looked up from the first one's prediction, which is not known
+until P2. Instead the select entry of the block X before the pair predicts it: X's select entry
+says how to find FP(FP(X)), the block after the next one, from the candidates of FP(X). P2 checks
+that choice one stage later, when FP(B1) is known.
+
+Pairs
+~~~~~
+
+Each pair in P0 comes from one source, in this priority order: a restart (the restart block alone),
+a P2 correction (misselect or override, below), the L0 hit of the last block of the pair in P1, or a
+lookup held by a stall. A pair predicted from a block X (every source but a restart) carries X's
+start and claimed history update, X's select key and the history update of B1 with which B2 was
+chosen (``p0_lookup_t``).
+
+The L0 is keyed by the start of the last block X of the pair in P1. An entry holds the pair that
+follows X: ``start[0]`` = FP(X).next, ``start[1]`` when ``blk_valid[1]`` is set, ``upd[0]`` = X's
+history update and ``upd[1]`` = the history update of ``start[0]`` with which ``start[1]`` was
+chosen.
+
+Select tables
+~~~~~~~~~~~~~
+
+There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
+X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0]``
+(``sel_key_of`` in lk_pkg). An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a
+five-bit halfword offset and a history update. Every entry is invalid after reset and the walk.
+
+Given a valid entry E of X, the next start C1 = FP(X).next and the speculative return stack after
+the stack actions of every block up to and including X, the selected block C2 is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Code
+     - C2
+   * - ``SEL_FALL``
+     - C1 + 2 nslots(C1), the fall-through of C1
+   * - ``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT``, ``SEL_NEXT2``
+     - ``{L + delta, E.offset, 1'b0}``, where L is the line of C1 plus ``E.line`` and delta is -1,
+       0, +1 or +2
+   * - ``SEL_LONG``
+     - The second-block target of X's target-array entry. No second block when X missed the target
+       array
+   * - ``SEL_RAS``
+     - The top of the speculative stack as given above
+
+``E.upd`` is the history update claimed for C1. There is no second block when E is invalid or when
+bit 2 of the front-end control register is set.
+
+The code of a block Y's full prediction, used when an entry is written, is ``SEL_FALL`` when Y falls
+through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
+halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset),
+``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct or indirect call or jump
+and a long conditional. ``E.upd`` is Y's history update, and the entry is valid.
+
+Misselect and override
+~~~~~~~~~~~~~~~~~~~~~~
+
+For the pair (B1, B2) in P2, predicted from X with select key K:
+
+1. *Misselect.* B2 is present and its start differs from FP(B1).next, or the pair's claimed update
+   of B1 differs from FP(B1)'s. B1 alone goes into the FTQ and the pair in P1 is squashed. P0 takes
+   in the same cycle the pair (FP(B1).next, C2 selected by B1's select entry). Entry K is written
+   with the code of FP(B1), and the L0 entry keyed by X with (B1, FP(B1).next, X's claimed
+   update, FP(B1).upd). The ``misselect`` event pulses one cycle later.
+2. *Fill.* B2 is absent, the pair was predicted from X and bit 2 of the front-end control register
+   is clear. Entry K is written with the code of FP(B1) and the L0 entry keyed by X with (B1,
+   FP(B1).next, X's claimed update, FP(B1).upd). The blocks go on as in case 3. A fill is not a
+   misselect.
+3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
+   FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
+   from it (L0 miss, a different ``blk_valid``, ``start[0]``, ``upd[0]`` against FP(Z).upd, or
+   with a second block ``start[1]`` or ``upd[1]`` against the select entry's update), P2
+   overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the same cycle, the L0 entry keyed by
+   Z is written with it, and the ``override`` event pulses one cycle later. When a fill and an
+   override both write the L0 in one cycle, only the override's write is made.
+
+A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
+blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
+cycle they enter the FTQ, so a call in B1 and a return in B2 of one pair meet in the stack in the
+same cycle, and B2's return takes B1's return address.
+
+Alternate outcome
+~~~~~~~~~~~~~~~~~
+
+P2 also records, for every block S it writes, the alternate outcome of its last conditional
+(``pred_block_t.alt``). Slot c is the highest conditional slot at or below the exit, or below
+``nslots`` when the block falls through. Without one, ``alt.valid`` is clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Content
+   * - ``slot``, ``taken``
+     - c and the opposite of its predicted direction
+   * - ``cut_upd``
+     - The history update of the block cut at c with the alternate direction: ``nt_count`` the
+       conditionals below c, plus one when ``taken`` is clear, and ``taken``
+   * - ``cut_next``
+     - Where fetch restarts after that cut: c's target when ``taken`` is set, else S + 2c + 2
+   * - ``repl``, ``repl_next``
+     - The code and next start of FP'(S), the full prediction of S with c's direction flipped and
+       every other slot as predicted: the replacement selector
 
 Full prediction
 ~~~~~~~~~~~~~~~
@@ -479,9 +593,26 @@ half full, and the first lookup after a redirect always wins.
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
   the entry at the lookup's index is written with its tag and the actual target.
-* L0: written by P2 when its claim differed from FP or it missed. Replacement: the entry with the
-  same key if present, else the entry named by a six-bit counter that advances by one on each new
-  allocation (reset 0).
+* L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
+  Replacement: the entry with the same key if present, else the entry named by a six-bit counter
+  that advances by one on each new allocation (reset 0).
+* Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
+  is taken through a direct or indirect call or jump or a long conditional, A's lookup hit the
+  target array, and B's actual next start differs from the second-block target that A's lookup saw
+  (``pred_second_target``), A's way is written with B's next start as its second-block target if
+  it still holds A's tag. A second-target write never allocates a way. It is a target-array update
+  with ``second_valid`` set and no known slot.
+* Select replacement: when B's alternate outcome happened (``alt_hit``: a redirect cut B at
+  ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
+  slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
+  one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
+  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``. When that
+  code is ``SEL_LONG``, A's second-block target is also written with ``alt.repl_next`` under the
+  rule above. After a loop exit or another branch that changed its mind, the next pair through B
+  then needs no misselect.
+
+The select writes of the update queue appear on ``u_hist.o_sel_upd`` in the cycle they are made and
+are seen by every lookup issued after it.
 
 Internal redirects
 ------------------
@@ -580,9 +711,19 @@ specification.
      - The table updates, in the cycle they start (read in that cycle, write in the next)
    * - ``u_btb.i_l0_write``
      - L0 writes
-   * - ``u_hist.o_p2_snap``
-     - The history snapshot of the lookup in P2, which the block written into the FTQ in that
-       cycle carries
+   * - ``u_hist.o_p2_snap[k]``
+     - The history snapshot of block k of the pair in P2, which that block carries when it is
+       written into the FTQ in that cycle
+   * - ``u_hist.o_p2``
+     - The pair in P2, with the block it was predicted from and the select key that chose B2
+   * - ``u_bp_sel.o_sel[k]``
+     - The select entry of block k of the pair in P2, as read in P1
+   * - ``u_bp_sel.o_correct``
+     - A misselect or override, with the pair P0 takes in that cycle
+   * - ``u_bp_sel.o_sel_write``, ``u_hist.o_sel_upd``
+     - Select writes from P2 (misselect and fill) and from the update queue
+   * - ``u_hist.o_retire_ready``, ``u_ftq.o_stall``
+     - The update queue taking retired blocks, and the predictor held by a full FTQ
 
 Unit rules
 ----------

@@ -70,6 +70,7 @@ package lk_pkg;
   localparam int SEL_TABLES = 8;
   localparam int SEL_ROWS = 512;
   localparam int SEL_IDX_W = 9;
+  localparam int SEL_TABLE_W = 3;
   localparam int RAS_DEPTH = 32;
   localparam int RAS_PTR_W = 5;
   localparam int RAS_NODES = 64;
@@ -177,9 +178,9 @@ package lk_pkg;
   } exc_t;
 
   typedef struct packed {
-    logic             addr_valid;
-    logic [XLEN-1:0]  addr;
-    logic             asid_valid;
+    logic              addr_valid;
+    logic [XLEN-1:0]   addr;
+    logic              asid_valid;
     logic [ASID_W-1:0] asid;
   } sfence_t;
 
@@ -248,27 +249,73 @@ package lk_pkg;
     logic [PHIST_W-1:0]                     phist;
   } hist_snap_t;
 
-  // Lookup issued in P0, one or two blocks
+  // Select table entry: how the block after the next one is found
+  typedef enum logic [2:0] {
+    SEL_FALL  = 3'd0,
+    SEL_PREV  = 3'd1,
+    SEL_SAME  = 3'd2,
+    SEL_NEXT  = 3'd3,
+    SEL_NEXT2 = 3'd4,
+    SEL_LONG  = 3'd5,
+    SEL_RAS   = 3'd6
+  } sel_code_e;
+
+  typedef struct packed {
+    logic                  valid;
+    sel_code_e             code;
+    logic                  line;
+    logic [NEAR_OFF_W-1:0] offset;
+    hist_upd_t             upd;
+  } sel_entry_t;
+
+  typedef struct packed {
+    logic [SEL_TABLE_W-1:0] table_id;
+    logic [SEL_IDX_W-1:0]   row;
+  } sel_key_t;
+
+  typedef struct packed {
+    logic       valid;
+    sel_key_t   key;
+    sel_entry_t entry;
+  } sel_write_t;
+
+  // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
+  // the low bits of the block's first index fold
+  function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold);
+    sel_key_t key;
+    key.table_id = start[4:2];
+    key.row      = start[13:5] ^ start[22:14] ^ fold;
+    return key;
+  endfunction
+
+  // Lookup issued in P0, one or two blocks. A pair predicted from a block X
+  // carries X's start, X's claimed history update, X's select key and the
+  // history update of block 0 with which block 1 was chosen.
   typedef struct packed {
     logic            valid;
     logic [1:0]      blk_valid;
     pc_t [1:0]       start;
     logic [1:0][1:0] clear_slots;
+    logic            pred_valid;
+    pc_t             pred_start;
+    hist_upd_t       pred_upd;
+    sel_key_t        sel_key;
+    hist_upd_t       sel_upd;
   } p0_lookup_t;
 
   // Target array result of one block, registered into P2
   typedef struct packed {
-    logic                               hit;
-    logic [BTB_WAY_W-1:0]               way;
-    slot_type_e [SLOTS-1:0]             types;
-    logic [SLOTS-1:0][NEAR_OFF_W-1:0]   offsets;
-    pc_t                                long_target;
-    slot_t                              long_slot;
-    pc_t                                second_target;
-    line_t [4:0]                        lines;
-    pc_t                                fall_through;
-    logic [SLOT_CNT_W-1:0]              nslots;
-    logic [SLOT_W-1:0]                  line_cross;
+    logic                             hit;
+    logic [BTB_WAY_W-1:0]             way;
+    slot_type_e [SLOTS-1:0]           types;
+    logic [SLOTS-1:0][NEAR_OFF_W-1:0] offsets;
+    pc_t                              long_target;
+    slot_t                            long_slot;
+    pc_t                              second_target;
+    line_t [4:0]                      lines;
+    pc_t                              fall_through;
+    logic [SLOT_CNT_W-1:0]            nslots;
+    logic [SLOT_W-1:0]                line_cross;
   } btb_result_t;
 
   // L0 entry contents: the pair that follows a block
@@ -296,9 +343,7 @@ package lk_pkg;
   } ind_result_t;
 
   // Return stack view for P2: the three entries on top of the speculative stack
-  typedef struct packed {
-    pc_t [2:0] top;
-  } ras_top_t;
+  typedef struct packed {pc_t [2:0] top;} ras_top_t;
 
   // Stack operation made by P2 for one predicted block
   typedef struct packed {
@@ -333,6 +378,17 @@ package lk_pkg;
     logic [TAGE_TABLES-1:0][1:0] u;
   } dir_pred_t;
 
+  // Alternate outcome of a block's last conditional at or before its exit
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    logic       taken;
+    hist_upd_t  cut_upd;
+    pc_t        cut_next;
+    sel_entry_t repl;
+    pc_t        repl_next;
+  } alt_t;
+
   // Full prediction of one block, written from P2 into the FTQ
   typedef struct packed {
     logic                   valid;
@@ -348,14 +404,21 @@ package lk_pkg;
     logic                   btb_hit;
     logic [BTB_WAY_W-1:0]   btb_way;
     logic                   ind_hit;
+    pc_t                    second_target;
     hist_snap_t             snap;
+    alt_t                   alt;
   } pred_block_t;
 
-  // Correction from P2 into the P0 mux
+  // Correction from P2 into the P0 mux: an override or a misselect restart
   typedef struct packed {
     logic       valid;
+    logic       misselect;
     logic [1:0] blk_valid;
     pc_t [1:0]  start;
+    pc_t        pred_start;
+    hist_upd_t  pred_upd;
+    sel_key_t   sel_key;
+    hist_upd_t  sel_upd;
   } p2_correct_t;
 
   // Table update operations from the retire update queue
@@ -379,6 +442,8 @@ package lk_pkg;
     logic                             long_valid;
     pc_t                              long_target;
     slot_t                            long_slot;
+    logic                             second_valid;
+    pc_t                              second_target;
   } btb_update_t;
 
   typedef struct packed {
@@ -462,48 +527,48 @@ package lk_pkg;
 
   // One instruction from the align buffer to decode
   typedef struct packed {
-    pc_t      pc;
-    logic     rvc;
+    pc_t         pc;
+    logic        rvc;
     logic [31:0] raw;
-    ftq_idx_t ftq;
-    slot_t    slot;
-    logic     is_exit;
-    pc_t      pred_next;
-    exc_t     exc;
+    ftq_idx_t    ftq;
+    slot_t       slot;
+    logic        is_exit;
+    pc_t         pred_next;
+    exc_t        exc;
   } inst_t;
 
   // Decoded micro-op classes
   typedef enum logic [4:0] {
-    UOP_ALU     = 5'd0,
-    UOP_ALUW    = 5'd1,
-    UOP_LUI     = 5'd2,
-    UOP_AUIPC   = 5'd3,
-    UOP_BRANCH  = 5'd4,
-    UOP_JAL     = 5'd5,
-    UOP_JALR    = 5'd6,
-    UOP_LOAD    = 5'd7,
-    UOP_STORE   = 5'd8,
-    UOP_MUL     = 5'd9,
-    UOP_DIV     = 5'd10,
-    UOP_AMO     = 5'd11,
-    UOP_LR      = 5'd12,
-    UOP_SC      = 5'd13,
-    UOP_FENCE   = 5'd14,
-    UOP_FENCE_I = 5'd15,
-    UOP_CSR     = 5'd16,
-    UOP_ECALL   = 5'd17,
-    UOP_EBREAK  = 5'd18,
-    UOP_XRET    = 5'd19,
-    UOP_WFI     = 5'd20,
-    UOP_SFENCE  = 5'd21,
-    UOP_FLOAD   = 5'd22,
-    UOP_FSTORE  = 5'd23,
-    UOP_FPU     = 5'd24,
-    UOP_FMA     = 5'd25,
+    UOP_ALU      = 5'd0,
+    UOP_ALUW     = 5'd1,
+    UOP_LUI      = 5'd2,
+    UOP_AUIPC    = 5'd3,
+    UOP_BRANCH   = 5'd4,
+    UOP_JAL      = 5'd5,
+    UOP_JALR     = 5'd6,
+    UOP_LOAD     = 5'd7,
+    UOP_STORE    = 5'd8,
+    UOP_MUL      = 5'd9,
+    UOP_DIV      = 5'd10,
+    UOP_AMO      = 5'd11,
+    UOP_LR       = 5'd12,
+    UOP_SC       = 5'd13,
+    UOP_FENCE    = 5'd14,
+    UOP_FENCE_I  = 5'd15,
+    UOP_CSR      = 5'd16,
+    UOP_ECALL    = 5'd17,
+    UOP_EBREAK   = 5'd18,
+    UOP_XRET     = 5'd19,
+    UOP_WFI      = 5'd20,
+    UOP_SFENCE   = 5'd21,
+    UOP_FLOAD    = 5'd22,
+    UOP_FSTORE   = 5'd23,
+    UOP_FPU      = 5'd24,
+    UOP_FMA      = 5'd25,
     UOP_FDIVSQRT = 5'd26,
-    UOP_FMV     = 5'd27,
-    UOP_FCVT    = 5'd28,
-    UOP_ILLEGAL = 5'd31
+    UOP_FMV      = 5'd27,
+    UOP_FCVT     = 5'd28,
+    UOP_ILLEGAL  = 5'd31
   } uop_class_e;
 
   // Micro-op packet to rename
@@ -588,7 +653,10 @@ package lk_pkg;
     logic                             btb_hit;
     logic [BTB_WAY_W-1:0]             btb_way;
     logic                             ind_hit;
+    pc_t                              pred_second_target;
     hist_snap_t                       snap;
+    alt_t                             alt;
+    logic                             alt_hit;
     logic                             pred_exit_valid;
     slot_t                            pred_exit_slot;
     pc_t                              pred_next;
@@ -618,8 +686,14 @@ package lk_pkg;
 
   // PMA regions: executable ranges below 2^39
   localparam int PMA_REGIONS = 2;
-  localparam logic [PADDR_W-1:0] PMA_BASE[PMA_REGIONS] = '{56'h0000_0000_0000_1000, 56'h0000_0000_8000_0000};
-  localparam logic [PADDR_W-1:0] PMA_SIZE[PMA_REGIONS] = '{56'h0000_0000_0000_1000, 56'h0000_0000_8000_0000};
+  localparam logic [PADDR_W-1:0] PMA_BASE[PMA_REGIONS] = '{
+      56'h0000_0000_0000_1000,
+      56'h0000_0000_8000_0000
+  };
+  localparam logic [PADDR_W-1:0] PMA_SIZE[PMA_REGIONS] = '{
+      56'h0000_0000_0000_1000,
+      56'h0000_0000_8000_0000
+  };
 
   // Slot-type helpers
   function automatic logic is_cond(slot_type_e t);

@@ -58,13 +58,17 @@ module lk_ifu
 
   // Predictor pipeline
   p0_lookup_t                     p0;
-  hist_snap_t                     p0_snap;
+  hist_snap_t    [           1:0] p0_snap;
   p0_lookup_t                     p1;
   p0_lookup_t                     p2;
-  hist_snap_t                     p2_snap;
+  hist_snap_t    [           1:0] p2_snap;
   l0_result_t                     p2_claim;
   logic                           l0_enable;
   logic                           pred_enable;
+  logic                           dual_enable;
+  sel_entry_t    [           1:0] sel_entry;
+  sel_write_t                     sel_write;
+  sel_write_t                     sel_upd;
   logic                           prefetch_enable;
   l0_result_t                     l0;
   l0_write_t                      l0_write;
@@ -147,6 +151,7 @@ module lk_ifu
       .o_p2_claim         (p2_claim),
       .o_l0_enable        (l0_enable),
       .o_pred_enable      (pred_enable),
+      .o_dual_enable      (dual_enable),
       .o_prefetch_enable  (prefetch_enable),
       .i_l0               (l0),
       .i_p2_correct       (p2_correct),
@@ -161,6 +166,7 @@ module lk_ifu
       .o_dir_upd          (dir_upd),
       .o_btb_upd          (btb_upd),
       .o_ind_upd          (ind_upd),
+      .o_sel_upd          (sel_upd),
       .o_walk             (walk),
       .o_ras_recover      (ras_recover),
       .o_ras_commit       (ras_commit),
@@ -209,19 +215,27 @@ module lk_ifu
   lk_bp_sel u_bp_sel (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_p0          (p0),
+      .i_p0_snap     (p0_snap),
+      .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
+      .i_dual_enable (dual_enable),
       .i_btb         (btb_result),
       .i_dir         (dir_pred),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
+      .i_sel_upd     (sel_upd),
+      .i_walk        (walk),
       .o_pred        (p2_pred),
       .o_correct     (p2_correct),
       .o_l0_write    (l0_write),
       .o_ras_op      (ras_spec_op),
+      .o_sel         (sel_entry),
+      .o_sel_write   (sel_write),
       .o_ev_override (ev_override),
       .o_ev_misselect(ev_misselect)
   );
@@ -326,6 +340,10 @@ module lk_ifu
       .o_uop_valid (o_uop_valid),
       .i_uop_ready (i_uop_ready)
   );
+
+  // Observation outputs, read only by the testbench
+  logic unused_observation;
+  assign unused_observation      = ^{sel_entry, sel_write};
 
   // AXI fields
   assign o_axi_arid              = axi_ar.id;

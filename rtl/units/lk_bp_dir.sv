@@ -11,7 +11,7 @@ module lk_bp_dir
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  p0_lookup_t        i_p0,
-    input  hist_snap_t        i_p0_snap,
+    input  hist_snap_t  [1:0] i_p0_snap,
     output dir_pred_t   [1:0] o_dir,
     input  dir_update_t       i_upd,
     input  walk_t             i_walk
@@ -61,7 +61,8 @@ module lk_bp_dir
 
   // Inputs outside the index and tag functions
   logic unused_inputs;
-  assign unused_inputs = ^{i_p0_snap.ptr, i_p0_snap.phist, i_p0.clear_slots,
+  assign unused_inputs = ^{i_p0_snap[0].ptr, i_p0_snap[0].phist, i_p0_snap[1].ptr,
+                           i_p0_snap[1].phist, i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
                            i_p0.start[0][PC_W-1:30], i_p0.start[0][0], i_p0.start[1][PC_W-1:30],
                            i_p0.start[1][0], i_upd.start[PC_W-1:30], i_upd.start[0],
                            i_upd.snap.ptr, i_upd.snap.phist};
@@ -82,9 +83,9 @@ module lk_bp_dir
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
     assign lookup_en[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_idx[k] = base_index(i_p0.start[k][24:1]);
-    assign lookup_tagged_idx[k] = tagged_index(i_p0.start[k][20:1], i_p0_snap.fold_idx);
+    assign lookup_tagged_idx[k] = tagged_index(i_p0.start[k][20:1], i_p0_snap[k].fold_idx);
     assign lookup_tag[k] = tagged_tag(
-        i_p0.start[k][9:1], i_p0.start[k][29:21], i_p0_snap.fold_tag, i_p0_snap.fold_tag2
+        i_p0.start[k][9:1], i_p0.start[k][29:21], i_p0_snap[k].fold_tag, i_p0_snap[k].fold_tag2
     );
   end
 

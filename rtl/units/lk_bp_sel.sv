@@ -9,19 +9,27 @@ module lk_bp_sel
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  p0_lookup_t         i_p0,
+    input  hist_snap_t   [1:0] i_p0_snap,
+    input  p0_lookup_t         i_p1,
     input  p0_lookup_t         i_p2,
-    input  hist_snap_t         i_p2_snap,
+    input  hist_snap_t   [1:0] i_p2_snap,
     input  l0_result_t         i_p2_claim,
     input  logic               i_pred_enable,
+    input  logic               i_dual_enable,
     input  btb_result_t  [1:0] i_btb,
     input  dir_pred_t    [1:0] i_dir,
     input  ind_result_t  [1:0] i_ind,
     input  ras_top_t           i_ras_top,
     input  ftq_idx_t           i_ftq_wr_idx,
+    input  sel_write_t         i_sel_upd,
+    input  walk_t              i_walk,
     output pred_block_t  [1:0] o_pred,
     output p2_correct_t        o_correct,
     output l0_write_t          o_l0_write,
     output ras_spec_op_t [1:0] o_ras_op,
+    output sel_entry_t   [1:0] o_sel,
+    output sel_write_t         o_sel_write,
     output logic               o_ev_override,
     output logic               o_ev_misselect
 );
@@ -96,7 +104,9 @@ module lk_bp_sel
     assign o_pred[k].btb_hit = i_btb[k].hit;
     assign o_pred[k].btb_way = i_btb[k].way;
     assign o_pred[k].ind_hit = i_ind[k].hit;
-    assign o_pred[k].snap = i_p2_snap;
+    assign o_pred[k].second_target = i_btb[k].second_target;
+    assign o_pred[k].snap = i_p2_snap[k];
+    assign o_pred[k].alt = '0;
 
     // Stack action, checkpointed for every predicted block
     assign o_ras_op[k].valid = block_valid[k];
@@ -114,9 +124,20 @@ module lk_bp_sel
   assign correct = block_valid[0] && !claim_ok;
 
   assign o_correct.valid = correct;
+  assign o_correct.misselect = 1'b0;
   assign o_correct.blk_valid = 2'b01;
   assign o_correct.start[0] = next[0];
   assign o_correct.start[1] = '0;
+  assign o_correct.pred_start = i_p2.start[0];
+  assign o_correct.pred_upd = upd[0];
+  assign o_correct.sel_key = sel_key_of(
+      i_p2.start[0][22:2], i_p2_snap[0].fold_idx[0][SEL_IDX_W-1:0]
+  );
+  assign o_correct.sel_upd = '0;
+
+  // Select tables are not read yet
+  assign o_sel = '0;
+  assign o_sel_write = '0;
 
   assign o_l0_write.valid = correct;
   assign o_l0_write.key = i_p2.start[0];
@@ -142,7 +163,9 @@ module lk_bp_sel
   assign o_ev_misselect = 1'b0;
 
   logic unused_top;
-  assign unused_top = ^{i_ras_top.top[2], claim_match[1]};
+  assign unused_top = ^{i_ras_top.top[2], claim_match[1], i_p0, i_p0_snap, i_p1, i_dual_enable,
+                       i_sel_upd, i_walk, i_p2.pred_valid, i_p2.pred_start, i_p2.pred_upd,
+                       i_p2.sel_key, i_p2.sel_upd, i_p2_snap[1]};
 
 `ifndef SYNTHESIS
   function automatic logic [SLOT_CNT_W-1:0] spec_nslots(logic [PAGE_OFF_W-1:1] offset);

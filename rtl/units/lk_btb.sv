@@ -51,7 +51,8 @@ module lk_btb
   // Inputs outside the index, tag and entry
   logic unused_inputs;
   assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
-                           i_upd.long_target[0]};
+                           i_upd.long_target[0], i_upd.second_valid, i_upd.second_target,
+                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd};
 
   // P0 set addresses
   logic [LOOKUPS-1:0] lookup_en;

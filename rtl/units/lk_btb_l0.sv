@@ -23,7 +23,8 @@ module lk_btb_l0
 
   // Inputs outside the key
   logic unused_inputs;
-  assign unused_inputs = ^{i_p1.clear_slots, i_p1.blk_valid[0], i_p1.start[0][0],
+  assign unused_inputs = ^{i_p1.clear_slots, i_p1.pred_valid, i_p1.pred_start, i_p1.pred_upd,
+                           i_p1.sel_key, i_p1.sel_upd, i_p1.blk_valid[0], i_p1.start[0][0],
                            i_p1.start[1][0], i_write.key[0]};
 
   // Entries

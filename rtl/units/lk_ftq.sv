@@ -401,6 +401,9 @@ module lk_ftq
     out.long_valid = long_valid_r[idx.entry][idx.pos];
     out.long_target = long_target_r[idx.entry][idx.pos];
     out.long_slot = long_slot_r[idx.entry][idx.pos];
+    out.pred_second_target = pred_r[idx.entry][idx.pos].second_target;
+    out.alt = pred_r[idx.entry][idx.pos].alt;
+    out.alt_hit = 1'b0;
 
     // Without an exit, nslots counts the slots whose instructions ran
     if (cut_r[idx.entry][idx.pos]) begin

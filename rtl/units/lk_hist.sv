@@ -24,13 +24,14 @@ module lk_hist
 
     // Predictor pipeline
     output p0_lookup_t        o_p0,
-    output hist_snap_t        o_p0_snap,
+    output hist_snap_t  [1:0] o_p0_snap,
     output p0_lookup_t        o_p1,
     output p0_lookup_t        o_p2,
-    output hist_snap_t        o_p2_snap,
+    output hist_snap_t  [1:0] o_p2_snap,
     output l0_result_t        o_p2_claim,
     output logic              o_l0_enable,
     output logic              o_pred_enable,
+    output logic              o_dual_enable,
     output logic              o_prefetch_enable,
     input  l0_result_t        i_l0,
     input  p2_correct_t       i_p2_correct,
@@ -49,6 +50,7 @@ module lk_hist
     output dir_update_t        o_dir_upd,
     output btb_update_t        o_btb_upd,
     output ind_update_t        o_ind_upd,
+    output sel_write_t         o_sel_upd,
     output walk_t              o_walk,
     output ras_recover_t       o_ras_recover,
     output ras_commit_t  [1:0] o_ras_commit,
@@ -134,11 +136,12 @@ module lk_hist
   logic                            unused_internal;
 
   // Source arbitration: back end, then decode, then align
-  assign be_valid    = i_rst_n && i_be_redirect_valid;
-  assign dec_valid   = i_rst_n && i_dec_redirect.valid;
+  assign be_valid = i_rst_n && i_be_redirect_valid;
+  assign dec_valid = i_rst_n && i_dec_redirect.valid;
   assign align_valid = i_rst_n && i_align_redirect.valid;
-  assign internal    = dec_valid ? i_dec_redirect : i_align_redirect;
-  assign unused_internal = internal.valid;
+  assign internal = dec_valid ? i_dec_redirect : i_align_redirect;
+  assign unused_internal = ^{internal.valid, i_p2_correct.misselect, i_p2_correct.pred_start,
+                            i_p2_correct.pred_upd, i_p2_correct.sel_key, i_p2_correct.sel_upd};
 
   always_comb begin
     winner = '0;
@@ -264,6 +267,8 @@ module lk_hist
   assign o_priv            = priv_r;
   assign o_pred_enable     = !fectl_r[FECTL_PRED_OFF];
   assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];
+  assign o_dual_enable     = !fectl_r[FECTL_DUAL_OFF];
+  assign o_sel_upd         = '0;
   assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];
 
   // Reset walk over every table row
@@ -341,7 +346,7 @@ module lk_hist
   always_comb begin
     o_p0       = candidate;
     o_p0.valid = issue && i_rst_n;
-    o_p0_snap  = candidate_snap;
+    o_p0_snap  = {candidate_snap, candidate_snap};
   end
 
   always_ff @(posedge i_clk) begin
@@ -385,7 +390,7 @@ module lk_hist
     o_p2.valid = p2_r.valid && !winner.valid && i_rst_n;
   end
 
-  assign o_p2_snap  = p2_snap_r;
+  assign o_p2_snap  = {p2_snap_r, p2_snap_r};
   assign o_p2_claim = claim_r;
 
   // History, recovery entries and stack recovery

@@ -181,28 +181,30 @@ module lk_hist_updq
 
   // Update ports
   always_comb begin
-    o_dir_upd.valid       = o_issue && head.dir;
-    o_dir_upd.start       = head.start;
-    o_dir_upd.cond        = head.cond;
-    o_dir_upd.taken       = head.taken;
-    o_dir_upd.snap        = head.snap;
-    o_dir_upd.pred_taken  = head.pred_taken;
+    o_dir_upd.valid         = o_issue && head.dir;
+    o_dir_upd.start         = head.start;
+    o_dir_upd.cond          = head.cond;
+    o_dir_upd.taken         = head.taken;
+    o_dir_upd.snap          = head.snap;
+    o_dir_upd.pred_taken    = head.pred_taken;
 
-    o_btb_upd.valid       = o_issue && head.btb;
-    o_btb_upd.start       = head.start;
-    o_btb_upd.hit         = head.btb_hit;
-    o_btb_upd.way         = head.btb_way;
-    o_btb_upd.known       = head.known;
-    o_btb_upd.types       = head.types;
-    o_btb_upd.offsets     = head.offsets;
-    o_btb_upd.long_valid  = head.long_valid;
-    o_btb_upd.long_target = head.long_target;
-    o_btb_upd.long_slot   = head.long_slot;
+    o_btb_upd.valid         = o_issue && head.btb;
+    o_btb_upd.start         = head.start;
+    o_btb_upd.hit           = head.btb_hit;
+    o_btb_upd.way           = head.btb_way;
+    o_btb_upd.known         = head.known;
+    o_btb_upd.types         = head.types;
+    o_btb_upd.offsets       = head.offsets;
+    o_btb_upd.second_valid  = 1'b0;
+    o_btb_upd.second_target = '0;
+    o_btb_upd.long_valid    = head.long_valid;
+    o_btb_upd.long_target   = head.long_target;
+    o_btb_upd.long_slot     = head.long_slot;
 
-    o_ind_upd.valid       = o_issue && head.ind;
-    o_ind_upd.start       = head.start;
-    o_ind_upd.phist       = head.snap.phist;
-    o_ind_upd.target      = head.ind_target;
+    o_ind_upd.valid         = o_issue && head.ind;
+    o_ind_upd.start         = head.start;
+    o_ind_upd.phist         = head.snap.phist;
+    o_ind_upd.target        = head.ind_target;
   end
 
   // Committed stack actions, packed toward port 0, one cycle after retirement

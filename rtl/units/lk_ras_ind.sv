@@ -5,7 +5,7 @@ module lk_ras_ind
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  p0_lookup_t         i_p0,
-    input  hist_snap_t         i_p0_snap,
+    input  hist_snap_t   [1:0] i_p0_snap,
     output ind_result_t  [1:0] o_ind,
     output ras_top_t           o_ras_top,
     input  ras_spec_op_t [1:0] i_spec_op,

@@ -8,7 +8,7 @@ module lk_ras_ind_table
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  p0_lookup_t        i_p0,
-    input  hist_snap_t        i_p0_snap,
+    input  hist_snap_t  [1:0] i_p0_snap,
     output ind_result_t [1:0] o_ind,
     input  ind_update_t       i_ind_upd,
     input  walk_t             i_walk
@@ -76,8 +76,8 @@ module lk_ras_ind_table
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_p0
     assign rd_en[k]   = i_p0.valid && i_p0.blk_valid[k] && !wr_en;
-    assign rd_addr[k] = ind_index(i_p0.start[k][18:1], i_p0_snap.phist[17:0]);
-    assign p0_tag[k]  = ind_tag(i_p0.start[k][28:19], i_p0_snap.phist[31:22]);
+    assign rd_addr[k] = ind_index(i_p0.start[k][18:1], i_p0_snap[k].phist[17:0]);
+    assign p0_tag[k]  = ind_tag(i_p0.start[k][28:19], i_p0_snap[k].phist[31:22]);
   end
 
   lk_ram_2copy #(
@@ -126,8 +126,10 @@ module lk_ras_ind_table
   assign o_ind = p2_result_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_p0.clear_slots, i_p0_snap.ptr, i_p0_snap.fold_idx, i_p0_snap.fold_tag,
-                           i_p0_snap.fold_tag2, i_p0_snap.phist[21:18], i_p0.start[0][PC_W-1:29],
+  assign unused_inputs = ^{i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd, i_p0_snap[0].ptr, i_p0_snap[0].fold_idx,
+                           i_p0_snap[0].fold_tag, i_p0_snap[0].fold_tag2, i_p0_snap[0].phist[21:18],
+                           i_p0_snap[1].ptr, i_p0_snap[1].fold_idx, i_p0_snap[1].fold_tag,
+                           i_p0_snap[1].fold_tag2, i_p0_snap[1].phist[21:18], i_p0.start[0][PC_W-1:29],
                            i_p0.start[1][PC_W-1:29], i_p0.start[0][0], i_p0.start[1][0],
                            i_ind_upd.start[PC_W-1:29], i_ind_upd.start[0], i_ind_upd.phist[21:18],
                            i_ind_upd.target[0]};
