@@ -140,7 +140,7 @@ module lk_ifu_gls
 
   lk_gls_probe u_hist (
       .o_p2         (u_rtl.u_hist.o_p2),
-      .o_p2_snap    (u_rtl.u_hist.o_p2_snap),
+      .o_p2_snap    (u_rtl.u_hist.o_p2_snap[0]),
       .o_pred_enable(u_rtl.u_hist.o_pred_enable),
       .o_redirect   (u_rtl.u_hist.o_redirect),
       .o_dir_upd    (u_rtl.u_hist.o_dir_upd),

@@ -247,7 +247,7 @@ module tb_ifu;
       .i_p2_pred     (u_dut.u_ftq.i_p2_pred),
       .i_wr_idx      (u_dut.u_ftq.o_wr_idx),
       .i_p2          (u_dut.u_hist.o_p2),
-      .i_p2_snap     (u_dut.u_hist.o_p2_snap),
+      .i_p2_snap     (u_dut.u_hist.o_p2_snap[0]),
       .i_pred_enable (u_dut.u_hist.o_pred_enable),
       .i_ras_top     (u_dut.u_ras_ind.o_ras_top),
       .i_redirect    (u_dut.u_hist.o_redirect),

@@ -41,13 +41,17 @@ module tb_pred;
 
   // Predictor pipeline
   p0_lookup_t          p0;
-  hist_snap_t          p0_snap;
+  hist_snap_t [1:0]          p0_snap;
   p0_lookup_t          p1;
   p0_lookup_t          p2;
-  hist_snap_t          p2_snap;
+  hist_snap_t [1:0]          p2_snap;
   l0_result_t          p2_claim;
   logic                l0_enable;
   logic                pred_enable;
+  logic                dual_enable;
+  sel_write_t          sel_upd;
+  sel_entry_t [1:0]    sel_entry;
+  sel_write_t          sel_write;
   logic                prefetch_enable;
   l0_result_t          l0;
   l0_write_t           l0_write;
@@ -117,6 +121,7 @@ module tb_pred;
       .o_p2_claim         (p2_claim),
       .o_l0_enable        (l0_enable),
       .o_pred_enable      (pred_enable),
+      .o_dual_enable      (dual_enable),
       .o_prefetch_enable  (prefetch_enable),
       .i_l0               (l0),
       .i_p2_correct       (p2_correct),
@@ -131,6 +136,7 @@ module tb_pred;
       .o_dir_upd          (dir_upd),
       .o_btb_upd          (btb_upd),
       .o_ind_upd          (ind_upd),
+      .o_sel_upd          (sel_upd),
       .o_walk             (walk),
       .o_ras_recover      (ras_recover),
       .o_ras_commit       (ras_commit),
@@ -179,19 +185,27 @@ module tb_pred;
   lk_bp_sel u_bp_sel (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_p0          (p0),
+      .i_p0_snap     (p0_snap),
+      .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
+      .i_dual_enable (dual_enable),
       .i_btb         (btb_result),
       .i_dir         (dir_pred),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
+      .i_sel_upd     (sel_upd),
+      .i_walk        (walk),
       .o_pred        (p2_pred),
       .o_correct     (p2_correct),
       .o_l0_write    (l0_write),
       .o_ras_op      (ras_spec_op),
+      .o_sel         (sel_entry),
+      .o_sel_write   (sel_write),
       .o_ev_override (ev_override),
       .o_ev_misselect(ev_misselect)
   );
@@ -230,7 +244,7 @@ module tb_pred;
       .i_p2_pred     (u_ftq.i_p2_pred),
       .i_wr_idx      (u_ftq.o_wr_idx),
       .i_p2          (u_hist.o_p2),
-      .i_p2_snap     (u_hist.o_p2_snap),
+      .i_p2_snap     (u_hist.o_p2_snap[0]),
       .i_pred_enable (u_hist.o_pred_enable),
       .i_ras_top     (u_ras_ind.o_ras_top),
       .i_redirect    (u_hist.o_redirect),
