@@ -1,2 +1,3 @@
 rtl/common/lk_ram_1p.sv
 rtl/common/lk_ram_2copy.sv
+rtl/common/lk_rf_1r1w.sv

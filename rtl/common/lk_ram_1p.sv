@@ -5,7 +5,9 @@
 
 module lk_ram_1p #(
     parameter int DEPTH = 1024,
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    // Raise to trade bits for fewer, larger macros
+    parameter int MACRO_CHARGE_BITS = 1024
 ) (
     input logic i_clk,
     input logic i_en,
@@ -18,10 +20,11 @@ module lk_ram_1p #(
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int FLOP_LIMIT_BITS = 4096;
 
-  // Each macro is charged one kilobit on top of its own bits for periphery and
-  // halo. Without it the pure bit count prefers dozens of narrow macros, for
-  // example sixty 512x8 for a 1024x240 array instead of four 256x256.
-  localparam int MACRO_CHARGE_BITS = 1024;
+  // Each macro is charged MACRO_CHARGE_BITS on top of its own bits for
+  // periphery and halo. Without it the pure bit count prefers dozens of narrow
+  // macros, for example sixty 512x8 for a 1024x240 array instead of four
+  // 256x256. One kilobit still tiles a 1024x75 array onto twenty 512x8, which
+  // the router cannot take many times over, so crowded units pass more.
 
   // Macro shapes
   localparam int NUM_SHAPES = 15;

@@ -3,7 +3,8 @@
 
 module lk_ram_2copy #(
     parameter int DEPTH = 1024,
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter int MACRO_CHARGE_BITS = 1024
 ) (
     input logic i_clk,
     input logic [1:0] i_rd_en,
@@ -26,7 +27,8 @@ module lk_ram_2copy #(
 
     lk_ram_1p #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .MACRO_CHARGE_BITS(MACRO_CHARGE_BITS)
     ) u_ram (
         .i_clk(i_clk),
         .i_en(copy_en[copy]),
