@@ -4,7 +4,8 @@
 // tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
 // alternate per slot, and the block's direction record is registered onto o_dir for P2. An update
 // reads its base row and tagged entries on copy 0 in one cycle and writes the new contents to both
-// copies in the next.
+// copies in the next. A tagged RAM row holds the two entries of an even and odd index, so the
+// write-back carries the other entry as read.
 module lk_bp_dir
   import lk_pkg::*;
 (
@@ -34,7 +35,16 @@ module lk_bp_dir
     logic [1:0]            u;
   } tagged_t;
 
-  localparam int TAGGED_W = $bits(tagged_t);
+  localparam int TAGGED_PER_ROW = 2;
+  localparam int TAGGED_HALF_W = $clog2(TAGGED_PER_ROW);
+  localparam int TAGGED_ROWS = TAGE_ROWS / TAGGED_PER_ROW;
+  localparam int TAGGED_ROW_IDX_W = TAGE_IDX_W - TAGGED_HALF_W;
+
+  // Pairs of entries on 256x256 macros, two per copy and table. The default
+  // charge tiles a copy onto twenty 512x8 macros, which do not route.
+  localparam int TAGGED_MACRO_CHARGE_BITS = 16384;
+
+  typedef tagged_t [TAGGED_PER_ROW-1:0] tagged_row_t;
 
   typedef logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] tagged_idx_t;
   typedef logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tagged_tag_t;
@@ -79,7 +89,7 @@ module lk_bp_dir
   logic        [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
   tagged_idx_t [   LOOKUPS-1:0]                 tagged_rd_addr;
 
-  // The second block of a pair shares the pair's lagged snapshot
+  // Each block of the pair indexes on its own snapshot
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
     assign lookup_en[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_idx[k] = base_index(i_p0.start[k][24:1]);
@@ -104,9 +114,10 @@ module lk_bp_dir
   assign tagged_rd_addr[1] = lookup_tagged_idx[1];
 
   // P0 to P1 registers
-  logic        [LOOKUPS-1:0]                  p1_valid_r;
-  logic        [LOOKUPS-1:0][ENTRY_SEL_W-1:0] p1_sel_r;
-  tagged_tag_t [LOOKUPS-1:0]                  p1_tag_r;
+  logic        [LOOKUPS-1:0]                                     p1_valid_r;
+  logic        [LOOKUPS-1:0][ENTRY_SEL_W-1:0]                    p1_sel_r;
+  tagged_tag_t [LOOKUPS-1:0]                                     p1_tag_r;
+  logic        [LOOKUPS-1:0][TAGE_TABLES-1:0][TAGGED_HALF_W-1:0] p1_half_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,6 +132,9 @@ module lk_bp_dir
       if (lookup_en[k]) begin
         p1_sel_r[k] <= lookup_idx[k][ENTRY_SEL_W-1:0];
         p1_tag_r[k] <= lookup_tag[k];
+        for (int t = 0; t < TAGE_TABLES; t++) begin
+          p1_half_r[k][t] <= lookup_tagged_idx[k][t][TAGGED_HALF_W-1:0];
+        end
       end
     end
   end
@@ -182,33 +196,44 @@ module lk_bp_dir
   end
 
   // Tagged tables
-  tagged_t [TAGE_TABLES-1:0]                              tagged_wr;
-  tagged_t [TAGE_TABLES-1:0]                              tagged_upd;
-  tagged_t [TAGE_TABLES-1:0][LOOKUPS-1:0]                 tagged_rd;
-  logic    [TAGE_TABLES-1:0][LOOKUPS-1:0][  TAGGED_W-1:0] tagged_rd_data;
-  logic    [TAGE_TABLES-1:0][LOOKUPS-1:0][TAGE_IDX_W-1:0] tagged_addr;
+  tagged_t     [TAGE_TABLES-1:0]                                       tagged_upd;
+  tagged_t     [TAGE_TABLES-1:0][LOOKUPS-1:0]                          tagged_rd;
+  tagged_row_t [TAGE_TABLES-1:0][LOOKUPS-1:0]                          tagged_rd_row;
+  logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][$bits(tagged_row_t)-1:0] tagged_rd_data;
+  logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][   TAGGED_ROW_IDX_W-1:0] tagged_addr;
 
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_tagged
-    logic [TAGE_IDX_W-1:0] wr_addr_t;
+    logic        [TAGGED_ROW_IDX_W-1:0] wr_row_t;
+    tagged_row_t                        wr_data_t;
+    tagged_row_t                        upd_row_t;
 
     for (genvar k = 0; k < LOOKUPS; k++) begin : g_copy
-      assign tagged_addr[t][k] = tagged_rd_addr[k][t];
-      assign tagged_rd[t][k]   = tagged_t'(tagged_rd_data[t][k]);
+      assign tagged_addr[t][k]   = tagged_rd_addr[k][t][TAGE_IDX_W-1:TAGGED_HALF_W];
+      assign tagged_rd_row[t][k] = tagged_row_t'(tagged_rd_data[t][k]);
+      assign tagged_rd[t][k]     = tagged_rd_row[t][k][p1_half_r[k][t]];
     end
 
-    assign wr_addr_t    = i_walk.valid ? i_walk.row : upd_tagged_idx_r[t];
-    assign tagged_wr[t] = i_walk.valid ? '0 : tagged_upd[t];
+    // The update's own entry comes from the half its index names
+    always_comb begin
+      upd_row_t = tagged_rd_row[t][0];
+      upd_row_t[upd_tagged_idx_r[t][TAGGED_HALF_W-1:0]] = tagged_upd[t];
+    end
+
+    assign wr_row_t  = i_walk.valid ? i_walk.row[TAGGED_ROW_IDX_W-1:0]
+                                    : upd_tagged_idx_r[t][TAGE_IDX_W-1:TAGGED_HALF_W];
+    assign wr_data_t = i_walk.valid ? '0 : upd_row_t;
 
     lk_ram_2copy #(
-        .DEPTH(TAGE_ROWS),
-        .WIDTH(TAGGED_W)
+        .DEPTH(TAGGED_ROWS),
+        .WIDTH($bits(tagged_row_t)),
+        .MACRO_CHARGE_BITS(TAGGED_MACRO_CHARGE_BITS)
     ) u_table (
         .i_clk    (i_clk),
         .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
         .i_rd_addr(tagged_addr[t]),
         .i_wr_en  (wr_en && i_rst_n),
-        .i_wr_addr(wr_addr_t),
-        .i_wr_data(tagged_wr[t]),
+        .i_wr_addr(wr_row_t),
+        .i_wr_data(wr_data_t),
         .o_rd_data(tagged_rd_data[t])
     );
   end
@@ -225,10 +250,12 @@ module lk_bp_dir
   entry_t                                        upd_new_base;
 
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_upd_fields
-    assign upd_rd_tag[t]            = tagged_rd[t][0].tag;
-    assign upd_rd_valid[t]          = tagged_rd[t][0].slot_valid;
-    assign upd_rd_ctr[t]            = tagged_rd[t][0].ctr;
-    assign upd_rd_u[t]              = tagged_rd[t][0].u;
+    tagged_t upd_rd;
+    assign upd_rd                   = tagged_rd_row[t][0][upd_tagged_idx_r[t][TAGGED_HALF_W-1:0]];
+    assign upd_rd_tag[t]            = upd_rd.tag;
+    assign upd_rd_valid[t]          = upd_rd.slot_valid;
+    assign upd_rd_ctr[t]            = upd_rd.ctr;
+    assign upd_rd_u[t]              = upd_rd.u;
     assign tagged_upd[t].tag        = upd_new_tag[t];
     assign tagged_upd[t].slot_valid = upd_new_valid[t];
     assign tagged_upd[t].ctr        = upd_new_ctr[t];
