@@ -51,7 +51,7 @@ module lk_btb
   // Inputs outside the index, tag and entry
   logic unused_inputs;
   assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
-                           i_upd.long_target[0], i_upd.second_valid, i_upd.second_target,
+                           i_upd.long_target[0], i_upd.second_target[0],
                            i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd};
 
   // P0 set addresses
@@ -103,6 +103,8 @@ module lk_btb
   logic                                       upd_long_valid_r;
   logic       [   LONG_W-1:0]                 upd_long_target_r;
   slot_t                                      upd_long_slot_r;
+  logic                                       upd_second_valid_r;
+  logic       [   LONG_W-1:0]                 upd_second_target_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,16 +116,18 @@ module lk_btb
 
   always_ff @(posedge i_clk) begin
     if (i_upd.valid) begin
-      upd_set_r         <= btb_set(i_upd.start[20:1]);
-      upd_tag_r         <= btb_tag(i_upd.start[34:11]);
-      upd_hit_r         <= i_upd.hit;
-      upd_way_r         <= i_upd.way;
-      upd_known_r       <= i_upd.known;
-      upd_types_r       <= i_upd.types;
-      upd_offsets_r     <= i_upd.offsets;
-      upd_long_valid_r  <= i_upd.long_valid;
-      upd_long_target_r <= i_upd.long_target[PC_W-1:1];
-      upd_long_slot_r   <= i_upd.long_slot;
+      upd_set_r           <= btb_set(i_upd.start[20:1]);
+      upd_tag_r           <= btb_tag(i_upd.start[34:11]);
+      upd_hit_r           <= i_upd.hit;
+      upd_way_r           <= i_upd.way;
+      upd_known_r         <= i_upd.known;
+      upd_types_r         <= i_upd.types;
+      upd_offsets_r       <= i_upd.offsets;
+      upd_long_valid_r    <= i_upd.long_valid;
+      upd_long_target_r   <= i_upd.long_target[PC_W-1:1];
+      upd_long_slot_r     <= i_upd.long_slot;
+      upd_second_valid_r  <= i_upd.second_valid;
+      upd_second_target_r <= i_upd.second_target[PC_W-1:1];
     end
   end
 
@@ -237,6 +241,8 @@ module lk_btb
   // (an older update may have installed the block since its lookup), and allocates only when no
   // way holds it. The way to write is a one-hot from the tag match of every way, so the late RAM
   // data passes one compare, a four-way priority and one AND-OR before the write enables.
+  // A second-target update merges by the same rule but never allocates, so it is dropped when
+  // no way holds its tag.
   entry_t [ BTB_WAYS-1:0] upd_old;
   logic   [ BTB_WAYS-1:0] upd_way_valid;
   logic   [ BTB_WAYS-1:0] upd_tag_match;
@@ -251,6 +257,7 @@ module lk_btb
   logic                   upd_still;
   logic                   upd_merge;
   logic                   upd_any_free;
+  logic                   upd_write;
   logic   [BTB_WAY_W-1:0] victim_r;
   entry_t                 upd_entry;
 
@@ -270,6 +277,7 @@ module lk_btb
   assign upd_free_first  = ~upd_way_valid & (upd_way_valid + BTB_WAYS'(1));
   assign upd_alloc       = upd_any_free ? upd_free_first : upd_victim;
   assign upd_sel         = upd_merge ? upd_merge_sel : upd_alloc;
+  assign upd_write       = upd_wr_r && (upd_merge || !upd_second_valid_r);
 
   always_comb begin
     upd_merge_bits = '0;
@@ -296,19 +304,22 @@ module lk_btb
       upd_entry.long_target = upd_long_target_r;
       upd_entry.long_slot   = upd_long_slot_r;
     end
+    if (upd_second_valid_r) begin
+      upd_entry.second_target = upd_second_target_r;
+    end
   end
 
   // Round-robin victim, used only when every way of the set is valid
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       victim_r <= '0;
-    end else if (upd_wr_r && !upd_merge && !upd_any_free) begin
+    end else if (upd_wr_r && !upd_second_valid_r && !upd_merge && !upd_any_free) begin
       victim_r <= victim_r + BTB_WAY_W'(1);
     end
   end
 
   // Write port: walk or update write-back
-  assign wr_en    = {BTB_WAYS{i_walk.valid}} | ({BTB_WAYS{upd_wr_r}} & upd_sel);
+  assign wr_en    = {BTB_WAYS{i_walk.valid}} | ({BTB_WAYS{upd_write}} & upd_sel);
 
   assign wr_addr  = i_walk.valid ? i_walk.row : upd_set_r;
   assign wr_entry = i_walk.valid ? '0 : upd_entry;
@@ -341,13 +352,23 @@ module lk_btb
 
   a_update_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !$isunknown(
-      {i_upd.start, i_upd.hit, i_upd.way, i_upd.known, i_upd.long_valid}
+      {i_upd.start, i_upd.hit, i_upd.way, i_upd.known, i_upd.long_valid, i_upd.second_valid}
   ))
   else $error("lk_btb: update with unknown control fields");
 
   a_update_writes_one_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> $onehot(wr_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_write |-> $onehot(wr_en))
   else $error("lk_btb: update write-back not to exactly one way");
+
+  a_second_target_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid && i_upd.second_valid |->
+      (i_upd.known == '0) && !i_upd.long_valid)
+  else $error("lk_btb: second-target update with known slots or a long target");
+
+  a_second_target_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r && upd_second_valid_r |->
+      (wr_en & ~upd_tag_match) == '0)
+  else $error("lk_btb: second-target update writes a way without its tag");
 
   // The set as the write-back leaves it holds each valid tag in one way only
   entry_t [BTB_WAYS-1:0] upd_after;
@@ -356,7 +377,7 @@ module lk_btb
   always_comb begin
     upd_after_dup = 1'b0;
     for (int w = 0; w < BTB_WAYS; w++) begin
-      upd_after[w] = upd_sel[w] ? upd_entry : upd_old[w];
+      upd_after[w] = wr_en[w] ? upd_entry : upd_old[w];
     end
     for (int a = 0; a < BTB_WAYS; a++) begin
       for (int b = a + 1; b < BTB_WAYS; b++) begin
