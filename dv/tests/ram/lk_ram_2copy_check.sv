@@ -1,9 +1,10 @@
 // Random traffic on one lk_ram_2copy, checked against an associative-array model
 
 module lk_ram_2copy_check #(
-    parameter int DEPTH  = 64,
-    parameter int WIDTH  = 32,
-    parameter int CYCLES = 3000
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32,
+    parameter int CYCLES = 3000,
+    parameter int MACRO_CHARGE_BITS = 1024
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -25,7 +26,8 @@ module lk_ram_2copy_check #(
 
   lk_ram_2copy #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO_CHARGE_BITS(MACRO_CHARGE_BITS)
   ) u_dut (
       .i_clk(i_clk),
       .i_rd_en(rd_en),

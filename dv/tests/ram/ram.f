@@ -2,4 +2,5 @@
 -f rtl/common.f
 dv/tests/ram/lk_ram_1p_check.sv
 dv/tests/ram/lk_ram_2copy_check.sv
+dv/tests/ram/lk_rf_1r1w_check.sv
 dv/tests/ram/tb_lk_ram.sv

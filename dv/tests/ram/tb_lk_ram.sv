@@ -3,8 +3,9 @@
 module tb_lk_ram;
 
   localparam int CASES_1P = 10;
-  localparam int CASES_2COPY = 3;
-  localparam int CASES = CASES_1P + CASES_2COPY;
+  localparam int CASES_2COPY = 4;
+  localparam int CASES_RF = 5;
+  localparam int CASES = CASES_1P + CASES_2COPY + CASES_RF;
   localparam int CLOCK_HALF_PERIOD = 5;
   localparam int WATCHDOG_CYCLES = 20000;
 
@@ -152,6 +153,84 @@ module tb_lk_ram;
       .o_errors(errors[12]),
       .o_checks(checks[12])
   );
+
+  // Two rows of a folded tagged table on two 256x256 macros
+  lk_ram_2copy_check #(
+      .DEPTH(512),
+      .WIDTH(150),
+      .MACRO_CHARGE_BITS(16384)
+  ) u_2copy_wide_512x150 (
+      .i_clk(clk),
+      .o_done(done[13]),
+      .o_errors(errors[13]),
+      .o_checks(checks[13])
+  );
+
+  // Register-file cases: flops, and each macro shape in width, depth and padded depth
+  lk_rf_1r1w_check #(
+      .DEPTH(32),
+      .WIDTH(64)
+  ) u_rf_flops_32x64 (
+      .i_clk(clk),
+      .o_done(done[14]),
+      .o_errors(errors[14]),
+      .o_checks(checks[14])
+  );
+
+  lk_rf_1r1w_check #(
+      .DEPTH(32),
+      .WIDTH(200)
+  ) u_rf_width_32x200 (
+      .i_clk(clk),
+      .o_done(done[15]),
+      .o_errors(errors[15]),
+      .o_checks(checks[15])
+  );
+
+  lk_rf_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(298)
+  ) u_rf_width_64x298 (
+      .i_clk(clk),
+      .o_done(done[16]),
+      .o_errors(errors[16]),
+      .o_checks(checks[16])
+  );
+
+  lk_rf_1r1w_check #(
+      .DEPTH(256),
+      .WIDTH(100)
+  ) u_rf_both_256x100 (
+      .i_clk(clk),
+      .o_done(done[17]),
+      .o_errors(errors[17]),
+      .o_checks(checks[17])
+  );
+
+  lk_rf_1r1w_check #(
+      .DEPTH(100),
+      .WIDTH(70)
+  ) u_rf_pad_100x70 (
+      .i_clk(clk),
+      .o_done(done[18]),
+      .o_errors(errors[18]),
+      .o_checks(checks[18])
+  );
+
+  // Shapes the wide cases must reach: a different pick would test another tiling
+  task automatic check_shape(input string name, input int shape, input int expected);
+    if (shape != expected) begin
+      $error("%s: macro shape %0d, expected %0d", name, shape, expected);
+    end
+  endtask
+
+  initial begin
+    check_shape("2copy 512x150", u_2copy_wide_512x150.u_dut.g_copy[0].u_ram.g_macros.SHAPE, 2);
+    check_shape("rf 32x200", u_rf_width_32x200.u_dut.g_macros.SHAPE, 1);
+    check_shape("rf 64x298", u_rf_width_64x298.u_dut.g_macros.SHAPE, 2);
+    check_shape("rf 256x100", u_rf_both_256x100.u_dut.g_macros.SHAPE, 0);
+    check_shape("rf 100x70", u_rf_pad_100x70.u_dut.g_macros.SHAPE, 0);
+  end
 
   // Results
   initial begin
