@@ -2,7 +2,8 @@
 // P1/P2 pipeline registers, the reset walk and the front-end control register.
 // A redirect is arbitrated and starts fetch in the cycle it arrives, and the
 // predictor restarts one cycle later on the history recovered by lk_hist_ghist.
-// Retired blocks go to the update queue in lk_hist_updq.
+// Each pair carries two history states, which lag the predicted stream by two
+// blocks. Retired blocks go to the update queue in lk_hist_updq.
 module lk_hist
   import lk_pkg::*;
 (
@@ -64,9 +65,6 @@ module lk_hist
 
   import lk_hist_pkg::*;
 
-  // The current build predicts one block per pair
-  localparam logic [1:0] BLOCK_MASK = 2'b01;
-
   typedef struct packed {
     logic            valid;
     pc_t             pc;
@@ -91,11 +89,12 @@ module lk_hist
   pc_t                             restart_pc_r;
   logic           [           1:0] restart_clear_r;
   p0_lookup_t                      hold_r;
-  hist_snap_t                      hold_snap_r;
+  hist_state_t    [           1:0] hold_state_r;
   p0_lookup_t                      p1_r;
-  hist_snap_t                      p1_snap_r;
+  hist_state_t    [           1:0] p1_state_r;
   p0_lookup_t                      p2_r;
-  hist_snap_t                      p2_snap_r;
+  hist_state_t    [           1:0] p2_state_r;
+  hist_state_t    [           1:0] p2_before_r;
   l0_result_t                      claim_r;
 
   // Arbitration
@@ -112,17 +111,22 @@ module lk_hist
 
   // P0
   p0_lookup_t                      candidate;
-  hist_snap_t                      candidate_snap;
+  hist_state_t    [           1:0] candidate_state;
   logic                            from_restart;
   logic                            from_l0;
   logic                            stall;
   logic                            issue;
   logic                            correct;
   logic                            l0_hit;
+  logic           [           1:0] dual_mask;
+  logic                            correct_single;
+  pc_t                             l0_from;
+  logic           [ SEL_IDX_W-1:0] l0_from_fold;
 
   // History and updates
-  hist_snap_t                      snap_cur;
-  hist_snap_t                      snap_next;
+  hist_state_t                     restart_state;
+  hist_state_t    [           1:0] p1_before;
+  hist_upd_t                       p1_pred_upd;
   logic                            window_full;
   logic                            p2_write;
   logic                            upd_issue;
@@ -140,8 +144,7 @@ module lk_hist
   assign dec_valid = i_rst_n && i_dec_redirect.valid;
   assign align_valid = i_rst_n && i_align_redirect.valid;
   assign internal = dec_valid ? i_dec_redirect : i_align_redirect;
-  assign unused_internal = ^{internal.valid, i_p2_correct.misselect, i_p2_correct.pred_start,
-                            i_p2_correct.pred_upd, i_p2_correct.sel_key, i_p2_correct.sel_upd};
+  assign unused_internal = ^{internal.valid, i_p2_correct.misselect};
 
   always_comb begin
     winner = '0;
@@ -268,7 +271,6 @@ module lk_hist
   assign o_pred_enable     = !fectl_r[FECTL_PRED_OFF];
   assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];
   assign o_dual_enable     = !fectl_r[FECTL_DUAL_OFF];
-  assign o_sel_upd         = '0;
   assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];
 
   // Reset walk over every table row
@@ -309,30 +311,52 @@ module lk_hist
   // P0 source mux: restart, P2 correction, L0 hit, held lookup
   assign correct = i_p2_correct.valid && p2_r.valid;
   assign l0_hit = i_l0.hit && p1_r.valid && o_l0_enable;
+  assign dual_mask = {o_dual_enable, 1'b1};
 
+  // The L0 pair is predicted from the last block of the pair in P1
+  assign l0_from = p1_r.blk_valid[1] ? p1_r.start[1] : p1_r.start[0];
+  assign l0_from_fold = p1_r.blk_valid[1] ? p1_state_r[1].snap.fold_idx[0][SEL_IDX_W-1:0] :
+      p1_state_r[0].snap.fold_idx[0][SEL_IDX_W-1:0];
+
+  // A correction follows B1 alone when P2 writes B1 alone (a misselect, or a
+  // pair that held only B1)
+  assign correct_single = !i_p2_pred[1].valid;
+
+  // The states of a pair that follows one block Z are those before the block
+  // before Z and before Z; after two blocks, those before each of the two
   always_comb begin
-    candidate      = '0;
-    candidate_snap = hold_snap_r;
-    from_restart   = 1'b0;
-    from_l0        = 1'b0;
+    candidate       = '0;
+    candidate_state = hold_state_r;
+    from_restart    = 1'b0;
+    from_l0         = 1'b0;
     if (restart_p0_r) begin
       candidate.valid          = 1'b1;
       candidate.blk_valid      = 2'b01;
       candidate.start[0]       = restart_pc_r;
       candidate.clear_slots[0] = restart_clear_r;
-      candidate_snap           = snap_cur;
+      candidate_state          = {restart_state, restart_state};
       from_restart             = 1'b1;
     end else if (correct) begin
-      candidate.valid     = 1'b1;
-      candidate.blk_valid = i_p2_correct.blk_valid & BLOCK_MASK;
-      candidate.start     = i_p2_correct.start;
-      candidate_snap      = snap_cur;
+      candidate.valid      = 1'b1;
+      candidate.blk_valid  = i_p2_correct.blk_valid & dual_mask;
+      candidate.start      = i_p2_correct.start;
+      candidate.pred_valid = 1'b1;
+      candidate.pred_start = i_p2_correct.pred_start;
+      candidate.pred_upd   = i_p2_correct.pred_upd;
+      candidate.sel_key    = i_p2_correct.sel_key;
+      candidate.sel_upd    = i_p2_correct.sel_upd;
+      candidate_state      = correct_single ? {p2_before_r[0], p2_state_r[1]} : p2_before_r;
     end else if (l0_hit) begin
-      candidate.valid     = 1'b1;
-      candidate.blk_valid = i_l0.pair.blk_valid & BLOCK_MASK;
-      candidate.start     = i_l0.pair.start;
-      candidate_snap      = snap_next;
-      from_l0             = 1'b1;
+      candidate.valid      = 1'b1;
+      candidate.blk_valid  = i_l0.pair.blk_valid & dual_mask;
+      candidate.start      = i_l0.pair.start;
+      candidate.pred_valid = 1'b1;
+      candidate.pred_start = l0_from;
+      candidate.pred_upd   = i_l0.pair.upd[0];
+      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold);
+      candidate.sel_upd    = i_l0.pair.upd[1];
+      candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
+      from_l0              = 1'b1;
     end else if (hold_r.valid) begin
       candidate = hold_r;
     end
@@ -346,7 +370,7 @@ module lk_hist
   always_comb begin
     o_p0       = candidate;
     o_p0.valid = issue && i_rst_n;
-    o_p0_snap  = {candidate_snap, candidate_snap};
+    for (int k = 0; k < 2; k++) o_p0_snap[k] = candidate_state[k].snap;
   end
 
   always_ff @(posedge i_clk) begin
@@ -368,7 +392,7 @@ module lk_hist
         p2_r                   <= p1_r;
         claim_r.hit            <= from_l0;
         claim_r.pair           <= i_l0.pair;
-        claim_r.pair.blk_valid <= i_l0.pair.blk_valid & BLOCK_MASK;
+        claim_r.pair.blk_valid <= i_l0.pair.blk_valid & dual_mask;
       end
     end
   end
@@ -378,9 +402,12 @@ module lk_hist
       restart_pc_r    <= o_restart.pc;
       restart_clear_r <= direct_valid ? direct.clear_slots : held_r.clear_slots;
     end
-    if (candidate.valid && !issue) hold_snap_r <= candidate_snap;
-    if (issue) p1_snap_r <= candidate_snap;
-    if (p1_r.valid) p2_snap_r <= p1_snap_r;
+    if (candidate.valid && !issue) hold_state_r <= candidate_state;
+    if (issue) p1_state_r <= candidate_state;
+    if (p1_r.valid) begin
+      p2_state_r  <= p1_state_r;
+      p2_before_r <= p1_before;
+    end
   end
 
   always_comb begin
@@ -390,7 +417,10 @@ module lk_hist
     o_p2.valid = p2_r.valid && !winner.valid && i_rst_n;
   end
 
-  assign o_p2_snap  = {p2_snap_r, p2_snap_r};
+  always_comb begin
+    for (int k = 0; k < 2; k++) o_p2_snap[k] = p2_state_r[k].snap;
+  end
+
   assign o_p2_claim = claim_r;
 
   // History, recovery entries and stack recovery
@@ -406,27 +436,34 @@ module lk_hist
     end
   end
 
+  // A restart pair claims no update before its block
+  assign p1_pred_upd = p1_r.pred_valid ? p1_r.pred_upd : '0;
+
   lk_hist_ghist u_ghist (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_rec_read         (direct_valid),
-      .i_rec_read_idx     (winner.ftq),
-      .i_recover          (recover_r),
-      .i_ftq_rd           (i_ftq_rd),
-      .o_ras_recover      (o_ras_recover),
-      .i_p2_valid         (p2_write),
-      .i_p2_pred          (i_p2_pred),
-      .i_wr_idx           (i_ftq_wr_idx),
-      .i_claim_valid      (p2_r.valid),
-      .i_claim_upd        (claim_r.pair.upd[0]),
-      .i_claim_target_bits(p1_r.start[0][2:1]),
-      .i_bad_write        (bad_write_r),
-      .i_bad_idx          (bad_idx_r),
-      .i_retired          (retired),
-      .i_retired_idx      (retired_idx),
-      .o_snap_cur         (snap_cur),
-      .o_snap_next        (snap_next),
-      .o_window_full      (window_full)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rec_read     (direct_valid),
+      .i_rec_read_idx (winner.ftq),
+      .i_recover      (recover_r),
+      .i_ftq_rd       (i_ftq_rd),
+      .o_ras_recover  (o_ras_recover),
+      .o_restart_state(restart_state),
+      .i_p1_base      (p1_state_r[1]),
+      .i_p1_pred_upd  (p1_pred_upd),
+      .i_p1_pred_bits (p1_r.start[0][2:1]),
+      .i_p1_sel_upd   (p1_r.sel_upd),
+      .i_p1_sel_bits  (p1_r.start[1][2:1]),
+      .o_p1_first     (p1_before[0]),
+      .o_p1_second    (p1_before[1]),
+      .i_p2_valid     (p2_write),
+      .i_p2_pred      (i_p2_pred),
+      .i_p2_before    (p2_before_r),
+      .i_wr_idx       (i_ftq_wr_idx),
+      .i_bad_write    (bad_write_r),
+      .i_bad_idx      (bad_idx_r),
+      .i_retired      (retired),
+      .i_retired_idx  (retired_idx),
+      .o_window_full  (window_full)
   );
 
   // Update queue: no update may hold the tables over the restart lookup
@@ -447,7 +484,8 @@ module lk_hist
       .o_busy        (upd_busy),
       .o_dir_upd     (o_dir_upd),
       .o_btb_upd     (o_btb_upd),
-      .o_ind_upd     (o_ind_upd)
+      .o_ind_upd     (o_ind_upd),
+      .o_sel_upd     (o_sel_upd)
   );
 
 `ifndef SYNTHESIS
@@ -477,9 +515,19 @@ module lk_hist
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart.valid |-> i_ftq_restart_ok)
   else $error("lk_hist: restart without a free FTQ entry");
 
-  a_single_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> (o_p0.blk_valid == 2'b01))
-  else $error("lk_hist: lookup at position 1 in the single-block build");
+  a_dual_off_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_p0.valid && !o_dual_enable) |-> !o_p0.blk_valid[1])
+  else $error("lk_hist: second block looked up with the dual-block mode off");
+
+  a_restart_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      from_restart |-> (o_p0.blk_valid == 2'b01) && !o_p0.pred_valid)
+  else $error("lk_hist: restart pair with more than the restart block");
+
+  a_first_block_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])
+  else $error("lk_hist: lookup without a first block");
 
   a_p2_write_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_pred[0].valid |-> o_p2.valid)

@@ -1,8 +1,11 @@
-// Speculative global and path history with one recovery entry per FTQ block.
-// The history advances at P2 by each predicted block's update, and the entry of
-// the block is written with the history before it. A redirect reads the entry
-// of the named block in the cycle it arrives, and in the next cycle the history
-// is restored from it and advanced by the block's corrected update.
+// Speculative global and path history. Lookup states travel with each pair;
+// in P1 we advance the pair's second state by the claimed updates of the
+// block before the pair and of its first block, which gives the exact history
+// before each of the pair's blocks. Those states index the next pair and, in
+// P2, become the blocks' recovery entries, together with the state after the
+// alternate cut. The buffer takes the bits of every block P2 writes. A redirect
+// reads its block's entry in the cycle it arrives and restores from it in the
+// next.
 module lk_hist_ghist
   import lk_pkg::*;
   import lk_hist_pkg::*;
@@ -16,74 +19,79 @@ module lk_hist_ghist
     input  hist_redirect_t i_recover,
     input  ftq_recover_t   i_ftq_rd,
     output ras_recover_t   o_ras_recover,
+    output hist_state_t    o_restart_state,
 
-    // P2 write
+    // Pair in P1: its second state and the claims behind it
+    input  hist_state_t       i_p1_base,
+    input  hist_upd_t         i_p1_pred_upd,
+    input  logic        [1:0] i_p1_pred_bits,
+    input  hist_upd_t         i_p1_sel_upd,
+    input  logic        [1:0] i_p1_sel_bits,
+    output hist_state_t       o_p1_first,
+    output hist_state_t       o_p1_second,
+
+    // P2 write, with the exact states before both blocks
     input logic              i_p2_valid,
     input pred_block_t [1:0] i_p2_pred,
+    input hist_state_t [1:0] i_p2_before,
     input ftq_idx_t          i_wr_idx,
-
-    // Next lookup after an L0 hit
-    input logic            i_claim_valid,
-    input hist_upd_t       i_claim_upd,
-    input logic      [1:0] i_claim_target_bits,
 
     // Entry of a restart that fetch delivers as a fault
     input logic     i_bad_write,
     input ftq_idx_t i_bad_idx,
 
     // Oldest block a redirect can still name
-    input logic     i_retired,
-    input ftq_idx_t i_retired_idx,
-
-    // Snapshots
-    output hist_snap_t o_snap_cur,
-    output hist_snap_t o_snap_next,
-    output logic       o_window_full
+    input  logic     i_retired,
+    input  ftq_idx_t i_retired_idx,
+    output logic     o_window_full
 );
 
-  localparam int SNAP_W = $bits(hist_snap_t);
-
   // History state
-  hist_snap_t                   snap_r;
-  logic       [  GHIST_BUF-1:0] buffer_r;
-  logic       [GHIST_PTR_W-1:0] oldest_r;
-  logic       [GHIST_PTR_W-1:0] rec_ptr_r       [FTQ_ENTRIES][2];
-  logic       [            1:0] rec_bits_r      [FTQ_ENTRIES][2];
-
-  // Recovery entry RAM, one row per FTQ entry holding both positions
-  logic                         ram_en;
-  logic                         ram_we;
-  logic       [FTQ_ENTRY_W-1:0] ram_addr;
-  hist_snap_t [            1:0] ram_wdata;
-  hist_snap_t [            1:0] ram_rdata;
+  hist_state_t                   held_r;
+  logic        [  GHIST_BUF-1:0] buffer_r;
+  logic        [GHIST_PTR_W-1:0] ptr_r;
+  logic        [GHIST_PTR_W-1:0] oldest_r;
 
   // Recovery
-  hist_snap_t                   rec_snap;
-  logic       [      SLOTS-1:0] below_mask;
-  logic                         is_after;
-  logic                         applies;
-  logic                         taken_bit;
-  logic                         named_cond;
-  logic       [            1:0] rec_target_bits;
-  hist_upd_t                    rec_upd;
-  hist_snap_t                   restored;
-  logic       [  GHIST_BUF-1:0] restored_buffer;
-  ras_op_e                      named_op;
-  slot_type_e                   named_type;
+  rec_entry_t                    rec;
+  logic                          alt_ok;
+  logic        [            1:0] exit_bits;
+  logic                          alt_use;
+  logic        [      SLOTS-1:0] below_mask;
+  logic                          is_after;
+  logic                          applies;
+  logic                          taken_bit;
+  logic                          named_cond;
+  logic        [            1:0] rec_target_bits;
+  hist_upd_t                     rec_upd;
+  hist_state_t                   general;
+  hist_state_t                   restored;
+  logic        [  GHIST_BUF-1:0] restored_buffer;
+  ras_op_e                       named_op;
+  slot_type_e                    named_type;
 
-  // P2 advance
-  hist_snap_t                   p2_snap0;
-  hist_snap_t                   p2_snap1;
-  hist_snap_t                   p2_snap2;
-  logic       [  GHIST_BUF-1:0] p2_buffer1;
-  logic       [  GHIST_BUF-1:0] p2_buffer2;
+  // P2 write
+  logic        [  GHIST_BUF-1:0] p2_buffer1;
+  logic        [  GHIST_BUF-1:0] p2_buffer2;
+  logic        [GHIST_PTR_W-1:0] p2_ptr;
+  rec_entry_t  [            1:0] p2_entry;
+  logic        [            1:0] p2_alt_ok;
+  logic        [            1:0] p2_exit_bits    [2];
+  logic                          wr_en;
+  logic        [FTQ_ENTRY_W-1:0] wr_entry;
+  logic        [            1:0] wr_pos;
+  rec_entry_t  [            1:0] wr_data;
+  logic        [            1:0] wr_alt_ok;
+  logic        [            1:0] wr_exit_bits    [2];
+  logic        [GHIST_PTR_W-1:0] retired_ptr;
 
   // Window
-  logic       [GHIST_PTR_W-1:0] window_used;
-  logic                         unused_bits;
+  logic        [GHIST_PTR_W-1:0] window_used;
+  logic                          unused_bits;
 
-  // Recovery entry of the named block
-  assign rec_snap = ram_rdata[i_recover.ftq.pos];
+  // States after the claims of the pair in P1
+  assign o_p1_first  = hist_step(i_p1_base, i_p1_pred_upd, i_p1_pred_bits, buffer_r);
+  assign o_p1_second = hist_step(o_p1_first, i_p1_sel_upd, i_p1_sel_bits, buffer_r);
 
   // Corrected update of the named block
   always_comb begin
@@ -111,8 +119,7 @@ module lk_hist_ghist
     rec_upd.nt_count = count_ones(i_ftq_rd.cond & below_mask) +
         SLOT_CNT_W'(applies && named_cond && !taken_bit);
     rec_upd.taken = applies && taken_bit;
-    rec_target_bits = is_after ? rec_bits_r[i_recover.ftq.entry][i_recover.ftq.pos] :
-        i_recover.target_bits;
+    rec_target_bits = is_after ? exit_bits : i_recover.target_bits;
 
     // Stack action of the named instruction
     if (i_recover.src != SRC_BE) named_op = i_recover.refetch ? RAS_NONE : i_recover.ras_op;
@@ -120,8 +127,16 @@ module lk_hist_ghist
     else named_op = RAS_NONE;
   end
 
-  assign restored = hist_advance(rec_snap, rec_upd, rec_target_bits, buffer_r);
-  assign restored_buffer = hist_push(buffer_r, rec_snap.ptr, rec_upd);
+  // A back-end branch at the block's last conditional, resolved the other way,
+  // takes the state precomputed at P2 and skips the count over the FTQ slots
+  assign alt_use = i_recover.valid && alt_ok && (i_recover.src == SRC_BE) &&
+      (i_recover.kind == RD_BRANCH) && (i_recover.slot == rec.alt_slot) &&
+      (i_recover.taken == rec.alt_taken) &&
+      (!i_recover.taken || (i_recover.target_bits == rec.cut.snap.phist[1:0]));
+
+  assign general = hist_step_late(rec.prior, rec_upd, rec_target_bits, buffer_r);
+  assign restored = alt_use ? rec.cut : general;
+  assign restored_buffer = hist_push(buffer_r, rec.prior.snap.ptr, rec_upd);
 
   always_comb begin
     o_ras_recover.valid = i_recover.valid;
@@ -130,100 +145,116 @@ module lk_hist_ghist
     o_ras_recover.ret_addr = i_ftq_rd.start + pc_t'({i_recover.slot, 1'b0}) + pc_t'(2);
   end
 
-  // P2 advance, position 0 then position 1
-  assign p2_snap0 = snap_r;
-  assign p2_snap1 = hist_advance(snap_r, i_p2_pred[0].upd, i_p2_pred[0].next[2:1], buffer_r);
-  assign p2_buffer1 = hist_push(buffer_r, snap_r.ptr, i_p2_pred[0].upd);
-  assign p2_snap2 = i_p2_pred[1].valid ? hist_advance(
-      p2_snap1, i_p2_pred[1].upd, i_p2_pred[1].next[2:1], p2_buffer1
-  ) : p2_snap1;
+  // State of a restart: the restored one, or the one kept for a late restart.
+  // The general correction is the latest input, so it passes the last mux only.
+  assign o_restart_state = (i_recover.valid && !alt_use) ? general : (alt_use ? rec.cut : held_r);
+
+  // P2 write: buffer bits of both blocks, and their recovery entries
+  assign p2_buffer1 = hist_push(buffer_r, i_p2_before[0].snap.ptr, i_p2_pred[0].upd);
   assign p2_buffer2 = i_p2_pred[1].valid ? hist_push(
-      p2_buffer1, p2_snap1.ptr, i_p2_pred[1].upd
+      p2_buffer1, i_p2_before[1].snap.ptr, i_p2_pred[1].upd
   ) : p2_buffer1;
 
-  // Snapshots for P0
-  assign o_snap_cur = i_recover.valid ? restored : snap_r;
-  assign o_snap_next = i_claim_valid ? hist_advance(
-      snap_r, i_claim_upd, i_claim_target_bits, buffer_r
-  ) : snap_r;
+  // Pointer after the last block written
+  always_comb begin
+    p2_ptr = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (k == 0 || i_p2_pred[k].valid) begin
+        p2_ptr = i_p2_before[k].snap.ptr + GHIST_PTR_W'(upd_len(i_p2_pred[k].upd));
+      end
+    end
+  end
 
-  assign window_used = snap_r.ptr - oldest_r;
-  assign o_window_full = int'(window_used) > HIST_WINDOW;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      p2_entry[k].prior = i_p2_before[k];
+      p2_entry[k].cut = hist_step(i_p2_before[k], i_p2_pred[k].alt.cut_upd,
+                                  i_p2_pred[k].alt.cut_next[2:1], buffer_r);
+      p2_entry[k].alt_slot = i_p2_pred[k].alt.slot;
+      p2_entry[k].alt_taken = i_p2_pred[k].alt.taken;
+      p2_alt_ok[k] = i_p2_pred[k].alt.valid;
+      p2_exit_bits[k] = i_p2_pred[k].next[2:1];
+    end
+  end
+
+  // Recovery entry writes: P2, or the placeholder of a bad restart
+  always_comb begin
+    wr_en    = i_p2_valid || i_bad_write;
+    wr_entry = i_p2_valid ? i_wr_idx.entry : i_bad_idx.entry;
+    wr_pos   = i_p2_valid ? {i_p2_pred[1].valid, 1'b1} : 2'b11;
+    for (int k = 0; k < 2; k++) begin
+      if (i_p2_valid) begin
+        wr_data[k]      = p2_entry[k];
+        wr_alt_ok[k]    = p2_alt_ok[k];
+        wr_exit_bits[k] = p2_exit_bits[k];
+      end else begin
+        wr_data[k]       = '0;
+        wr_data[k].prior = o_restart_state;
+        wr_data[k].cut   = o_restart_state;
+        wr_alt_ok[k]     = 1'b0;
+        wr_exit_bits[k]  = '0;
+      end
+    end
+  end
+
+  lk_hist_rec u_rec (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_en           (i_rec_read),
+      .i_rd_idx          (i_rec_read_idx),
+      .o_rd_entry        (rec),
+      .i_wr_en           (wr_en),
+      .i_wr_entry        (wr_entry),
+      .i_wr_pos          (wr_pos),
+      .i_wr_data         (wr_data),
+      .i_wr_alt_ok       (wr_alt_ok),
+      .i_wr_exit_bits    (wr_exit_bits),
+      .i_named_valid     (i_recover.valid),
+      .i_named_idx       (i_recover.ftq),
+      .i_named_bits_valid(rec_upd.taken && !is_after),
+      .i_named_bits      (i_recover.target_bits),
+      .o_named_alt_ok    (alt_ok),
+      .o_named_exit_bits (exit_bits),
+      .i_retired_idx     (i_retired_idx),
+      .o_retired_ptr     (retired_ptr)
+  );
 
   // History registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snap_r   <= '0;
+      held_r   <= '0;
       buffer_r <= '0;
+      ptr_r    <= '0;
     end else if (i_recover.valid) begin
-      snap_r   <= restored;
+      held_r   <= restored;
       buffer_r <= restored_buffer;
+      ptr_r    <= restored.snap.ptr;
     end else if (i_p2_valid) begin
-      snap_r   <= p2_snap2;
       buffer_r <= p2_buffer2;
-    end
-  end
-
-  // Recovery entry RAM port: the redirect read wins, and a lost placeholder
-  // write only belongs to a block that the same redirect discards.
-  always_comb begin
-    ram_en    = i_rec_read || i_p2_valid || i_bad_write;
-    ram_we    = !i_rec_read && (i_p2_valid || i_bad_write);
-    ram_addr  = i_rec_read ? i_rec_read_idx.entry : (i_p2_valid ? i_wr_idx.entry : i_bad_idx.entry);
-    ram_wdata = i_p2_valid ? {p2_snap1, p2_snap0} : {o_snap_cur, o_snap_cur};
-  end
-
-  lk_ram_1p #(
-      .DEPTH(FTQ_ENTRIES),
-      .WIDTH(2 * SNAP_W)
-  ) u_rec_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
-  );
-
-  // Pointers and exit target bits per block
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < FTQ_ENTRIES; e++) begin
-        for (int p = 0; p < 2; p++) begin
-          rec_ptr_r[e][p]  <= '0;
-          rec_bits_r[e][p] <= '0;
-        end
-      end
-    end else begin
-      if (i_p2_valid) begin
-        rec_ptr_r[i_wr_idx.entry][0]  <= p2_snap0.ptr;
-        rec_ptr_r[i_wr_idx.entry][1]  <= p2_snap1.ptr;
-        rec_bits_r[i_wr_idx.entry][0] <= i_p2_pred[0].next[2:1];
-        rec_bits_r[i_wr_idx.entry][1] <= i_p2_pred[1].next[2:1];
-      end else if (i_bad_write && !i_rec_read) begin
-        rec_ptr_r[i_bad_idx.entry][0]  <= o_snap_cur.ptr;
-        rec_ptr_r[i_bad_idx.entry][1]  <= o_snap_cur.ptr;
-        rec_bits_r[i_bad_idx.entry][0] <= '0;
-        rec_bits_r[i_bad_idx.entry][1] <= '0;
-      end
-      if (i_recover.valid && rec_upd.taken && !is_after) begin
-        rec_bits_r[i_recover.ftq.entry][i_recover.ftq.pos] <= i_recover.target_bits;
-      end
+      ptr_r    <= p2_ptr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) oldest_r <= '0;
-    else if (i_retired) oldest_r <= rec_ptr_r[i_retired_idx.entry][i_retired_idx.pos];
+    else if (i_retired) oldest_r <= retired_ptr;
   end
 
-  // Recovery rows hold both positions of an entry
-  assign unused_bits = ^{i_rec_read_idx.pos, i_wr_idx.pos, i_bad_idx.pos, i_ftq_rd.nslots};
+  assign window_used   = ptr_r - oldest_r;
+  assign o_window_full = int'(window_used) > HIST_WINDOW;
+
+  assign unused_bits   = ^{i_wr_idx.pos, i_bad_idx.pos, i_ftq_rd.nslots};
+
+  // The long tables must never reach the two blocks the buffer may still lack
+  if (TAGE_HIST_LEN[1] > RECENT_W || TAGE_HIST_LEN[2] - MAX_UPD_BITS < 2 * MAX_UPD_BITS)
+  begin : g_bad_recent
+    $error("lk_hist_ghist: RECENT_W does not cover the short tables");
+  end
 
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_recover.valid && i_p2_valid))
-  else $error("lk_hist_ghist: recovery and P2 advance in one cycle");
+  else $error("lk_hist_ghist: recovery and P2 write in one cycle");
 
   a_p2_not_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rec_read && i_p2_valid))
@@ -234,11 +265,28 @@ module lk_hist_ghist
       int'(window_used) <= GHIST_BUF - MAX_HIST_LEN)
   else $error("lk_hist_ghist: speculative history overran the recovery window");
 
-  a_update_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_valid |-> (upd_len(
-      i_p2_pred[0].upd
-  ) <= UPD_LEN_W'(MAX_UPD_BITS)))
-  else $error("lk_hist_ghist: block update longer than %0d bits", MAX_UPD_BITS);
+  a_alt_cut_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alt_use |-> (rec.cut == general))
+  else $error("lk_hist_ghist: precomputed cut differs from the corrected history");
+
+  c_alt_cut_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) alt_use);
+
+  a_second_follows_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[1].valid) |->
+      (i_p2_before[1] == hist_step(
+      i_p2_before[0], i_p2_pred[0].upd, i_p2_pred[0].next[2:1], buffer_r
+  )))
+  else $error("lk_hist_ghist: second block's state does not follow the first block's update");
+
+  for (genvar k = 0; k < 2; k++) begin : g_update_length
+    a_update_length :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[k].valid) |->
+        (upd_len(
+        i_p2_pred[k].upd
+    ) <= UPD_LEN_W'(MAX_UPD_BITS)))
+    else $error("lk_hist_ghist: block update longer than %0d bits", MAX_UPD_BITS);
+  end
 `endif
 
 endmodule
