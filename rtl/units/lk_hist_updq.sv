@@ -1,7 +1,9 @@
-// Retire update queue. Retired blocks arrive in order, up to two a cycle, and
-// each one that would change a predictor table is queued as one update. An
-// update holds the tables for two cycles (read, then write), so at most one is
-// issued every other cycle, and only when the lookup side lets it.
+// Retire update queue. Retired blocks arrive in order, up to two a cycle, and each
+// table write they need waits in that table's queue: direction, target array and
+// indirect. An update window holds the tables for two cycles (read, then write)
+// and takes the oldest write of every table at once, so writes of different
+// blocks to different tables share a window. Select writes need no window and
+// leave one a cycle.
 module lk_hist_updq
   import lk_pkg::*;
   import lk_hist_pkg::*;
@@ -25,37 +27,52 @@ module lk_hist_updq
     // Table updates
     output dir_update_t o_dir_upd,
     output btb_update_t o_btb_upd,
-    output ind_update_t o_ind_upd
+    output ind_update_t o_ind_upd,
+    output sel_write_t  o_sel_upd
 );
 
-  localparam int QUEUE_PTR_W = $clog2(UPDQ_DEPTH);
-  localparam int QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int CNT_W = $clog2(UPDQ_DEPTH) + 1;
+  localparam int SEL_DEPTH = 4;
+  localparam int SEL_CNT_W = $clog2(SEL_DEPTH) + 1;
+  localparam int SEL_DATA_W = $bits(sel_write_t);
 
-  upd_entry_t                               queue_r        [UPDQ_DEPTH];
-  logic        [QUEUE_PTR_W-1:0]            head_r;
-  logic        [QUEUE_PTR_W-1:0]            tail_r;
-  logic        [QUEUE_CNT_W-1:0]            count_r;
-  logic                                     busy_r;
-  ras_commit_t [            1:0]            commit_r;
+  logic                                    busy_r;
+  ras_commit_t [           1:0]            commit_r;
 
-  logic                                     accept;
-  upd_entry_t  [            1:0]            incoming;
-  logic        [            1:0]            needs;
-  logic        [            1:0]            push;
-  logic        [QUEUE_CNT_W-1:0]            push_count;
-  upd_entry_t                               head;
-  ras_commit_t [            1:0]            commit;
-  ras_commit_t [            1:0]            each;
-  ras_op_e     [            1:0]            commit_op;
-  slot_type_e  [            1:0][SLOTS-1:0] actual;
-  logic        [            1:0][SLOTS-1:0] executed;
-  logic        [            1:0][SLOTS-1:0] dir_changes;
-  slot_type_e  [            1:0]            exit_type;
-  logic        [            1:0]            exit_is_pred;
-  logic        [            1:0]            exit_taken;
-  logic        [            1:0]            type_changed;
-  logic        [            1:0]            known_transfer;
-  logic                                     unused_retire;
+  logic                                    accept;
+  dir_update_t [           1:0]            dir_in;
+  btb_update_t [           1:0]            btb_in;
+  ind_update_t [           1:0]            ind_in;
+  btb_update_t [           1:0]            second_in;
+  sel_write_t  [           1:0]            sel_in;
+  logic        [           1:0]            dir_push;
+  logic        [           3:0]            btb_push;
+  logic        [           1:0]            ind_push;
+  logic        [           1:0]            sel_push;
+  dir_update_t                             dir_head;
+  btb_update_t                             btb_head;
+  ind_update_t                             ind_head;
+  logic        [SEL_DATA_W-1:0]            sel_head;
+  logic        [     CNT_W-1:0]            dir_count;
+  logic        [     CNT_W-1:0]            btb_count;
+  logic        [     CNT_W-1:0]            ind_count;
+  logic        [ SEL_CNT_W-1:0]            sel_count;
+  logic                                    waiting;
+  logic                                    crowded;
+  ras_commit_t [           1:0]            commit;
+  ras_commit_t [           1:0]            each;
+  ras_op_e     [           1:0]            commit_op;
+  slot_type_e  [           1:0][SLOTS-1:0] actual;
+  logic        [           1:0][SLOTS-1:0] executed;
+  logic        [           1:0][SLOTS-1:0] dir_changes;
+  slot_type_e  [           1:0]            exit_type;
+  logic        [           1:0]            exit_is_pred;
+  logic        [           1:0]            exit_taken;
+  logic        [           1:0]            exit_indirect;
+  logic        [           1:0]            ind_wrong;
+  logic        [           1:0]            type_changed;
+  logic        [           1:0]            known_transfer;
+  logic                                    unused_retire;
 
   // A slot changes the direction tables when its direction was wrong, when its provider counter
   // is not saturated toward the outcome, or when the provider's u would move
@@ -73,14 +90,18 @@ module lk_hist_updq
     return (counter[2] != alt_taken) && ((counter[2] == outcome) ? (u != 2'd3) : (u != 2'd0));
   endfunction
 
-  // Two free places are needed to take a pair
-  assign o_retire_ready = int'(count_r) <= UPDQ_DEPTH - 2;
+  // Room for the most that two blocks can add to every queue
+  assign o_retire_ready = (int'(dir_count) <= UPDQ_DEPTH - 2) &&
+      (int'(btb_count) <= UPDQ_DEPTH - 4) && (int'(ind_count) <= UPDQ_DEPTH - 2) &&
+      (int'(sel_count) <= SEL_DEPTH - 2);
   assign accept = o_retire_ready && i_retire[0].valid;
 
   // Table writes that each retired block needs
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      incoming[k] = '0;
+      dir_in[k] = '0;
+      btb_in[k] = '0;
+      ind_in[k] = '0;
       exit_is_pred[k] = i_retire[k].pred_exit_valid &&
           (i_retire[k].pred_exit_slot == i_retire[k].exit_slot);
       exit_taken[k] = i_retire[k].exit_valid && i_retire[k].exit_taken;
@@ -95,116 +116,164 @@ module lk_hist_updq
         known_transfer[k] |= i_retire[k].known[i] && (i_retire[k].types[i] != SLOT_NONE);
       end
       exit_type[k] = actual[k][i_retire[k].exit_slot];
+      exit_indirect[k] = exit_taken[k] && (exit_type[k] inside {SLOT_ICALL, SLOT_IJUMP});
+      ind_wrong[k] = exit_indirect[k] &&
+          !(exit_is_pred[k] && (i_retire[k].pred_next == i_retire[k].next));
 
       // Direction: a conditional slot whose lookup would change a table
       for (int i = 0; i < SLOTS; i++) begin
-        incoming[k].cond[i] = executed[k][i] && is_cond(actual[k][i]);
-        incoming[k].taken[i] = exit_taken[k] && (slot_t'(i) == i_retire[k].exit_slot);
+        dir_in[k].cond[i] = executed[k][i] && is_cond(actual[k][i]);
+        dir_in[k].taken[i] = exit_taken[k] && (slot_t'(i) == i_retire[k].exit_slot);
         dir_changes[k][i] = dir_slot_changes(
           i_retire[k].pred_dir.taken[i],
           i_retire[k].pred_dir.alt_taken[i],
           i_retire[k].pred_dir.provider[i],
           i_retire[k].pred_dir.prov_ctr[i],
           i_retire[k].pred_dir.u,
-          incoming[k].taken[i]
+          dir_in[k].taken[i]
         );
       end
-      incoming[k].dir = |(incoming[k].cond & dir_changes[k]);
-      incoming[k].pred_taken = i_retire[k].pred_dir.taken;
-      incoming[k].snap = i_retire[k].snap;
+      dir_in[k].valid = |(dir_in[k].cond & dir_changes[k]);
+      dir_in[k].start = i_retire[k].start;
+      dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
+      dir_in[k].snap = i_retire[k].snap;
 
-      // Target array: a new or changed slot type, or a stored target that was wrong
-      incoming[k].btb = (!i_retire[k].btb_hit && known_transfer[k]) ||
+      // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
+      // indirect target alone writes only the indirect table.
+      btb_in[k].valid = (!i_retire[k].btb_hit && known_transfer[k]) ||
           (i_retire[k].btb_hit && type_changed[k]) ||
           (exit_taken[k] && uses_stored_target(exit_type[k]) &&
           ((exit_is_pred[k] && (i_retire[k].pred_next != i_retire[k].next)) ||
            (!exit_is_pred[k] && uses_long_target(exit_type[k]))));
-      incoming[k].start = i_retire[k].start;
-      incoming[k].btb_hit = i_retire[k].btb_hit;
-      incoming[k].btb_way = i_retire[k].btb_way;
-      incoming[k].known = i_retire[k].known;
-      incoming[k].types = i_retire[k].types;
-      incoming[k].offsets = i_retire[k].offsets;
+      btb_in[k].start = i_retire[k].start;
+      btb_in[k].hit = i_retire[k].btb_hit;
+      btb_in[k].way = i_retire[k].btb_way;
+      btb_in[k].known = i_retire[k].known;
+      btb_in[k].types = i_retire[k].types;
+      btb_in[k].offsets = i_retire[k].offsets;
+
       if (exit_taken[k] && uses_long_target(exit_type[k])) begin
-        incoming[k].long_valid  = 1'b1;
-        incoming[k].long_target = i_retire[k].next;
-        incoming[k].long_slot   = i_retire[k].exit_slot;
+        btb_in[k].long_valid  = 1'b1;
+        btb_in[k].long_target = i_retire[k].next;
+        btb_in[k].long_slot   = i_retire[k].exit_slot;
       end else begin
-        incoming[k].long_valid  = i_retire[k].long_valid;
-        incoming[k].long_target = i_retire[k].long_target;
-        incoming[k].long_slot   = i_retire[k].long_slot;
+        btb_in[k].long_valid  = i_retire[k].long_valid;
+        btb_in[k].long_target = i_retire[k].long_target;
+        btb_in[k].long_slot   = i_retire[k].long_slot;
       end
 
       // Indirect: an indirect exit that went elsewhere than predicted
-      incoming[k].ind = exit_taken[k] && (exit_type[k] inside {SLOT_ICALL, SLOT_IJUMP}) &&
-          !(exit_is_pred[k] && (i_retire[k].pred_next == i_retire[k].next));
-      incoming[k].ind_target = i_retire[k].next;
-
-      needs[k] = incoming[k].dir || incoming[k].btb || incoming[k].ind;
-      push[k] = accept && i_retire[k].valid && needs[k];
+      ind_in[k].valid = ind_wrong[k];
+      ind_in[k].start = i_retire[k].start;
+      ind_in[k].phist = i_retire[k].snap.phist;
+      ind_in[k].target = i_retire[k].next;
 
       // Stack action of the exit
       commit_op[k] = exit_taken[k] ? slot_ras_op(exit_type[k]) : RAS_NONE;
     end
-    push_count = QUEUE_CNT_W'(push[0]) + QUEUE_CNT_W'(push[1]);
   end
 
-  // Lookups win unless the queue is more than half full
-  assign head = queue_r[head_r];
-  assign o_issue = (count_r != '0) && !busy_r && !i_block &&
-      (!i_lookup_wants || (int'(count_r) > UPDQ_DEPTH / 2));
+  // Second-block targets and select entries of the block before each one
+  lk_hist_updq_pair u_pair (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_retire    (i_retire),
+      .i_accept    (accept),
+      .i_exit_type (exit_type),
+      .i_exit_taken(exit_taken),
+      .o_second    (second_in),
+      .o_sel       (sel_in)
+  );
+
+  // Pushes in retirement order, a block's second-target write for the block before it first
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      dir_push[k] = accept && i_retire[k].valid && dir_in[k].valid;
+      ind_push[k] = accept && i_retire[k].valid && ind_in[k].valid;
+      sel_push[k] = accept && i_retire[k].valid && sel_in[k].valid;
+      btb_push[2*k] = accept && i_retire[k].valid && second_in[k].valid;
+      btb_push[2*k+1] = accept && i_retire[k].valid && btb_in[k].valid;
+    end
+  end
+
+  // Lookups win unless a queue is more than half full. A window takes every queue's head.
+  assign waiting = (dir_count != '0) || (btb_count != '0) || (ind_count != '0);
+  assign crowded = (int'(dir_count) > UPDQ_DEPTH / 2) || (int'(btb_count) > UPDQ_DEPTH / 2) ||
+      (int'(ind_count) > UPDQ_DEPTH / 2);
+  assign o_issue = waiting && !busy_r && !i_block && (!i_lookup_wants || crowded);
   assign o_busy = busy_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
-      busy_r  <= 1'b0;
-    end else begin
-      busy_r <= o_issue;
-      if (o_issue) head_r <= head_r + QUEUE_PTR_W'(1);
-      tail_r  <= tail_r + QUEUE_PTR_W'(push_count);
-      count_r <= count_r + push_count - QUEUE_CNT_W'(o_issue);
-    end
+    if (!i_rst_n) busy_r <= 1'b0;
+    else busy_r <= o_issue;
   end
 
-  // Queue slots written through decoded enables, so the queue stays a bank of registers
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < UPDQ_DEPTH; s++) begin
-      if (push[0] && (tail_r == QUEUE_PTR_W'(s))) queue_r[s] <= incoming[0];
-      if (push[1] && ((tail_r + QUEUE_PTR_W'(push[0])) == QUEUE_PTR_W'(s))) begin
-        queue_r[s] <= incoming[1];
-      end
-    end
-  end
+  lk_hist_updq_fifo #(
+      .DEPTH (UPDQ_DEPTH),
+      .WIDTH ($bits(dir_update_t)),
+      .PUSHES(2)
+  ) u_dir_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dir_push),
+      .i_data (dir_in),
+      .i_pop  (o_issue && (dir_count != '0)),
+      .o_head (dir_head),
+      .o_count(dir_count)
+  );
+
+  lk_hist_updq_fifo #(
+      .DEPTH (UPDQ_DEPTH),
+      .WIDTH ($bits(btb_update_t)),
+      .PUSHES(4)
+  ) u_btb_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (btb_push),
+      .i_data ({btb_in[1], second_in[1], btb_in[0], second_in[0]}),
+      .i_pop  (o_issue && (btb_count != '0)),
+      .o_head (btb_head),
+      .o_count(btb_count)
+  );
+
+  lk_hist_updq_fifo #(
+      .DEPTH (UPDQ_DEPTH),
+      .WIDTH ($bits(ind_update_t)),
+      .PUSHES(2)
+  ) u_ind_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ind_push),
+      .i_data (ind_in),
+      .i_pop  (o_issue && (ind_count != '0)),
+      .o_head (ind_head),
+      .o_count(ind_count)
+  );
+
+  lk_hist_updq_fifo #(
+      .DEPTH (SEL_DEPTH),
+      .WIDTH (SEL_DATA_W),
+      .PUSHES(2)
+  ) u_sel_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (sel_push),
+      .i_data (sel_in),
+      .i_pop  (sel_count != '0),
+      .o_head (sel_head),
+      .o_count(sel_count)
+  );
 
   // Update ports
   always_comb begin
-    o_dir_upd.valid         = o_issue && head.dir;
-    o_dir_upd.start         = head.start;
-    o_dir_upd.cond          = head.cond;
-    o_dir_upd.taken         = head.taken;
-    o_dir_upd.snap          = head.snap;
-    o_dir_upd.pred_taken    = head.pred_taken;
-
-    o_btb_upd.valid         = o_issue && head.btb;
-    o_btb_upd.start         = head.start;
-    o_btb_upd.hit           = head.btb_hit;
-    o_btb_upd.way           = head.btb_way;
-    o_btb_upd.known         = head.known;
-    o_btb_upd.types         = head.types;
-    o_btb_upd.offsets       = head.offsets;
-    o_btb_upd.second_valid  = 1'b0;
-    o_btb_upd.second_target = '0;
-    o_btb_upd.long_valid    = head.long_valid;
-    o_btb_upd.long_target   = head.long_target;
-    o_btb_upd.long_slot     = head.long_slot;
-
-    o_ind_upd.valid         = o_issue && head.ind;
-    o_ind_upd.start         = head.start;
-    o_ind_upd.phist         = head.snap.phist;
-    o_ind_upd.target        = head.ind_target;
+    o_dir_upd       = dir_head;
+    o_dir_upd.valid = o_issue && (dir_count != '0);
+    o_btb_upd       = btb_head;
+    o_btb_upd.valid = o_issue && (btb_count != '0);
+    o_ind_upd       = ind_head;
+    o_ind_upd.valid = o_issue && (ind_count != '0);
+    o_sel_upd       = sel_write_t'(sel_head);
+    o_sel_upd.valid = sel_count != '0;
   end
 
   // Committed stack actions, packed toward port 0, one cycle after retirement
@@ -227,14 +296,9 @@ module lk_hist_updq
   assign o_retired = accept;
   assign o_retired_idx = i_retire[1].valid ? i_retire[1].ftq : i_retire[0].ftq;
 
-  assign unused_retire = ^{i_retire[0].ind_hit, i_retire[1].ind_hit, i_retire[0].pred_dir.tag_hit,
-                           i_retire[1].pred_dir.tag_hit};
+  assign unused_retire = ^{i_retire[0].pred_dir.tag_hit, i_retire[1].pred_dir.tag_hit};
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= UPDQ_DEPTH)
-  else $error("lk_hist_updq: queue overflow");
-
   a_issue_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |=> !o_issue)
   else $error("lk_hist_updq: updates issued in consecutive cycles");
