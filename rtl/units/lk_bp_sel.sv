@@ -1,9 +1,9 @@
-// Full prediction of each block in P2, L0 check and correction.
-// Both blocks of a pair are predicted by the same logic, block 1 seeing the
-// stack after block 0's action. Block 0's next start and history update are
-// checked against what the L0 claimed; on a difference or an L0 miss we send
-// FP's next start straight into the P0 mux and rewrite the L0 entry.
-// The unit holds no state.
+// Select tables and the P2 check of a pair.
+// In P1 we read the select entries of both blocks of the pair and register them
+// with the extra candidate lines into P2. In P2 both blocks are fully predicted,
+// B2 is checked against FP(B1) (misselect), the select entry of the block the
+// pair came from is written on a misselect or fill, and the next pair (C1, C2)
+// is checked against what the L0 put into P1 (override).
 module lk_bp_sel
   import lk_pkg::*;
 (
@@ -35,63 +35,455 @@ module lk_bp_sel
 );
 
   localparam int BLOCKS = 2;
+  localparam int CLAIMS = 2;
+  localparam int EXT_LINES = 4;
 
-  logic       [BLOCKS-1:0]            block_valid;
-  pc_t        [BLOCKS-1:0]            ras_top;
-  pc_t        [BLOCKS-1:0]            claim_start;
-  hist_upd_t  [BLOCKS-1:0]            claim_upd;
-  slot_type_e [BLOCKS-1:0][SLOTS-1:0] types;
-  logic       [BLOCKS-1:0]            exit_valid;
-  slot_t      [BLOCKS-1:0]            exit_slot;
-  pc_t        [BLOCKS-1:0]            next;
-  hist_upd_t  [BLOCKS-1:0]            upd;
-  ras_op_e    [BLOCKS-1:0]            ras_op;
-  pc_t        [BLOCKS-1:0]            ret_addr;
-  logic       [BLOCKS-1:0]            claim_match;
+  // Line offset of a near select code from the line of the next start
+  function automatic logic signed [2:0] line_delta(sel_code_e code, logic line);
+    logic signed [2:0] delta;
+    unique case (code)
+      SEL_PREV:  delta = -3'sd1;
+      SEL_NEXT:  delta = 3'sd1;
+      SEL_NEXT2: delta = 3'sd2;
+      default:   delta = 3'sd0;
+    endcase
+    return delta + 3'(line);
+  endfunction
+
+  // P0 reads, P1 data
+  logic       [BLOCKS-1:0] rd_valid;
+  sel_key_t   [BLOCKS-1:0] rd_key;
+  sel_entry_t [BLOCKS-1:0] rd_entry;
+  logic                    sel_hold;
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_read
+    assign rd_valid[k] = i_p0.valid && i_p0.blk_valid[k];
+    assign rd_key[k]   = sel_key_of(i_p0.start[k][22:2], i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0]);
+  end
+
+  lk_bp_sel_table u_table (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_valid(rd_valid),
+      .i_rd_key  (rd_key),
+      .o_rd_entry(rd_entry),
+      .i_write   (o_sel_write),
+      .i_upd     (i_sel_upd),
+      .i_walk    (i_walk),
+      .o_hold    (sel_hold)
+  );
+
+  // Slots inside the block and past the restart's cleared slots
+  function automatic logic [SLOTS-1:0] slot_mask(logic [PAGE_OFF_W-1:1] offset,
+                                                 logic [1:0] clear_slots);
+    logic [SLOT_CNT_W-1:0] nslots;
+    logic [SLOTS-1:0] mask;
+    nslots = (offset[PAGE_OFF_W-1:5] != '1) ? SLOT_CNT_W'(SLOTS) :
+        SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(offset[4:1]);
+    for (int i = 0; i < SLOTS; i++) begin
+      mask[i] = (SLOT_CNT_W'(i) < nslots) && (SLOT_W'(i) >= SLOT_W'(clear_slots));
+    end
+    return mask;
+  endfunction
+
+  // Lines beyond the target array's five, L-2 and L+4 to L+6, formed in P1
+  sel_entry_t [BLOCKS-1:0]                sel_r;
+  line_t      [BLOCKS-1:0][EXT_LINES-1:0] lines_ext_r;
+  logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r <= '0;
+    end else if (i_p1.valid) begin
+      for (int k = 0; k < BLOCKS; k++) begin
+        sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p1.valid) begin
+      for (int k = 0; k < BLOCKS; k++) begin
+        lines_ext_r[k][0] <= i_p1.start[k][PC_W-1:LINE_OFF_W] - LINE_W'(2);
+        lines_ext_r[k][1] <= i_p1.start[k][PC_W-1:LINE_OFF_W] + LINE_W'(4);
+        lines_ext_r[k][2] <= i_p1.start[k][PC_W-1:LINE_OFF_W] + LINE_W'(5);
+        lines_ext_r[k][3] <= i_p1.start[k][PC_W-1:LINE_OFF_W] + LINE_W'(6);
+        slot_ok_r[k]      <= slot_mask(i_p1.start[k][PAGE_OFF_W-1:1], i_p1.clear_slots[k]);
+      end
+    end
+  end
+
+  assign o_sel = sel_r;
+
+  // P2: full predictions. Block 1 sees the stack after block 0's action.
+  logic       [BLOCKS-1:0]                             block_valid;
+  pc_t        [BLOCKS-1:0]                             ras_top;
+  pc_t        [BLOCKS-1:0]                             ras_below;
+  pc_t        [BLOCKS-1:0][CLAIMS-1:0]                 claim_start;
+  hist_upd_t  [BLOCKS-1:0][CLAIMS-1:0]                 claim_upd;
+  slot_type_e [BLOCKS-1:0][ SLOTS-1:0]                 types;
+  logic       [BLOCKS-1:0]                             exit_valid;
+  slot_t      [BLOCKS-1:0]                             exit_slot;
+  pc_t        [BLOCKS-1:0]                             next;
+  hist_upd_t  [BLOCKS-1:0]                             upd;
+  ras_op_e    [BLOCKS-1:0]                             ras_op;
+  pc_t        [BLOCKS-1:0]                             ret_addr;
+  logic       [BLOCKS-1:0][ SLOTS-1:0]                 exit_hot;
+  logic       [BLOCKS-1:0][ SLOTS-1:0][LINE_OFF_W-1:0] slot_ret_low;
+  logic       [BLOCKS-1:0][ SLOTS-1:0]                 slot_ret_up;
+  pc_t        [BLOCKS-1:0]                             ras_c2;
+  logic       [BLOCKS-1:0]                             ras_top_match;
+  logic       [BLOCKS-1:0]                             ras_below_match;
+  logic       [BLOCKS-1:0]                             ras_c2_match;
+  logic       [BLOCKS-1:0]                             ret_match;
+  logic       [BLOCKS-1:0]                             c2_match;
+  pc_t        [BLOCKS-1:0]                             ras_after;
+  logic       [BLOCKS-1:0][CLAIMS-1:0]                 claim_match;
+  sel_entry_t [BLOCKS-1:0]                             code;
+  logic       [BLOCKS-1:0]                             c2_valid;
+  pc_t        [BLOCKS-1:0]                             c2;
+  alt_t       [BLOCKS-1:0]                             alt;
 
   assign block_valid = {BLOCKS{i_p2.valid}} & i_p2.blk_valid;
 
-  // Stack top seen by each block: block 1 sees block 0's action
   always_comb begin
-    ras_top[0] = i_ras_top.top[0];
+    ras_top[0]   = i_ras_top.top[0];
+    ras_below[0] = i_ras_top.top[1];
     unique case (ras_op[0])
-      RAS_PUSH, RAS_POP_PUSH: ras_top[1] = ret_addr[0];
-      RAS_POP: ras_top[1] = i_ras_top.top[1];
-      default: ras_top[1] = i_ras_top.top[0];
+      RAS_PUSH: begin
+        ras_top[1]   = ret_addr[0];
+        ras_below[1] = i_ras_top.top[0];
+      end
+      RAS_POP_PUSH: begin
+        ras_top[1]   = ret_addr[0];
+        ras_below[1] = i_ras_top.top[1];
+      end
+      RAS_POP: begin
+        ras_top[1]   = i_ras_top.top[1];
+        ras_below[1] = i_ras_top.top[2];
+      end
+      default: begin
+        ras_top[1]   = i_ras_top.top[0];
+        ras_below[1] = i_ras_top.top[1];
+      end
     endcase
   end
 
-  // Only block 0 is checked against the L0 claim until pairs are selected
-  assign claim_start[0] = i_p2_claim.pair.start[0];
-  assign claim_upd[0]   = i_p2_claim.pair.upd[0];
-  assign claim_start[1] = '0;
-  assign claim_upd[1]   = '0;
+  // Block selected after a return exit, from each entry the stack top can be.
+  // Block 1 picks by block 0's action, and block 0's return address is placed
+  // on block 0's lines, so no add follows block 0's exit.
+  pc_t  [       2:0] top_c2;
+  logic [       2:0] top_c2_match;
+  logic [LINE_W-4:0] claim_hi_inc;
+  logic [LINE_W-4:0] claim_hi_dec;
+
+  assign claim_hi_inc = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W+3] + (LINE_W - 3)'(1);
+  assign claim_hi_dec = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W+3] - (LINE_W - 3)'(1);
+
+  lk_bp_sel_c2 u_c2_top0 (
+      .i_next        (i_ras_top.top[0]),
+      .i_is_fall     (sel_r[0].code == SEL_FALL),
+      .i_delta       (line_delta(sel_r[0].code, sel_r[0].line)),
+      .i_offset      (sel_r[0].offset),
+      .i_claim       (i_p2_claim.pair.start[1]),
+      .i_claim_hi_inc(claim_hi_inc),
+      .i_claim_hi_dec(claim_hi_dec),
+      .o_c2          (top_c2[0]),
+      .o_match       (top_c2_match[0])
+  );
+
+  lk_bp_sel_c2 u_c2_top0_second (
+      .i_next        (i_ras_top.top[0]),
+      .i_is_fall     (sel_r[1].code == SEL_FALL),
+      .i_delta       (line_delta(sel_r[1].code, sel_r[1].line)),
+      .i_offset      (sel_r[1].offset),
+      .i_claim       (i_p2_claim.pair.start[1]),
+      .i_claim_hi_inc(claim_hi_inc),
+      .i_claim_hi_dec(claim_hi_dec),
+      .o_c2          (top_c2[1]),
+      .o_match       (top_c2_match[1])
+  );
+
+  lk_bp_sel_c2 u_c2_top1_second (
+      .i_next        (i_ras_top.top[1]),
+      .i_is_fall     (sel_r[1].code == SEL_FALL),
+      .i_delta       (line_delta(sel_r[1].code, sel_r[1].line)),
+      .i_offset      (sel_r[1].offset),
+      .i_claim       (i_p2_claim.pair.start[1]),
+      .i_claim_hi_inc(claim_hi_inc),
+      .i_claim_hi_dec(claim_hi_dec),
+      .o_c2          (top_c2[2]),
+      .o_match       (top_c2_match[2])
+  );
+
+  line_t [6:1] first_lines;
+  pc_t         ret_c2;
+  logic        ret_c2_match;
+
+  always_comb begin
+    for (int j = 0; j < 5; j++) first_lines[j+1] = i_btb[0].lines[j];
+    first_lines[6] = lines_ext_r[0][1];
+  end
+
+  // After a return in block 1 that pops block 0's return address, the line of
+  // the selected block is one of block 0's lines, picked by where that address
+  // lies and by block 1's code. Every slot of block 0 gets its pick and its
+  // compare with the claim beside the exit priority.
+  logic [      6:1]      claim_first_line_is;
+  logic [SLOTS-1:0][6:1] slot_ret_c2_line;
+  logic [SLOTS-1:0][5:0] slot_ret_c2_low;
+  logic [SLOTS-1:0]      slot_ret_c2_match;
+  logic [      6:1]      ret_c2_line_hot;
+  logic [      5:0]      ret_c2_low;
+
+  always_comb begin
+    for (int x = 1; x <= 6; x++) begin
+      claim_first_line_is[x] = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W] == first_lines[x];
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      logic signed [3:0] step;
+      logic upper_half;
+      logic page_end;
+      upper_half = slot_ret_low[0][i][5];
+      step = (sel_r[1].code == SEL_FALL) ? 4'(upper_half) :
+          4'(line_delta(sel_r[1].code, sel_r[1].line));
+      step = step + 4'sd2 + 4'(slot_ret_up[0][i]);
+      for (int x = 1; x <= 6; x++) slot_ret_c2_line[i][x] = step == 4'(x);
+      page_end = upper_half && (slot_ret_up[0][i] ? (first_lines[3][LINE_OFF_W-1:0] == '1) :
+          (first_lines[2][LINE_OFF_W-1:0] == '1));
+      if (sel_r[1].code != SEL_FALL) slot_ret_c2_low[i] = {sel_r[1].offset, 1'b0};
+      else slot_ret_c2_low[i] = {!upper_half, page_end ? 5'd0 : slot_ret_low[0][i][4:0]};
+      slot_ret_c2_match[i] = |(slot_ret_c2_line[i] & claim_first_line_is) &&
+          (i_p2_claim.pair.start[1][LINE_OFF_W-1:0] == slot_ret_c2_low[i]);
+    end
+  end
+
+  always_comb begin
+    line_t line;
+    ret_c2_line_hot = '0;
+    ret_c2_low = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (exit_hot[0][i]) begin
+        ret_c2_line_hot = ret_c2_line_hot | slot_ret_c2_line[i];
+        ret_c2_low = ret_c2_low | slot_ret_c2_low[i];
+      end
+    end
+    line = '0;
+    for (int x = 1; x <= 6; x++) line = line | ({LINE_W{ret_c2_line_hot[x]}} & first_lines[x]);
+    ret_c2 = {line, ret_c2_low};
+  end
+
+  assign ret_c2_match = |(exit_hot[0] & slot_ret_c2_match);
+
+  assign ras_c2[0] = top_c2[0];
+
+  always_comb begin
+    unique case (ras_op[0])
+      RAS_PUSH, RAS_POP_PUSH: ras_c2[1] = ret_c2;
+      RAS_POP: ras_c2[1] = top_c2[2];
+      default: ras_c2[1] = top_c2[1];
+    endcase
+  end
+
+  // Stack candidates against the L0's second block
+  logic [2:0] top_match;
+
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      top_match[t] = i_p2_claim.pair.start[1] == i_ras_top.top[t];
+    end
+  end
+
+
+  assign ras_top_match[0]   = top_match[0];
+  assign ras_below_match[0] = top_match[1];
+  assign ras_c2_match[0]    = top_c2_match[0];
+
+  always_comb begin
+    unique case (ras_op[0])
+      RAS_PUSH: begin
+        ras_top_match[1]   = ret_match[0];
+        ras_below_match[1] = top_match[0];
+        ras_c2_match[1]    = ret_c2_match;
+      end
+      RAS_POP_PUSH: begin
+        ras_top_match[1]   = ret_match[0];
+        ras_below_match[1] = top_match[1];
+        ras_c2_match[1]    = ret_c2_match;
+      end
+      RAS_POP: begin
+        ras_top_match[1]   = top_match[1];
+        ras_below_match[1] = top_match[2];
+        ras_c2_match[1]    = top_c2_match[2];
+      end
+      default: begin
+        ras_top_match[1]   = top_match[0];
+        ras_below_match[1] = top_match[1];
+        ras_c2_match[1]    = top_c2_match[1];
+      end
+    endcase
+  end
+
+  // Block 0 checks B2 and, when it is the last block, the L0 claim; block 1
+  // checks the L0 claim
+  assign claim_start[0][0] = i_p2.start[1];
+  assign claim_upd[0][0]   = i_p2.sel_upd;
+  assign claim_start[0][1] = i_p2_claim.pair.start[0];
+  assign claim_upd[0][1]   = i_p2_claim.pair.upd[0];
+  assign claim_start[1][0] = i_p2_claim.pair.start[0];
+  assign claim_upd[1][0]   = i_p2_claim.pair.upd[0];
+  assign claim_start[1][1] = i_p2_claim.pair.start[0];
+  assign claim_upd[1][1]   = i_p2_claim.pair.upd[0];
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_block
-    lk_bp_sel_fp u_fp (
-        .i_clk        (i_clk),
-        .i_valid      (block_valid[k]),
-        .i_start      (i_p2.start[k]),
-        .i_clear_slots(i_p2.clear_slots[k]),
-        .i_pred_enable(i_pred_enable),
-        .i_btb        (i_btb[k]),
-        .i_taken      (i_dir[k].taken),
-        .i_ind        (i_ind[k]),
-        .i_ras_top    (ras_top[k]),
-        .i_claim_start(claim_start[k]),
-        .i_claim_upd  (claim_upd[k]),
-        .o_types      (types[k]),
-        .o_exit_valid (exit_valid[k]),
-        .o_exit_slot  (exit_slot[k]),
-        .o_next       (next[k]),
-        .o_upd        (upd[k]),
-        .o_ras_op     (ras_op[k]),
-        .o_ret_addr   (ret_addr[k]),
-        .o_claim_match(claim_match[k])
+    lk_bp_sel_fp #(
+        .CLAIMS(CLAIMS)
+    ) u_fp (
+        .i_clk            (i_clk),
+        .i_valid          (block_valid[k]),
+        .i_start          (i_p2.start[k]),
+        .i_clear_slots    (i_p2.clear_slots[k]),
+        .i_slot_ok        (slot_ok_r[k]),
+        .i_pred_enable    (i_pred_enable),
+        .i_btb            (i_btb[k]),
+        .i_lines_ext      (lines_ext_r[k]),
+        .i_taken          (i_dir[k].taken),
+        .i_ind            (i_ind[k]),
+        .i_ras_top        (ras_top[k]),
+        .i_ras_below      (ras_below[k]),
+        .i_ras_c2         (ras_c2[k]),
+        .i_claim_second   (i_p2_claim.pair.start[1]),
+        .i_claim_hi_inc   (claim_hi_inc),
+        .i_claim_hi_dec   (claim_hi_dec),
+        .i_ras_top_match  (ras_top_match[k]),
+        .i_ras_below_match(ras_below_match[k]),
+        .i_ras_c2_match   (ras_c2_match[k]),
+        .i_sel            (sel_r[k]),
+        .i_dual_enable    (i_dual_enable),
+        .i_claim_start    (claim_start[k]),
+        .i_claim_upd      (claim_upd[k]),
+        .o_types          (types[k]),
+        .o_exit_valid     (exit_valid[k]),
+        .o_exit_slot      (exit_slot[k]),
+        .o_next           (next[k]),
+        .o_upd            (upd[k]),
+        .o_ras_op         (ras_op[k]),
+        .o_ret_addr       (ret_addr[k]),
+        .o_exit_hot       (exit_hot[k]),
+        .o_slot_ret_low   (slot_ret_low[k]),
+        .o_slot_ret_up    (slot_ret_up[k]),
+        .o_ras_after      (ras_after[k]),
+        .o_claim_match    (claim_match[k]),
+        .o_code           (code[k]),
+        .o_c2_valid       (c2_valid[k]),
+        .o_c2             (c2[k]),
+        .o_c2_match       (c2_match[k]),
+        .o_ret_match      (ret_match[k]),
+        .o_alt            (alt[k])
     );
+  end
 
-    // FTQ write
-    assign o_pred[k].valid = block_valid[k];
+  // Misselect, fill and the last block Z
+  logic misselect;
+  logic fill;
+  logic pair_ok;
+  logic last;
+
+  assign misselect = block_valid[1] && !claim_match[0][0];
+  assign pair_ok = block_valid[1] && claim_match[0][0];
+  assign fill = block_valid[0] && !i_p2.blk_valid[1] && i_p2.pred_valid && i_dual_enable;
+  assign last = pair_ok;
+
+  // Next pair after each block as the last one, and its check against the L0
+  // claim. The misselect check picks one at the very end.
+  p2_correct_t [BLOCKS-1:0] next_pair;
+  logic        [BLOCKS-1:0] claim_ok_by_last;
+  logic        [BLOCKS-1:0] claim_first_by_last;
+
+  assign claim_first_by_last = {claim_match[1][0], claim_match[0][1]};
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_next_pair
+    assign next_pair[k].valid = 1'b1;
+    assign next_pair[k].misselect = 1'b0;
+    assign next_pair[k].blk_valid = {c2_valid[k], 1'b1};
+    assign next_pair[k].start[0] = next[k];
+    assign next_pair[k].start[1] = c2[k];
+    assign next_pair[k].pred_start = i_p2.start[k];
+    assign next_pair[k].pred_upd = upd[k];
+    assign next_pair[k].sel_key = sel_key_of(
+        i_p2.start[k][22:2], i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0]
+    );
+    assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
+
+    assign claim_ok_by_last[k] = i_p2_claim.hit &&
+        (i_p2_claim.pair.blk_valid == {c2_valid[k], 1'b1}) && claim_first_by_last[k] &&
+        (!c2_valid[k] || (c2_match[k] && (i_p2_claim.pair.upd[1] == sel_r[k].upd)));
+  end
+
+  // Override after B1 alone or after the pair
+  logic override_first;
+  logic override_second;
+  logic override;
+  logic correct;
+
+  assign override_first = block_valid[0] && !block_valid[1] && !claim_ok_by_last[0];
+  assign override_second = pair_ok && !claim_ok_by_last[1];
+  assign override = override_first || override_second;
+  assign correct = misselect || override;
+
+  // Correction pair, predicted from Z (B1 on a misselect). Its fields are
+  // picked by the misselect check alone and mean nothing without the valid
+  // bit, which keeps the override compare off the wide mux.
+  always_comb begin
+    o_correct = pair_ok ? next_pair[1] : next_pair[0];
+    o_correct.valid = correct;
+    o_correct.misselect = misselect;
+  end
+
+  // Select write of a misselect or fill: the code of FP(B1) into the entry
+  // that chose B2
+  assign o_sel_write.valid = misselect || fill;
+  assign o_sel_write.key   = i_p2.sel_key;
+  assign o_sel_write.entry = code[0];
+
+  // L0 write: the override's pair keyed by Z, else the pair (B1, FP(B1)) keyed
+  // by the block the pair came from
+  l0_write_t [BLOCKS-1:0] override_write;
+  l0_write_t              pair_write;
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_override_write
+    assign override_write[k].valid = 1'b1;
+    assign override_write[k].key = i_p2.start[k];
+    assign override_write[k].pair.blk_valid = next_pair[k].blk_valid;
+    assign override_write[k].pair.start = next_pair[k].start;
+    assign override_write[k].pair.upd[0] = upd[k];
+    assign override_write[k].pair.upd[1] = next_pair[k].sel_upd;
+  end
+
+  assign pair_write.valid = 1'b1;
+  assign pair_write.key = i_p2.pred_start;
+  assign pair_write.pair.blk_valid = 2'b11;
+  assign pair_write.pair.start[0] = i_p2.start[0];
+  assign pair_write.pair.start[1] = next[0];
+  assign pair_write.pair.upd[0] = i_p2.pred_upd;
+  assign pair_write.pair.upd[1] = upd[0];
+
+  // Only a fill needs the override compare to pick the contents; otherwise the
+  // misselect check picks them, and the valid bit alone waits for the compare.
+  always_comb begin
+    if (fill) o_l0_write = override_first ? override_write[0] : pair_write;
+    else if (misselect) o_l0_write = pair_write;
+    else o_l0_write = pair_ok ? override_write[1] : override_write[0];
+    o_l0_write.valid = override || misselect || fill;
+  end
+
+  // FTQ write and stack actions
+  logic [BLOCKS-1:0] write_valid;
+
+  assign write_valid = {pair_ok, block_valid[0]};
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_out
+    assign o_pred[k].valid = write_valid[k];
     assign o_pred[k].start = i_p2.start[k];
     assign o_pred[k].nslots = i_btb[k].nslots;
     assign o_pred[k].exit_valid = exit_valid[k];
@@ -106,66 +498,46 @@ module lk_bp_sel
     assign o_pred[k].ind_hit = i_ind[k].hit;
     assign o_pred[k].second_target = i_btb[k].second_target;
     assign o_pred[k].snap = i_p2_snap[k];
-    assign o_pred[k].alt = '0;
+    assign o_pred[k].alt = alt[k];
 
-    // Stack action, checkpointed for every predicted block
-    assign o_ras_op[k].valid = block_valid[k];
+    assign o_ras_op[k].valid = write_valid[k];
     assign o_ras_op[k].op = ras_op[k];
     assign o_ras_op[k].ret_addr = ret_addr[k];
     assign o_ras_op[k].ftq.entry = i_ftq_wr_idx.entry;
     assign o_ras_op[k].ftq.pos = (k == 1) ? 1'b1 : i_ftq_wr_idx.pos;
   end
 
-  // L0 check of block 0
-  logic claim_ok;
-  logic correct;
-
-  assign claim_ok = i_p2_claim.hit && (i_p2_claim.pair.blk_valid == 2'b01) && claim_match[0];
-  assign correct = block_valid[0] && !claim_ok;
-
-  assign o_correct.valid = correct;
-  assign o_correct.misselect = 1'b0;
-  assign o_correct.blk_valid = 2'b01;
-  assign o_correct.start[0] = next[0];
-  assign o_correct.start[1] = '0;
-  assign o_correct.pred_start = i_p2.start[0];
-  assign o_correct.pred_upd = upd[0];
-  assign o_correct.sel_key = sel_key_of(
-      i_p2.start[0][22:2], i_p2_snap[0].fold_idx[0][SEL_IDX_W-1:0]
-  );
-  assign o_correct.sel_upd = '0;
-
-  // Select tables are not read yet
-  assign o_sel = '0;
-  assign o_sel_write = '0;
-
-  assign o_l0_write.valid = correct;
-  assign o_l0_write.key = i_p2.start[0];
-  assign o_l0_write.pair.blk_valid = 2'b01;
-  assign o_l0_write.pair.start[0] = next[0];
-  assign o_l0_write.pair.start[1] = '0;
-  assign o_l0_write.pair.upd[0] = upd[0];
-  assign o_l0_write.pair.upd[1] = '0;
-
-  // Event pulses leave from a register, one cycle after the override, to keep the P2
-  // compare off the output port
+  // Event pulses leave from registers, one cycle after the correction, to keep
+  // the P2 compare off the output port
   logic override_r;
+  logic misselect_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      override_r <= 1'b0;
+      override_r  <= 1'b0;
+      misselect_r <= 1'b0;
     end else begin
-      override_r <= correct && i_p2_claim.hit;
+      override_r  <= override;
+      misselect_r <= misselect;
     end
   end
 
   assign o_ev_override  = override_r;
-  assign o_ev_misselect = 1'b0;
+  assign o_ev_misselect = misselect_r;
 
-  logic unused_top;
-  assign unused_top = ^{i_ras_top.top[2], claim_match[1], i_p0, i_p0_snap, i_p1, i_dual_enable,
-                       i_sel_upd, i_walk, i_p2.pred_valid, i_p2.pred_start, i_p2.pred_upd,
-                       i_p2.sel_key, i_p2.sel_upd, i_p2_snap[1]};
+  // The hold request waits for a stall input of the P0 mux
+  logic unused_sel;
+  assign unused_sel = ^{
+    sel_hold,
+    ras_after,
+    code[1],
+    exit_hot[1],
+    slot_ret_low[1],
+    slot_ret_up[1],
+    ret_match[1],
+    i_p0,
+    i_p1
+  };
 
 `ifndef SYNTHESIS
   function automatic logic [SLOT_CNT_W-1:0] spec_nslots(logic [PAGE_OFF_W-1:1] offset);
@@ -178,15 +550,92 @@ module lk_bp_sel
     2'b01, 2'b11})
   else $error("lk_bp_sel: blk_valid %b in P2", i_p2.blk_valid);
 
-  a_override_is_correct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> $past(o_correct.valid))
-  else $error("lk_bp_sel: override without correction");
+  a_second_predicted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid)
+  else $error("lk_bp_sel: second block without the block it was predicted from");
 
-  a_correct_checks_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && i_p2_claim.hit &&
-      i_p2_claim.pair.blk_valid == 2'b01 |-> o_correct.valid == ((i_p2_claim.pair.start[0] != next[0]) ||
-      (i_p2_claim.pair.upd[0] != upd[0])))
+  a_correct_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(misselect && override))
+  else $error("lk_bp_sel: misselect and override at once");
+
+  a_correct_needs_p2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |-> block_valid[0])
+  else $error("lk_bp_sel: correction without a pair in P2");
+
+  a_misselect_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |->
+      (o_correct.misselect == misselect))
+  else $error("lk_bp_sel: misselect flag disagrees");
+
+  a_second_block_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred[1].valid |->
+      (block_valid[1] && !misselect && o_pred[0].valid && (i_p2.start[1] == next[0]) &&
+      (i_p2.sel_upd == upd[0])))
+  else $error("lk_bp_sel: second block written without matching FP(B1)");
+
+  a_misselect_differs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) misselect |->
+      (i_p2.start[1] != next[0]) || (i_p2.sel_upd != upd[0]))
+  else $error("lk_bp_sel: misselect although B2 matches FP(B1)");
+
+  a_sel_write_in_p2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |-> i_p2.valid)
+  else $error("lk_bp_sel: select write without a pair in P2");
+
+  a_sel_write_valid_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
+      o_sel_write.entry.valid && (o_sel_write.entry.upd == upd[0]))
+  else $error("lk_bp_sel: select write of an invalid entry");
+
+  a_l0_write_in_p2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
+      (correct || fill))
+  else $error("lk_bp_sel: L0 write without a correction or fill");
+
+  a_override_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> $past(
+      o_correct.valid && !o_correct.misselect
+  ))
+  else $error("lk_bp_sel: override event without an override");
+
+  a_misselect_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_misselect |-> $past(
+      o_correct.valid && o_correct.misselect
+  ))
+  else $error("lk_bp_sel: misselect event without a misselect");
+
+  a_claim_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+      claim_first_by_last[last] == ((i_p2_claim.pair.start[0] == next[last]) &&
+      (i_p2_claim.pair.upd[0] == upd[last])))
   else $error("lk_bp_sel: parallel claim compare disagrees with FP");
+
+  a_override_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+      override == !(i_p2_claim.hit &&
+      (i_p2_claim.pair.blk_valid == next_pair[last].blk_valid) &&
+      (i_p2_claim.pair.start[0] == next_pair[last].start[0]) &&
+      (i_p2_claim.pair.upd[0] == next_pair[last].pred_upd) && (!next_pair[last].blk_valid[1] ||
+      ((i_p2_claim.pair.start[1] == next_pair[last].start[1]) &&
+      (i_p2_claim.pair.upd[1] == next_pair[last].sel_upd)))))
+  else $error("lk_bp_sel: override disagrees with the claim compare");
+
+  a_l0_write_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {override_first, override_second, misselect}
+  ))
+  else $error("lk_bp_sel: two L0 write sources");
+
+  a_ret_c2_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] &&
+      (ras_op[0] inside {RAS_PUSH, RAS_POP_PUSH}) |->
+      ret_c2_match == (ret_c2 == i_p2_claim.pair.start[1]))
+  else $error("lk_bp_sel: parallel compare of the block after a return disagrees");
+
+  a_no_second_when_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid && !i_dual_enable |->
+      o_correct.blk_valid == 2'b01)
+  else $error("lk_bp_sel: second block while dual-block prediction is off");
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_btb_check
     a_nslots :
@@ -197,14 +646,16 @@ module lk_bp_sel
     else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, i_btb[k].nslots, i_p2.start[k]);
 
     a_fall_through :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> i_btb[k].fall_through ==
-        i_p2.start[k] + PC_W'({i_btb[k].nslots, 1'b0}))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
+        i_btb[k].fall_through == i_p2.start[k] + PC_W'({i_btb[k].nslots, 1'b0}))
     else $error("lk_bp_sel: block %0d fall-through %h", k, i_btb[k].fall_through);
 
-    a_start_line :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> i_btb[k].lines[1] ==
-        i_p2.start[k][PC_W-1:LINE_OFF_W])
-    else $error("lk_bp_sel: block %0d line L %h", k, i_btb[k].lines[1]);
+    a_lines :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
+        (i_btb[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
+        (lines_ext_r[k][0] == i_p2.start[k][PC_W-1:LINE_OFF_W] - LINE_W'(2)) &&
+        (lines_ext_r[k][1] == i_btb[k].lines[4] + LINE_W'(1)))
+    else $error("lk_bp_sel: block %0d candidate lines around %h", k, i_p2.start[k]);
   end
 `endif
 
