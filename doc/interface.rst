@@ -25,8 +25,8 @@ PCs are 40 bits inside the unit (``pc_t``). Micro-ops carry 64-bit PCs, sign-ext
 when Sv39 translation is on and zero-extended otherwise.
 
 The FTQ has 32 entries. Each holds a *pair* of blocks, position 0 and position 1. A block is named by
-``ftq_idx_t`` (entry and position). The current design predicts one block per cycle, so every entry
-holds its block at position 0 and position 1 is never valid.
+``ftq_idx_t`` (entry and position). An entry holds the blocks that P2 writes in one cycle: one
+block at position 0, or the two blocks of a pair at positions 0 and 1.
 
 Top-level ports
 ---------------
@@ -553,10 +553,19 @@ return stack entries zero.
 Updates
 ~~~~~~~
 
-Retired blocks enter the update queue in order. A block writes a table only when its actual outcome
-differs from what its lookup saw. Each write holds every predictor RAM for two cycles (read the row,
-write it back), in which no lookup is issued. Lookups win over updates unless the queue is more than
-half full, and the first lookup after a redirect always wins.
+Retired blocks enter the update queue in order, up to two a cycle. A block writes a table only when
+its actual outcome differs from what its lookup saw. The queue keeps the writes of each table
+(direction, target array, indirect) in retirement order, 16 of each at most. Writes go out in update
+windows. A window holds every predictor RAM for two cycles (read the rows, write them back), in which
+no lookup is issued, and it takes the oldest waiting write of every table at once. One window can
+therefore carry the direction write of one block and the target-array write of another. A new window
+can start in the cycle after the last one ends. Lookups win over updates unless some table has more
+than 8 writes waiting, and the first lookup after a redirect always wins. Retired blocks are taken
+(``u_hist.o_retire_ready``) while every queue has room for what two blocks can add, that is while
+at most 14 direction, 12 target-array, 14 indirect and 2 select writes are waiting.
+
+Select writes hold no RAM. They leave the queue in retirement order, one a cycle, starting in the
+cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap`` and the lookup's directions
@@ -592,24 +601,34 @@ half full, and the first lookup after a redirect always wins.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
-  the entry at the lookup's index is written with its tag and the actual target.
+  the entry at the lookup's index is written with its tag and the actual target. A wrong indirect
+  target writes only the indirect table. The target array's long target of an indirect exit, which
+  a lookup that misses the indirect table falls back on, is written only when the block writes the
+  target array for another reason (a new or changed slot type); that write carries the actual
+  target.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
   Replacement: the entry with the same key if present, else the entry named by a six-bit counter
   that advances by one on each new allocation (reset 0).
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct or indirect call or jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw
-  (``pred_second_target``), A's way is written with B's next start as its second-block target if
-  it still holds A's tag. A second-target write never allocates a way. It is a target-array update
-  with ``second_valid`` set and no known slot.
+  (``pred_second_target``), the way of A's set that holds A's tag (found as for a merge) is
+  written with B's next start as its second-block target. A second-target write never allocates a
+  way, and it is dropped when no way holds A's tag. It is a target-array update
+  with ``second_valid`` set and no known slot, and it enters the queue just ahead of B's own
+  target-array write. When both blocks that retire in one cycle ask for the same write (the same
+  A start and target), only the later one is made. A block that delivered no instruction (``nslots``
+  0 at retirement) is passed over, being neither A nor B, so the block before it stays A. The first
+  block to retire after reset has no A.
 * Select replacement: when B's alternate outcome happened (``alt_hit``: a redirect cut B at
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
   them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``. When that
   code is ``SEL_LONG``, A's second-block target is also written with ``alt.repl_next`` under the
-  rule above. After a loop exit or another branch that changed its mind, the next pair through B
-  then needs no misselect.
+  rule above. When B's actual exit calls for a second-block target write of A as well (a taken
+  long conditional at ``alt.slot``), one write is made, with B's actual next start. After a loop
+  exit or another branch that changed its mind, the next pair through B then needs no misselect.
 
 The select writes of the update queue appear on ``u_hist.o_sel_upd`` in the cycle they are made and
 are seen by every lookup issued after it.
