@@ -1,4 +1,4 @@
-// Reference model of the predictor tables: direction tables, target array, indirect table
+// Reference model of the predictor tables, the select tables and the L0
 package lk_pred_model;
   import lk_pkg::*;
 
@@ -11,7 +11,18 @@ package lk_pred_model;
   typedef struct {
     pred_block_t blk;
     bit          next_known;
+    bit          second_known;
+    bit          cut_next_known;
+    bit          repl_next_known;
   } pred_expect_t;
+
+  // Exit, next start and history update of one block for given slot directions
+  typedef struct {
+    int        exit_slot;
+    pc_t       next;
+    bit        next_known;
+    hist_upd_t upd;
+  } outcome_t;
 
   typedef struct packed {
     logic                             valid;
@@ -21,7 +32,15 @@ package lk_pred_model;
     pc_t                              long_target;
     slot_t                            long_slot;
     logic                             long_known;
+    pc_t                              second_target;
+    logic                             second_known;
   } btb_entry_t;
+
+  typedef struct packed {
+    logic     valid;
+    pc_t      key;
+    l0_pair_t pair;
+  } l0_entry_t;
 
   typedef struct packed {
     logic                 valid;
@@ -118,12 +137,125 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
+  function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap);
+    return sel_key_of(start[22:2], snap.fold_idx[0][SEL_IDX_W-1:0]);
+  endfunction
+
+  // Stack top after one block's action. Two pops in a row still leave top[0] known.
+  function automatic ras_top_t ras_after(ras_top_t top, ras_op_e op, pc_t ret_addr);
+    ras_top_t result;
+    result = top;
+    case (op)
+      RAS_PUSH: begin
+        result.top[0] = ret_addr;
+        result.top[1] = top.top[0];
+        result.top[2] = top.top[1];
+      end
+      RAS_POP: begin
+        result.top[0] = top.top[1];
+        result.top[1] = top.top[2];
+        result.top[2] = '0;
+      end
+      RAS_POP_PUSH: result.top[0] = ret_addr;
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  function automatic pc_t return_address(pred_block_t blk);
+    return blk.start + pc_t'(2 * int'(blk.exit_slot) + 2);
+  endfunction
+
+  // Select code of a full prediction, as written into a select entry
+  function automatic sel_entry_t sel_code_of(pc_t start, logic exit_valid, slot_t exit_slot,
+                                             slot_type_e exit_type, pc_t next, hist_upd_t upd);
+    sel_entry_t entry;
+    pc_t        half;
+    entry       = '0;
+    entry.valid = 1'b1;
+    entry.upd   = upd;
+    if (!exit_valid) begin
+      entry.code = SEL_FALL;
+      return entry;
+    end
+    // An indirect exit has no single block after its target: no second block
+    if (exit_type inside {SLOT_ICALL, SLOT_IJUMP}) return '0;
+    half = start + pc_t'(2 * int'(exit_slot));
+    case (exit_type)
+      SLOT_COND_PREV: entry.code = SEL_PREV;
+      SLOT_COND_SAME: entry.code = SEL_SAME;
+      SLOT_COND_NEXT: entry.code = SEL_NEXT;
+      SLOT_COND_NEXT2: entry.code = SEL_NEXT2;
+      SLOT_RET, SLOT_CORET: entry.code = SEL_RAS;
+      default: entry.code = SEL_LONG;
+    endcase
+    if (entry.code inside {SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2}) begin
+      entry.line   = half[PC_W-1:LINE_OFF_W] != start[PC_W-1:LINE_OFF_W];
+      entry.offset = next[LINE_OFF_W-1:1];
+    end
+    return entry;
+  endfunction
+
+  function automatic sel_entry_t block_sel_code(pred_block_t blk);
+    return sel_code_of(
+        blk.start,
+        blk.exit_valid,
+        blk.exit_slot,
+        blk.exit_valid ? blk.types[blk.exit_slot] : SLOT_NONE,
+        blk.next,
+        blk.upd
+    );
+  endfunction
+
+  function automatic bit is_near_code(sel_code_e code);
+    return code inside {SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2};
+  endfunction
+
+  // Line and offset only mean something for the near codes
+  function automatic bit sel_entry_same(sel_entry_t seen, sel_entry_t want);
+    if (seen.valid != want.valid) return 1'b0;
+    if (!want.valid) return 1'b1;
+    if (seen.code != want.code || seen.upd != want.upd) return 1'b0;
+    if (is_near_code(want.code) && (seen.line != want.line || seen.offset != want.offset))
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Block selected after C1 by a select entry of X. Returns whether there is one.
+  function automatic bit select_second(sel_entry_t entry, pc_t c1, logic dual_enable, logic x_hit,
+                                       pc_t x_second, bit x_second_known, ras_top_t top,
+                                       output pc_t c2, output bit known);
+    line_t line;
+    c2    = '0;
+    known = 1'b1;
+    if (!entry.valid || !dual_enable) return 1'b0;
+    line = c1[PC_W-1:LINE_OFF_W] + line_t'(entry.line);
+    case (entry.code)
+      SEL_FALL:  c2 = c1 + pc_t'(2 * block_slots(c1));
+      SEL_PREV:  c2 = {line - line_t'(1), entry.offset, 1'b0};
+      SEL_SAME:  c2 = {line, entry.offset, 1'b0};
+      SEL_NEXT:  c2 = {line + line_t'(1), entry.offset, 1'b0};
+      SEL_NEXT2: c2 = {line + line_t'(2), entry.offset, 1'b0};
+      SEL_LONG: begin
+        if (!x_hit) return 1'b0;
+        c2    = x_second;
+        known = x_second_known;
+      end
+      SEL_RAS:   c2 = top.top[0];
+      default:   return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
   class pred_tables;
     logic        [    SLOTS-1:0][1:0] base           [BASE_ENTRIES];
     tage_entry_t                      tage           [ TAGE_TABLES] [TAGE_ROWS];
     btb_entry_t                       btb            [    BTB_SETS] [ BTB_WAYS];
     ind_entry_t                       ind            [    IND_ROWS];
     logic        [BTB_WAY_W-1:0]      alloc_count;
+    sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
+    l0_entry_t                        l0             [  L0_ENTRIES];
+    logic        [          5:0]      l0_count;
 
     // Counts of applied operations
     int unsigned                      dir_updates;
@@ -132,6 +264,10 @@ package lk_pred_model;
     int unsigned                      btb_allocs;
     int unsigned                      btb_victims;
     int unsigned                      ind_updates;
+    int unsigned                      second_writes;
+    int unsigned                      second_dropped;
+    int unsigned                      sel_writes;
+    int unsigned                      l0_writes;
 
     // Tagged-table activity, per table
     int unsigned                      tage_provided  [ TAGE_TABLES];
@@ -160,6 +296,10 @@ package lk_pred_model;
       btb_allocs = 0;
       btb_victims = 0;
       ind_updates = 0;
+      second_writes = 0;
+      second_dropped = 0;
+      sel_writes = 0;
+      l0_writes = 0;
       reset();
     endfunction
 
@@ -176,6 +316,50 @@ package lk_pred_model;
       end
       for (int i = 0; i < IND_ROWS; i++) ind[i] = '0;
       alloc_count = '0;
+      for (int t = 0; t < SEL_TABLES; t++) begin
+        for (int i = 0; i < SEL_ROWS; i++) sel[t][i] = '0;
+      end
+      for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
+      l0_count = '0;
+    endfunction
+
+    // Select tables
+    function sel_entry_t read_sel(sel_key_t key);
+      return sel[key.table_id][key.row];
+    endfunction
+
+    function void apply_sel(sel_write_t wr);
+      if (!wr.valid) return;
+      sel[wr.key.table_id][wr.key.row] = wr.entry;
+      sel_writes++;
+    endfunction
+
+    // L0: the entry with the key, else the next one the counter names
+    function l0_result_t read_l0(pc_t key);
+      l0_result_t result;
+      result = '0;
+      foreach (l0[i]) begin
+        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1]) begin
+          result.hit  = 1'b1;
+          result.pair = l0[i].pair;
+        end
+      end
+      return result;
+    endfunction
+
+    function void apply_l0(l0_write_t wr);
+      int slot;
+      if (!wr.valid) return;
+      slot = -1;
+      foreach (l0[i]) if (l0[i].valid && l0[i].key[PC_W-1:1] == wr.key[PC_W-1:1]) slot = i;
+      if (slot < 0) begin
+        slot = int'(l0_count);
+        l0_count = l0_count + 1'b1;
+      end
+      l0[slot].valid = 1'b1;
+      l0[slot].key   = wr.key;
+      l0[slot].pair  = wr.pair;
+      l0_writes++;
     endfunction
 
     // Direction tables
@@ -314,6 +498,7 @@ package lk_pred_model;
       if (!upd.valid) return;
       set = btb_set(upd.start);
       tag = btb_tag(upd.start);
+      if (upd.second_valid) second_writes++;
 
       way = -1;
       if (upd.hit && btb[set][upd.way].valid && btb[set][upd.way].tag == tag) begin
@@ -338,8 +523,18 @@ package lk_pred_model;
           entry.long_slot   = upd.long_slot;
           entry.long_known  = 1'b1;
         end
+        if (upd.second_valid) begin
+          entry.second_target = upd.second_target;
+          entry.second_known  = 1'b1;
+        end
         btb[set][way] = entry;
         btb_merges++;
+        return;
+      end
+
+      // A second-target write alone never allocates
+      if (upd.second_valid && upd.known == '0 && !upd.long_valid) begin
+        second_dropped++;
         return;
       end
 
@@ -363,6 +558,10 @@ package lk_pred_model;
         entry.long_target = upd.long_target;
         entry.long_slot   = upd.long_slot;
         entry.long_known  = 1'b1;
+      end
+      if (upd.second_valid) begin
+        entry.second_target = upd.second_target;
+        entry.second_known  = 1'b1;
       end
       btb[set][way] = entry;
       btb_allocs++;
@@ -393,6 +592,45 @@ package lk_pred_model;
       ind_updates++;
     endfunction
 
+    // Exit, next start and update of a block whose slot types and directions are given, with
+    // the direction of one slot replaced (flip_slot < 0 for none)
+    function outcome_t resolve(pc_t start, int unsigned nslots, slot_type_e types[SLOTS],
+                               logic [SLOTS-1:0] taken, int flip_slot, logic flip_taken,
+                               btb_entry_t entry, logic ind_hit, pc_t ind_target,
+                               ras_top_t ras_top);
+      outcome_t result;
+      int       nt_count;
+      bit       known;
+      result.exit_slot = -1;
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        logic dir_taken;
+        dir_taken = (s == flip_slot) ? flip_taken : taken[s];
+        if (is_uncond(types[s]) || (is_cond(types[s]) && dir_taken)) result.exit_slot = s;
+      end
+      nt_count = 0;
+      for (int s = 0; s < ((result.exit_slot >= 0) ? result.exit_slot : int'(nslots)); s++) begin
+        if (is_cond(types[s])) nt_count++;
+      end
+      result.next = start + pc_t'(2 * nslots);
+      result.next_known = 1'b1;
+      if (result.exit_slot >= 0) begin
+        result.next = exit_target(
+            start,
+            result.exit_slot,
+            types[result.exit_slot],
+            entry,
+            ind_hit,
+            ind_target,
+            ras_top,
+            known
+        );
+        result.next_known = known;
+      end
+      result.upd.nt_count = SLOT_CNT_W'(nt_count);
+      result.upd.taken = (result.exit_slot >= 0);
+      return result;
+    endfunction
+
     // Full prediction of one block
     function pred_expect_t lookup(pc_t start, hist_snap_t snap, logic [1:0] clear_slots,
                                   logic pred_enable, ras_top_t ras_top);
@@ -404,10 +642,12 @@ package lk_pred_model;
       btb_entry_t                   entry;
       int                           hit_way;
       int unsigned                  nslots;
-      int                           exit_slot;
-      int unsigned                  nt_count;
-      pc_t                          target;
-      bit                           target_known;
+      slot_type_e                   types     [SLOTS];
+      outcome_t                     fp;
+      outcome_t                     flipped;
+      int                           last_cond;
+      int                           below;
+      bit                           known;
 
       nslots = block_slots(start);
       set = btb_set(start);
@@ -428,47 +668,93 @@ package lk_pred_model;
       blk.btb_way = (hit_way >= 0) ? BTB_WAY_W'(hit_way) : '0;
       blk.ind_hit = ind[ind_idx].valid && ind[ind_idx].tag == ind_tag(start, snap.phist);
       blk.snap = snap;
+      blk.second_target = entry.second_target;
 
       // Slot types as used
       for (int s = 0; s < SLOTS; s++) begin
-        blk.types[s] = SLOT_NONE;
+        types[s] = SLOT_NONE;
         if (pred_enable && hit_way >= 0 && s < int'(nslots) && s >= int'(clear_slots))
-          blk.types[s] = entry.types[s];
+          types[s] = entry.types[s];
+        blk.types[s] = types[s];
       end
 
-      // Exit: lowest taken slot
-      exit_slot = -1;
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (is_uncond(blk.types[s]) || (is_cond(blk.types[s]) && blk.dir.taken[s])) exit_slot = s;
-      end
-      nt_count = 0;
-      for (int s = 0; s < ((exit_slot >= 0) ? exit_slot : int'(nslots)); s++) begin
-        if (is_cond(blk.types[s])) nt_count++;
-      end
-
-      target = start + pc_t'(2 * nslots);
-      target_known = 1'b1;
-      if (exit_slot >= 0) begin
+      fp = resolve(
+          start,
+          nslots,
+          types,
+          blk.dir.taken,
+          -1,
+          1'b0,
+          entry,
+          blk.ind_hit,
+          ind[ind_idx].target,
+          ras_top
+      );
+      if (fp.exit_slot >= 0) begin
         blk.exit_valid = 1'b1;
-        blk.exit_slot = slot_t'(exit_slot);
-        target = exit_target(
+        blk.exit_slot = slot_t'(fp.exit_slot);
+        blk.ras_op = slot_ras_op(types[fp.exit_slot]);
+      end
+      blk.next = fp.next;
+      blk.upd = fp.upd;
+      result.next_known = fp.next_known;
+      result.second_known = (hit_way >= 0) && entry.second_known;
+
+      // Alternate outcome of the last conditional at or below the exit
+      last_cond = -1;
+      for (int s = 0; s <= ((fp.exit_slot >= 0) ? fp.exit_slot : int'(nslots) - 1); s++) begin
+        if (is_cond(types[s])) last_cond = s;
+      end
+      result.cut_next_known  = 1'b1;
+      result.repl_next_known = 1'b1;
+      if (last_cond >= 0) begin
+        below = 0;
+        for (int s = 0; s < last_cond; s++) if (is_cond(types[s])) below++;
+        blk.alt.valid = 1'b1;
+        blk.alt.slot = slot_t'(last_cond);
+        blk.alt.taken = !blk.dir.taken[last_cond];
+        blk.alt.cut_upd.nt_count = SLOT_CNT_W'(below + (blk.alt.taken ? 0 : 1));
+        blk.alt.cut_upd.taken = blk.alt.taken;
+        if (blk.alt.taken) begin
+          blk.alt.cut_next = exit_target(
+              start,
+              last_cond,
+              types[last_cond],
+              entry,
+              blk.ind_hit,
+              ind[ind_idx].target,
+              ras_top,
+              known
+          );
+          result.cut_next_known = known;
+        end else begin
+          blk.alt.cut_next = start + pc_t'(2 * last_cond + 2);
+        end
+        flipped = resolve(
             start,
-            exit_slot,
-            blk.types[exit_slot],
+            nslots,
+            types,
+            blk.dir.taken,
+            last_cond,
+            blk.alt.taken,
             entry,
             blk.ind_hit,
             ind[ind_idx].target,
-            ras_top,
-            target_known
+            ras_top
         );
-        blk.ras_op = slot_ras_op(blk.types[exit_slot]);
+        blk.alt.repl = sel_code_of(
+            start,
+            flipped.exit_slot >= 0,
+            slot_t'((flipped.exit_slot >= 0) ? flipped.exit_slot : 0),
+            (flipped.exit_slot >= 0) ? types[flipped.exit_slot] : SLOT_NONE,
+            flipped.next,
+            flipped.upd
+        );
+        blk.alt.repl_next = flipped.next;
+        result.repl_next_known = flipped.next_known;
       end
-      blk.next = target;
-      blk.upd.nt_count = SLOT_CNT_W'(nt_count);
-      blk.upd.taken = (exit_slot >= 0);
 
       result.blk = blk;
-      result.next_known = target_known;
       return result;
     endfunction
 

@@ -1,4 +1,4 @@
-// Checks every block written into the FTQ against the predictor reference model
+// Checks every pair in P2 and every block written into the FTQ against the predictor reference model
 module lk_pred_monitor
   import lk_pkg::*;
   import lk_pred_model::*;
@@ -10,14 +10,20 @@ module lk_pred_monitor
     input pred_block_t [          1:0] i_p2_pred,
     input ftq_idx_t                    i_wr_idx,
     input p0_lookup_t                  i_p2,
-    input hist_snap_t                  i_p2_snap,
+    input hist_snap_t  [          1:0] i_p2_snap,
     input logic                        i_pred_enable,
+    input logic                        i_l0_enable,
+    input logic                        i_dual_enable,
     input ras_top_t                    i_ras_top,
     input redirect_t                   i_redirect,
     input dir_update_t                 i_dir_upd,
     input btb_update_t                 i_btb_upd,
     input ind_update_t                 i_ind_upd,
     input l0_write_t                   i_l0_write,
+    input sel_entry_t  [          1:0] i_sel,
+    input p2_correct_t                 i_correct,
+    input sel_write_t                  i_sel_write,
+    input sel_write_t                  i_sel_upd,
     // Global history of the committed path up to the last back-end redirect, newest bit 0
     input logic        [GHIST_BUF-1:0] i_commit_ghist
 );
@@ -25,6 +31,29 @@ module lk_pred_monitor
   // An update read at t writes at t+1 and is seen by lookups from t+2. A block in P2 at c was
   // looked up at c-2, so it sees updates that started at c-4 or earlier.
   localparam int UPDATE_SEEN_AFTER = 4;
+
+  // A select write at t is seen by lookups issued from t+1, which reach P2 at t+3. An L0 write
+  // at t is seen by the L0 read in P1 from t+1, which P2 checks at t+2.
+  localparam int SEL_SEEN_AFTER = 3;
+  localparam int L0_SEEN_AFTER = 2;
+
+  // Of the global history only the newest bits the longest fold covers matter
+  localparam int LAG_SEARCH_MAX = SLOTS + 1;
+
+  typedef struct {
+    longint     cycle;
+    sel_write_t wr;
+  } sel_rec_t;
+
+  typedef struct {
+    longint    cycle;
+    l0_write_t wr;
+  } l0_rec_t;
+
+  typedef struct packed {
+    logic [GHIST_BUF-1:0] ghist;
+    logic [PHIST_W-1:0]   phist;
+  } raw_hist_t;
 
   typedef struct {
     longint      cycle;
@@ -47,7 +76,10 @@ module lk_pred_monitor
   localparam int WRITTEN_KEEP = 16384;
 
   pred_tables        model;
-  written_t          written           [$];
+  bit                trace;
+  int                print_max;
+  int unsigned       pair_kinds        [string];
+  written_t          written           [         $];
   longint            write_seq;
   bit                fold_armed;
   longint            fold_armed_cycle;
@@ -57,7 +89,7 @@ module lk_pred_monitor
   int unsigned       dir_issue_errors;
   int unsigned       dir_unmatched;
   int unsigned       dir_later_match;
-  update_rec_t       pending           [$];
+  update_rec_t       pending           [         $];
   longint            cycle;
   logic        [2:0] update_history;
   int unsigned       compares;
@@ -68,15 +100,53 @@ module lk_pred_monitor
   int unsigned       same_row;
   int unsigned       update_cycles;
   int unsigned       l0_checks;
-  int unsigned       l0_from_ftq;
-  int unsigned       l0_from_model;
-  int unsigned       l0_next_unchecked;
   int unsigned       l0_mismatches;
-  pc_t               recent_start      [$];
+  pc_t               recent_start      [         $];
   int unsigned       field_mismatches  [string];
+
+  // Select and L0 writes waiting until lookups can see them
+  sel_rec_t          sel_pending       [         $];
+  l0_rec_t           l0_pending        [         $];
+  logic              l0_enable_p1;
+  logic              dual_enable_p1;
+  l0_result_t        last_claim;
+
+  // Pairs in P2
+  int unsigned       pairs;
+  int unsigned       pair_mismatches;
+  int unsigned       second_blocks;
+  int unsigned       misselects;
+  int unsigned       fills;
+  int unsigned       overrides;
+  int unsigned       sel_checks;
+  int unsigned       sel_write_checks;
+  int unsigned       correct_checks;
+  int unsigned       second_unknown;
+  int unsigned       decisions_adopted;
+  int unsigned       stray_writes;
+  int unsigned       alt_checks;
+
+  // Two-block lag of the lookup history over the predicted stream since the last restart
+  raw_hist_t         stream_hist       [         $];
+  int                stream_base;
+  int                stream_n;
+  bit                stream_seeded;
+  bit                restart_pending;
+  bit                restart_be;
+  ftq_idx_t          restart_named;
+  raw_hist_t         hist_before       [FTQ_BLOCKS];
+  bit                hist_before_valid [FTQ_BLOCKS];
+  int unsigned       lag_checks;
+  int unsigned       lag_mismatches;
+  int unsigned       lag_unseeded;
+  int unsigned       lag_restores;
+  int unsigned       lag_restore_fails;
 
   initial begin
     model = new();
+    trace = $test$plusargs("PRED_TRACE");
+    print_max = PRINT_MAX;
+    void'($value$plusargs("PRED_PRINT=%d", print_max));
     cycle = 0;
     update_history = '0;
     compares = 0;
@@ -87,9 +157,6 @@ module lk_pred_monitor
     same_row = 0;
     update_cycles = 0;
     l0_checks = 0;
-    l0_from_ftq = 0;
-    l0_from_model = 0;
-    l0_next_unchecked = 0;
     l0_mismatches = 0;
     write_seq = 0;
     fold_armed = 1'b1;
@@ -100,6 +167,28 @@ module lk_pred_monitor
     dir_issue_errors = 0;
     dir_unmatched = 0;
     dir_later_match = 0;
+    pairs = 0;
+    pair_mismatches = 0;
+    second_blocks = 0;
+    misselects = 0;
+    fills = 0;
+    overrides = 0;
+    sel_checks = 0;
+    sel_write_checks = 0;
+    correct_checks = 0;
+    second_unknown = 0;
+    decisions_adopted = 0;
+    stray_writes = 0;
+    alt_checks = 0;
+    lag_checks = 0;
+    lag_mismatches = 0;
+    lag_unseeded = 0;
+    lag_restores = 0;
+    lag_restore_fails = 0;
+    l0_enable_p1 = 1'b0;
+    dual_enable_p1 = 1'b0;
+    last_claim = '0;
+    stream_reset();
   end
 
   function automatic string show(pred_block_t blk);
@@ -138,7 +227,36 @@ module lk_pred_monitor
     for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d", blk.dir.provider[s])};
     text = {text, " prov_ctr="};
     for (int s = 0; s < SLOTS; s++) text = {text, $sformatf("%0d", blk.dir.prov_ctr[s])};
+    text = {
+      text,
+      $sformatf(
+          "\n        second=%h alt=%0b/%0d/%0b cut=%0d/%0b %h repl=%s",
+          blk.second_target,
+          blk.alt.valid,
+          blk.alt.slot,
+          blk.alt.taken,
+          blk.alt.cut_upd.nt_count,
+          blk.alt.cut_upd.taken,
+          blk.alt.cut_next,
+          show_sel(
+              blk.alt.repl
+          )
+      ),
+      $sformatf(" %h", blk.alt.repl_next)
+    };
     return text;
+  endfunction
+
+  function automatic string show_sel(sel_entry_t entry);
+    return $sformatf(
+        "%0b/%s/%0b/%0d/%0d/%0b",
+        entry.valid,
+        entry.code.name(),
+        entry.line,
+        entry.offset,
+        entry.upd.nt_count,
+        entry.upd.taken
+    );
   endfunction
 
   function automatic void split_fields(string text, ref string fields[$]);
@@ -174,7 +292,22 @@ module lk_pred_monitor
     if (seen.btb_hit != exp.btb_hit) diff = {diff, " btb_hit"};
     if (exp.btb_hit && seen.btb_way != exp.btb_way) diff = {diff, " btb_way"};
     if (seen.ind_hit != exp.ind_hit) diff = {diff, " ind_hit"};
-    field_checks += 17;
+    if (exp.btb_hit && want.second_known && seen.second_target != exp.second_target)
+      diff = {diff, " second_target"};
+    if (seen.snap != i_p2_snap[k]) diff = {diff, " snap_vs_p2"};
+    if (seen.alt.valid != exp.alt.valid) diff = {diff, " alt.valid"};
+    if (exp.alt.valid) begin
+      if (seen.alt.slot != exp.alt.slot) diff = {diff, " alt.slot"};
+      if (seen.alt.taken != exp.alt.taken) diff = {diff, " alt.taken"};
+      if (seen.alt.cut_upd != exp.alt.cut_upd) diff = {diff, " alt.cut_upd"};
+      if (want.cut_next_known && seen.alt.cut_next != exp.alt.cut_next)
+        diff = {diff, " alt.cut_next"};
+      if (!sel_entry_same(seen.alt.repl, exp.alt.repl)) diff = {diff, " alt.repl"};
+      if (want.repl_next_known && seen.alt.repl_next != exp.alt.repl_next)
+        diff = {diff, " alt.repl_next"};
+      alt_checks++;
+    end
+    field_checks += 20;
     model.count_providers(exp);
     compares++;
     if (!want.next_known) next_unknown++;
@@ -183,7 +316,7 @@ module lk_pred_monitor
       mismatches++;
       split_fields(diff, fields);
       foreach (fields[i]) field_mismatches[fields[i]]++;
-      if (mismatches <= PRINT_MAX) begin
+      if (mismatches <= print_max) begin
         $display("[pred_mon] cycle %0d block %0d mismatch in:%s", cycle, k, diff);
         $display("  seen:   %s", show(seen));
         $display("  model:  %s", show(exp));
@@ -195,65 +328,389 @@ module lk_pred_monitor
     end
   endfunction
 
-  // An L0 write must hold the pair that follows its key: the key's own next start and history
-  // update. The block written into the FTQ in the same cycle gives them when it is the key,
-  // otherwise the model's prediction of the block in P2 with the P2 snapshot. That snapshot is
-  // not an observation point, so a next start from the indirect table is left unchecked there.
-  function automatic void check_l0_write(l0_write_t wr);
-    pc_t          want_next;
-    hist_upd_t    want_upd;
-    bit           next_known;
-    string        source;
-    string        diff;
-    pred_expect_t model_pred;
-    if (!wr.valid) return;
-    diff = "";
-    if (i_p2_pred[0].valid && i_p2_pred[0].start[PC_W-1:1] == wr.key[PC_W-1:1]) begin
-      want_next  = i_p2_pred[0].next;
-      want_upd   = i_p2_pred[0].upd;
-      next_known = 1'b1;
-      source     = "FTQ write";
-      l0_from_ftq++;
-    end else if (i_p2.valid && i_p2.blk_valid[0] && i_p2.start[0][PC_W-1:1] == wr.key[PC_W-1:1]) begin
-      model_pred =
-          model.lookup(i_p2.start[0], i_p2_snap, i_p2.clear_slots[0], i_pred_enable, i_ras_top);
-      want_next = model_pred.blk.next;
-      want_upd = model_pred.blk.upd;
-      next_known = model_pred.next_known &&
-          !(model_pred.blk.exit_valid && model_pred.blk.types[model_pred.blk.exit_slot]
-            inside {SLOT_ICALL, SLOT_IJUMP});
-      source = "model";
-      l0_from_model++;
-      if (!next_known) l0_next_unchecked++;
-    end else begin
-      want_next  = '0;
-      want_upd   = '0;
-      next_known = 1'b0;
-      source     = "none";
-      diff       = " key";
+  function automatic void pair_error(string kind, string what, string diff);
+    pair_mismatches++;
+    pair_kinds[kind]++;
+    if (pair_mismatches <= print_max) begin
+      $display("[pred_mon] cycle %0d %s mismatch in:%s", cycle, what, diff);
+      $display(
+          "  pair: valid %0b blk_valid %b start %h %h pred %0b %h upd %0d/%0b key %0d/%0d sel_upd %0d/%0b",
+          i_p2.valid, i_p2.blk_valid, i_p2.start[0], i_p2.start[1], i_p2.pred_valid,
+          i_p2.pred_start, i_p2.pred_upd.nt_count, i_p2.pred_upd.taken, i_p2.sel_key.table_id,
+          i_p2.sel_key.row, i_p2.sel_upd.nt_count, i_p2.sel_upd.taken);
+      $display(
+          "  seen correct: %0b ms %0b blk_valid %b start %h %h pred %h upd %0d/%0b key %0d/%0d sel_upd %0d/%0b",
+          i_correct.valid, i_correct.misselect, i_correct.blk_valid, i_correct.start[0],
+          i_correct.start[1], i_correct.pred_start, i_correct.pred_upd.nt_count,
+          i_correct.pred_upd.taken, i_correct.sel_key.table_id, i_correct.sel_key.row,
+          i_correct.sel_upd.nt_count, i_correct.sel_upd.taken);
+      $display("  model claim: hit %0b %b %h %h upd %0d/%0b %0d/%0b", last_claim.hit,
+               last_claim.pair.blk_valid, last_claim.pair.start[0], last_claim.pair.start[1],
+               last_claim.pair.upd[0].nt_count, last_claim.pair.upd[0].taken,
+               last_claim.pair.upd[1].nt_count, last_claim.pair.upd[1].taken);
+      $display("  seen select write %0b %0d/%0d %s, L0 write %0b key %h %b %h %h",
+               i_sel_write.valid, i_sel_write.key.table_id, i_sel_write.key.row, show_sel(
+               i_sel_write.entry), i_l0_write.valid, i_l0_write.key, i_l0_write.pair.blk_valid,
+               i_l0_write.pair.start[0], i_l0_write.pair.start[1]);
     end
-    if (wr.pair.blk_valid != 2'b01) diff = {diff, " blk_valid"};
-    if (next_known && wr.pair.start[0] != want_next) diff = {diff, " start[0]"};
-    if (source != "none" && wr.pair.upd[0] != want_upd) diff = {diff, " upd[0]"};
-    l0_checks++;
+    $error("[pred_mon] %s differs from the model", what);
+  endfunction
+
+  // Correction pair: fields beyond the first block only count with a second block
+  function automatic string correct_diff(p2_correct_t seen, p2_correct_t want, bit start1_known);
+    string diff;
+    diff = "";
+    if (seen.valid != want.valid) return " valid";
+    if (!want.valid) return "";
+    if (seen.misselect != want.misselect) diff = {diff, " misselect"};
+    if (seen.blk_valid != want.blk_valid) diff = {diff, " blk_valid"};
+    if (seen.start[0] != want.start[0]) diff = {diff, " start[0]"};
+    if (want.blk_valid[1] && start1_known && seen.start[1] != want.start[1])
+      diff = {diff, " start[1]"};
+    if (seen.pred_start != want.pred_start) diff = {diff, " pred_start"};
+    if (seen.pred_upd != want.pred_upd) diff = {diff, " pred_upd"};
+    if (seen.sel_key != want.sel_key) diff = {diff, " sel_key"};
+    if (want.blk_valid[1] && seen.sel_upd != want.sel_upd) diff = {diff, " sel_upd"};
+    return diff;
+  endfunction
+
+  function automatic string l0_diff(l0_write_t seen, l0_write_t want, bit start1_known);
+    string diff;
+    diff = "";
+    if (seen.valid != want.valid) return " valid";
+    if (!want.valid) return "";
+    if (seen.key[PC_W-1:1] != want.key[PC_W-1:1]) diff = {diff, " key"};
+    if (seen.pair.blk_valid != want.pair.blk_valid) diff = {diff, " blk_valid"};
+    if (seen.pair.start[0] != want.pair.start[0]) diff = {diff, " start[0]"};
+    if (seen.pair.upd[0] != want.pair.upd[0]) diff = {diff, " upd[0]"};
+    if (want.pair.blk_valid[1] && start1_known && seen.pair.start[1] != want.pair.start[1])
+      diff = {diff, " start[1]"};
+    if (want.pair.blk_valid[1] && seen.pair.upd[1] != want.pair.upd[1]) diff = {diff, " upd[1]"};
+    return diff;
+  endfunction
+
+  // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
+  // misselect, fill and override decisions with the correction pair, the select write and the
+  // L0 write
+  function automatic void check_pair();
+    pred_expect_t fp           [2];
+    sel_entry_t   entry        [2];
+    pc_t          next         [2];
+    ras_top_t     top_after    [2];
+    bit           second;
+    bit           misselect;
+    bit           fill;
+    bit           override;
+    bit           c2_valid;
+    bit           c2_known;
+    pc_t          c2;
+    int           last;
+    l0_result_t   claim;
+    p2_correct_t  want_correct;
+    sel_write_t   want_sel;
+    l0_write_t    want_l0;
+    string        diff;
+
+    pairs++;
+    second = i_p2.valid && i_p2.blk_valid[1];
+    if (!i_p2.valid || !i_p2.blk_valid[0]) pair_error("pair", "pair in P2", " not valid");
+
+    // Select entries as read in P1
+    for (int k = 0; k < 2; k++) begin
+      sel_key_t key;
+      key = block_sel_key(i_p2.start[k], i_p2_snap[k]);
+      entry[k] = model.read_sel(key);
+      if (k == 0 || second) begin
+        sel_checks++;
+        if (!sel_entry_same(i_sel[k], entry[k]))
+          pair_error($sformatf("o_sel[%0d]", k), $sformatf(
+                     "select entry %0d/%0d of block %0d (%s, model %s)",
+                     key.table_id,
+                     key.row,
+                     k,
+                     show_sel(
+                         i_sel[k]
+                     ),
+                     show_sel(
+                         entry[k]
+                     )
+                     ), " o_sel");
+      end
+    end
+
+    // B1, and whether B2 was chosen right
+    fp[0] =
+        model.lookup(i_p2.start[0], i_p2_snap[0], i_p2.clear_slots[0], i_pred_enable, i_ras_top);
+    next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
+    top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
+    check_block(0, i_p2_pred[0], fp[0]);
+    misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
+    if (second) second_blocks++;
+    if (misselect) misselects++;
+    if (i_p2_pred[1].valid != (second && !misselect))
+      pair_error("second written", "second block written", $sformatf(
+                 " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
+    if (second && !misselect) begin
+      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], i_p2.clear_slots[1], i_pred_enable,
+                           top_after[0]);
+      next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
+      top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
+      check_block(1, i_p2_pred[1], fp[1]);
+    end
+
+    want_correct = '0;
+    want_sel = '0;
+    want_l0 = '0;
+    last_claim = '0;
+    c2_known = 1'b1;
+    if (misselect) begin
+      // Correction from B1's own select entry, entry K and the L0 entry of X rewritten
+      c2_valid = select_second(
+          entry[0],
+          next[0],
+          i_dual_enable,
+          fp[0].blk.btb_hit,
+          fp[0].blk.second_target,
+          fp[0].second_known,
+          top_after[0],
+          c2,
+          c2_known
+      );
+      want_correct = '{
+          valid: 1'b1,
+          misselect: 1'b1,
+          blk_valid: {c2_valid, 1'b1},
+          start: '{c2, next[0]},
+          pred_start: i_p2.start[0],
+          pred_upd: fp[0].blk.upd,
+          sel_key: block_sel_key(i_p2.start[0], i_p2_snap[0]),
+          sel_upd: entry[0].upd
+      };
+      want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
+      want_l0 = '{
+          valid: 1'b1,
+          key: i_p2.pred_start,
+          pair: '{
+              blk_valid: {want_sel.entry.valid, 1'b1},
+              start: '{next[0], i_p2.start[0]},
+              upd: '{fp[0].blk.upd, i_p2.pred_upd}
+          }
+      };
+    end else begin
+      fill = !second && i_p2.pred_valid && i_dual_enable;
+      if (fill) begin
+        fills++;
+        want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
+        want_l0 = '{
+            valid: 1'b1,
+            key: i_p2.pred_start,
+            pair: '{
+                blk_valid: {want_sel.entry.valid, 1'b1},
+                start: '{next[0], i_p2.start[0]},
+                upd: '{fp[0].blk.upd, i_p2.pred_upd}
+            }
+        };
+      end
+
+      // Next pair after the last block Z, against the L0's claim for Z
+      last = second ? 1 : 0;
+      c2_valid = select_second(
+          entry[last],
+          next[last],
+          i_dual_enable,
+          fp[last].blk.btb_hit,
+          fp[last].blk.second_target,
+          fp[last].second_known,
+          top_after[last],
+          c2,
+          c2_known
+      );
+      // The pair the L0 put into P1 has no second block while dual-block prediction is off
+      claim = l0_enable_p1 ? model.read_l0(i_p2.start[last]) : '0;
+      if (!dual_enable_p1) claim.pair.blk_valid[1] = 1'b0;
+      last_claim = claim;
+      override = !claim.hit || claim.pair.blk_valid != {c2_valid, 1'b1} ||
+          claim.pair.start[0] != next[last] || claim.pair.upd[0] != fp[last].blk.upd ||
+          (c2_valid && claim.pair.upd[1] != entry[last].upd) ||
+          (c2_valid && c2_known && claim.pair.start[1] != c2);
+      if (!override && c2_valid && !c2_known) begin
+        // The second-block target was never written: take the design's decision and pair
+        override = i_correct.valid;
+        decisions_adopted++;
+      end
+      if (!c2_known) second_unknown++;
+      if (override) begin
+        overrides++;
+        want_correct = '{
+            valid: 1'b1,
+            misselect: 1'b0,
+            blk_valid: {c2_valid, 1'b1},
+            start: '{c2, next[last]},
+            pred_start: i_p2.start[last],
+            pred_upd: fp[last].blk.upd,
+            sel_key: block_sel_key(i_p2.start[last], i_p2_snap[last]),
+            sel_upd: entry[last].upd
+        };
+        want_l0 = '{
+            valid: 1'b1,
+            key: i_p2.start[last],
+            pair: '{
+                blk_valid: {c2_valid, 1'b1},
+                start: '{c2, next[last]},
+                upd: '{entry[last].upd, fp[last].blk.upd}
+            }
+        };
+      end
+    end
+
+    correct_checks++;
+    diff = correct_diff(i_correct, want_correct, c2_known);
+    if (diff != "") pair_error({"correction", diff}, "correction", diff);
+    sel_write_checks++;
+    diff = "";
+    if (i_sel_write.valid != want_sel.valid) diff = " valid";
+    else if (want_sel.valid && i_sel_write.key != want_sel.key) diff = " key";
+    else if (want_sel.valid && !sel_entry_same(i_sel_write.entry, want_sel.entry))
+      diff = $sformatf(
+          " entry %s, model %s", show_sel(i_sel_write.entry), show_sel(want_sel.entry)
+      );
+    if (diff != "") pair_error("select write", "select write", diff);
+    if (i_l0_write.valid || want_l0.valid) l0_checks++;
+    diff = l0_diff(i_l0_write, want_l0, c2_known);
     if (diff != "") begin
       l0_mismatches++;
-      if (l0_mismatches <= PRINT_MAX)
+      pair_error({"L0 write", diff}, $sformatf(
+                 "L0 write (model key %h %b %h %h)",
+                 want_l0.key,
+                 want_l0.pair.blk_valid,
+                 want_l0.pair.start[0],
+                 want_l0.pair.start[1]
+                 ), diff);
+    end
+  endfunction
+
+  // Folds and path history of a raw history, as a snapshot holds them
+  function automatic hist_snap_t snap_of(raw_hist_t h);
+    hist_snap_t snap;
+    snap = '0;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      snap.fold_idx[t]  = TAGE_IDX_W'(fold_history(h.ghist, TAGE_HIST_LEN[t], TAGE_IDX_W));
+      snap.fold_tag[t]  = TAGE_TAG_W'(fold_history(h.ghist, TAGE_HIST_LEN[t], TAGE_TAG_W));
+      snap.fold_tag2[t] = FOLD_TAG2_W'(fold_history(h.ghist, TAGE_HIST_LEN[t], FOLD_TAG2_W));
+    end
+    snap.phist = h.phist;
+    return snap;
+  endfunction
+
+  function automatic bit same_history(hist_snap_t a, hist_snap_t b);
+    return a.fold_idx == b.fold_idx && a.fold_tag == b.fold_tag && a.fold_tag2 == b.fold_tag2 &&
+        a.phist == b.phist;
+  endfunction
+
+  function automatic raw_hist_t advance(raw_hist_t h, hist_upd_t upd, pc_t next);
+    raw_hist_t result;
+    result = h;
+    result.ghist = result.ghist << upd.nt_count;
+    if (upd.taken) begin
+      result.ghist = {result.ghist[GHIST_BUF-2:0], 1'b1};
+      result.phist = {result.phist[PHIST_W-3:0], next[2:1]};
+    end
+    return result;
+  endfunction
+
+  function automatic void stream_reset();
+    stream_hist.delete();
+    stream_base = 0;
+    stream_n = 0;
+    stream_seeded = 1'b0;
+    restart_pending = 1'b1;
+    restart_be = 1'b1;
+    restart_named = '0;
+    foreach (hist_before_valid[i]) hist_before_valid[i] = 1'b0;
+  endfunction
+
+  // Block n of the stream since the last restart uses the history before block n-2, blocks 0
+  // and 1 the history before block 0. A back-end restart starts from the committed history. An
+  // internal one starts from the named block's history with its cut part, whose length is found
+  // from the restart block's folds.
+  function automatic void check_lag(pred_block_t blk, ftq_idx_t idx);
+    raw_hist_t  want;
+    hist_snap_t want_snap;
+    if (restart_pending) begin
+      raw_hist_t first;
+      restart_pending = 1'b0;
+      stream_hist.delete();
+      stream_base = 0;
+      stream_n = 0;
+      stream_seeded = 1'b0;
+      if (restart_be) begin
+        first.ghist   = i_commit_ghist;
+        first.phist   = blk.snap.phist;
+        stream_seeded = 1'b1;
+      end else if (hist_before_valid[restart_named]) begin
+        lag_restores++;
+        for (int taken = 0; taken < 2 && !stream_seeded; taken++) begin
+          for (int zeros = 0; zeros <= LAG_SEARCH_MAX && !stream_seeded; zeros++) begin
+            first = hist_before[restart_named];
+            first.ghist = first.ghist << zeros;
+            if (taken == 1) first.ghist = {first.ghist[GHIST_BUF-2:0], 1'b1};
+            first.phist = blk.snap.phist;
+            if (same_history(snap_of(first), blk.snap)) stream_seeded = 1'b1;
+          end
+        end
+        if (!stream_seeded) begin
+          lag_restore_fails++;
+          lag_mismatches++;
+          if (lag_mismatches <= PRINT_MAX)
+            $display(
+                "[pred_mon] cycle %0d restart block %h: no cut of block %0d/%0d gives its folds",
+                cycle,
+                blk.start,
+                restart_named.entry,
+                restart_named.pos
+            );
+          $error("[pred_mon] restart history of block %h is not the named block's history",
+                 blk.start);
+        end
+      end
+      if (stream_seeded) stream_hist.push_back(first);
+    end
+    if (!stream_seeded) begin
+      lag_unseeded++;
+      hist_before_valid[idx] = 1'b0;
+      return;
+    end
+    want = stream_hist[((stream_n>=2)?stream_n-2 : 0)-stream_base];
+    want_snap = snap_of(want);
+    lag_checks++;
+    if (!same_history(want_snap, blk.snap)) begin
+      lag_mismatches++;
+      if (lag_mismatches <= PRINT_MAX)
         $display(
-            "[pred_mon] cycle %0d L0 write key %h mismatch in:%s\n  seen: valid %b start %h upd %0d/%0b\n  %s: next %h upd %0d/%0b",
+            "[pred_mon] cycle %0d block %0d of the stream (%h, FTQ %0d/%0d): snapshot %h/%h/%h path %h, expected %h/%h/%h path %h",
             cycle,
-            wr.key,
-            diff,
-            wr.pair.blk_valid,
-            wr.pair.start[0],
-            wr.pair.upd[0].nt_count,
-            wr.pair.upd[0].taken,
-            source,
-            want_next,
-            want_upd.nt_count,
-            want_upd.taken
+            stream_n,
+            blk.start,
+            idx.entry,
+            idx.pos,
+            blk.snap.fold_idx,
+            blk.snap.fold_tag,
+            blk.snap.fold_tag2,
+            blk.snap.phist,
+            want_snap.fold_idx,
+            want_snap.fold_tag,
+            want_snap.fold_tag2,
+            want_snap.phist
         );
-      $error("[pred_mon] L0 write for %h does not hold the pair that follows it", wr.key);
+      $error("[pred_mon] block %h does not use the history two blocks back", blk.start);
+    end
+    hist_before[idx] = stream_hist[stream_n-stream_base];
+    hist_before_valid[idx] = 1'b1;
+    stream_hist.push_back(advance(stream_hist[stream_n-stream_base], blk.upd, blk.next));
+    stream_n++;
+    while (stream_hist.size() > 3) begin
+      void'(stream_hist.pop_front());
+      stream_base++;
     end
   endfunction
 
@@ -297,7 +754,8 @@ module lk_pred_monitor
     cut  = -1;
     prev = -1;
     for (int i = written.size() - 1; i >= 0 && (cut < 0 || prev < 0); i--) begin
-      if (cut < 0 && written[i].idx.entry == named.entry) cut = i;
+      if (cut < 0 && written[i].idx.entry == named.entry && written[i].idx.pos <= named.pos)
+        cut = i;
       if (prev < 0 && written[i].idx.entry == named.entry - 1'b1) prev = i;
     end
     // A bad restart takes an entry without a write, so its last write is stale
@@ -367,6 +825,10 @@ module lk_pred_monitor
         pending.delete();
         recent_start.delete();
         written.delete();
+        sel_pending.delete();
+        l0_pending.delete();
+        l0_enable_p1 = 1'b0;
+        stream_reset();
         fold_armed = 1'b1;
         fold_armed_cycle = cycle;
         update_history <= '0;
@@ -379,11 +841,35 @@ module lk_pred_monitor
           pending.pop_front();
         end
 
-        if (i_l0_write.valid === 1'b1) check_l0_write(i_l0_write);
+        // Select and L0 writes the pair in P2 could see
+        while (sel_pending.size() > 0 &&
+               sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
+          model.apply_sel(sel_pending[0].wr);
+          void'(sel_pending.pop_front());
+        end
+        while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
+          model.apply_l0(l0_pending[0].wr);
+          void'(l0_pending.pop_front());
+        end
+
+        if (i_p2_pred[0].valid) begin
+          check_pair();
+        end else if (i_p2_pred[1].valid || i_correct.valid || i_sel_write.valid ||
+                     i_l0_write.valid) begin
+          stray_writes++;
+          pair_error("stray", "P2 output without an FTQ write", $sformatf(
+                     " block1 %0b correct %0b select write %0b L0 write %0b",
+                     i_p2_pred[1].valid,
+                     i_correct.valid,
+                     i_sel_write.valid,
+                     i_l0_write.valid
+                     ));
+        end
 
         for (int k = 0; k < 2; k++) begin
           if (i_p2_pred[k].valid) begin
             written_t rec;
+            ftq_idx_t idx;
             // Bit j of the history is the cycle c-1-j: the read at c-2 or the write at c-2
             if (update_history[1] || update_history[2]) begin
               busy_lookups++;
@@ -393,27 +879,83 @@ module lk_pred_monitor
             foreach (recent_start[i]) begin
               if (recent_start[i] == i_p2_pred[k].start) same_row++;
             end
-            check_block(
-                k, i_p2_pred[k], model.lookup(
-                i_p2.start[k], i_p2_pred[k].snap, i_p2.clear_slots[k], i_pred_enable, i_ras_top));
             if (k == 0 && fold_armed) begin
               check_folds(i_p2_pred[k]);
               fold_armed = 1'b0;
             end
-            rec.seq = write_seq++;
-            rec.idx = i_wr_idx;
-            rec.idx.pos = 1'(k);
+            idx = i_wr_idx;
+            idx.pos = 1'(k);
+            check_lag(i_p2_pred[k], idx);
+            rec.seq   = write_seq++;
+            rec.idx   = idx;
             rec.start = i_p2_pred[k].start;
-            rec.snap = i_p2_pred[k].snap;
-            rec.dir = i_p2_pred[k].dir;
+            rec.snap  = i_p2_pred[k].snap;
+            rec.dir   = i_p2_pred[k].dir;
             written.push_back(rec);
             if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
           end
         end
 
+        if (trace) begin
+          if (i_sel_upd.valid)
+            $display(
+                "[pred_trace] %0d updq select write %0d/%0d %s",
+                cycle,
+                i_sel_upd.key.table_id,
+                i_sel_upd.key.row,
+                show_sel(
+                    i_sel_upd.entry
+                )
+            );
+          if (i_sel_write.valid)
+            $display(
+                "[pred_trace] %0d P2 select write %0d/%0d %s",
+                cycle,
+                i_sel_write.key.table_id,
+                i_sel_write.key.row,
+                show_sel(
+                    i_sel_write.entry
+                )
+            );
+          if (i_l0_write.valid)
+            $display(
+                "[pred_trace] %0d L0 write %h: %b %h %h",
+                cycle,
+                i_l0_write.key,
+                i_l0_write.pair.blk_valid,
+                i_l0_write.pair.start[0],
+                i_l0_write.pair.start[1]
+            );
+          if (i_p2.valid)
+            $display(
+                "[pred_trace] %0d P2 %b %h %h written %b%b correct %0b/%0b %h %h",
+                cycle,
+                i_p2.blk_valid,
+                i_p2.start[0],
+                i_p2.start[1],
+                i_p2_pred[1].valid,
+                i_p2_pred[0].valid,
+                i_correct.valid,
+                i_correct.misselect,
+                i_correct.start[0],
+                i_correct.start[1]
+            );
+          if (i_redirect.valid) $display("[pred_trace] %0d redirect", cycle);
+        end
+
+        // This cycle's select writes, the update queue's first so that P2 wins on one entry
+        if (i_sel_upd.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_upd});
+        if (i_sel_write.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_write});
+        if (i_l0_write.valid) l0_pending.push_back('{cycle: cycle, wr: i_l0_write});
+        l0_enable_p1   = i_l0_enable;
+        dual_enable_p1 = i_dual_enable;
+
         // Redirects after this cycle's write, which is younger than any block they name
         if (i_redirect.valid) begin
           drop_younger(i_redirect.ftq);
+          restart_pending = 1'b1;
+          restart_be = i_redirect.src == SRC_BE;
+          restart_named = i_redirect.ftq;
           if (i_redirect.src == SRC_BE) begin
             fold_armed = 1'b1;
             fold_armed_cycle = cycle;
@@ -449,8 +991,8 @@ module lk_pred_monitor
 
   function automatic void report(output int unsigned compared, output int unsigned mismatched);
     string line;
-    compared   = compares;
-    mismatched = mismatches + fold_mismatches + dir_issue_errors;
+    compared = compares;
+    mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -489,10 +1031,27 @@ module lk_pred_monitor
     $display("[pred_mon] %0d restart folds checked against the committed history, %0d mismatches",
              fold_checks, fold_mismatches);
     $display(
-        "[pred_mon] %0d L0 writes checked (%0d against the FTQ write, %0d against the model, %0d with next unchecked), %0d mismatches",
-        l0_checks, l0_from_ftq, l0_from_model, l0_next_unchecked, l0_mismatches);
+        "[pred_mon] %0d pairs checked, %0d with a second block: %0d misselects, %0d fills, %0d overrides, %0d mismatches (%0d outputs without an FTQ write)",
+        pairs, second_blocks, misselects, fills, overrides, pair_mismatches, stray_writes);
+    if (pair_mismatches > 0) begin
+      line = "";
+      foreach (pair_kinds[name]) line = {line, $sformatf(" [%s] %0d", name, pair_kinds[name])};
+      $display("[pred_mon] pair mismatches by kind:%s", line);
+    end
+    $display(
+        "[pred_mon] %0d select entries, %0d select writes, %0d corrections, %0d L0 writes (%0d mismatched), %0d alternate outcomes checked; %0d pairs with an unwritten second-block target (%0d decisions taken from the design)",
+        sel_checks, sel_write_checks, correct_checks, l0_checks, l0_mismatches, alt_checks,
+        second_unknown, decisions_adopted);
+    $display(
+        "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
+        model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
+    $display(
+        "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
+        lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
+    if (compares > 0 && lag_checks == 0)
+      $error("[pred_mon] blocks were predicted but no snapshot was checked against the lag");
     if (compares > 0 && fold_checks == 0)
       $error("[pred_mon] blocks were predicted but no restart folds were checked");
     if (model.dir_updates > 0 && dir_issue_checks == 0)
