@@ -24,7 +24,8 @@ module lk_be_bfm
     input  logic                         i_refill_last_taken,
     input  logic                         i_refill_outstanding,
     input  pred_block_t                  i_p2_pred,
-    input  ras_top_t                     i_ras_top
+    input  ras_top_t                     i_ras_top,
+    input  logic                         i_meet_ok
 );
 
   localparam int WORDS = MEM_BYTES / 4;
@@ -90,6 +91,11 @@ module lk_be_bfm
   bit require_fence_full;
   bit require_fence_fill;
   bit require_rlast;
+  bit reset_csr_valid;
+  csr_write_t reset_csr;
+  bit expect_pred_off;
+  int retire_hold;
+  int retire_hold_every;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -158,6 +164,7 @@ module lk_be_bfm
   longint fence_full_fill_count;
   longint rlast_redirect_count;
   longint sfence_widened;
+  longint pred_off_checked;
   bit fault_seen;
   longint fault_cycle;
   bit done;
@@ -275,6 +282,14 @@ module lk_be_bfm
     require_fence_full = $test$plusargs("REQUIRE_FENCE_FULL");
     require_fence_fill = $test$plusargs("REQUIRE_FENCE_FILL");
     require_rlast = $test$plusargs("REQUIRE_RLAST_REDIRECT");
+    reset_csr = '0;
+    reset_csr_valid = $value$plusargs("RESET_CSR_ADDR=%h", reset_csr.addr);
+    void'($value$plusargs("RESET_CSR_DATA=%h", reset_csr.data));
+    expect_pred_off = $test$plusargs("EXPECT_PRED_OFF");
+    retire_hold = 0;
+    retire_hold_every = 0;
+    void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));
+    void'($value$plusargs("RETIRE_HOLD_EVERY=%d", retire_hold_every));
     if (resolve < 1) resolve = 1;
     rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
 
@@ -322,6 +337,7 @@ module lk_be_bfm
     fence_full_fill_count = 0;
     rlast_redirect_count = 0;
     sfence_widened = 0;
+    pred_off_checked = 0;
     done = 0;
   end
 
@@ -370,6 +386,11 @@ module lk_be_bfm
       rd_q <= rd;
       boot_q <= 1'b1;
       rd_src_q <= SRC_BOOT;
+    end
+    // A CSR write is taken in the first cycle after reset, and ignored while reset is low
+    if (reset_csr_valid) begin
+      csr_q <= reset_csr;
+      csr_valid_q <= 1'b1;
     end
   endtask
 
@@ -474,6 +495,9 @@ module lk_be_bfm
       fail("no fence.i or sfence.vma met a full FTQ and a refill in flight");
     if (require_rlast && rlast_redirect_count == 0)
       fail("no redirect met the last beat of a refill");
+    if (expect_pred_off && pred_off_checked == 0)
+      fail("no taken conditional branch or indirect jump was delivered to check the predictor off");
+    if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
@@ -487,13 +511,26 @@ module lk_be_bfm
     $display("tb_ifu: RATE %s fetch_rate %s", prog_name, rate);
     $display("tb_ifu: RATE %s redirect_latency %s (%0d redirects on hits, %0d with a miss)",
              prog_name, latency, lat_clean_count, lat_miss_count);
-    $display("tb_ifu: RATE %s misselect not measured: one block per prediction", prog_name);
     $display(
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened);
     done = 1;
     $finish;
+  endtask
+
+  // With fectl bit 0 set every block falls through. Align still cuts at unpredicted direct
+  // jumps, so only conditional branches and indirect jumps are judged.
+  task automatic check_pred_off(int lane, expect_t e, uop_t u);
+    ctrl_t c;
+    logic [63:0] fall;
+    c = decode_ctrl(e.enc);
+    if (!(c.cond || c.jalr)) return;
+    fall = e.pc + 64'(inst_len(e.enc));
+    if (u.pred_next != fall)
+      fail($sformatf(
+           "lane %0d: %s predicted to %h with the predictor off", lane, describe(e), u.pred_next));
+    if (e.next_pc != fall) pred_off_checked++;
   endtask
 
   // Resolution of one accepted instruction from the stream
@@ -562,6 +599,7 @@ module lk_be_bfm
            u.slot
            ));
     act = classify(e, u);
+    if (expect_pred_off && !e.handler) check_pred_off(lane, e, u);
     if (u.exc.valid && act != ACT_TRAP)
       fail($sformatf(
            "lane %0d: %s delivered with exception cause %0d", lane, describe(e), u.exc.cause));
@@ -702,6 +740,14 @@ module lk_be_bfm
     if (sent) irqs++;
   endtask
 
+  // A back-end redirect from the pending instruction will be sent in the next cycle. Called
+  // between edges, where plan() of the coming edge arms it. Interrupts are not foreseen.
+  function automatic bit redirect_next(output rd_kind_e kind);
+    kind = pend.rd.kind;
+    return !done && pend.valid && !rd_arm_q && pend.due <= cycle + 2 &&
+        (pend.act != ACT_CSR || pend.csr_sent) && !sync_rlast;
+  endfunction
+
   // Outputs for the next cycle
   task automatic plan();
     longint next;
@@ -744,7 +790,8 @@ module lk_be_bfm
     end
 
     retire_valid_q <= 1'b0;
-    if (cand_valid && (!named_valid || cand_ftq != named_ftq) && !(pend.valid && pend.held)) begin
+    if (cand_valid && (!named_valid || cand_ftq != named_ftq) && !(pend.valid && pend.held) &&
+        !(retire_hold > 0 && retire_hold_every > 0 && next % retire_hold_every < retire_hold)) begin
       retire_valid_q <= 1'b1;
       retire_ftq_q   <= cand_ftq;
       named_valid = 1;
@@ -780,6 +827,7 @@ module lk_be_bfm
     end
 
     if (fault_seen && cycle - fault_cycle >= fault_quiet) begin
+      if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
       $display(
           "tb_ifu: PASS %s seed %0d: expected fault at %h seen and fetch stayed quiet for %0d cycles, %0d instructions matched before it",
           prog_name, seed, fault_pc, fault_quiet, matched);

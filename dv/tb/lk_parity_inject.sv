@@ -2,6 +2,7 @@
 
 module lk_parity_inject
   import lk_pkg::*;
+  import lk_tb_pkg::*;
 #(
     parameter string ICACHE_PATH = "tb_ifu.u_dut.u_icache"
 ) (
@@ -19,6 +20,12 @@ module lk_parity_inject
     input csr_write_t                   i_csr,
     input uop_t         [DEC_WIDTH-1:0] i_uop,
     input logic         [DEC_WIDTH-1:0] i_uop_valid,
+    input logic                         i_tlb_req_valid,
+    input logic                         i_tlb_req_ready,
+    input l2tlb_req_t                   i_tlb_req,
+    input logic                         i_tlb_resp_valid,
+    input l2tlb_resp_t                  i_tlb_resp,
+    input pred_block_t  [          1:0] i_p2_pred,
     input events_t                      i_events
 );
 
@@ -42,6 +49,17 @@ module lk_parity_inject
     INJ_DETECTED
   } inj_state_e;
 
+  // What a run flips: single bits anywhere, a second way given the tag of a valid one
+  // (multiple hit), a tag bit just before a back-end redirect or a fence.i, or the half-line
+  // of one block of a pair whose blocks share a bank
+  typedef enum int {
+    MODE_FLIP,
+    MODE_MULTI,
+    MODE_REDIRECT,
+    MODE_FENCE,
+    MODE_PAIR
+  } mode_e;
+
   typedef struct {
     pline_t line;
     int fences;
@@ -61,6 +79,10 @@ module lk_parity_inject
   int pending_limit;
   int unsigned rng;
   bit enabled;
+  mode_e mode;
+  bit sv39_allowed;
+  int refilled_min;
+  int special_min;
 
   // Cache contents as the ports show them: lines installed per set since the last fence.i
   fill_t fills[IDS];
@@ -73,10 +95,24 @@ module lk_parity_inject
   logic [3:0] satp_mode;
   bit sv39_seen;
   longint cycle;
+  lk_tlb_shadow tlb;
+
+  // The newest pair whose blocks share a bank
+  bit pair_fresh;
+  logic [XLEN-1:0] pair_start[2];
+  int pair_next;
 
   // The injection in flight
   inj_state_e state;
   pline_t inj_line;
+  int inj_set;
+  bit inj_special;
+  bit inj_multi;
+  pline_t multi_line;
+  logic [IC_WAYS-1:0] multi_ways;
+  int meet_step;
+  bit meet_redirect;
+  bit meet_fence;
   bit inj_tag;
   int inj_half;
   int inj_index;
@@ -103,6 +139,11 @@ module lk_parity_inject
   int skipped;
   int placements;
   int failures;
+  int special_injections;
+  int special_met;
+  int special_refilled;
+  int pair_block_refilled[2];
+  int pair_block;
 
   function automatic int unsigned next_random();
     rng ^= rng << 13;
@@ -272,35 +313,92 @@ module lk_parity_inject
 
   // Flip one bit of the tag or of one half-line in every way that holds the line's tag. Only
   // one of them is valid; the others are stale copies from before a fence.i.
-  function automatic bit inject(pline_t line);
+  function automatic bit inject(pline_t line, int set, int force_tag);
     logic [IC_WAYS-1:0] ways;
     int half;
     int index;
-    ways = ways_holding(line, set_of(line));
+    ways = ways_holding(line, set);
     if (ways == '0) begin
-      fail($sformatf(
-           "line %h is cached but no way of set %0d holds its tag", {line, 6'd0}, set_of(line)));
+      // Under Sv39 the shadow translation may be stale, so only a bare miss is an error
+      if (set == set_of(line) && !sv39_seen)
+        fail($sformatf("line %h is cached but no way of set %0d holds its tag", {line, 6'd0}, set));
       return 0;
     end
-    inj_tag = next_random() % 2 == 1;
+    inj_set = set;
+    inj_multi = 0;
+    inj_tag = force_tag >= 0 ? force_tag == 1 : next_random() % 2 == 1;
     half = want_half >= 0 ? want_half : int'(next_random() % 2);
     inj_half = half;
     index = int'(next_random() % (inj_tag ? PLN_W : HALF_BITS));
     inj_index = index;
     inj_ways = ways;
-    for (int way = 0; way < IC_WAYS; way++) if (ways[way]) flip(set_of(line), way);
+    for (int way = 0; way < IC_WAYS; way++) if (ways[way]) flip(set, way);
     injections++;
     if (inj_tag) tag_injections++;
     else data_injections++;
     return 1;
   endfunction
 
+  // Give the ways of another line M of the set the tag of line L. The tags of L and M must have
+  // the same parity, so the tag parity still checks and only the multiple hit is an error.
+  function automatic bit inject_multi(pline_t line, int set);
+    logic [IC_WAYS-1:0] ways;
+    logic [PLN_W-1:0] number;
+    int in_set[pline_t];
+    number = line[PADDR_W-LINE_OFF_W-1:PAGE_OFF_W-LINE_OFF_W];
+    ways   = ways_holding(line, set);
+    if (ways == '0 || !set_lines.exists(set)) return 0;
+    in_set = set_lines[set];
+    foreach (in_set[other]) begin
+      logic [IC_WAYS-1:0] other_ways;
+      logic [  PLN_W-1:0] other_number;
+      if (other == line || !surely_cached(other)) continue;
+      other_number = other[PADDR_W-LINE_OFF_W-1:PAGE_OFF_W-LINE_OFF_W];
+      other_ways   = ways_holding(other, set);
+      if (other_ways == '0 || (other_ways & ways) != '0 || ^other_number != ^number) continue;
+      for (int way = 0; way < IC_WAYS; way++) begin
+        if (other_ways[way]) begin
+          logic [HALF_BITS-1:0] row;
+          row = tb_ifu.u_dut.u_icache.u_tb_arrays.tag_read(set % IC_TAG_BANKS, set / 4);
+          row[PLN_W*way+:PLN_W] = number;
+          tb_ifu.u_dut.u_icache.u_tb_arrays.tag_write(set % IC_TAG_BANKS, set / 4, row);
+        end
+      end
+      inj_set = set;
+      inj_multi = 1;
+      inj_tag = 1;
+      inj_ways = ways;
+      multi_line = other;
+      multi_ways = other_ways;
+      forget_checks(other);
+      injections++;
+      tag_injections++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // Put back a flip that was not read for long, if its ways still hold the line
   function automatic bit undo();
     int set;
     logic [PLN_W-1:0] number;
-    set = set_of(inj_line);
+    set = inj_set;
     number = inj_line[PADDR_W-LINE_OFF_W-1:PAGE_OFF_W-LINE_OFF_W];
+    if (inj_multi) begin
+      for (int way = 0; way < IC_WAYS; way++) begin
+        if (multi_ways[way] && tag_of(set, way) != number) return 0;
+      end
+      for (int way = 0; way < IC_WAYS; way++) begin
+        if (multi_ways[way]) begin
+          logic [HALF_BITS-1:0] row;
+          row = tb_ifu.u_dut.u_icache.u_tb_arrays.tag_read(set % IC_TAG_BANKS, set / 4);
+          row[PLN_W*way+:PLN_W] = multi_line[PADDR_W-LINE_OFF_W-1:PAGE_OFF_W-LINE_OFF_W];
+          tb_ifu.u_dut.u_icache.u_tb_arrays.tag_write(set % IC_TAG_BANKS, set / 4, row);
+        end
+      end
+      undone++;
+      return 1;
+    end
     for (int way = 0; way < IC_WAYS; way++) begin
       if (inj_ways[way] && tag_of(
               set, way
@@ -320,15 +418,26 @@ module lk_parity_inject
     return pc[PADDR_W-1:LINE_OFF_W];
   endfunction
 
+  // Physical line of a delivered PC, and its set, which virtual bits 13:6 choose
+  function automatic bit locate_pc(logic [63:0] pc, output pline_t line, output int set);
+    logic [PADDR_W-1:0] pa;
+    set  = int'(pc[LINE_OFF_W+IC_SET_W-1:LINE_OFF_W]);
+    line = line_of_pc(pc);
+    if (bare()) return 1;
+    if (!tlb.translate(pc, pa)) return 0;
+    line = pa[PADDR_W-1:LINE_OFF_W];
+    return 1;
+  endfunction
+
   // Pick the line of the newest delivered instruction, else the newest line installed
-  function automatic bit pick_line(output pline_t line);
+  function automatic bit pick_line(output pline_t line, output int set);
     longint newest;
     want_half = -1;
-    if (last_pc_valid && bare() && surely_cached(line_of_pc(last_pc))) begin
-      line = line_of_pc(last_pc);
+    if (last_pc_valid && locate_pc(last_pc, line, set) && surely_cached(line)) begin
       want_half = int'(last_pc[5]);
       return 1;
     end
+    if (sv39_seen) return 0;
     newest = -1;
     foreach (installed_at[candidate]) begin
       if (installed_at[candidate] > newest && surely_cached(candidate)) begin
@@ -336,6 +445,7 @@ module lk_parity_inject
         line   = candidate;
       end
     end
+    set = set_of(line);
     return newest >= 0;
   endfunction
 
@@ -349,15 +459,38 @@ module lk_parity_inject
     state = INJ_IDLE;
     orphans = 0;
     last_pc_valid = 0;
+    pair_fresh = 0;
+    meet_step = 0;
+    meet_redirect = 0;
+    meet_fence = 0;
+    inj_special = 0;
+    tlb.clear();
     next_inject = cycle + longint'(every);
   endtask
 
   initial begin
     int seed;
+    string mode_name;
     every = 0;
-    seed  = 1;
+    seed = 1;
+    mode_name = "flip";
+    refilled_min = 5;
+    tlb = new();
     void'($value$plusargs("PARITY_EVERY=%d", every));
     void'($value$plusargs("PARITY_SEED=%d", seed));
+    void'($value$plusargs("PARITY_MODE=%s", mode_name));
+    void'($value$plusargs("PARITY_MIN=%d", refilled_min));
+    case (mode_name)
+      "flip": mode = MODE_FLIP;
+      "multi": mode = MODE_MULTI;
+      "redirect": mode = MODE_REDIRECT;
+      "fence": mode = MODE_FENCE;
+      "pair": mode = MODE_PAIR;
+      default: $fatal(1, "lk_parity_inject: unknown +PARITY_MODE=%s", mode_name);
+    endcase
+    sv39_allowed = $test$plusargs("PARITY_SV39");
+    special_min  = mode != MODE_FLIP || sv39_allowed ? 1 : 0;
+    void'($value$plusargs("PARITY_SPECIAL_MIN=%d", special_min));
     enabled = every > 0;
     pending_limit = 20 * every > PENDING_LIMIT_MIN ? 20 * every : PENDING_LIMIT_MIN;
     rng = seed == 0 ? 32'h1 : 32'(seed);
@@ -375,6 +508,12 @@ module lk_parity_inject
     skipped = 0;
     placements = 0;
     failures = 0;
+    special_injections = 0;
+    special_met = 0;
+    special_refilled = 0;
+    pair_block_refilled = '{0, 0};
+    pair_block = 0;
+    pair_next = 0;
     reset_state();
   end
 
@@ -388,11 +527,17 @@ module lk_parity_inject
       fence_now = i_redirect_valid && i_redirect.kind == RD_FENCE_I;
 
       // Parity events, ahead of a refill they start in the same cycle
+      if (meet_step > 0) meet_step++;
       if (i_events.parity) begin
         events++;
         if (state == INJ_WAIT) begin
           state = INJ_DETECTED;
           redirect_since = 0;
+          // Flipped at step 1, read by the check in the redirect cycle (step 3), event at step 4
+          if (inj_special && (mode == MODE_REDIRECT || mode == MODE_FENCE)) begin
+            if (meet_step == 4 && meet_redirect) special_met++;
+            else inj_special = 0;
+          end else if (inj_special) special_met++;
         end else if (orphans > 0) begin
           orphans--;
           orphan_events++;
@@ -432,6 +577,10 @@ module lk_parity_inject
           state = INJ_IDLE;
         end else if (state == INJ_DETECTED && line == inj_line) begin
           refilled++;
+          if (inj_special) begin
+            special_refilled++;
+            if (mode == MODE_PAIR) pair_block_refilled[pair_block]++;
+          end
           state = INJ_IDLE;
         end
       end
@@ -439,12 +588,14 @@ module lk_parity_inject
       // Delivered instructions read after a back-end redirect that followed the flip, or the
       // event. A data flip is found only by a read of its own half-line.
       for (int lane = 0; lane < DEC_WIDTH; lane++) begin
+        pline_t line;
+        int set;
         if (i_uop_valid[lane] && !i_uop[lane].exc.valid && !i_redirect_valid) begin
           last_pc = i_uop[lane].pc;
           last_pc_valid = 1;
-          if (state != INJ_IDLE && redirect_since && bare() && line_of_pc(
-                  i_uop[lane].pc
-              ) == inj_line &&
+          if (state != INJ_IDLE && redirect_since && locate_pc(
+                  i_uop[lane].pc, line, set
+              ) && line == inj_line && set == inj_set &&
                   (inj_tag || state == INJ_DETECTED || int'(i_uop[lane].pc[5]) == inj_half)) begin
             delivered_after++;
             fail($sformatf(
@@ -465,19 +616,44 @@ module lk_parity_inject
       if (i_redirect_valid) begin
         priv = i_redirect.priv;
         redirect_since = 1;
+        if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE);
         if (fence_now) begin
           fences++;
           set_lines.delete();
           orphans = 0;
-          if (state != INJ_IDLE) begin
+          // A flip read in the fence.i cycle still owes its event in the next cycle
+          if (state == INJ_WAIT && meet_step == 3 && meet_redirect) meet_fence = 1;
+          else if (state != INJ_IDLE) begin
             dropped_fence++;
             state = INJ_IDLE;
           end
         end
       end
+      if (meet_fence && meet_step == 4) begin
+        meet_fence = 0;
+        if (state == INJ_WAIT) begin
+          dropped_fence++;
+          state = INJ_IDLE;
+        end
+      end
+      if (i_redirect_valid && i_redirect.kind == RD_SFENCE) tlb.clear();
       if (i_csr_valid && i_csr.addr == CSR_SATP) begin
         satp_mode = i_csr.data[63:60];
         if (satp_mode == 4'd8) sv39_seen = 1;
+        tlb.satp(i_csr.data);
+      end
+      if (i_tlb_resp_valid && !(i_redirect_valid && i_redirect.kind == RD_SFENCE))
+        tlb.response(i_tlb_resp);
+      if (i_tlb_req_valid && i_tlb_req_ready) tlb.request(i_tlb_req);
+
+      // Pairs whose two blocks start in one bank, from different lines
+      pair_fresh = 0;
+      if (i_p2_pred[0].valid && i_p2_pred[1].valid && bare() &&
+          i_p2_pred[0].start[7:5] == i_p2_pred[1].start[7:5] &&
+          i_p2_pred[0].start[PC_W-1:LINE_OFF_W] != i_p2_pred[1].start[PC_W-1:LINE_OFF_W]) begin
+        pair_fresh = 1;
+        pair_start[0] = XLEN'(i_p2_pred[0].start);
+        pair_start[1] = XLEN'(i_p2_pred[1].start);
       end
 
     end
@@ -486,6 +662,7 @@ module lk_parity_inject
   // Array reads and flips happen between edges, away from the macros' own accesses
   always @(negedge i_clk) begin
     if (i_rst_n) begin
+
       // A flip whose line was not read for long is put back. If its way moved on it stays, may
       // still meet one event, and stops further flips until a fence.i.
       if (state != INJ_IDLE && cycle > inj_cycle + longint'(pending_limit)) begin
@@ -498,21 +675,71 @@ module lk_parity_inject
         check_install(checks_due.pop_front());
       end
 
-      if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject && !sv39_seen) begin
-        pline_t line;
-        if (pick_line(line) && inject(line)) begin
-          forget_checks(line);
-          inj_line = line;
-          inj_cycle = cycle;
-          redirect_since = 0;
-          state = INJ_WAIT;
-        end else begin
-          skipped++;
-        end
-        next_inject = cycle + longint'(every);
+      if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
+          (!sv39_seen || sv39_allowed)) begin
+        try_inject();
       end
     end
   end
+
+  // One injection of the run's mode. The meeting modes wait for their cycle without a skip.
+  function automatic void try_inject();
+    pline_t line;
+    int set;
+    bit done;
+    rd_kind_e kind;
+    done = 0;
+    inj_special = 0;
+    case (mode)
+      MODE_REDIRECT, MODE_FENCE: begin
+        if (!tb_ifu.u_be.redirect_next(kind) || (kind == RD_FENCE_I) != (mode == MODE_FENCE))
+          return;
+        if (pick_line(line, set) && inject(line, set, 1)) begin
+          done = 1;
+          inj_special = 1;
+          meet_step = 1;
+          meet_redirect = 0;
+          meet_fence = 0;
+        end
+      end
+      MODE_PAIR: begin
+        if (!pair_fresh) return;
+        pair_block = pair_next;
+        line = line_of_pc(pair_start[pair_block]);
+        set = set_of(line);
+        want_half = int'(pair_start[pair_block][5]);
+        if (surely_cached(line) && inject(line, set, 0)) begin
+          done = 1;
+          inj_special = 1;
+          pair_next = 1 - pair_next;
+        end
+        pair_fresh = 0;
+      end
+      MODE_MULTI: begin
+        if (pick_line(line, set) && bare() && inject_multi(line, set)) begin
+          done = 1;
+          inj_special = 1;
+        end
+      end
+      default: begin
+        if (pick_line(line, set) && inject(line, set, -1)) begin
+          done = 1;
+          inj_special = !bare();
+        end
+      end
+    endcase
+    if (done) begin
+      forget_checks(line);
+      inj_line = line;
+      inj_cycle = cycle;
+      redirect_since = 0;
+      state = INJ_WAIT;
+      if (inj_special) special_injections++;
+    end else begin
+      skipped++;
+    end
+    next_inject = cycle + longint'(every);
+  endfunction
 
   final begin
     $display(
@@ -520,8 +747,29 @@ module lk_parity_inject
         injections, data_injections, tag_injections, events, refilled, dropped_fence,
         dropped_unfetched, undone, orphan_events, skipped, placements);
     if (placements == 0) fail("no installed line was looked up in the arrays");
-    if (enabled && refilled < 5)
+    if (enabled && refilled < refilled_min)
       fail($sformatf("only %0d flips were detected and refilled", refilled));
+    if (enabled && (mode != MODE_FLIP || sv39_allowed)) begin
+      string positions;
+      positions = mode == MODE_PAIR ? $sformatf(
+          " (%0d in block 0 and %0d in block 1 of a pair)",
+          pair_block_refilled[0],
+          pair_block_refilled[1]
+      ) : "";
+      $display(
+          "tb_ifu: PARITY %s%s: %0d flips of the kind, %0d met their case, %0d of those refilled%s",
+          mode.name(), sv39_allowed ? " under Sv39" : "", special_injections, special_met,
+          special_refilled, positions);
+      if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
+        fail("no pair had its error in each of its two blocks detected and refilled");
+      if (special_refilled < special_min)
+        fail($sformatf(
+             "%0d %s flips met their case and were refilled, fewer than %0d",
+             special_refilled,
+             mode.name(),
+             special_min
+             ));
+    end
   end
 
 endmodule

@@ -322,4 +322,79 @@ package lk_tb_pkg;
     endfunction
   endclass
 
+  // Translations the L2 TLB port has answered, for the testbench to find the physical line of
+  // a delivered virtual PC. Leaves are kept per ASID (global ones apart) until an sfence.vma.
+  class lk_tlb_shadow;
+    typedef struct {
+      logic [1:0]       level;
+      logic [PPN_W-1:0] ppn;
+    } leaf_t;
+
+    logic [VPN_W-1:0] req_vpn[1<<L2TLB_ID_W];
+    logic [ASID_W-1:0] req_asid[1<<L2TLB_ID_W];
+    leaf_t leaves[logic [ASID_W+VPN_W+1:0]];
+    leaf_t global_leaves[logic [VPN_W+1:0]];
+    logic [ASID_W-1:0] asid;
+
+    function new();
+      clear();
+      asid = '0;
+    endfunction
+
+    function automatic void clear();
+      leaves.delete();
+      global_leaves.delete();
+    endfunction
+
+    function automatic logic [VPN_W-1:0] part(logic [VPN_W-1:0] vpn, int level);
+      return vpn >> (9 * level);
+    endfunction
+
+    function automatic void request(l2tlb_req_t req);
+      req_vpn[req.id]  = req.vpn;
+      req_asid[req.id] = req.asid;
+    endfunction
+
+    function automatic void response(l2tlb_resp_t resp);
+      leaf_t leaf;
+      logic [VPN_W-1:0] vpn;
+      if (resp.fault || resp.level > 2'd2) return;
+      leaf.level = resp.level;
+      leaf.ppn = resp.ppn;
+      vpn = part(req_vpn[resp.id], int'(resp.level));
+      if (resp.g) global_leaves[{resp.level, vpn}] = leaf;
+      else leaves[{req_asid[resp.id], resp.level, vpn}] = leaf;
+    endfunction
+
+    function automatic void satp(logic [XLEN-1:0] value);
+      asid = value[59:44];
+    endfunction
+
+    // Physical address of a virtual one under the current ASID, when a leaf covers it
+    function automatic bit translate(logic [XLEN-1:0] va, output logic [PADDR_W-1:0] pa);
+      logic [VPN_W-1:0] vpn;
+      vpn = va[VADDR_W-1:PAGE_OFF_W];
+      pa  = '0;
+      for (int level = 0; level < 3; level++) begin
+        leaf_t leaf;
+        logic [PPN_W-1:0] mask;
+        bit found;
+        found = 0;
+        if (leaves.exists({asid, 2'(level), part(vpn, level)})) begin
+          leaf  = leaves[{asid, 2'(level), part(vpn, level)}];
+          found = 1;
+        end else if (global_leaves.exists({2'(level), part(vpn, level)})) begin
+          leaf  = global_leaves[{2'(level), part(vpn, level)}];
+          found = 1;
+        end
+        if (found) begin
+          mask = (PPN_W'(1) << (9 * level)) - 1'b1;
+          pa   = {(leaf.ppn & ~mask) | (PPN_W'(vpn) & mask), va[PAGE_OFF_W-1:0]};
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
 endpackage

@@ -38,6 +38,7 @@ module tb_ifu;
 
   logic                         refill_outstanding;
   logic                         tlb_outstanding;
+  logic                         meet_ok;
 
   // Clock
   initial clk = 1'b0;
@@ -125,7 +126,8 @@ module tb_ifu;
       .i_refill_last_taken (rvalid && rready && r.last),
       .i_refill_outstanding(refill_outstanding),
       .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
-      .i_ras_top           (u_dut.u_ras_ind.o_ras_top)
+      .i_ras_top           (u_dut.u_ras_ind.o_ras_top),
+      .i_meet_ok           (meet_ok)
   );
 
   lk_ifu_mon u_mon (
@@ -150,6 +152,42 @@ module tb_ifu;
       .o_tlb_outstanding   (tlb_outstanding)
   );
 
+  // Meetings of the directed runs
+  lk_meet_mon u_meet (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_uop           (uop),
+      .i_uop_valid     (uop_valid),
+      .i_uop_ready     (uop_ready),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect      (redirect),
+      .i_csr_valid     (csr_valid),
+      .i_csr           (csr),
+      .i_arvalid       (arvalid),
+      .i_arready       (arready),
+      .i_ar            (ar),
+      .i_rvalid        (rvalid),
+      .i_rready        (rready),
+      .i_r             (r),
+      .i_tlb_req_valid (tlb_req_valid),
+      .i_tlb_req_ready (tlb_req_ready),
+      .i_tlb_req       (tlb_req),
+      .i_tlb_resp_valid(tlb_resp_valid),
+      .i_tlb_resp      (tlb_resp),
+      .i_events        (events),
+      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx        (u_dut.u_ftq.o_wr_idx),
+      .i_win_redirect  (u_dut.u_hist.o_redirect),
+      .i_p2            (u_dut.u_hist.o_p2),
+      .i_correct       (u_dut.u_bp_sel.o_correct),
+      .i_sel_write     (u_dut.u_bp_sel.o_sel_write),
+      .i_sel_upd       (u_dut.u_hist.o_sel_upd),
+      .i_ftq_stall     (u_dut.u_ftq.o_stall),
+      .i_align_redirect(u_dut.u_hist.i_align_redirect),
+      .i_dec_redirect  (u_dut.u_hist.i_dec_redirect),
+      .o_met           (meet_ok)
+  );
+
   // Parity flips into the cache arrays and the parity event checks
   bind lk_icache lk_icache_arrays u_tb_arrays ();
 
@@ -168,6 +206,12 @@ module tb_ifu;
       .i_csr           (csr),
       .i_uop           (uop),
       .i_uop_valid     (uop_valid),
+      .i_tlb_req_valid (tlb_req_valid),
+      .i_tlb_req_ready (tlb_req_ready),
+      .i_tlb_req       (tlb_req),
+      .i_tlb_resp_valid(tlb_resp_valid),
+      .i_tlb_resp      (tlb_resp),
+      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
       .i_events        (events)
   );
 
@@ -247,15 +291,42 @@ module tb_ifu;
       .i_p2_pred     (u_dut.u_ftq.i_p2_pred),
       .i_wr_idx      (u_dut.u_ftq.o_wr_idx),
       .i_p2          (u_dut.u_hist.o_p2),
-      .i_p2_snap     (u_dut.u_hist.o_p2_snap[0]),
+      .i_p2_snap     (u_dut.u_hist.o_p2_snap),
       .i_pred_enable (u_dut.u_hist.o_pred_enable),
+      .i_l0_enable   (u_dut.u_hist.o_l0_enable),
+      .i_dual_enable (u_dut.u_hist.o_dual_enable),
       .i_ras_top     (u_dut.u_ras_ind.o_ras_top),
       .i_redirect    (u_dut.u_hist.o_redirect),
       .i_dir_upd     (u_dut.u_hist.o_dir_upd),
       .i_btb_upd     (u_dut.u_hist.o_btb_upd),
       .i_ind_upd     (u_dut.u_hist.o_ind_upd),
       .i_l0_write    (u_dut.u_btb.i_l0_write),
+      .i_sel         (u_dut.u_bp_sel.o_sel),
+      .i_correct     (u_dut.u_bp_sel.o_correct),
+      .i_sel_write   (u_dut.u_bp_sel.o_sel_write),
+      .i_sel_upd     (u_dut.u_hist.o_sel_upd),
       .i_commit_ghist(commit_ghist)
+  );
+
+  // Misselect rate and lost cycles for the rate runs
+  lk_rate_mon u_rate_mon (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_measure           (u_be.rate_start_cycle >= 0),
+      .i_uop_valid         (uop_valid),
+      .i_uop_ready         (uop_ready),
+      .i_redirect_valid    (redirect_valid),
+      .i_events            (events),
+      .i_refill_outstanding(refill_outstanding),
+      .i_redirect          (u_dut.u_hist.o_redirect),
+      .i_p2                (u_dut.u_hist.o_p2),
+      .i_p2_pred           (u_dut.u_ftq.i_p2_pred),
+      .i_correct           (u_dut.u_bp_sel.o_correct),
+      .i_ftq_stall         (u_dut.u_ftq.o_stall),
+      .i_retire_ready      (u_dut.u_hist.o_retire_ready),
+      .i_dir_upd           (u_dut.u_hist.o_dir_upd),
+      .i_btb_upd           (u_dut.u_hist.o_btb_upd),
+      .i_ind_upd           (u_dut.u_hist.o_ind_upd)
   );
 
   final begin

@@ -1,0 +1,401 @@
+// Meeting counters of the directed runs, from the top ports and the observation points
+
+// Each directed run names the meetings it was written for with +REQUIRE_<NAME> (the counter
+// name in upper case). o_met drops while a required counter is zero, and the back end refuses
+// to pass then. No counter name is the start of another, because $test$plusargs matches
+// prefixes.
+module lk_meet_mon
+  import lk_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  uop_t          [DEC_WIDTH-1:0] i_uop,
+    input  logic          [DEC_WIDTH-1:0] i_uop_valid,
+    input  logic                          i_uop_ready,
+    input  logic                          i_redirect_valid,
+    input  be_redirect_t                  i_redirect,
+    input  logic                          i_csr_valid,
+    input  csr_write_t                    i_csr,
+    input  logic                          i_arvalid,
+    input  logic                          i_arready,
+    input  axi_ar_t                       i_ar,
+    input  logic                          i_rvalid,
+    input  logic                          i_rready,
+    input  axi_r_t                        i_r,
+    input  logic                          i_tlb_req_valid,
+    input  logic                          i_tlb_req_ready,
+    input  l2tlb_req_t                    i_tlb_req,
+    input  logic                          i_tlb_resp_valid,
+    input  l2tlb_resp_t                   i_tlb_resp,
+    input  events_t                       i_events,
+    input  pred_block_t   [          1:0] i_p2_pred,
+    input  ftq_idx_t                      i_wr_idx,
+    input  redirect_t                     i_win_redirect,
+    input  p0_lookup_t                    i_p2,
+    input  p2_correct_t                   i_correct,
+    input  sel_write_t                    i_sel_write,
+    input  sel_write_t                    i_sel_upd,
+    input  logic                          i_ftq_stall,
+    input  int_redirect_t                 i_align_redirect,
+    input  int_redirect_t                 i_dec_redirect,
+    output logic                          o_met
+);
+
+  localparam int IDS = 1 << AXI_ID_W;
+  localparam int TLB_IDS = 1 << L2TLB_ID_W;
+  localparam int BEHIND_LINES = 4;
+  // A pair in P2 was issued in P0 two cycles before, and a select write is seen by lookups
+  // issued after its cycle
+  localparam int SEL_SEEN_AFTER = 3;
+
+  typedef logic [PADDR_W-LINE_OFF_W-1:0] pline_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   exit_valid;
+    slot_t                  exit_slot;
+    slot_type_e [SLOTS-1:0] types;
+  } written_t;
+
+  string names[$] = '{
+      "straddle_block",
+      "straddle_line",
+      "straddle_page",
+      "itlb_upper",
+      "call_ret_adjacent",
+      "pop_push",
+      "fence_rlast_behind",
+      "sfence_walk",
+      "satp_walk",
+      "sfence_resp",
+      "rlast_target",
+      "redirect_onto_fill",
+      "refill_again",
+      "align_raised",
+      "dec_raised",
+      "be_align_meet",
+      "be_dec_meet",
+      "false_exit_wide",
+      "two_exits_seen",
+      "jump_to_call",
+      "call_to_jump",
+      "restart_alone",
+      "pairs",
+      "pair_call_ret",
+      "misselects",
+      "p2_at_redirect",
+      "pair_at_redirect",
+      "correct_at_redirect",
+      "misselect_be",
+      "misselect_align",
+      "misselect_then_stall",
+      "misselect_same_start",
+      "be_pos1",
+      "sel_upd_hit",
+      "sel_upd_miss"
+  };
+
+  int unsigned count[string];
+  bit required[string];
+  int unsigned errors;
+  longint cycle;
+
+  // Port state
+  bit refill_busy[IDS];
+  pline_t refill_line[IDS];
+  bit walk_busy[TLB_IDS];
+  int fences;
+  int installed_epoch[pline_t];
+  longint tlb_seq;
+  longint tlb_req_order[logic [VPN_W-1:0]];
+  longint tlb_first_use[logic [VPN_W-1:0]];
+
+  // Predicted stream
+  written_t written[FTQ_ENTRIES][2];
+  bit last_valid;
+  pred_block_t last_block;
+  bit exit_seen[pc_t];
+  slot_t exit_slot_seen[pc_t];
+  pc_t exit_next_seen[pc_t];
+  longint sel_upd_cycle[sel_key_t];
+  bit misselect_last;
+  bit restart_pending;
+
+  function automatic void bump(string name);
+    if (!count.exists(name)) $fatal(1, "lk_meet_mon: unknown counter %s", name);
+    count[name]++;
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    $error("lk_meet_mon: cycle %0d: %s", cycle, message);
+  endfunction
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    foreach (names[i]) begin
+      count[names[i]] = 0;
+      required[names[i]] = $test$plusargs({"REQUIRE_", names[i].toupper()});
+      foreach (names[j]) begin
+        if (i != j && names[j].len() > names[i].len() && names[j].substr(
+                0, names[i].len() - 1
+            ) == names[i])
+          $fatal(1, "lk_meet_mon: counter %s is the start of %s", names[i], names[j]);
+      end
+    end
+    o_met = 1'b1;
+    foreach (required[name]) if (required[name]) o_met = 1'b0;
+  end
+
+  function automatic bit accepted(int lane);
+    return i_uop_valid[lane] && i_uop_ready && !i_redirect_valid;
+  endfunction
+
+  function automatic pline_t line_of(logic [XLEN-1:0] addr);
+    return addr[PADDR_W-1:LINE_OFF_W];
+  endfunction
+
+  // Delivered instructions: straddles and the ITLB miss on an upper half
+  task automatic watch_uops();
+    for (int lane = 0; lane < DEC_WIDTH; lane++) begin
+      uop_t u;
+      logic [VPN_W-1:0] vpn;
+      if (!accepted(lane)) continue;
+      u   = i_uop[lane];
+      vpn = u.pc[VADDR_W-1:PAGE_OFF_W];
+      if (!tlb_first_use.exists(vpn) && tlb_req_order.exists(vpn)) tlb_first_use[vpn] = tlb_seq;
+      if (u.exc.valid || u.rvc || u.slot != '0) continue;
+      // A 32-bit instruction whose last halfword is slot 0 starts in the block before
+      if (u.pc[PAGE_OFF_W-1:0] == 12'hffe) begin
+        bump("straddle_page");
+        if (tlb_req_order.exists(
+                vpn + 1'b1
+            ) && tlb_first_use.exists(
+                vpn
+            ) && tlb_first_use[vpn] < tlb_req_order[vpn+1'b1])
+          bump("itlb_upper");
+      end else if (u.pc[LINE_OFF_W-1:0] == 6'h3e) bump("straddle_line");
+      else bump("straddle_block");
+    end
+  endtask
+
+  // AXI and L2 TLB traffic against redirects and CSR writes
+  task automatic watch_ports();
+    bit walk_out;
+    bit last_beat;
+    pline_t last_line;
+    walk_out = 1'b0;
+    foreach (walk_busy[id]) walk_out |= walk_busy[id];
+    last_beat = i_rvalid && i_rready && i_r.last && refill_busy[int'(i_r.id)];
+    last_line = refill_line[int'(i_r.id)];
+
+    if (i_redirect_valid) begin
+      pline_t target;
+      target = line_of(i_redirect.target);
+      if (i_redirect.kind == RD_FENCE_I && last_beat && last_line >= target &&
+          last_line <= target + pline_t'(BEHIND_LINES))
+        bump("fence_rlast_behind");
+      if (i_redirect.kind == RD_SFENCE && walk_out) bump("sfence_walk");
+      if (i_redirect.kind == RD_SFENCE && i_tlb_resp_valid) bump("sfence_resp");
+      if (last_beat && last_line == target) bump("rlast_target");
+      foreach (refill_busy[id]) begin
+        if (refill_busy[id] && refill_line[id] == target) begin
+          bump("redirect_onto_fill");
+          break;
+        end
+      end
+      if (i_align_redirect.valid) bump("be_align_meet");
+      if (i_dec_redirect.valid) bump("be_dec_meet");
+      if (i_redirect.ftq.pos) bump("be_pos1");
+    end
+    if (i_csr_valid && i_csr.addr == CSR_SATP && walk_out) bump("satp_walk");
+    if (i_align_redirect.valid) bump("align_raised");
+    if (i_dec_redirect.valid) bump("dec_raised");
+
+    // Refills, counted before the fence.i of this cycle drops them
+    if (last_beat) begin
+      if (i_r.resp == 2'b00 && !(i_redirect_valid && i_redirect.kind == RD_FENCE_I))
+        installed_epoch[last_line] = fences;
+      refill_busy[int'(i_r.id)] = 0;
+    end
+    if (i_arvalid && i_arready) begin
+      pline_t line;
+      line = line_of(64'(i_ar.addr));
+      if (installed_epoch.exists(line) && installed_epoch[line] == fences) bump("refill_again");
+      refill_busy[int'(i_ar.id)] = 1;
+      refill_line[int'(i_ar.id)] = line;
+    end
+    if (i_redirect_valid && i_redirect.kind == RD_FENCE_I) fences++;
+
+    if (i_tlb_resp_valid) walk_busy[i_tlb_resp.id] = 0;
+    if (i_tlb_req_valid && i_tlb_req_ready) begin
+      walk_busy[i_tlb_req.id] = 1;
+      tlb_seq++;
+      tlb_req_order[i_tlb_req.vpn] = tlb_seq;
+      tlb_first_use.delete(i_tlb_req.vpn);
+    end
+    if ((i_redirect_valid && i_redirect.kind == RD_SFENCE) ||
+        (i_csr_valid && i_csr.addr == CSR_SATP)) begin
+      tlb_req_order.delete();
+      tlb_first_use.delete();
+    end
+  endtask
+
+  // One block of the predicted stream, in order
+  task automatic watch_block(pred_block_t blk, ftq_idx_t idx);
+    written[idx.entry][idx.pos] = '{
+        valid: 1'b1,
+        exit_valid: blk.exit_valid,
+        exit_slot: blk.exit_slot,
+        types: blk.types
+    };
+    if (blk.ras_op == RAS_POP_PUSH) bump("pop_push");
+    if (last_valid && last_block.ras_op == RAS_PUSH && blk.start == last_block.next &&
+        blk.ras_op == RAS_POP)
+      bump("call_ret_adjacent");
+    if (blk.exit_valid) begin
+      if (exit_seen.exists(
+              blk.start
+          ) && exit_slot_seen[blk.start] != blk.exit_slot && exit_next_seen[blk.start] == blk.next)
+        bump("two_exits_seen");
+      exit_seen[blk.start] = 1;
+      exit_slot_seen[blk.start] = blk.exit_slot;
+      exit_next_seen[blk.start] = blk.next;
+    end
+    last_valid = 1;
+    last_block = blk;
+  endtask
+
+  task automatic watch_predictor();
+    ftq_idx_t idx;
+    bit misselect;
+
+    // The first pair after a restart holds the restart block alone
+    if (restart_pending && i_p2_pred[0].valid) begin
+      bump("restart_alone");
+      if (i_p2_pred[1].valid)
+        error($sformatf(
+              "the first pair after a restart holds a second block: %h, %h",
+              i_p2_pred[0].start,
+              i_p2_pred[1].start
+              ));
+      restart_pending = 0;
+    end
+    if (i_win_redirect.valid) restart_pending = 1;
+
+    // Blocks written into the FTQ, position 0 then 1
+    idx = i_wr_idx;
+    if (i_p2_pred[0].valid) begin
+      idx.pos = 1'b0;
+      watch_block(i_p2_pred[0], idx);
+    end
+    if (i_p2_pred[1].valid) begin
+      idx.pos = 1'b1;
+      watch_block(i_p2_pred[1], idx);
+    end
+    if (i_p2_pred[0].valid && i_p2_pred[1].valid) begin
+      bump("pairs");
+      if (i_p2_pred[0].exit_valid && i_p2_pred[0].ras_op == RAS_PUSH &&
+          i_p2_pred[1].ras_op == RAS_POP) begin
+        pc_t ret_addr;
+        bump("pair_call_ret");
+        ret_addr = i_p2_pred[0].start + pc_t'(2 * i_p2_pred[0].exit_slot) + pc_t'(2);
+        if (i_p2_pred[1].exit_valid && i_p2_pred[1].next != ret_addr)
+          error($sformatf(
+                "pair %h, %h: the return of the second block predicts %h, not the call's return address %h",
+                i_p2_pred[0].start,
+                i_p2_pred[1].start,
+                i_p2_pred[1].next,
+                ret_addr
+                ));
+      end
+    end
+
+    // Redirects that align raised at an exit it found changed
+    if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN) begin
+      written_t blk;
+      blk = written[i_win_redirect.ftq.entry][i_win_redirect.ftq.pos];
+      if (i_win_redirect.refetch && i_win_redirect.clear_slots == 2'd2) bump("false_exit_wide");
+      if (!i_win_redirect.refetch && blk.valid && blk.exit_valid &&
+          blk.exit_slot == i_win_redirect.slot) begin
+        if (blk.types[blk.exit_slot] == SLOT_JUMP && i_win_redirect.ras_op == RAS_PUSH)
+          bump("jump_to_call");
+        if (blk.types[blk.exit_slot] == SLOT_CALL && i_win_redirect.ras_op == RAS_NONE)
+          bump("call_to_jump");
+      end
+    end
+
+    // Misselects and what meets them
+    if (i_win_redirect.valid && i_p2.valid) bump("p2_at_redirect");
+    if (i_win_redirect.valid && i_p2.valid && i_p2.blk_valid[1]) bump("pair_at_redirect");
+    if (i_win_redirect.valid && i_correct.valid) bump("correct_at_redirect");
+    misselect = i_correct.valid && i_correct.misselect;
+    if (misselect) begin
+      bump("misselects");
+      if (i_redirect_valid) bump("misselect_be");
+      if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN) bump("misselect_align");
+      if (i_p2.valid && i_p2.blk_valid[1] && i_correct.start[0] == i_p2.start[1])
+        bump("misselect_same_start");
+    end
+    if (misselect_last && i_ftq_stall) bump("misselect_then_stall");
+    misselect_last = misselect && !i_ftq_stall;
+
+    // The next pair through a block whose select entry the update queue rewrote
+    if (i_p2.valid && i_p2.pred_valid && i_p2.blk_valid[1] && !i_win_redirect.valid &&
+        sel_upd_cycle.exists(
+            i_p2.sel_key
+        ) && cycle >= sel_upd_cycle[i_p2.sel_key] + SEL_SEEN_AFTER) begin
+      if (misselect) bump("sel_upd_miss");
+      else bump("sel_upd_hit");
+      sel_upd_cycle.delete(i_p2.sel_key);
+    end
+    if (i_sel_write.valid && sel_upd_cycle.exists(i_sel_write.key))
+      sel_upd_cycle.delete(i_sel_write.key);
+    if (i_sel_upd.valid) sel_upd_cycle[i_sel_upd.key] = cycle;
+  endtask
+
+  task automatic reset_state();
+    foreach (refill_busy[id]) refill_busy[id] = 0;
+    foreach (walk_busy[id]) walk_busy[id] = 0;
+    foreach (written[entry, pos]) written[entry][pos] = '0;
+    installed_epoch.delete();
+    tlb_req_order.delete();
+    tlb_first_use.delete();
+    sel_upd_cycle.delete();
+    last_valid = 0;
+    misselect_last = 0;
+    restart_pending = 1;
+    fences = 0;
+    tlb_seq = 0;
+  endtask
+
+  always @(posedge i_clk) begin
+    cycle++;
+    if (!i_rst_n) reset_state();
+    else begin
+      watch_uops();
+      watch_ports();
+      watch_predictor();
+      o_met = 1'b1;
+      foreach (required[name]) if (required[name] && count[name] == 0) o_met = 1'b0;
+    end
+  end
+
+  final begin
+    string line;
+    line = "tb_ifu: MEET";
+    foreach (names[i]) begin
+      if (count[names[i]] != 0 || required[names[i]])
+        line = {
+          line, $sformatf(" %s %0d%s", names[i], count[names[i]], required[names[i]] ? "*" : "")
+        };
+    end
+    $display("%s (* required)", line);
+    foreach (names[i]) begin
+      if (required[names[i]] && count[names[i]] == 0)
+        $display("tb_ifu: FAIL meeting %s required but never reached", names[i]);
+    end
+  end
+
+endmodule
