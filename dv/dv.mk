@@ -45,7 +45,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  $(if $(TB_IRQ_HANDLER),+IRQ_HANDLER=$(TB_IRQ_HANDLER)) \
 	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(RUN_ARGS) > $(TB_LOG) 2>&1; \
 	  status=$$?; \
-	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|PRED|AXI|reset)' $(TB_LOG); \
+	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|reset)' $(TB_LOG); \
 	  if [ $$status -ne 0 ]; then \
 	    echo "$(TB_PROG) seed $(SEED): simulator exit $$status, first errors:"; \
 	    grep -m 5 -E '^(ERROR|FATAL)' $(TB_LOG); \
@@ -68,9 +68,10 @@ rates:
 TOP_TESTS := \
   top_loops top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
-  top_random_init top_random_init_recurse top_reset_mid top_fence_full top_sfence_full top_rlast_redirect \
+  top_random_init top_random_init_recurse top_reset_mid top_reset_first top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
-  top_parity_loops top_parity_interp top_parity_selfmod
+  top_parity_loops top_parity_interp top_parity_selfmod top_parity_sv39 top_parity_redirect \
+  top_parity_fence top_parity_multi
 
 run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=1
 run-top_straight: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=2
@@ -89,14 +90,19 @@ run-top_random_init: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) P
 run-top_random_init_recurse: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=27186 RANDOM_INIT_MODULE=lk_ifu
 run-top_reset_mid: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=17 L2_LAT=40 \
   RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +BOOT_REDIRECT +BOOT_PC=80070100"
+run-top_reset_first: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=25 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +BOOT_REDIRECT +BOOT_PC=80070100 \
+  +RESET_CSR_ADDR=7c0 +RESET_CSR_DATA=1 +EXPECT_PRED_OFF"
 run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=18 L2_LAT=150 \
   RUN_ARGS="+FENCE_HOLD=100 +FENCE_HOLD_COUNT=40 +REQUIRE_FENCE_FULL +REQUIRE_FENCE_FILL"
 run-top_sfence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=19 L2_LAT=60 \
   RUN_ARGS="+FENCE_HOLD=120 +REQUIRE_FENCE_FULL"
 run-top_rlast_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/ptrchase.c SEED=20 L2_LAT=30 \
   RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
-run-top_callret: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/callret.S SEED=21 IRQ_EVERY=700
-run-top_straddle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=22 STALL=20
+run-top_callret: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/callret.S SEED=21 IRQ_EVERY=700 \
+  RUN_ARGS="+REQUIRE_CALL_RET_ADJACENT +REQUIRE_POP_PUSH"
+run-top_straddle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=22 STALL=20 \
+  RUN_ARGS="+REQUIRE_STRADDLE_BLOCK +REQUIRE_STRADDLE_LINE +REQUIRE_STRADDLE_PAGE"
 run-top_straddle_axi_fault: $(BUILD)/sw/straddle.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=23 \
 	  RUN_ARGS="+FAULT_PC=$(call CASE_SYMBOL,straddle,straddle_fault) +FAULT_CAUSE=1 +FAULT_UPPER=1 \
@@ -109,6 +115,14 @@ run-top_parity_interp: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%)
   RUN_ARGS="+PARITY_EVERY=400 +PARITY_SEED=42"
 run-top_parity_selfmod: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=43 \
   RUN_ARGS="+PARITY_EVERY=250 +PARITY_SEED=43"
+run-top_parity_sv39: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=44 \
+  RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=44 +PARITY_SV39"
+run-top_parity_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=45 \
+  RESOLVE=8 RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=45 +PARITY_MODE=redirect"
+run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/parity_fence.S \
+  SEED=46 RESOLVE=20 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
+run-top_parity_multi: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/multi_hit.S \
+  SEED=47 RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=47 +PARITY_MODE=multi"
 
 .PHONY: $(addprefix run-,$(TOP_TESTS))
 

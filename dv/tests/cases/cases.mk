@@ -5,7 +5,9 @@ BUILD ?= build
 CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
   top_two_exits top_jump_to_call top_irq_empty top_pmp_straddle top_fence_stale top_sfence_walk \
   top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
-  top_redirect_meet_dec top_random_init_rams
+  top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
+  top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
+  top_pair_sel_repl top_pair_two_exits
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -101,16 +103,16 @@ run-top_bare_high_alias: $(BUILD)/golden/bare_high_alias.trace
 run-top_false_half: $(BUILD)/golden/false_half.trace
 	@$(call CASE_PATCHED,false_half)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/false_half.S SEED=34 \
-	  STALL=10 RESOLVE=10
+	  STALL=10 RESOLVE=10 RUN_ARGS="+REQUIRE_FALSE_EXIT_WIDE"
 
 run-top_two_exits:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=35 \
-	  STALL=15 RESOLVE=12
+	  STALL=15 RESOLVE=12 RUN_ARGS="+REQUIRE_TWO_EXITS_SEEN"
 
 run-top_jump_to_call: $(BUILD)/golden/jump_to_call.trace
 	@$(call CASE_PATCHED,jump_to_call)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/jump_to_call.S SEED=36 \
-	  STALL=10 RESOLVE=10
+	  STALL=10 RESOLVE=10 RUN_ARGS="+REQUIRE_JUMP_TO_CALL +REQUIRE_CALL_TO_JUMP"
 
 run-top_irq_empty:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/irq_empty.S SEED=37 \
@@ -131,11 +133,11 @@ run-top_pmp_straddle: $(BUILD)/golden/pmp_straddle.trace
 run-top_fence_stale: $(BUILD)/golden/fence_stale.trace
 	@$(call CASE_PATCHED,fence_stale)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/fence_stale.S SEED=41 \
-	  L2_LAT=40 RESOLVE=4 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+	  L2_LAT=40 RESOLVE=4 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_FENCE_RLAST_BEHIND"
 
 run-top_sfence_walk:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_walk.S SEED=53 \
-	  ITLB_LAT=60 RESOLVE=20
+	  ITLB_LAT=60 RESOLVE=20 RUN_ARGS="+REQUIRE_SFENCE_WALK +REQUIRE_SATP_WALK"
 
 run-top_sfence_walk_full:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_walk.S SEED=45 \
@@ -143,26 +145,60 @@ run-top_sfence_walk_full:
 
 run-top_rlast_squash:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=46 \
-	  L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+	  L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_REDIRECT_ONTO_FILL"
 
 run-top_synonym:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/synonym.S SEED=47 \
-	  L2_LAT=60 RESOLVE=8 STALL=10
+	  L2_LAT=60 RESOLVE=8 STALL=10 RUN_ARGS="+REQUIRE_REFILL_AGAIN"
 
 run-top_straddle_itlb:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/straddle_itlb.S SEED=48 \
-	  ITLB_LAT=60 STALL=20 RESOLVE=9 IRQ_EVERY=900
+	  ITLB_LAT=60 STALL=20 RESOLVE=9 IRQ_EVERY=900 RUN_ARGS="+REQUIRE_ITLB_UPPER +REQUIRE_STRADDLE_PAGE"
 
 run-top_redirect_meet:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet.S SEED=50 \
-	  RESOLVE=4
+	  RESOLVE=4 RUN_ARGS="+REQUIRE_BE_ALIGN_MEET"
 
 run-top_redirect_meet_dec: $(BUILD)/golden/redirect_meet_dec.trace
 	@$(call CASE_PATCHED,redirect_meet_dec)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=52 \
-	  RESOLVE=1 STALL=30
+	  RESOLVE=1 STALL=30 RUN_ARGS="+REQUIRE_BE_DEC_MEET"
 
 # Random state before reset, on a seed whose state enabled a RAM read and write together
 run-top_random_init_rams:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=40506 \
 	  RANDOM_INIT_MODULE=lk_ifu
+
+# Pairs of blocks, each run counting the meeting it is written for
+run-top_pair_callret:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_callret.S SEED=61 \
+	  STALL=10 RUN_ARGS="+REQUIRE_PAIR_CALL_RET"
+
+run-top_pair_bank_parity:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_bank.S SEED=62 \
+	  RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=62 +PARITY_MODE=pair"
+
+run-top_pair_misselect_be:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=63 \
+	  RESOLVE=8 RUN_ARGS="+REQUIRE_MISSELECT_BE"
+
+run-top_pair_misselect_align:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=64 \
+	  RUN_ARGS="+REQUIRE_MISSELECT_ALIGN"
+
+# Retire naming held 150 of every 200 cycles, so the FTQ fills while misselects go on
+run-top_pair_misselect_full:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=65 \
+	  RUN_ARGS="+RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_MISSELECT_THEN_STALL"
+
+run-top_pair_pos1:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
+	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+REQUIRE_BE_POS1"
+
+run-top_pair_sel_repl:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_phase.S SEED=67 \
+	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
+
+run-top_pair_two_exits:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=68 \
+	  RUN_ARGS="+REQUIRE_MISSELECT_SAME_START"

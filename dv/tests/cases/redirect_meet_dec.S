@@ -1,6 +1,7 @@
-// An ecall, 0 to 15 straight-line instructions, then a direct jump whose target is patched
-// under fence.i every round. The predictor still holds the old target, so decode redirects on
-// the jump close to the back end's trap on the ecall, and again after the handler returns.
+// 0 to 7 straight-line instructions, an ecall, 0 to 3 more, then a direct jump whose target is
+// patched under fence.i every round. The predictor still holds the old target, so decode
+// redirects on the jump when its bundle first shows. With the ecall last in the bundle before
+// and the back end resolving in one cycle, its trap comes in that same cycle.
 
 #define ROUNDS 12
 
@@ -9,8 +10,11 @@
 
   // J is the jump. The two words after it hold its other encodings, B's one at J+4 and A's
   // one at J+8, each written relative to its own address so it means the same at J.
-  .macro site name, pad
+  .macro site name, pre, pad
 \name:
+  .rept \pre
+  addi s3, s3, 1
+  .endr
   ecall
   .rept \pad
   addi s3, s3, 1
@@ -69,7 +73,7 @@ round:
   .balign 64
 sites:
   .irp k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
-  site site_\k, (\k % 16)
+  site site_\k, (\k % 8), (\k / 8)
   .endr
   ret
 
