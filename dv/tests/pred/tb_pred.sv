@@ -13,6 +13,8 @@ module tb_pred;
   localparam longint MAX_CYCLES = 200000;
   localparam int PRINT_MAX = 10;
   localparam int TAGE_VISIT_MAX = 40000;
+  // Visits to the tagged-table gadget, half of them to each copy
+  localparam int TAGE_VISITS = 8;
 
   // Minimum activity for a passing run
   localparam int MIN_COMPARES = 3000;
@@ -23,6 +25,8 @@ module tb_pred;
   localparam int MIN_IND_CHECKS = 20;
   localparam int MIN_QUIET_BLOCKS = 500;
   localparam int MIN_L0_CHECKS = 300;
+  localparam int MIN_PAIRS = 500;
+  localparam string TABLE_NAMES[3] = '{"direction", "target-array", "indirect"};
 
   logic                clk;
   logic                rst_n;
@@ -41,17 +45,18 @@ module tb_pred;
 
   // Predictor pipeline
   p0_lookup_t          p0;
-  hist_snap_t [1:0]          p0_snap;
+  hist_snap_t    [1:0] p0_snap;
   p0_lookup_t          p1;
   p0_lookup_t          p2;
-  hist_snap_t [1:0]          p2_snap;
+  hist_snap_t    [1:0] p2_snap;
   l0_result_t          p2_claim;
   logic                l0_enable;
   logic                pred_enable;
   logic                dual_enable;
   sel_write_t          sel_upd;
-  sel_entry_t [1:0]    sel_entry;
+  sel_entry_t    [1:0] sel_entry;
   sel_write_t          sel_write;
+  logic                sel_hold;
   logic                prefetch_enable;
   l0_result_t          l0;
   l0_write_t           l0_write;
@@ -126,6 +131,7 @@ module tb_pred;
       .i_l0               (l0),
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
+      .i_sel_hold         (sel_hold),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -206,6 +212,7 @@ module tb_pred;
       .o_ras_op      (ras_spec_op),
       .o_sel         (sel_entry),
       .o_sel_write   (sel_write),
+      .o_sel_hold    (sel_hold),
       .o_ev_override (ev_override),
       .o_ev_misselect(ev_misselect)
   );
@@ -244,14 +251,20 @@ module tb_pred;
       .i_p2_pred     (u_ftq.i_p2_pred),
       .i_wr_idx      (u_ftq.o_wr_idx),
       .i_p2          (u_hist.o_p2),
-      .i_p2_snap     (u_hist.o_p2_snap[0]),
+      .i_p2_snap     (u_hist.o_p2_snap),
       .i_pred_enable (u_hist.o_pred_enable),
+      .i_l0_enable   (u_hist.o_l0_enable),
+      .i_dual_enable (u_hist.o_dual_enable),
       .i_ras_top     (u_ras_ind.o_ras_top),
       .i_redirect    (u_hist.o_redirect),
       .i_dir_upd     (u_hist.o_dir_upd),
       .i_btb_upd     (u_hist.o_btb_upd),
       .i_ind_upd     (u_hist.o_ind_upd),
       .i_l0_write    (u_btb.i_l0_write),
+      .i_sel         (u_bp_sel.o_sel),
+      .i_correct     (u_bp_sel.o_correct),
+      .i_sel_write   (u_bp_sel.o_sel_write),
+      .i_sel_upd     (u_hist.o_sel_upd),
       .i_commit_ghist(commit_ghist)
   );
 
@@ -283,86 +296,101 @@ module tb_pred;
     ras_op_e ras;
     longint  due;
   } dec_pending_t;
-  dec_pending_t                   dec_queue              [          $];
+  dec_pending_t                     dec_queue              [          $];
 
   // History and stack expected for the first block after a redirect
-  bit                             hc_pending;
-  longint                         hc_cycle;
-  pc_t                            hc_start;
-  hstate_t                        hc_state;
-  logic         [FTQ_ENTRY_W-1:0] hc_entry;
-  bit                             hc_entry_known;
+  bit                               hc_pending;
+  longint                           hc_cycle;
+  pc_t                              hc_start;
+  hstate_t                          hc_state;
+  logic           [FTQ_ENTRY_W-1:0] hc_entry;
+  bit                               hc_entry_known;
 
   // FTQ writes since the last redirect
-  logic         [FTQ_ENTRIES-1:0] written_since_redirect;
-  pc_t                            written_start          [FTQ_ENTRIES];
+  logic           [FTQ_ENTRIES-1:0] written_since_redirect;
+  pc_t                              written_start          [FTQ_ENTRIES];
+  bit                               prev_misselect;
+  bit                               prev_override;
+  int                               pair_writes;
+  int                               pos1_redirects;
+  int                               pos1_retires;
+  int                               misselect_events;
 
   // Last prediction written into each FTQ entry
-  pred_block_t                    written_pred           [FTQ_ENTRIES];
+  pred_block_t                      written_pred           [FTQ_ENTRIES] [2];
 
   // Retired blocks whose table updates are still to be matched, oldest first
-  upd_expect_t                    upd_queue              [          $];
-  int                             upd_dir_checks;
-  int                             upd_btb_checks;
-  int                             upd_ind_checks;
-  int                             upd_quiet_blocks;
-  int                             upd_required;
-  int                             upd_weak;
-  int                             upd_weak_written;
-  int                             upd_cycles;
-  bit                             upd_trace;
+  upd_expect_t                      upd_queue              [          $];
+  second_expect_t                   second_queue           [          $];
+  sel_expect_t                      sel_queue              [          $];
+  blk_rec                           pair_prev;
+  int                               second_expected;
+  int                               second_writes;
+  int                               second_checks;
+  int                               sel_expected;
+  int                               sel_writes;
+  int                               sel_checks;
+  int                               upd_dir_checks;
+  int                               upd_btb_checks;
+  int                               upd_ind_checks;
+  int                               upd_quiet_blocks;
+  int                               upd_required;
+  int                               upd_weak;
+  int                               upd_weak_written;
+  int                               upd_cycles;
+  bit                               upd_trace;
 
   // Redirect driven for the current cycle
-  bit                             drv_any;
-  rd_src_e                        drv_src;
-  ftq_idx_t                       drv_ftq;
-  slot_t                          drv_slot;
-  logic         [FTQ_ENTRY_W-1:0] rd_idx_prev;
+  bit                               drv_any;
+  rd_src_e                          drv_src;
+  ftq_idx_t                         drv_ftq;
+  slot_t                            drv_slot;
+  logic           [FTQ_ENTRY_W-1:0] rd_idx_prev;
 
   // Knobs set by the directed tasks
-  int                             fetch_stall_pct;
-  int                             retire_skip_pct;
-  bit                             retire_hold;
-  bit                             be_freeze;
-  bit                             irq_req;
-  bit                             tage_req;
-  pc_t                            tage_target;
-  bit                             irq_after_req;
-  bit                             inject_req;
-  bit                             double_req;
-  bit                             youngest_req;
-  bit                             csr_req;
-  logic         [       XLEN-1:0] csr_data;
-  bit                             reset_redirect_req;
-  bit                             releasing;
+  int                               fetch_stall_pct;
+  int                               retire_skip_pct;
+  bit                               retire_hold;
+  bit                               be_freeze;
+  bit                               irq_req;
+  bit                               tage_req;
+  pc_t                              tage_target;
+  bit                               irq_after_req;
+  bit                               inject_req;
+  bit                               double_req;
+  bit                               youngest_req;
+  bit                               csr_req;
+  logic           [       XLEN-1:0] csr_data;
+  bit                               reset_redirect_req;
+  bit                               releasing;
 
   // Counts
-  longint                         cycle;
-  longint                         last_retire_cycle;
-  int                             errors;
-  int                             hist_checks;
-  int                             retired_blocks;
-  int                             src_count              [          3];
-  int                             double_count;
-  int                             false_first;
-  int                             refetch_count;
-  int                             be_ret_redirects;
-  int                             be_icall_redirects;
-  int                             irq_count;
-  int                             tage_visits;
-  int                             irq_after_count;
-  int                             trap_ret_count;
-  int                             callret_pairs;
-  int                             probes;
-  int                             l0_hits;
-  int                             overrides;
-  int                             stall_cycles;
-  int                             youngest_count;
-  int                             restart_waits;
-  int                             straddles;
-  int                             resets_done;
-  int                             reset_redirects;
-  int                             retire_bursts;
+  longint                           cycle;
+  longint                           last_retire_cycle;
+  int                               errors;
+  int                               hist_checks;
+  int                               retired_blocks;
+  int                               src_count              [          3];
+  int                               double_count;
+  int                               false_first;
+  int                               refetch_count;
+  int                               be_ret_redirects;
+  int                               be_icall_redirects;
+  int                               irq_count;
+  int                               tage_visits;
+  int                               irq_after_count;
+  int                               trap_ret_count;
+  int                               callret_pairs;
+  int                               probes;
+  int                               l0_hits;
+  int                               overrides;
+  int                               stall_cycles;
+  int                               youngest_count;
+  int                               restart_waits;
+  int                               straddles;
+  int                               resets_done;
+  int                               reset_redirects;
+  int                               retire_bursts;
 
   function automatic void fail(string text);
     errors++;
@@ -389,15 +417,25 @@ module tb_pred;
     commit_ghist <= '0;
     hc_entry_known = 1'b0;
     written_since_redirect = '0;
+    prev_misselect = 1'b0;
+    prev_override = 1'b0;
     upd_queue.delete();
-    drv_any = 1'b0;
+    second_queue.delete();
+    sel_queue.delete();
+    pair_prev = null;
+    drv_any   = 1'b0;
     gold.reset(ENTRY_PC);
   endfunction
 
   // Keep the named block up to its first `keep` instructions, drop everything younger and
   // expect the restart at target with the state after the kept part
-  function automatic void apply_redirect(blk_rec named, int keep, pc_t target);
+  function automatic void apply_redirect(blk_rec named, int keep, pc_t target, int slot, bit exec,
+                                         bit taken);
     int pos;
+    named.cut_valid = 1'b1;
+    named.cut_exec = exec;
+    named.cut_slot = slot;
+    named.cut_taken = taken;
     pos = -1;
     foreach (blocks[i]) if (blocks[i] == named) pos = i;
     if (pos >= 0) begin
@@ -430,20 +468,26 @@ module tb_pred;
     carry_valid = 1'b0;
   endfunction
 
-  function automatic blk_rec new_block(pc_t start, logic [FTQ_ENTRY_W-1:0] entry, bit restart_blk);
+  function automatic blk_rec new_block(pc_t start, logic [FTQ_ENTRY_W-1:0] entry, logic pos,
+                                       bit restart_blk);
     blk_rec b;
     b = new();
     b.seq = next_seq++;
     b.entry = entry;
+    b.pos = pos;
+    b.cut_valid = 1'b0;
     b.start = start;
     b.fetched = cycle;
     b.need_write = restart_blk;
     b.aligned = 1'b0;
     b.executed = 0;
-    if (!entry_free && entry != next_entry)
+    if (pos && entry != next_entry - 1'b1)
+      fail($sformatf(
+           "block %h took position 1 of entry %0d, expected %0d", start, entry, next_entry - 1'b1));
+    else if (!pos && !entry_free && entry != next_entry)
       fail($sformatf("block %h took FTQ entry %0d, expected %0d", start, entry, next_entry));
     entry_free = 1'b0;
-    next_entry = entry + 1'b1;
+    if (!pos) next_entry = entry + 1'b1;
     blocks.push_back(b);
     return b;
   endfunction
@@ -467,6 +511,7 @@ module tb_pred;
            ));
     end
     if (drv_any) src_count[drv_src]++;
+    if (drv_any && drv_ftq.pos) pos1_redirects++;
     if (drv_any && drv_src == SRC_BE) commit_ghist <= GHIST_BUF'(hc_state.ghist);
 
     // Blocks written into the FTQ
@@ -516,7 +561,9 @@ module tb_pred;
       end
       written_since_redirect[ftq_wr_idx.entry] = 1'b1;
       written_start[ftq_wr_idx.entry] = p2_pred[0].start;
-      written_pred[ftq_wr_idx.entry] = p2_pred[0];
+      written_pred[ftq_wr_idx.entry][0] = p2_pred[0];
+      written_pred[ftq_wr_idx.entry][1] = p2_pred[1];
+      if (p2_pred[1].valid) pair_writes++;
       foreach (blocks[i]) begin
         if (blocks[i].need_write && blocks[i].entry == ftq_wr_idx.entry) begin
           blocks[i].need_write = 1'b0;
@@ -525,7 +572,7 @@ module tb_pred;
         end
       end
     end
-    if (p2_pred[1].valid) fail("second block of a pair written in single-block mode");
+    if (p2_pred[1].valid && !p2_pred[0].valid) fail("second block written without the first");
 
     // New fetch blocks: the restart first, then the FTQ's requests
     if (restart.valid) begin
@@ -537,6 +584,7 @@ module tb_pred;
       b = new_block(
           restart.pc,
           restart.ftq.entry,
+          1'b0,
           !(written_since_redirect[restart.ftq.entry] &&
                       written_start[restart.ftq.entry] == restart.pc)
       );
@@ -547,8 +595,10 @@ module tb_pred;
       if (restart_expected) begin
         fail($sformatf("fetch request for entry %0d before the restart", fetch_req.entry));
       end else begin
-        if (fetch_req.blk_valid != 2'b01) fail("fetch request with a second block");
-        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0));
+        if (!fetch_req.blk_valid[0]) fail("fetch request without its first block");
+        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0, 1'b0));
+        if (fetch_req.blk_valid[1])
+          void'(new_block(fetch_req.start[1], fetch_req.entry, 1'b1, 1'b0));
       end
     end
 
@@ -562,9 +612,18 @@ module tb_pred;
            ev_redirect_dec,
            ev_redirect_align
            ));
-    if (ev_misselect) fail("misselect event in single-block mode");
+    if (ev_misselect != prev_misselect || ev_override != prev_override)
+      fail($sformatf(
+           "misselect and override events %0b%0b, corrections a cycle before %0b%0b",
+           ev_misselect,
+           ev_override,
+           prev_misselect,
+           prev_override
+           ));
+    prev_misselect = p2_correct.valid && p2_correct.misselect;
+    prev_override  = p2_correct.valid && !p2_correct.misselect;
+    if (ev_misselect) misselect_events++;
     if (priv != PRIV_M) fail($sformatf("privilege %s, every redirect sets M", priv.name()));
-    if (align_rd[1].valid) fail("FTQ position 1 read as valid");
 
     match_updates();
 
@@ -599,12 +658,130 @@ module tb_pred;
   // Every update cycle belongs to one retired block. It goes to the oldest queued block with the
   // same start that may still take these tables and whose outcome the update matches, else to the
   // oldest one that may take them. Blocks it passes over are done.
+  // Second-block target and select replacement writes, each against the oldest expectation it
+  // matches. Required ones passed over are missing.
+  function automatic void match_second_write(btb_update_t wr);
+    int pick;
+    second_writes++;
+    pick = -1;
+    foreach (second_queue[i]) begin
+      if (second_queue[i].start == wr.start && second_queue[i].target == wr.second_target) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick < 0) begin
+      fail($sformatf(
+           "second-block target %h written for block %h, which no retired pair needs",
+           wr.second_target,
+           wr.start
+           ));
+      return;
+    end
+    for (int i = 0; i < pick; i++) begin
+      if (second_queue[0].required)
+        fail($sformatf(
+             "second-block target %h of block %h never written",
+             second_queue[0].target,
+             second_queue[0].start
+             ));
+      void'(second_queue.pop_front());
+    end
+    if (!wr.hit || wr.way != second_queue[0].way)
+      fail($sformatf(
+           "second-block target of block %h written with hit %0b way %0d, lookup way %0d",
+           wr.start,
+           wr.hit,
+           wr.way,
+           second_queue[0].way
+           ));
+    void'(second_queue.pop_front());
+    second_checks++;
+  endfunction
+
+  function automatic void match_sel_write(sel_write_t wr);
+    int pick;
+    sel_writes++;
+    pick = -1;
+    foreach (sel_queue[i]) begin
+      if (sel_queue[i].wr.key == wr.key && lk_pred_model::sel_entry_same(
+              wr.entry, sel_queue[i].wr.entry
+          )) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick < 0) begin
+      fail($sformatf(
+           "select write %0d/%0d code %s from the update queue, which no retired pair needs",
+           wr.key.table_id,
+           wr.key.row,
+           wr.entry.code.name()
+           ));
+      return;
+    end
+    for (int i = 0; i < pick; i++) begin
+      if (sel_queue[0].required)
+        fail($sformatf(
+             "select replacement %0d/%0d never written",
+             sel_queue[0].wr.key.table_id,
+             sel_queue[0].wr.key.row
+             ));
+      void'(sel_queue.pop_front());
+    end
+    void'(sel_queue.pop_front());
+    sel_checks++;
+  endfunction
+
+  // Two blocks that move into the update queue in one cycle and ask for the same write make it
+  // once. The testbench does not see those cycles, so a repeat of the last expectation is optional.
+  function automatic void add_second(blk_rec a, pc_t target);
+    bit repeated;
+    repeated = second_queue.size() > 0 && second_queue[$].start == a.start &&
+        second_queue[$].target == target;
+    second_queue.push_back('{retired: cycle, required: !repeated, start: a.start,
+                           way: a.lookup.btb_way, target: target});
+    second_expected++;
+  endfunction
+
+  // Writes for A that retiring B asks for: B's own next start as A's second-block target, and on
+  // B's alternate outcome A's select replacement, with its next start as the second-block target
+  // unless B's exit already asked for one
+  function automatic void expect_pair_writes(blk_rec a, blk_rec b, upd_expect_t e);
+    bit exit_write;
+    if (a == null || !a.lookup_valid || !b.lookup_valid) return;
+    exit_write = e.exit_valid && is_direct_long(e.exit_type) && a.lookup.btb_hit &&
+        e.exit_target != a.lookup.second_target;
+    if (exit_write) add_second(a, e.exit_target);
+    if (alt_happened(b)) begin
+      sel_write_t wr;
+      wr.valid = 1'b1;
+      wr.key   = lk_pred_model::block_sel_key(a.start, a.lookup.snap);
+      wr.entry = b.lookup.alt.repl;
+      sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
+      sel_expected++;
+      if (!exit_write && b.lookup.alt.repl.code == SEL_LONG && a.lookup.btb_hit &&
+          b.lookup.alt.repl_next != a.lookup.second_target)
+        add_second(a, b.lookup.alt.repl_next);
+    end
+  endfunction
+
+  // An update window carries the oldest waiting write of each table, so its writes may belong to
+  // different blocks. Each goes to the oldest queued block with its start that may still take that
+  // table and whose outcome it matches, else to the oldest that may take it. The blocks it passes
+  // take no more writes of that table, and a block is done once every table has passed it.
   function automatic void match_updates();
-    pc_t   start;
-    int    pick;
-    int    first;
-    string diff;
-    if (!dir_upd.valid && !btb_upd.valid && !ind_upd.valid) return;
+    btb_update_t btb;
+    bit          valid[3];
+    pc_t         start[3];
+    int          pick [3];
+    btb = btb_upd;
+    if (sel_upd.valid) match_sel_write(sel_upd);
+    if (btb.valid && btb.second_valid && btb.known == '0 && !btb.long_valid) begin
+      match_second_write(btb);
+      btb.valid = 1'b0;
+    end
+    if (!dir_upd.valid && !btb.valid && !ind_upd.valid) return;
     upd_cycles++;
     if (upd_trace)
       $display(
@@ -614,72 +791,81 @@ module tb_pred;
           dir_upd.start,
           dir_upd.cond,
           dir_upd.taken,
-          btb_upd.valid,
-          btb_upd.start,
-          btb_upd.known,
+          btb.valid,
+          btb.start,
+          btb.known,
           ind_upd.valid,
           ind_upd.start,
           ind_upd.target
       );
-    start = dir_upd.valid ? dir_upd.start : btb_upd.valid ? btb_upd.start : ind_upd.start;
-    if ((btb_upd.valid && btb_upd.start != start) || (ind_upd.valid && ind_upd.start != start))
-      fail(
-          $sformatf(
-          "one update cycle names blocks %h, %h and %h", dir_upd.start, btb_upd.start, ind_upd.start
-          ));
-    pick  = -1;
-    first = -1;
-    foreach (upd_queue[i]) begin
-      if (upd_queue[i].start == start && upd_accepts(
-              upd_queue[i], dir_upd.valid, btb_upd.valid, ind_upd.valid
-          )) begin
-        if (first < 0) first = i;
-        if (upd_differences(upd_queue[i], dir_upd, btb_upd, ind_upd) == "") begin
-          pick = i;
-          break;
+    valid = '{dir_upd.valid === 1'b1, btb.valid === 1'b1, ind_upd.valid === 1'b1};
+    start = '{dir_upd.start, btb.start, ind_upd.start};
+    for (int t = 0; t < 3; t++) begin
+      int    first;
+      string diff;
+      if (!valid[t]) continue;
+      first   = -1;
+      pick[t] = -1;
+      foreach (upd_queue[i]) begin
+        if (upd_queue[i].start == start[t] && upd_accepts(
+                upd_queue[i], t == 0, t == 1, t == 2
+            )) begin
+          if (first < 0) first = i;
+          if (table_differences(upd_queue[i], t, btb) == "") begin
+            pick[t] = i;
+            break;
+          end
         end
       end
-    end
-    if (pick < 0) pick = first;
-    if (pick < 0) begin
-      fail($sformatf(
-           "update (dir %0b target %0b indirect %0b) of block %h belongs to no retired block that needs one",
-           dir_upd.valid,
-           btb_upd.valid,
-           ind_upd.valid,
-           start
-           ));
-      foreach (upd_queue[i])
-      if (upd_queue[i].start == start && errors <= PRINT_MAX)
-        $display("  queued %s", upd_show(upd_queue[i]));
-      return;
-    end
-    repeat (pick) finalize_update(upd_queue.pop_front());
-
-    diff = upd_differences(upd_queue[0], dir_upd, btb_upd, ind_upd);
-    if (diff != "") begin
-      fail($sformatf("update of block %h differs in:%s", start, diff));
-      if (errors <= PRINT_MAX) begin
-        $display("  expected %s", upd_show(upd_queue[0]));
-        $display("  dir %0b cond %h taken %h", dir_upd.valid, dir_upd.cond, dir_upd.taken);
-        $display("  target %0b hit %0b/%0d known %h long %0b/%0d %h", btb_upd.valid, btb_upd.hit,
-                 btb_upd.way, btb_upd.known, btb_upd.long_valid, btb_upd.long_slot,
-                 btb_upd.long_target);
-        $display("  indirect %0b target %h phist %h", ind_upd.valid, ind_upd.target, ind_upd.phist);
+      if (pick[t] < 0) pick[t] = first;
+      if (pick[t] < 0) begin
+        fail($sformatf(
+             "%s update of block %h belongs to no retired block that needs one",
+             TABLE_NAMES[t],
+             start[t]
+             ));
+        foreach (upd_queue[i])
+        if (upd_queue[i].start == start[t] && errors <= PRINT_MAX)
+          $display("  queued %s", upd_show(upd_queue[i]));
+        continue;
       end
+      for (int i = 0; i <= pick[t]; i++) upd_queue[i].done[t] = 1'b1;
+
+      diff = table_differences(upd_queue[pick[t]], t, btb);
+      if (diff != "") begin
+        fail($sformatf("update of block %h differs in:%s", start[t], diff));
+        if (errors <= PRINT_MAX) begin
+          $display("  expected %s", upd_show(upd_queue[pick[t]]));
+          $display("  dir %0b cond %h taken %h", dir_upd.valid, dir_upd.cond, dir_upd.taken);
+          $display("  target %0b hit %0b/%0d known %h long %0b/%0d %h", btb.valid, btb.hit,
+                   btb.way, btb.known, btb.long_valid, btb.long_slot, btb.long_target);
+          $display("  indirect %0b target %h phist %h", ind_upd.valid, ind_upd.target,
+                   ind_upd.phist);
+        end
+      end
+      case (t)
+        0: begin
+          upd_queue[pick[t]].got_dir = 1'b1;
+          upd_dir_checks++;
+        end
+        1: begin
+          upd_queue[pick[t]].got_btb = 1'b1;
+          upd_btb_checks++;
+        end
+        default: begin
+          upd_queue[pick[t]].got_ind = 1'b1;
+          upd_ind_checks++;
+        end
+      endcase
     end
-    if (dir_upd.valid) begin
-      upd_queue[0].got_dir = 1'b1;
-      upd_dir_checks++;
-    end
-    if (btb_upd.valid) begin
-      upd_queue[0].got_btb = 1'b1;
-      upd_btb_checks++;
-    end
-    if (ind_upd.valid) begin
-      upd_queue[0].got_ind = 1'b1;
-      upd_ind_checks++;
-    end
+    while (upd_queue.size() > 0 && upd_queue[0].done[0] && upd_queue[0].done[1] &&
+           upd_queue[0].done[2])
+    finalize_update(upd_queue.pop_front());
+  endfunction
+
+  function automatic string table_differences(upd_expect_t e, int t, btb_update_t btb);
+    return
+        upd_differences(e, (t == 0) ? dir_upd : '0, (t == 1) ? btb : '0, (t == 2) ? ind_upd : '0);
   endfunction
 
   // Retire the youngest block whose instructions all executed
@@ -698,11 +884,19 @@ module tb_pred;
     end
     if (cand == null || retire_hold || $urandom_range(0, 99) < retire_skip_pct) return;
     retire_valid <= 1'b1;
-    retire_ftq   <= '{entry: cand.entry, pos: 1'b0};
+    retire_ftq   <= '{entry: cand.entry, pos: cand.pos};
+    if (cand.pos) pos1_retires++;
     for (int i = 0; i <= upto; i++) begin
       upd_expect_t e;
-      e = upd_expect_new(blocks.pop_front(), cycle);
+      blk_rec      b;
+      b = blocks.pop_front();
+      e = upd_expect_new(b, cycle);
       upd_queue.push_back(e);
+      // A block that delivered nothing is neither A nor B
+      if (b.insts.size() > 0) begin
+        expect_pair_writes(pair_prev, b, e);
+        pair_prev = b;
+      end
       if (upd_trace)
         $display("[ret] cycle %0d %s dir %h", cycle, upd_show(e), e.blk.lookup.dir.taken);
     end
@@ -730,7 +924,7 @@ module tb_pred;
         x = last_retired.insts[last_retired.insts.size()-1];
         valid = 1'b1;
         rd.kind = RD_TRAP;
-        rd.ftq = '{entry: last_retired.entry, pos: 1'b0};
+        rd.ftq = '{entry: last_retired.entry, pos: last_retired.pos};
         rd.slot = slot_t'(x.slot);
         rd.taken = x.taken;
         rd.after = 1'b1;
@@ -760,7 +954,7 @@ module tb_pred;
         x = y.insts[y.insts.size()-1];
         valid = 1'b1;
         rd.kind = RD_BRANCH;
-        rd.ftq = '{entry: y.entry, pos: 1'b0};
+        rd.ftq = '{entry: y.entry, pos: y.pos};
         rd.slot = slot_t'(x.slot);
         rd.taken = x.taken;
         rd.target = XLEN'(gold.pc);
@@ -786,7 +980,7 @@ module tb_pred;
         x = blocks[b].insts[blocks[b].executed];
         if (x.ready + RESOLVE > cycle + 1 || n >= BE_WIDTH) return;
         n++;
-        rd.ftq  = '{entry: blocks[b].entry, pos: 1'b0};
+        rd.ftq  = '{entry: blocks[b].entry, pos: blocks[b].pos};
         rd.slot = slot_t'(x.slot);
         rd.priv = PRIV_M;
         named   = blocks[b];
@@ -903,11 +1097,12 @@ module tb_pred;
     align_rd_idx[0] <= '{entry: blk.entry, pos: 1'b0};
     align_rd_idx[1] <= '{entry: blk.entry, pos: 1'b1};
     if (blk.fetched + FETCH_LAT > cycle || blk.need_write || prev_idx != blk.entry ||
-        align_rd_idx[0].entry != blk.entry || !align_rd[0].valid || align_rd[0].start != blk.start) begin
+        align_rd_idx[blk.pos].entry != blk.entry || !align_rd[blk.pos].valid ||
+        align_rd[blk.pos].start != blk.start) begin
       blk = null;
       return;
     end
-    pred = align_rd[0];
+    pred = align_rd[blk.pos];
     blk.pred = pred;
     blk.next_pc = pred.next;
     nslots = int'(pred.nslots);
@@ -923,7 +1118,7 @@ module tb_pred;
            ));
 
     actual.valid = 1'b1;
-    actual.ftq   = '{entry: blk.entry, pos: 1'b0};
+    actual.ftq   = '{entry: blk.entry, pos: blk.pos};
     for (int s = 0; s <= last_slot; s++) actual.known[s] = 1'b1;
     for (int s = 0; s < SLOTS; s++) actual.types[s] = SLOT_NONE;
 
@@ -1072,7 +1267,7 @@ module tb_pred;
     end
 
     rd.valid = valid;
-    rd.ftq = '{entry: blk.entry, pos: 1'b0};
+    rd.ftq = '{entry: blk.entry, pos: blk.pos};
     keep = blk.insts.size();
     if (!valid) blk.next_pc = pred.next;
   endtask
@@ -1112,7 +1307,7 @@ module tb_pred;
       dec = dec_queue.pop_front();
       dec_valid = 1'b1;
       dec_rd.valid = 1'b1;
-      dec_rd.ftq = '{entry: dec.blk.entry, pos: 1'b0};
+      dec_rd.ftq = '{entry: dec.blk.entry, pos: dec.blk.pos};
       dec_rd.slot = slot_t'(dec.blk.insts[dec.idx].slot);
       dec_rd.taken = 1'b1;
       dec_rd.ras_op = dec.ras;
@@ -1145,9 +1340,9 @@ module tb_pred;
     if (al_blk != null && !be_valid && !dec_valid) begin
       al_blk.aligned = 1'b1;
       al_blk.sent = al_actual;
-      al_blk.lookup = written_pred[al_blk.entry];
-      al_blk.lookup_valid = written_pred[al_blk.entry].valid &&
-          written_pred[al_blk.entry].start == al_blk.start;
+      al_blk.lookup = written_pred[al_blk.entry][al_blk.pos];
+      al_blk.lookup_valid = written_pred[al_blk.entry][al_blk.pos].valid &&
+          written_pred[al_blk.entry][al_blk.pos].start == al_blk.start;
       if (!al_blk.lookup_valid)
         fail($sformatf("no FTQ write seen for block %h in entry %0d", al_blk.start, al_blk.entry));
       prev_exit_call = al_blk.insts.size() > 0 && al_blk.insts[al_blk.insts.size()-1].ras == RAS_PUSH;
@@ -1163,7 +1358,10 @@ module tb_pred;
       drv_src  = SRC_BE;
       drv_ftq  = be_rd.ftq;
       drv_slot = be_rd.slot;
-      apply_redirect(be_blk, be_keep, be_target);
+      apply_redirect(be_blk, be_keep, be_target, int'(be_rd.slot),
+                     be_rd.kind == RD_BRANCH || be_rd.kind == RD_TRAP_RET ||
+                         (be_rd.kind == RD_TRAP && be_rd.after),
+                     be_rd.taken);
     end else if (dec_valid) begin
       blk_rec b;
       b = dec.blk;
@@ -1173,12 +1371,12 @@ module tb_pred;
       b.insts[dec.idx].taken = 1'b1;
       b.insts[dec.idx].pred_next = dec.target;
       b.insts[dec.idx].ras = dec.ras;
-      apply_redirect(b, dec.idx + 1, dec.target);
+      apply_redirect(b, dec.idx + 1, dec.target, int'(dec_rd.slot), 1'b1, 1'b1);
     end else if (al_valid) begin
       drv_src  = SRC_ALIGN;
       drv_ftq  = al_rd.ftq;
       drv_slot = al_rd.slot;
-      apply_redirect(al_blk, al_keep, al_target);
+      apply_redirect(al_blk, al_keep, al_target, int'(al_rd.slot), !al_rd.refetch, al_rd.taken);
     end
 
     // Fetch backpressure, CSR writes
@@ -1312,6 +1510,26 @@ module tb_pred;
     run_cycles(1500);
     if (l0_hits == hits) fail("no L0 hit after the L0 was turned back on");
     if (overrides == over) fail("no override seen");
+  endtask
+
+  // With fectl bit 2 set no pair may carry a second block once the pairs in flight are gone
+  task automatic case_dual_off();
+    int pairs;
+    int fills;
+    csr_data = 64'h4;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(20);
+    pairs = pair_writes;
+    fills = u_pred_mon.fills;
+    run_cycles(1500);
+    if (pair_writes != pairs)
+      fail($sformatf("%0d pairs written with dual-block off", pair_writes - pairs));
+    if (u_pred_mon.fills != fills) fail("fill with dual-block off");
+    csr_data = 64'h0;
+    csr_req = 1'b1;
+    inject_req = 1'b1;
+    run_cycles(500);
   endtask
 
   task automatic case_pred_off();
@@ -1459,6 +1677,16 @@ module tb_pred;
     cycle = 0;
     next_seq = 0;
     errors = 0;
+    pair_writes = 0;
+    pos1_redirects = 0;
+    pos1_retires = 0;
+    misselect_events = 0;
+    second_expected = 0;
+    second_writes = 0;
+    second_checks = 0;
+    sel_expected = 0;
+    sel_writes = 0;
+    sel_checks = 0;
     fetch_stall_pct = 20;
     retire_skip_pct = 30;
     retire_hold = 1'b0;
@@ -1485,13 +1713,14 @@ module tb_pred;
     run_cycles(WALK_WAIT);
 
     case_random_traffic(6000);
-    case_tagged_tables(4);
+    case_tagged_tables(TAGE_VISITS);
     case_l0_off_and_on();
     case_redirects();
     case_update_queue_burst();
     case_ftq_full();
     case_interrupts();
     case_pred_off();
+    case_dual_off();
     case_random_traffic(3000);
     case_reset_mid_traffic();
     case_random_traffic(2000);
@@ -1516,8 +1745,10 @@ module tb_pred;
         "[tb_pred] update checks: %0d cycles, direction %0d, target %0d, indirect %0d; blocks: %0d quiet, %0d with a required update, %0d due with no direction miss (%0d written), %0d still queued",
         upd_cycles, upd_dir_checks, upd_btb_checks, upd_ind_checks, upd_quiet_blocks, upd_required,
         upd_weak, upd_weak_written, upd_queue.size());
-    $display("[tb_pred] L0 writes checked %0d (%0d against the FTQ write, %0d against the model)",
-             u_pred_mon.l0_checks, u_pred_mon.l0_from_ftq, u_pred_mon.l0_from_model);
+    $display(
+        "[tb_pred] L0 writes checked %0d, pairs checked %0d, pairs written with two blocks %0d, misselect events %0d, position 1 named by %0d redirects and %0d retires",
+        u_pred_mon.l0_checks, u_pred_mon.pairs, pair_writes, misselect_events, pos1_redirects,
+        pos1_retires);
     if (mon_compared < MIN_COMPARES) fail($sformatf("only %0d blocks compared", mon_compared));
     if (hist_checks < MIN_HIST_CHECKS) fail($sformatf("only %0d history checks", hist_checks));
     if (retired_blocks < MIN_RETIRED) fail($sformatf("only %0d blocks retired", retired_blocks));
@@ -1536,6 +1767,31 @@ module tb_pred;
       fail($sformatf("only %0d restart folds checked", u_pred_mon.fold_checks));
     if (u_pred_mon.l0_checks < MIN_L0_CHECKS)
       fail($sformatf("only %0d L0 writes checked", u_pred_mon.l0_checks));
+    $display(
+        "[tb_pred] pair writes of the update queue: second-block targets %0d expected, %0d written, %0d matched; select replacements %0d expected, %0d written, %0d matched",
+        second_expected, second_writes, second_checks, sel_expected, sel_writes, sel_checks);
+    foreach (second_queue[i])
+    if (second_queue[i].required && cycle - second_queue[i].retired > RETIRE_TIMEOUT)
+      fail($sformatf(
+           "second-block target %h of block %h never written",
+           second_queue[i].target,
+           second_queue[i].start
+           ));
+    foreach (sel_queue[i])
+    if (sel_queue[i].required && cycle - sel_queue[i].retired > RETIRE_TIMEOUT)
+      fail($sformatf(
+           "select replacement %0d/%0d never written",
+           sel_queue[i].wr.key.table_id,
+           sel_queue[i].wr.key.row
+           ));
+    if (pair_writes < MIN_PAIRS)
+      fail($sformatf("only %0d pairs written with two blocks", pair_writes));
+    if (u_pred_mon.misselects == 0) fail("no misselect");
+    if (pos1_redirects == 0) fail("no redirect named position 1");
+    if (pos1_retires == 0) fail("no retire named position 1");
+    if (u_pred_mon.fills == 0) fail("no fill");
+    if (second_checks == 0) fail("no second-block target write checked");
+    if (sel_checks == 0) fail("no select replacement checked");
     if (src_count[SRC_BE] == 0 || src_count[SRC_DEC] == 0 || src_count[SRC_ALIGN] == 0)
       fail("a redirect source never won");
     if (double_count == 0) fail("no cycle with two redirect sources");

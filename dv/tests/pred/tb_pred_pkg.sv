@@ -313,21 +313,25 @@ package tb_pred_pkg;
   localparam int TAGE_NEAR_TRIPS = 14;
   localparam int TAGE_ROUNDS = 32;
   localparam int TAGE_PERIOD = 61;
+  localparam bit [63:0] TAGE_SEED = 64'h5eed_7a6e_0000_0001;
   localparam int NUM_FUNCS = 8;
   localparam int REC_DEPTH = 39;
 
   // Random program generator
   class tb_program_gen;
-    tb_program prog;
-    pc_t       func_entry  [NUM_FUNCS];
-    int        func_link   [NUM_FUNCS];
-    pc_t       leaf_entry;
-    int        fixups      [        $];
-    int        alias_count;
+    tb_program        prog;
+    pc_t              func_entry   [NUM_FUNCS];
+    int               func_link    [NUM_FUNCS];
+    pc_t              leaf_entry;
+    int               fixups       [        $];
+    int               alias_count;
+    bit        [63:0] gadget_state;
 
     function new(tb_program image);
       prog = image;
       alias_count = 0;
+      gadget_state = TAGE_SEED;
+      void'($value$plusargs("TAGE_SEED=%h", gadget_state));
     endfunction
 
     function int rand_len();
@@ -482,7 +486,11 @@ package tb_pred_pkg;
     function void tage_copy(pc_t copy_pc, pc_t late_pc, pc_t tail_pc);
       bit [63:0] pattern[3];
       int        late   [3];
-      foreach (pattern[k]) pattern[k] = rand_pattern(TAGE_PERIOD);
+      // The draws are kept so that the rest of the program stays as it was
+      foreach (pattern[k]) begin
+        void'(rand_pattern(TAGE_PERIOD));
+        pattern[k] = gadget_pattern();
+      end
       prog.org(copy_pc);
       tage_cond(pattern[0]);
       fill_loop(TAGE_FILL_TRIPS);
@@ -501,6 +509,15 @@ package tb_pred_pkg;
       prog.org(tail_pc);
       void'(prog.cond(2, copy_pc, TAGE_ROUNDS, ~(64'd1 << (TAGE_ROUNDS - 1))));
       void'(prog.emit(2, K_MRET));
+    endfunction
+
+    // Patterns of the gadget come from a generator of its own, not from the simulator's random
+    // stream, so that every simulator builds the same gadget
+    function bit [63:0] gadget_pattern();
+      gadget_state ^= gadget_state << 13;
+      gadget_state ^= gadget_state >> 7;
+      gadget_state ^= gadget_state << 17;
+      return gadget_state;
     endfunction
 
     function void tage_gadget();
@@ -585,6 +602,7 @@ package tb_pred_pkg;
   class blk_rec;
     int                              seq;
     logic          [FTQ_ENTRY_W-1:0] entry;
+    logic                            pos;
     pc_t                             start;
     longint                          fetched;
     bit                              need_write;
@@ -597,6 +615,10 @@ package tb_pred_pkg;
     pred_block_t                     lookup;
     bit                              lookup_valid;
     align_actual_t                   sent;
+    bit                              cut_valid;
+    bit                              cut_exec;
+    int                              cut_slot;
+    bit                              cut_taken;
 
     function hstate_t after();
       hstate_t state;
@@ -632,10 +654,13 @@ package tb_pred_pkg;
     bit               allow_dir;
     bit               allow_btb;
     bit               allow_ind;
+    bit               ind_long;
     bit               weak_counter;
     bit               got_dir;
     bit               got_btb;
     bit               got_ind;
+    // Passed over by the writes of each table (direction, target array, indirect)
+    bit               done[3];
     logic [SLOTS-1:0] cond;
     logic [SLOTS-1:0] taken;
     logic [SLOTS-1:0] exec_mask;
@@ -669,6 +694,7 @@ package tb_pred_pkg;
     e.got_dir       = 1'b0;
     e.got_btb       = 1'b0;
     e.got_ind       = 1'b0;
+    e.done          = '{1'b0, 1'b0, 1'b0};
 
     // Executed slots and conditional outcomes
     foreach (b.insts[i]) begin
@@ -716,15 +742,49 @@ package tb_pred_pkg;
     target_wrong = e.exit_valid && exit_predicted && e.exit_target != b.lookup.next &&
         (is_direct_long(e.exit_type) || is_cond(e.exit_type));
 
+    // A mispredicted indirect exit whose lookup missed the indirect table also writes its target
+    // as the long target
     e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
+    e.ind_long = e.allow_ind && !(b.lookup_valid && b.lookup.ind_hit);
     e.need_ind = b.lookup_valid && e.allow_ind;
     e.need_dir = b.lookup_valid && dir_change;
     e.allow_dir = !b.lookup_valid || dir_change;
-    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong);
+    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong || e.ind_long);
     e.allow_btb = !b.lookup_valid || types_differ || target_wrong ||
           (e.exit_valid && !exit_predicted && (is_direct_long(e.exit_type) ||
-        is_cond(e.exit_type))) || e.allow_ind;
+        is_cond(e.exit_type))) || e.ind_long;
     return e;
+  endfunction
+
+  // Writes that a pair of blocks A, B retiring one after the other makes for A: the second-block
+  // target and the select replacement
+  typedef struct {
+    longint               retired;
+    bit                   required;
+    pc_t                  start;
+    logic [BTB_WAY_W-1:0] way;
+    pc_t                  target;
+  } second_expect_t;
+
+  typedef struct {
+    longint     retired;
+    bit         required;
+    sel_write_t wr;
+  } sel_expect_t;
+
+  // B was cut at its alternate slot by a redirect, the instruction there executed with the
+  // alternate direction, and that slot's counter flips with it
+  function automatic bit alt_happened(blk_rec b);
+    alt_t      alt;
+    dir_pred_t dir;
+    int        c;
+    if (!b.lookup_valid || !b.lookup.alt.valid || !b.cut_valid || !b.cut_exec) return 1'b0;
+    alt = b.lookup.alt;
+    dir = b.lookup.dir;
+    c   = int'(alt.slot);
+    if (b.cut_slot != c || b.cut_taken != alt.taken) return 1'b0;
+    if (dir.provider[c] == '0) return dir.prov_ctr[c] == (alt.taken ? 3'd1 : 3'd2);
+    return dir.prov_ctr[c] == (alt.taken ? 3'd3 : 3'd4);
   endfunction
 
   function automatic bit upd_quiet(upd_expect_t e);
@@ -732,9 +792,9 @@ package tb_pred_pkg;
   endfunction
 
   function automatic bit upd_accepts(upd_expect_t e, bit dir_valid, bit btb_valid, bit ind_valid);
-    if (dir_valid && (e.got_dir || !e.allow_dir)) return 1'b0;
-    if (btb_valid && (e.got_btb || !e.allow_btb)) return 1'b0;
-    if (ind_valid && (e.got_ind || !e.allow_ind)) return 1'b0;
+    if (dir_valid && (e.got_dir || e.done[0] || !e.allow_dir)) return 1'b0;
+    if (btb_valid && (e.got_btb || e.done[1] || !e.allow_btb)) return 1'b0;
+    if (ind_valid && (e.got_ind || e.done[2] || !e.allow_ind)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -763,15 +823,12 @@ package tb_pred_pkg;
         if (btb.known[s] && btb.offsets[s] != e.blk.sent.offsets[s])
           diff = {diff, $sformatf(" btb.offsets[%0d]", s)};
       end
-      if (e.exit_valid && is_direct_long(e.exit_type)) begin
+      if ((e.exit_valid && is_direct_long(e.exit_type)) || e.ind_long) begin
         if (!btb.long_valid || int'(btb.long_slot) != e.exit_slot || btb.long_target != e.exit_target)
           diff = {diff, " btb.long"};
       end else if (btb.long_valid) begin
-        if (!((e.blk.sent.long_valid && btb.long_slot == e.blk.sent.long_slot &&
-                 btb.long_target == e.blk.sent.long_target) ||
-                (e.exit_valid && is_indirect(
-                e.exit_type
-            ) && int'(btb.long_slot) == e.exit_slot && btb.long_target == e.exit_target)))
+        if (!(e.blk.sent.long_valid && btb.long_slot == e.blk.sent.long_slot &&
+              btb.long_target == e.blk.sent.long_target))
           diff = {diff, " btb.long_unneeded"};
       end
     end
@@ -785,9 +842,10 @@ package tb_pred_pkg;
 
   function automatic string upd_show(upd_expect_t e);
     return $sformatf(
-        "block %h entry %0d: need %0b%0b%0b allow %0b%0b%0b exit %0b/%0d %s %h cond %h taken %h exec %h known %h lookup hit %0b/%0d exit %0b/%0d next %h",
+        "block %h entry %0d/%0d: need %0b%0b%0b allow %0b%0b%0b exit %0b/%0d %s %h cond %h taken %h exec %h known %h lookup hit %0b/%0d ind %0b exit %0b/%0d next %h",
         e.start,
         e.blk.entry,
+        e.blk.pos,
         e.need_dir,
         e.need_btb,
         e.need_ind,
@@ -804,6 +862,7 @@ package tb_pred_pkg;
         e.blk.sent.known,
         e.blk.lookup.btb_hit,
         e.blk.lookup.btb_way,
+        e.blk.lookup.ind_hit,
         e.blk.lookup.exit_valid,
         e.blk.lookup.exit_slot,
         e.blk.lookup.next
