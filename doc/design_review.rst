@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second set of cases came later from another reading of the plan. Each row below
 is a fault that was shown with a failing case, the fix taken into the plan and the specification,
-and the test or run that covers it. Where the covering test does not exist yet, the row says so.
+and the test or run that covers it.
 
 First review
 ------------
@@ -33,7 +33,9 @@ First review
      - high
      - Override and misselect compare the history updates as well as the start.
      - ``top_two_exits`` (two exits of one block to one target, history checked after every
-       redirect), and every lookup the reference model compares (``pred_cluster_*``, ``top_*``)
+       redirect), ``top_pair_two_exits`` (a misselect whose second block starts where the first
+       block's prediction goes, so only the updates differ, must happen), and every lookup the
+       reference model compares (``pred_cluster_*``, ``top_*``)
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
        same holds for a mispredicted return's pop.
@@ -47,14 +49,16 @@ First review
      - high
      - The predictor stalls while only one entry is free.
      - ``pred_cluster_s1`` (redirect at the youngest block of a full FTQ), ``top_fence_full``,
-       ``top_sfence_full``
+       ``top_sfence_full``, ``top_pair_misselect_full`` (a misselect followed by the FTQ stall)
    * - 5
      - A restart made of the rest of the block plus the precomputed alternate start misselects by
        construction.
      - medium
      - Every restart pair holds the restart block alone. The replacement selector is written at
        update.
-     - Not built yet (dual-block selection)
+     - Every ``top_*`` run checks that the first FTQ write after each redirect and after reset
+       holds one block. ``top_pair_sel_repl`` requires a select write of the update queue
+       followed by a pair through that block without a misselect
    * - 6
      - A new miss to the line of a fill dropped by fence.i takes the stale bytes, or a second
        buffer takes the same line.
@@ -93,8 +97,8 @@ First review
      - With a 22-cycle block lifetime a 32-block FTQ caps prediction near 1.45 blocks per cycle.
      - high
      - Each of the 32 entries holds a pair, 64 blocks with 64 recovery entries.
-     - ``make rates`` with RESOLVE=14. The target is missed while one block is predicted per
-       cycle (README known issues)
+     - ``make rates`` with RESOLVE=14. The target is still missed with pairs:
+       ``make run-top_loops`` (the same settings) gave 2.84 instructions per cycle against 6.5
    * - 12
      - With the update queue over half full, updates take the RAMs after a redirect and the
        redirect latency exceeds 7 cycles.
@@ -152,6 +156,7 @@ Second review
      - On an override the second block's line add comes after the first block's exit selection
        and the path exceeds the clock period.
      - high
-     - Not built yet (dual-block selection). The planned fix computes the neighbouring lines and
-       fall-through of every candidate next start in P1.
-     - Not built yet
+     - The neighbouring lines and fall-through of every candidate next start are computed in P1
+       and carried into P2 with the target-array result (``btb_result_t``).
+     - ``make synth`` times the correction path. It was not run on the dual-block design for this
+       table

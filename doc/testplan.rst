@@ -101,6 +101,10 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_reset_mid``
      - A second reset while a refill or walk is outstanding, with a wrong boot PC and a redirect
        held through reset
+   * - ``top_reset_first``
+     - The same, with a write of fectl bit 0 (predictor off) held through both resets into the
+       first cycle after each. Every taken conditional branch and indirect jump must then be
+       delivered with ``pred_next`` as its fall-through, and the run fails unless one was
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
@@ -130,11 +134,49 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_parity_loops``, ``top_parity_interp``, ``top_parity_selfmod``
      - Parity flips into executing lines (see the testbench description), with backpressure and
        with fence.i patches
+   * - ``top_parity_sv39``
+     - Flips under Sv39 on ``vm_sv39``. The set comes from the delivered virtual PC and the line
+       from the translations seen on the L2 TLB port. At least one flip under Sv39 must be
+       detected and refilled
+   * - ``top_parity_redirect``, ``top_parity_fence``
+     - A tag bit of the newest delivered line is flipped just before a cycle in which the back
+       end sends a redirect, on ``loops``, or a fence.i, on ``parity_fence.S`` (a fence.i, a
+       jump and a loop in one line, so fetch runs the loop from the cache while the fence.i
+       resolves). A read in that cycle finds the flip. Each run requires one flip whose event
+       came in the cycle after the redirect and whose line was then refilled
+   * - ``top_parity_multi``
+     - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
+       the newest delivered line, with tags of equal parity, so only the multiple hit is an
+       error. At least five must be detected and refilled
+   * - ``top_pair_callret``
+     - ``pair_callret.S``: a call ending the first block and a return ending the second block
+       of one pair. The return must predict the call's return address
+   * - ``top_pair_bank_parity``
+     - ``pair_bank.S``: pairs whose blocks start in one cache bank and different lines. A data bit
+       of the half-line of one block is flipped as the pair is written into the FTQ, in the
+       first block and in the second in turn, and each position needs a detected and refilled
+       flip
+   * - ``top_pair_misselect_be``, ``top_pair_misselect_align``
+     - ``pair_mix.S``: random branches and a chain of jump blocks that evict each other from one
+       target-array set. A misselect must meet a back-end redirect, and an align redirect, in one
+       cycle
+   * - ``top_pair_misselect_full``
+     - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
+       followed by the FTQ stall in the next cycle
+   * - ``top_pair_pos1``
+     - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect must name position 1
+   * - ``top_pair_sel_repl``
+     - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
+       write from the update queue must be followed by a pair through that block without a
+       misselect
+   * - ``top_pair_two_exits``
+     - ``two_exits.S``: a misselect whose second block starts where the first block's
+       prediction goes, so only the history updates differ
    * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
        ``top_synonym``, ``top_straddle_itlb``, ``top_pmp_straddle``, ``top_redirect_meet``,
        ``top_redirect_meet_dec``
-     - One meeting each, listed in the testbench description; ``top_pmp_straddle`` expects cause
-       1 with ``upper`` set
+     - One meeting each, listed in the testbench description and counted by the testbench
+       (cover points below); ``top_pmp_straddle`` expects cause 1 with ``upper`` set
 
 Invariants
 ----------
@@ -157,6 +199,13 @@ Invariants
        after reset (start, path history, index and tag folds, three top stack entries). A run
        with no comparison fails.
      - Every ``top_*`` run, and ``pred_cluster_*`` with their own model
+   * - The first pair after a restart holds the restart block alone
+     - ``lk_meet_mon`` on the first FTQ write after every redirect that wins and after reset
+     - Every ``top_*`` run
+   * - A return in the second block of a pair whose first block ends in a call predicts that
+       call's return address
+     - ``lk_meet_mon`` on every pair written into the FTQ
+     - Every ``top_*`` run
    * - No line is held by two fill buffers
      - ``lk_ifu_mon`` fails an AR whose line is already outstanding under another ID
      - Every ``top_*`` run, and the ``icache_*`` cases through their AXI model
@@ -179,22 +228,48 @@ Corner cases
        ``top_sv39_top_straddle`` (cause 12, ``upper`` set)
      - Covered
    * - The same with an ITLB miss on its second half only
-     - ``top_vm_sv39`` runs the page-crossing add at 0x4060_0ffe
-     - Run, but the testbench does not check that the miss fell on the second half only
+     - ``top_straddle_itlb`` (``itlb_upper``)
+     - Covered
    * - Both blocks in one bank, with a parity error in one of them
-     - ``icache_parity_pair_bank``
+     - ``icache_parity_pair_bank``, ``top_pair_bank_parity``
      - Covered in the unit test (error in the first, in the second and in the swapped pair, and
-       on one row). Not at the top level, which never forms pairs
+       on one row) and at the top level (an error in either block, blocks in different lines)
    * - A call in the first block and a return in the second, in the same cycle
-     - ``top_callret`` predicts the two blocks back to back
-     - Not covered in one cycle, because the design predicts one block per cycle
+     - ``top_pair_callret`` (``pair_call_ret``)
+     - Covered
    * - A redirect in the same cycle as a refill return for a squashed line
      - ``icache_redirect_rlast``, ``top_rlast_redirect``
      - Covered in the unit test, which squashes the fill and requires three such redirects. At the
        top a redirect meets a taken last beat, but whether that line was squashed is not known.
    * - fence.i or sfence.vma with the FTQ full and fills outstanding
-     - ``top_fence_full`` (fence.i), ``top_sfence_full`` (sfence.vma), ``icache_fence``
-     - Covered for fence.i. For sfence.vma the full FTQ is required but fills in flight are not.
+     - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
+       (sfence.vma), ``icache_fence``
+     - Covered. ``top_sfence_walk_full`` requires the full FTQ and a fill in flight
+   * - Parity errors under Sv39, in the cycle of a back-end redirect or a fence.i, and a multiple
+       hit, at the top level
+     - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence``, ``top_parity_multi``
+     - Covered
+   * - A CSR write and a back-end redirect in the first cycle after reset
+     - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
+     - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
+       is predicted during the table walk and no request is outstanding, so no test sends them
+   * - A misselect in the same cycle as a back-end or an align redirect
+     - ``top_pair_misselect_be``, ``top_pair_misselect_align``
+     - Not counted: ``u_hist.o_p2`` shows no pair in any cycle in which a redirect wins, so the
+       misselect it would have made cannot be seen. Both runs fail and are listed as known
+       failures
+   * - A misselect with one FTQ entry free
+     - ``top_pair_misselect_full`` (``misselect_then_stall``)
+     - Covered
+   * - A back-end redirect naming position 1
+     - ``top_pair_pos1``
+     - Covered
+   * - A replacement-selector write, then a pair through that block without a misselect
+     - ``top_pair_sel_repl`` (``sel_upd_hit``)
+     - Covered
+   * - Two exits of one block to one target inside one pair
+     - ``top_pair_two_exits`` (``misselect_same_start``)
+     - Covered
 
 Cover points
 ------------
@@ -225,6 +300,95 @@ listed run and fails when the counter is zero. The pairs are kept in
    * - ``sfence_widened``
      - sfence.vma with a register operand, sent as a flush of everything
      - ``top_vm_sv39``
+
+The meetings of the directed runs are counted by ``lk_meet_mon`` from the top ports and the
+specification's observation points, and printed on one ``MEET`` line. A run that names a
+counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero. The
+counters ``be_align_meet`` and ``be_dec_meet`` also read the align and decode redirect inputs
+of ``lk_hist``, because the observation points show only the redirect that won.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Counter
+     - Counts
+     - Run that requires it
+   * - ``straddle_block``, ``straddle_line``, ``straddle_page``
+     - Accepted 32-bit instructions whose last halfword is slot 0 of its block, split by whether
+       the two halves lie in one line, in two lines or in two pages
+     - ``top_straddle`` (all three), ``top_straddle_itlb`` (page)
+   * - ``itlb_upper``
+     - Such a page straddle delivered after the L2 TLB request for its upper page, where the
+       lower page was requested earlier and already in use, all since the last sfence.vma or
+       satp write
+     - ``top_straddle_itlb``
+   * - ``call_ret_adjacent``, ``pop_push``
+     - A block predicted to return right after a block predicted to call, in the predicted
+       stream, and blocks predicted with a pop-then-push exit
+     - ``top_callret``
+   * - ``fence_rlast_behind``
+     - fence.i redirects in the cycle of a taken last beat of a refill of one of the five lines
+       from the fence.i's next instruction on
+     - ``top_fence_stale``
+   * - ``sfence_walk``, ``satp_walk``
+     - sfence.vma redirects and satp writes while an L2 TLB request is outstanding
+     - ``top_sfence_walk``
+   * - ``redirect_onto_fill``, ``rlast_target``
+     - Redirects whose target line has a refill outstanding, and those in the cycle of its last
+       beat
+     - ``top_rlast_squash`` (the first)
+   * - ``refill_again``
+     - Refills of a line already installed since the last fence.i. In ``synonym.S`` no line
+       is evicted, so these are synonyms
+     - ``top_synonym``
+   * - ``be_align_meet``, ``be_dec_meet``
+     - Back-end redirects in a cycle in which align, or decode, raises a redirect
+     - ``top_redirect_meet``, ``top_redirect_meet_dec``
+   * - ``false_exit_wide``
+     - Align refetch redirects that clear two slots (a false exit in a 32-bit instruction)
+     - ``top_false_half``
+   * - ``two_exits_seen``
+     - A block predicted to exit at another slot than last time, to the same next start
+     - ``top_two_exits``
+   * - ``jump_to_call``, ``call_to_jump``
+     - Align redirects at a predicted exit of type jump with a push, or of type call with no
+       stack action
+     - ``top_jump_to_call``
+   * - ``pair_call_ret``
+     - Pairs whose first block is predicted to exit through a call and whose second block is
+       predicted to return
+     - ``top_pair_callret``
+   * - ``misselect_be``, ``misselect_align``
+     - Misselects (``u_bp_sel.o_correct``) in a cycle with a back-end redirect, or with an align
+       redirect that won
+     - ``top_pair_misselect_be``, ``top_pair_misselect_align``
+   * - ``misselect_then_stall``
+     - Misselects made while the FTQ stall is low, with the stall high in the next cycle
+     - ``top_pair_misselect_full``
+   * - ``be_pos1``
+     - Back-end redirects naming position 1 of an FTQ entry
+     - ``top_pair_pos1``
+   * - ``sel_upd_hit``, ``sel_upd_miss``
+     - After a select write of the update queue (``u_hist.o_sel_upd``) and no P2 write to the same
+       key, the next pair predicted with that key and looked up after the write, without or
+       with a misselect
+     - ``top_pair_sel_repl`` (the first)
+   * - ``misselect_same_start``
+     - Misselects whose correction starts where the misselected second block started
+     - ``top_pair_two_exits``
+   * - ``restart_alone``
+     - First FTQ writes after a redirect or reset, each checked to hold one block
+     - None, an invariant check
+   * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
+       ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``
+     - Pairs written into the FTQ, misselects, align and decode redirects raised, sfence.vma
+       meeting an L2 TLB response, and a valid ``u_hist.o_p2``, a pair there, or a valid
+       ``u_bp_sel.o_correct`` in a cycle in which a redirect wins
+     - None, printed for information
+
+The parity runs print a second ``PARITY`` line for their kind of flip and fail unless the
+required number of flips of that kind met their case and were refilled.
 
 Code coverage
 -------------
@@ -307,15 +471,13 @@ data is merged all the same.
 Not covered
 -----------
 
-* Parity flips under Sv39 at the top level, multiple hits at the top level, and a parity error
-  met in the cycle of a redirect or a fence.i.
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
-* Both blocks of a pair at the top level, the select tables and misselects, because the design
-  predicts one block per cycle. ``tb_lk_align`` alone presents pairs.
-* A call and a return in the same cycle, for the same reason.
+* A misselect in the same cycle as a back-end or an align redirect. ``u_hist.o_p2`` shows no
+  pair in a cycle in which a redirect wins, and ``u_bp_sel.o_correct`` shows no misselect then,
+  so the observation points cannot tell that the dropped pair would have misselected.
+  ``top_pair_misselect_be`` and ``top_pair_misselect_align`` fail for this reason.
+* Retire, AXI R and L2 TLB responses in the first cycle after reset. No block exists to be
+  retired and no request is outstanding then, so the specification leaves nothing to send.
 * The timing of the P2 correction path when it carries a second block, whose start comes from
-  values precomputed in P1. ``make synth`` is to time it once dual-block selection is built.
-* An ITLB miss known to fall on the upper half of a straddling instruction only, and
-  sfence.vma meeting a full FTQ with fills in flight: ``top_straddle_itlb`` and
-  ``top_sfence_walk_full`` aim at them, but only the second counts its meeting.
+  values precomputed in P1. ``make synth`` times it. These tests do not.
