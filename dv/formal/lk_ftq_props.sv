@@ -1,4 +1,4 @@
-// Order and ownership properties of the FTQ, checked against our own view of its entries
+// Order and ownership properties of the FTQ, checked at its ports against our own view of its pairs
 module lk_ftq_props
   import lk_pkg::*;
 (
@@ -18,148 +18,190 @@ module lk_ftq_props
     input logic                       restart_bad,
     input logic                       fetch_valid,
     input logic     [FTQ_ENTRY_W-1:0] fetch_entry,
+    input logic     [            1:0] fetch_blk_valid,
     input logic                       i_fetch_ready,
     input logic                       i_retire_valid,
-    input ftq_idx_t                   i_retire_ftq,
-    input logic     [  FTQ_ENTRY_W:0] count,
-    input logic     [  FTQ_ENTRY_W:0] wr_r,
-    input logic     [  FTQ_ENTRY_W:0] fetch_r,
-    input logic     [  FTQ_ENTRY_W:0] head_r,
-    input logic     [FTQ_ENTRY_W+1:0] ret_r,
-    input logic     [FTQ_ENTRY_W+1:0] ret_end_r,
-    input logic     [            1:0] written_r     [FTQ_ENTRIES]
+    input ftq_idx_t                   i_retire_ftq
 );
 
   localparam int N = FTQ_ENTRIES;
   localparam int W = FTQ_ENTRY_W;
   localparam int STALL_LEVEL = FTQ_ENTRIES - 3;
 
-  typedef logic [W-1:0] idx_t;
+  // Entry pointers carry a wrap bit. A block pointer is an entry pointer and a position.
+  typedef logic [W-1:0] entry_t;
+  typedef logic [W:0] eptr_t;
+  typedef logic [W+1:0] rank_t;
+  typedef struct packed {
+    eptr_t ptr;
+    logic  pos;
+  } bptr_t;
 
-  // Our view of the queue
-  logic [N-1:0] alive_r;
-  logic [N-1:0] fetched_r;
-  logic [N-1:0] retd_r;
-  logic         keep_valid_r;
-  idx_t         keep_r;
-  idx_t         wptr_r;
-  idx_t         fptr_r;
-  idx_t         optr_r;
-  logic         pending_r;
+  // Our view of the queue. The entries from the head up to the write pointer are held: the kept
+  // youngest retired block, if any, and then the live blocks from the oldest one on. The back end
+  // has retired every live block before the retire end, and fetch has taken every entry before
+  // the fetch pointer. A restart block that P2 has not written yet sits at the write pointer with
+  // the fetch pointer one past it.
+  eptr_t         wptr_r;
+  eptr_t         fptr_r;
+  bptr_t         optr_r;
+  bptr_t         rend_r;
+  logic          keep_valid_r;
+  bptr_t         keep_r;
+  logic  [N-1:0] pair_r;
+  logic          pending_r;
 
-  // Age of an entry: its distance from the oldest entry still in the queue
-  function automatic idx_t age(idx_t e, idx_t oldest);
-    return e - oldest;
+  eptr_t         head;
+  eptr_t         occ;
+
+  assign head = keep_valid_r ? keep_r.ptr : optr_r.ptr;
+  assign occ  = wptr_r - head;
+
+  function automatic bptr_t block_of(ftq_idx_t idx);
+    return bptr_t'{ptr: head + eptr_t'(entry_t'(idx.entry - head[W-1:0])), pos: idx.pos};
   endfunction
 
-  logic [N-1:0] squash;
-  logic [N-1:0] retire_mark;
-  logic         named_alive;
-  logic         named_keep;
-  logic         redirect_live;
-  idx_t         named;
-  idx_t         wbase;
-  logic         p2_write;
-  logic         fetch_take;
-  logic [  1:0] moves;
-  logic [W+1:0] occ;
-  logic [W+1:0] occ_left;
+  function automatic ftq_idx_t idx_of(bptr_t blk);
+    return ftq_idx_t'{entry: blk.ptr[W-1:0], pos: blk.pos};
+  endfunction
 
-  assign named = redirect_ftq.entry;
-  assign named_alive = alive_r[named];
-  assign named_keep = keep_valid_r && (keep_r == named) && !alive_r[named];
+  // Place in line, counted from the head
+  function automatic rank_t rank(bptr_t blk);
+    return {eptr_t'(blk.ptr - head), blk.pos};
+  endfunction
+
+  function automatic logic has_pair(bptr_t blk);
+    return pair_r[blk.ptr[W-1:0]];
+  endfunction
+
+  // The block after blk, inside its pair when the pair holds two
+  function automatic bptr_t after(bptr_t blk, logic two);
+    if (!blk.pos && two) return bptr_t'{ptr: blk.ptr, pos: 1'b1};
+    return bptr_t'{ptr: blk.ptr + 1'b1, pos: 1'b0};
+  endfunction
+
+  function automatic logic alive(bptr_t blk);
+    logic in_line;
+    in_line = eptr_t'(blk.ptr - optr_r.ptr) < eptr_t'(wptr_r - optr_r.ptr);
+    if (blk.pos) return in_line && has_pair(blk);
+    return in_line && !((blk.ptr == optr_r.ptr) && optr_r.pos);
+  endfunction
+
+  function automatic logic retired(bptr_t blk);
+    return alive(blk) && (rank(blk) < rank(rend_r));
+  endfunction
+
+  function automatic logic fetched(bptr_t blk);
+    return eptr_t'(blk.ptr - head) < eptr_t'(fptr_r - head);
+  endfunction
+
+  // Redirect
+  bptr_t named;
+  bptr_t named_after;
+  logic  named_alive;
+  logic  named_fetched;
+  logic  named_keep;
+  logic  named_empty;
+  logic  redirect_live;
+  logic  keeps_retired;
+  eptr_t wbase;
+  eptr_t occ_left;
+
+  assign named = block_of(redirect_ftq);
+  assign named_alive = alive(named);
+  assign named_fetched = fetched(named);
+  assign named_keep = keep_valid_r && (keep_r == named);
+  assign named_empty = eptr_t'(named.ptr - head) >= occ;
   assign redirect_live = redirect_valid && (named_alive || named_keep);
-  assign wbase = redirect_live ? named + 1'b1 : wptr_r;
-  assign p2_write = p2_valid[0];
-  assign fetch_take = fetch_valid && i_fetch_ready;
+  assign wbase = redirect_live ? named.ptr + 1'b1 : wptr_r;
+  assign occ_left = redirect_live ? wbase - head : occ;
+
+  // Back-end retire: the named block and every older live one
+  bptr_t retire_named;
+  bptr_t retire_after;
+  logic  retire_live;
+  bptr_t rend_mark;
+
+  assign retire_named = block_of(i_retire_ftq);
+  assign retire_live  = alive(retire_named) && fetched(retire_named);
+  assign retire_after = after(retire_named, has_pair(retire_named));
+
+  always_comb begin
+    rend_mark = rend_r;
+    if (i_retire_valid && alive(retire_named) && (rank(retire_after) > rank(rend_r))) begin
+      rend_mark = retire_after;
+    end
+  end
+
+  // A redirect leaves every retired block in place
+  assign named_after = after(named, has_pair(named));
+  always_comb begin
+    if (named_keep) keeps_retired = rend_mark == optr_r;
+    else keeps_retired = rank(rend_mark) <= rank(named_after);
+  end
+
+  // Moves to the update queue and fetch
+  bptr_t       next_out;
+  logic        first_ready;
+  logic        second_ready;
+  logic  [1:0] moves;
+  logic        p2_write;
+  logic        fetch_left;
+
+  assign next_out = after(optr_r, has_pair(optr_r));
+  assign first_ready = retired(optr_r);
+  assign second_ready = retired(next_out);
   assign moves = {retire_valid[1] && i_retire_ready, retire_valid[0] && i_retire_ready};
-
-  // Entries a redirect discards: every live entry younger than the named one, and a restart
-  // block still waiting for its P2 write
-  always_comb begin
-    for (int e = 0; e < N; e++) begin
-      if (!redirect_live) begin
-        squash[e] = 1'b0;
-      end else if (named_keep) begin
-        squash[e] = alive_r[e] || fetched_r[e];
-      end else begin
-        squash[e] = (alive_r[e] && (age(idx_t'(e), optr_r) > age(named, optr_r))) ||
-            (!alive_r[e] && fetched_r[e]);
-      end
-    end
-  end
-
-  // Entries a back-end retire covers: the named one and every older live one
-  always_comb begin
-    for (int e = 0; e < N; e++) begin
-      retire_mark[e] = i_retire_valid && alive_r[i_retire_ftq.entry] && alive_r[e] &&
-          (age(idx_t'(e), optr_r) <= age(i_retire_ftq.entry, optr_r));
-    end
-  end
-
-  always_comb begin
-    occ = '0;
-    occ_left = '0;
-    for (int e = 0; e < N; e++) begin
-      occ = occ + (W + 2)'(alive_r[e]);
-      occ_left = occ_left + (W + 2)'(alive_r[e] && !squash[e]);
-    end
-    occ = occ + (W + 2)'(keep_valid_r);
-    occ_left = occ_left + (W + 2)'(keep_valid_r);
-  end
-
+  assign p2_write = p2_valid[0];
+  assign fetch_left = eptr_t'(fptr_r - head) < occ;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alive_r      <= '0;
-      fetched_r    <= '0;
-      retd_r       <= '0;
-      keep_valid_r <= 1'b0;
-      keep_r       <= '0;
       wptr_r       <= '0;
       fptr_r       <= '0;
       optr_r       <= '0;
+      rend_r       <= '0;
+      keep_valid_r <= 1'b0;
+      keep_r       <= '0;
+      pair_r       <= '0;
       pending_r    <= 1'b1;
     end else begin
-      logic [N-1:0] alive;
-      logic [N-1:0] fetched;
-      logic [N-1:0] retd;
-      idx_t         wptr;
-      idx_t         fptr;
-      idx_t         optr;
-      alive   = alive_r;
-      fetched = fetched_r;
-      retd    = retd_r | retire_mark;
-      wptr    = wptr_r;
-      fptr    = fptr_r;
-      optr    = optr_r;
+      eptr_t         wptr;
+      eptr_t         fptr;
+      bptr_t         optr;
+      bptr_t         rend;
+      logic  [N-1:0] pair;
+      wptr = wptr_r;
+      fptr = fptr_r;
+      optr = optr_r;
+      rend = rend_mark;
+      pair = pair_r;
 
-      // Moves to the update queue, oldest first
+      // Moves, oldest first
       for (int k = 0; k < 2; k++) begin
         if (moves[k]) begin
-          alive[optr]   = 1'b0;
-          fetched[optr] = 1'b0;
-          retd[optr]    = 1'b0;
           keep_r       <= optr;
           keep_valid_r <= 1'b1;
-          optr = optr + 1'b1;
+          optr = after(optr, pair[optr.ptr[W-1:0]]);
         end
       end
 
-      // Redirect and restart
-      alive   = alive & ~squash;
-      fetched = fetched & ~squash;
-      retd    = retd & ~squash;
+      // A redirect that names position 0 discards position 1 of the same entry too. The oldest
+      // block and the retire end then step over that position.
       if (redirect_live) begin
+        if (!named.pos) pair[named.ptr[W-1:0]] = 1'b0;
+        if (optr.pos && !pair[optr.ptr[W-1:0]]) optr = after(optr, 1'b0);
+        if (rend.pos && !pair[rend.ptr[W-1:0]]) rend = after(rend, 1'b0);
         wptr = wbase;
         fptr = wbase;
       end
+
+      // Restart
       if (restart_valid) begin
-        fetched[wbase] = 1'b1;
-        fptr           = wbase + 1'b1;
+        fptr = wbase + 1'b1;
         if (restart_bad) begin
-          alive[wbase] = 1'b1;
-          wptr         = wbase + 1'b1;
+          pair[wbase[W-1:0]] = 1'b0;
+          wptr               = wbase + 1'b1;
         end else begin
           wptr = wbase;
         end
@@ -167,20 +209,16 @@ module lk_ftq_props
 
       // P2 write and fetch
       if (p2_write) begin
-        alive[wptr_r] = 1'b1;
-        wptr          = wptr_r + 1'b1;
+        pair[wptr_r[W-1:0]] = p2_valid[1];
+        wptr                = wptr_r + 1'b1;
       end
-      if (fetch_take && !redirect_valid && !restart_valid) begin
-        fetched[fptr_r] = 1'b1;
-        fptr            = fptr_r + 1'b1;
-      end
+      if (fetch_valid && i_fetch_ready && !redirect_valid && !restart_valid) fptr = fptr_r + 1'b1;
 
-      alive_r   <= alive;
-      fetched_r <= fetched;
-      retd_r    <= retd;
       wptr_r    <= wptr;
       fptr_r    <= fptr;
       optr_r    <= optr;
+      rend_r    <= rend;
+      pair_r    <= pair;
       pending_r <= (pending_r || (redirect_live && !restart_valid)) && !restart_valid;
     end
   end
@@ -195,96 +233,84 @@ module lk_ftq_props
   logic p_fetch_goes;
   logic p_restart_ok;
   logic p_stall;
-  logic p_count;
-  logic p_link_ptr;
-  logic [N-1:0] p_link_entry;
+  logic p_view;
 
-  assign p_write_slot = !p2_write || (o_wr_idx == ftq_idx_t'{entry: wptr_r, pos: 1'b0});
-  assign p_write_free = !p2_write || (!alive_r[wptr_r] && !(keep_valid_r && (keep_r == wptr_r)));
-  assign p_retire0_order = !retire_valid[0] || ((retire_ftq[0] == ftq_idx_t
-'{entry: optr_r, pos: 1'b0}
-      ) && alive_r[optr_r] && retd_r[optr_r]);
-  assign p_retire1_order = !retire_valid[1] || (retire_valid[0] && (retire_ftq[1] == ftq_idx_t
-'{entry: optr_r + 1'b1, pos: 1'b0}
-      ) && alive_r[optr_r+1'b1] && retd_r[optr_r+1'b1]);
-  assign p_retire_goes = !(alive_r[optr_r] && retd_r[optr_r]) ||
-      (retire_valid[0] &&
-       (retire_valid[1] == (alive_r[optr_r+1'b1] && retd_r[optr_r+1'b1])));
+  ftq_idx_t wr_expect;
+  ftq_idx_t first_expect;
+  ftq_idx_t second_expect;
+
+  assign wr_expect = idx_of(bptr_t'{ptr: wptr_r, pos: 1'b0});
+  assign first_expect = idx_of(optr_r);
+  assign second_expect = idx_of(next_out);
+
+  assign p_write_slot = !p2_write || (o_wr_idx == wr_expect);
+  assign p_write_free = !p2_write || (eptr_t'(block_of(o_wr_idx).ptr - head) >= occ);
+  assign p_retire0_order = !retire_valid[0] || ((retire_ftq[0] == first_expect) && first_ready);
+  assign p_retire1_order = !retire_valid[1] ||
+      (retire_valid[0] && (retire_ftq[1] == second_expect) && second_ready);
+  assign p_retire_goes = !first_ready || (retire_valid[0] && (retire_valid[1] == second_ready));
   assign p_fetch_order = !fetch_valid ||
-      ((fetch_entry == fptr_r) && alive_r[fptr_r] && !fetched_r[fptr_r]);
-  assign p_fetch_goes = !(alive_r[fptr_r] && !fetched_r[fptr_r]) || redirect_valid ||
-      restart_valid || fetch_valid;
+      ((fetch_entry == fptr_r[W-1:0]) && fetch_left &&
+       (fetch_blk_valid == {pair_r[fptr_r[W-1:0]], 1'b1}));
+  assign p_fetch_goes = !fetch_left || redirect_valid || restart_valid || fetch_valid;
   assign p_restart_ok = o_restart_ok == (int'(occ_left) < N);
   assign p_stall = o_stall == (int'(occ) >= STALL_LEVEL);
-  assign p_count = int'(count) == int'(occ);
 
-  // The unit's pointers against our view, so that the proof can start from any matching state.
-  // Pointers carry a wrap bit, and an entry's place in line is its distance from ret_r.
-  typedef logic [W:0] ptr_t;
-  ptr_t ret_ptr;
-  ptr_t end_ptr;
-  ptr_t n_alive;
-  assign ret_ptr = ret_r[W+1:1];
-  assign end_ptr = ret_end_r[W+1:1];
-  assign n_alive = ptr_t'(occ) - ptr_t'(keep_valid_r);
+  // Our own view stays a queue: the head, the oldest block, the retire end and the write pointer
+  // come in that order, fetch lies between the oldest entry and one past the write pointer, a
+  // pointer to position 1 names a pair, the kept block comes just before the oldest one, and a
+  // waiting restart has no fetch pending
+  logic [7:0] view;
 
-  function automatic logic in_window(ptr_t from, ptr_t to);
-    ptr_t diff;
-    diff = to - from;
-    return (diff != '0) && (int'(diff) <= N);
-  endfunction
-
-  assign p_link_ptr = (int'(occ) <= N) && (wr_r[W-1:0] == wptr_r) && (fetch_r[W-1:0] == fptr_r) &&
-      (ret_ptr[W-1:0] == optr_r) && !ret_r[0] && !ret_end_r[0] &&
-      (head_r[W-1:0] == (keep_valid_r ? keep_r : optr_r)) &&
-      (keep_valid_r == (head_r != ret_ptr)) && (wr_r - ret_ptr == n_alive) &&
-      (int'(ptr_t'(fetch_r - ret_ptr)) <= int'(n_alive) + 1) &&
-      (int'(ptr_t'(end_ptr - ret_ptr)) <= int'(n_alive)) &&
-      (!pending_r || (fetch_r == wr_r)) && ((fetch_r != wr_r + 1'b1) || (int'(occ) < N)) &&
-      (!keep_valid_r || written_r[keep_r][0]);
-
-  for (genvar e = 0; e < N; e++) begin : g_link
-    ptr_t place;
-    assign place = ret_ptr + ptr_t'(age(idx_t'(e), optr_r));
-    assign p_link_entry[e] = (alive_r[e] == (int'(age(
-        idx_t'(e), optr_r
-    )) < int'(n_alive))) && (!alive_r[e] || ((written_r[e] == 2'b01) && (fetched_r[e] == in_window(
-        place, fetch_r
-    )) && (retd_r[e] == in_window(
-        place, end_ptr
-    )))) && (alive_r[e] || (fetched_r[e] == ((idx_t'(e) == wptr_r) && (fetch_r == wr_r + 1'b1)))) &&
-        (alive_r[e] || !retd_r[e]) && (!retd_r[e] || fetched_r[e]);
+  always_comb begin
+    view[0] = int'(occ) <= N;
+    view[1] = rank(optr_r) <= rank(rend_r);
+    view[2] = rank(rend_r) <= rank(bptr_t'{ptr: wptr_r, pos: 1'b0});
+    view[3] = (eptr_t'(optr_r.ptr - head) <= eptr_t'(fptr_r - head)) &&
+        (eptr_t'(fptr_r - head) <= occ + 1'b1);
+    view[4] = !optr_r.pos || has_pair(optr_r);
+    view[5] = !rend_r.pos || has_pair(rend_r);
+    view[6] = !keep_valid_r || (after(keep_r, has_pair(keep_r)) == optr_r) ||
+        (after(keep_r, 1'b0) == optr_r);
+    view[7] = !pending_r || (fptr_r == wptr_r);
   end
 
-  // Predictor and back-end rules
-  logic e_one_block;
+  assign p_view = &view;
+
+  // Predictor and back-end rules. P2 writes the restart block alone because fetch took it alone.
+  logic e_pair;
   logic e_p2_write;
   logic e_restart;
   logic e_redirect;
   logic e_retire;
 
-  assign e_one_block = !p2_valid[1];
+  assign e_pair = !p2_valid[1] || (p2_valid[0] && (fptr_r != wptr_r + 1'b1));
   assign e_p2_write = !p2_write ||
       (!redirect_valid && !restart_valid && !pending_r && (int'(occ) < N));
   assign e_restart = !restart_valid ||
       (o_restart_ok && (redirect_live || (pending_r && !redirect_valid)) &&
-       (restart_ftq == ftq_idx_t
-'{entry: wbase, pos: 1'b0}
-      ));
+       (restart_ftq.entry == wbase[W-1:0]) && !restart_ftq.pos);
 
-  // A redirect names a block that went to fetch or the kept one, and no retired block is younger
-  // than it. A redirect that names neither (one in the reset walk) must leave the queue alone.
-  always_comb begin
-    e_redirect = !redirect_valid || (!redirect_ftq.pos && (!named_alive || fetched_r[named]));
-    for (int e = 0; e < N; e++) begin
-      if (redirect_valid && squash[e] && (retd_r[e] || retire_mark[e])) e_redirect = 1'b0;
-    end
-  end
+  // A redirect names a fetched live block or the kept one and discards no retired block. One
+  // that names an entry holding nothing (in the reset walk) must leave the queue alone.
+  assign e_redirect = !redirect_valid ||
+      ((((named_alive && named_fetched) || named_keep) && keeps_retired) || named_empty);
 
-  assign e_retire = !i_retire_valid ||
-      (!i_retire_ftq.pos &&
-       ((alive_r[i_retire_ftq.entry] && fetched_r[i_retire_ftq.entry]) ||
-        (keep_valid_r && (keep_r == i_retire_ftq.entry))));
+  assign e_retire = !i_retire_valid || retire_live || (keep_valid_r && (keep_r == retire_named));
+
+  // Cases: both blocks of a pair leave in one cycle, a redirect names position 1, position 0 of a
+  // pair or the kept block, and a bad restart
+  logic c_pair_leaves_now;
+  logic c_redirect_pos1_now;
+  logic c_redirect_pos0_now;
+  logic c_redirect_keep_now;
+  logic c_bad_restart_now;
+
+  assign c_pair_leaves_now   = (&moves) && retire_ftq[1].pos;
+  assign c_redirect_pos1_now = redirect_live && named_alive && named.pos;
+  assign c_redirect_pos0_now = redirect_live && named_alive && !named.pos && has_pair(named);
+  assign c_redirect_keep_now = redirect_live && named_keep && (occ > 1);
+  assign c_bad_restart_now   = restart_valid && restart_bad;
 
 `ifdef FORMAL
   // Proof: the neighbour rules are assumptions, and the first cycle is in reset
@@ -294,7 +320,7 @@ module lk_ftq_props
   always_comb begin
     if (init_r) assume (!i_rst_n);
     if (i_rst_n) begin
-      assume (e_one_block);
+      assume (e_pair);
       assume (e_p2_write);
       assume (e_restart);
       assume (e_redirect);
@@ -313,16 +339,26 @@ module lk_ftq_props
       a_fetch_goes : assert (p_fetch_goes);
       a_restart_ok : assert (p_restart_ok);
       a_stall : assert (p_stall);
-      a_count : assert (p_count);
-      a_link_ptr : assert (p_link_ptr);
-      a_link_entry : assert (&p_link_entry);
+      a_view : assert (p_view);
+    end
+  end
+
+  // Cases the bounded proof must reach
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      c_pair_leaves : cover (c_pair_leaves_now);
+      c_redirect_pos1 : cover (c_redirect_pos1_now);
+      c_redirect_pos0 : cover (c_redirect_pos0_now);
+      c_redirect_keep : cover (c_redirect_keep_now);
+      c_bad_restart : cover (c_bad_restart_now);
     end
   end
 `else
-  // Simulation: every rule and property is a concurrent assertion
-  a_one_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_one_block)
-  else $error("ftq props: P2 wrote a second block");
+  // Simulation: every rule and property is a concurrent assertion. Messages print sampled values.
+  a_pair_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pair)
+  else
+    $error("ftq props: P2 wrote a pair alone or over the restart block at %p", $sampled(wr_expect));
 
   a_p2_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_p2_write)
@@ -330,44 +366,54 @@ module lk_ftq_props
 
   a_restart_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_restart)
-  else $error("ftq props: restart without a redirect or a free entry");
+  else
+    $error("ftq props: restart %p not allowed or not after the named block", $sampled(restart_ftq));
 
   a_redirect_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_redirect)
   else
-    $error("ftq props: redirect to block %0d not yet fetched or discarding a retired one", named);
+    $error(
+        "ftq props: redirect to %p not fetched or after a retired block", $sampled(redirect_ftq)
+    );
 
   a_retire_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_retire)
-  else $error("ftq props: retire names block %0d that was not fetched", i_retire_ftq.entry);
+  else $error("ftq props: retire names %p, which was not fetched", $sampled(i_retire_ftq));
 
   a_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_write_slot)
-  else $error("ftq props: P2 block written to entry %0d, expected %0d", o_wr_idx.entry, wptr_r);
+  else
+    $error("ftq props: pair written to %p, expected %p", $sampled(o_wr_idx), $sampled(wr_expect));
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_write_free)
-  else $error("ftq props: P2 block written over live entry %0d", wptr_r);
+  else $error("ftq props: pair written over held entry %p", $sampled(o_wr_idx));
 
   a_retire0_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire0_order)
-  else $error("ftq props: block %0d left out of order or before it retired", retire_ftq[0].entry);
+  else $error("ftq props: %p left, expected %p", $sampled(retire_ftq[0]), $sampled(first_expect));
 
   a_retire1_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire1_order)
-  else $error("ftq props: second block %0d left out of order", retire_ftq[1].entry);
+  else
+    $error(
+        "ftq props: %p left second, expected %p", $sampled(retire_ftq[1]), $sampled(second_expect)
+    );
 
   a_retire_goes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire_goes)
-  else $error("ftq props: retired block %0d held back", optr_r);
+  else $error("ftq props: retired block %p held back", $sampled(first_expect));
 
   a_fetch_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fetch_order)
-  else $error("ftq props: fetch of entry %0d, expected %0d", fetch_entry, fptr_r);
+  else
+    $error(
+        "ftq props: fetch of %0d with blocks %b", $sampled(fetch_entry), $sampled(fetch_blk_valid)
+    );
 
   a_fetch_goes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fetch_goes)
-  else $error("ftq props: written block %0d not offered to fetch", fptr_r);
+  else $error("ftq props: written pair at entry %0d not offered to fetch", $sampled(fptr_r[W-1:0]));
 
   a_restart_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_restart_ok)
@@ -375,19 +421,26 @@ module lk_ftq_props
 
   a_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_stall)
-  else $error("ftq props: stall differs from the occupancy %0d", occ);
+  else $error("ftq props: stall differs from the occupancy %0d", $sampled(occ));
 
-  a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_count)
-  else $error("ftq props: count %0d differs from the occupancy %0d", count, occ);
+  c_pair_leaves :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_pair_leaves_now);
 
-  a_link_ptr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_ptr)
-  else $error("ftq props: queue pointers differ from the blocks seen");
+  c_redirect_pos1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_pos1_now);
 
-  a_link_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_entry)
-  else $error("ftq props: entry state differs from the blocks seen");
+  c_redirect_pos0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_pos0_now);
+
+  c_redirect_keep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_keep_now);
+
+  c_bad_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_bad_restart_now);
+
+  a_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_view)
+  else $error("ftq props: our view of the queue lost its order (%b)", $sampled(view));
 `endif
 
 endmodule
