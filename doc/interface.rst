@@ -368,10 +368,24 @@ lookup held by a stall. A pair predicted from a block X (every source but a rest
 start and claimed history update, X's select key and the history update of B1 with which B2 was
 chosen (``p0_lookup_t``).
 
-The L0 is keyed by the start of the last block X of the pair in P1. An entry holds the pair that
-follows X: ``start[0]`` = FP(X).next, ``start[1]`` when ``blk_valid[1]`` is set, ``upd[0]`` = X's
-history update and ``upd[1]`` = the history update of ``start[0]`` with which ``start[1]`` was
-chosen.
+The L0 is looked up with the last block X of the pair in P1. An entry holds the pair that follows
+X: ``start[0]`` = FP(X).next, ``start[1]`` when ``blk_valid[1]`` is set, ``upd[0]`` = X's history
+update and ``upd[1]`` = the history update of ``start[0]`` with which ``start[1]`` was chosen.
+An L0 write is seen by the L0 lookup of the next cycle. While bit 2 of the front-end control
+register is set, the pair an L0 hit puts into P0 has no second block.
+
+The L0 key of a block also names the path to it. For a block X in a pair that was predicted from a
+block P (the pair's ``pred_start``, zero for a restart pair), the key is::
+
+    key = {X[39:28] ^ P[12:1], X[27:0]}
+
+and the L0 compares bits 39:1 of it. A block thus has one entry for each block its pairs come
+from. For example, an inner loop of three passes inside an outer loop gives the stream A, B, B',
+A, B, B', ... (B and B' are the same start), and pairs alternate between (A, B), (B', A) and
+(B, B'). Keyed by start alone, the entry of B would have to hold both (B', A) and (A, B). Two keys
+only meet for code 256 MiB apart. When P2 writes the L0 entry "keyed by" a block, it uses the key
+that block had in the pair P2 wrote it in. For the block X a pair in P2 was predicted from, that is
+the last block P2 wrote before the pair.
 
 Select tables
 ~~~~~~~~~~~~~
@@ -401,14 +415,19 @@ the stack actions of every block up to and including X, the selected block C2 is
    * - ``SEL_RAS``
      - The top of the speculative stack as given above
 
-``E.upd`` is the history update claimed for C1. There is no second block when E is invalid or when
-bit 2 of the front-end control register is set.
+``E.upd`` is the history update claimed for C1. There is no second block when E is invalid, when
+FP(X) exits through an indirect call or jump, or when bit 2 of the front-end control register is
+set. X's entry was read before X's indirect target was known, so it cannot tell which block follows
+that target.
 
 The code of a block Y's full prediction, used when an entry is written, is ``SEL_FALL`` when Y falls
 through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
 halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset),
-``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct or indirect call or jump
-and a long conditional. ``E.upd`` is Y's history update, and the entry is valid.
+``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct call, a direct jump and a
+long conditional. ``E.upd`` is Y's history update, and the entry is valid. When Y exits through an
+indirect call or jump, the code is *no second block*: the entry is written invalid, with every
+field zero. A dispatch through a register has no single target that one entry could name, so a
+pair ends with such a block.
 
 Misselect and override
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -419,10 +438,12 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    of B1 differs from FP(B1)'s. B1 alone goes into the FTQ and the pair in P1 is squashed. P0 takes
    in the same cycle the pair (FP(B1).next, C2 selected by B1's select entry). Entry K is written
    with the code of FP(B1), and the L0 entry keyed by X with (B1, FP(B1).next, X's claimed
-   update, FP(B1).upd). The ``misselect`` event pulses one cycle later.
-2. *Fill.* B2 is absent, the pair was predicted from X and bit 2 of the front-end control register
-   is clear. Entry K is written with the code of FP(B1) and the L0 entry keyed by X with (B1,
-   FP(B1).next, X's claimed update, FP(B1).upd). The blocks go on as in case 3. A fill is not a
+   update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when the code just written
+   gives a second block after X: it is valid, and it is not ``SEL_LONG`` while X missed the target
+   array. The ``misselect`` event pulses one cycle later.
+2. *Fill.* B2 is absent, the pair was predicted from X, FP(X) does not exit through an indirect
+   call or jump, and bit 2 of the front-end control register is clear. Entry K and the L0 entry
+   keyed by X are written as for a misselect. The blocks go on as in case 3. A fill is not a
    misselect.
 3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
    FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
@@ -544,9 +565,11 @@ Index and tag functions
    * - Indirect
      - ``idx = S[9:1] ^ S[18:10] ^ phist[8:0] ^ phist[17:9]``, tag ``S[28:19] ^ phist[31:22]``
    * - L0
-     - key ``S[39:1]``, 64 entries, fully associative
+     - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
+       from (see Pairs), 64 entries, fully associative
 
-Reset and walk values: every target array and indirect entry invalid, every base counter 1
+Reset and walk values: every target array and indirect entry invalid (a new target-array entry
+starts with a zero second-block target), every base counter 1
 (weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
 return stack entries zero.
 
@@ -610,7 +633,7 @@ cycle after the block that makes them retires.
   Replacement: the entry with the same key if present, else the entry named by a six-bit counter
   that advances by one on each new allocation (reset 0).
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
-  is taken through a direct or indirect call or jump or a long conditional, A's lookup hit the
+  is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw
   (``pred_second_target``), the way of A's set that holds A's tag (found as for a merge) is
   written with B's next start as its second-block target. A second-target write never allocates a
@@ -624,11 +647,12 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``. When that
-  code is ``SEL_LONG``, A's second-block target is also written with ``alt.repl_next`` under the
-  rule above. When B's actual exit calls for a second-block target write of A as well (a taken
-  long conditional at ``alt.slot``), one write is made, with B's actual next start. After a loop
-  exit or another branch that changed its mind, the next pair through B then needs no misselect.
+  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``, which is
+  invalid when FP'(B) exits through an indirect call or jump. When that code is ``SEL_LONG``, A's
+  second-block target is also written with ``alt.repl_next`` under the rule above. When B's
+  actual exit calls for a second-block target write of A as well (a taken long conditional at
+  ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
+  branch that changed its mind, the next pair through B then needs no misselect.
 
 The select writes of the update queue appear on ``u_hist.o_sel_upd`` in the cycle they are made and
 are seen by every lookup issued after it.
@@ -743,6 +767,11 @@ specification.
      - Select writes from P2 (misselect and fill) and from the update queue
    * - ``u_hist.o_retire_ready``, ``u_ftq.o_stall``
      - The update queue taking retired blocks, and the predictor held by a full FTQ
+   * - ``u_hist.o_pred_enable``, ``u_hist.o_l0_enable``, ``u_hist.o_dual_enable``
+     - The front-end control register's predictor, L0 and dual-block bits as the predictor uses
+       them
+   * - ``u_hist.i_align_redirect``, ``u_hist.i_dec_redirect``
+     - The align and decode redirects as raised, before arbitration
 
 Unit rules
 ----------
