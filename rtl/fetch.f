@@ -5,6 +5,9 @@ rtl/units/lk_itlb.sv
 rtl/units/lk_icache_data.sv
 rtl/units/lk_icache_meta.sv
 rtl/units/lk_icache_fill.sv
+rtl/units/lk_icache_queue.sv
+rtl/units/lk_icache_check.sv
+rtl/units/lk_icache_miss.sv
 rtl/units/lk_icache.sv
 rtl/units/lk_align_predecode.sv
 rtl/units/lk_align_start.sv

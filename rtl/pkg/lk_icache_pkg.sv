@@ -19,6 +19,18 @@ package lk_icache_pkg;
   localparam int IC_LINE_WORDS = IC_LINE_BITS / IC_WORD_BITS;
   localparam int IC_HALF_WORDS = IC_HALF_BITS / IC_WORD_BITS;
 
+  // Tag bank row: four tags, one parity bit per tag, then the data parity
+  // of every way's line, way-major and in line word order
+  localparam int IC_TAG_RAM_W = 256;
+  localparam int IC_TAG_PAR_LSB = IC_TAG_ROW_W;
+  localparam int IC_DATA_PAR_LSB = 192;
+
+  // Half-line address of half j of a block. The second half never crosses a
+  // page because a block is cut at the page end.
+  function automatic logic [IC_HADDR_W-1:0] half_addr(logic [IC_HADDR_W-1:0] first, logic j);
+    return {first[IC_HADDR_W-1:7], first[6:0] + 7'(j)};
+  endfunction
+
   // Fill buffers: one requester per half-line of a pair, then the probe
   localparam int IC_FILL_W = AXI_ID_W;
   localparam int IC_FILL_REQS = IC_PAIR_HALVES + 1;

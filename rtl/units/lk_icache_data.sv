@@ -1,6 +1,7 @@
 // Instruction cache arrays: eight data banks of four ways and four tag banks.
-// Every read of a data bank reads all four ways of one row. An install writes
-// one way of the two banks that hold a line and the whole tag row of its set.
+// Every read of a data bank reads all four ways of one row. A tag row holds
+// the tags of a set and the parity of its tags and data. An install writes one
+// way of the two banks that hold a line and the whole tag row of its set.
 module lk_icache_data
   import lk_pkg::*;
   import lk_icache_pkg::*;
@@ -11,12 +12,12 @@ module lk_icache_data
     output logic [    IC_BANKS-1:0][     IC_WAYS-1:0][IC_HALF_BITS-1:0] o_rd_data,
     input  logic [IC_TAG_BANKS-1:0]                                     i_tag_rd_en,
     input  logic [IC_TAG_BANKS-1:0][    IC_ROW_W-1:0]                   i_tag_rd_row,
-    output logic [IC_TAG_BANKS-1:0][IC_TAG_ROW_W-1:0]                   o_tag_rd_data,
+    output logic [IC_TAG_BANKS-1:0][IC_TAG_RAM_W-1:0]                   o_tag_rd_data,
     input  logic                                                        i_wr_en,
     input  logic [    IC_SET_W-1:0]                                     i_wr_set,
     input  logic [    IC_WAY_W-1:0]                                     i_wr_way,
     input  logic [IC_LINE_BITS-1:0]                                     i_wr_line,
-    input  logic [IC_TAG_ROW_W-1:0]                                     i_wr_tag_row
+    input  logic [IC_TAG_RAM_W-1:0]                                     i_wr_tag_row
 );
 
   logic [IC_ROW_W-1:0] wr_row;
@@ -60,7 +61,7 @@ module lk_icache_data
 
     lk_ram_1p #(
         .DEPTH(IC_BANK_ROWS),
-        .WIDTH(IC_TAG_ROW_W)
+        .WIDTH(IC_TAG_RAM_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (i_tag_rd_en[t] || tag_wr),

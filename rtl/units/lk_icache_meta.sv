@@ -1,38 +1,30 @@
-// Instruction cache state held in flops: valid bits, tree pseudo-LRU per set
-// and the parity of every tag entry and 32 data bits. Valid bits clear in one
-// cycle, and the clear wins over an install in the same cycle. A read that
-// finds bad parity or a multiple hit clears the valid bits of those ways. The
-// victim of a fill is the lowest invalid way, else the way the tree points at.
+// Instruction cache state held in flops: valid bits and tree pseudo-LRU per
+// set. Valid bits clear in one cycle, and the clear wins over an install in
+// the same cycle. A read that finds bad parity or a multiple hit clears the
+// valid bits of those ways. The victim of a fill is the lowest invalid way,
+// else the way the tree points at.
 module lk_icache_meta
   import lk_pkg::*;
   import lk_icache_pkg::*;
 (
-    input  logic                                                             i_clk,
-    input  logic                                                             i_rst_n,
-    input  logic                                                             i_clear,
-    input  logic       [  IC_FILL_REQS-1:0][IC_SET_W-1:0]                    i_rd_set,
-    output logic       [  IC_FILL_REQS-1:0][ IC_WAYS-1:0]                    o_rd_valid,
-    input  logic       [      IC_BANKS-1:0][IC_ROW_W-1:0]                    i_bank_row,
-    output logic       [      IC_BANKS-1:0][ IC_WAYS-1:0][IC_HALF_WORDS-1:0] o_bank_parity,
-    input  logic       [  IC_TAG_BANKS-1:0][IC_ROW_W-1:0]                    i_tag_row,
-    output logic       [  IC_TAG_BANKS-1:0][ IC_WAYS-1:0]                    o_tag_parity,
-    input  way_inval_t [  IC_FILL_REQS-1:0]                                  i_inval,
-    input  way_touch_t [IC_PAIR_HALVES-1:0]                                  i_touch,
-    input  logic       [      IC_SET_W-1:0]                                  i_victim_set,
-    output logic       [      IC_WAY_W-1:0]                                  o_victim_way,
-    input  logic                                                             i_install,
-    input  logic       [      IC_SET_W-1:0]                                  i_install_set,
-    input  logic       [      IC_WAY_W-1:0]                                  i_install_way,
-    input  logic                                                             i_install_tag_parity,
-    input  logic       [ IC_LINE_WORDS-1:0]                                  i_install_data_parity
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_clear,
+    input  logic       [  IC_FILL_REQS-1:0][IC_SET_W-1:0] i_rd_set,
+    output logic       [  IC_FILL_REQS-1:0][ IC_WAYS-1:0] o_rd_valid,
+    input  way_inval_t [  IC_FILL_REQS-1:0]               i_inval,
+    input  way_touch_t [IC_PAIR_HALVES-1:0]               i_touch,
+    input  logic       [      IC_SET_W-1:0]               i_victim_set,
+    output logic       [      IC_WAY_W-1:0]               o_victim_way,
+    input  logic                                          i_install,
+    input  logic       [      IC_SET_W-1:0]               i_install_set,
+    input  logic       [      IC_WAY_W-1:0]               i_install_way
 );
 
-  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    valid_r;
-  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    valid_nxt;
-  logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_r;
-  logic [IC_SETS-1:0][IC_PLRU_W-1:0]                    plru_nxt;
-  logic [IC_SETS-1:0][  IC_WAYS-1:0]                    tag_parity_r;
-  logic [IC_SETS-1:0][  IC_WAYS-1:0][IC_LINE_WORDS-1:0] data_parity_r;
+  logic [IC_SETS-1:0][  IC_WAYS-1:0] valid_r;
+  logic [IC_SETS-1:0][  IC_WAYS-1:0] valid_nxt;
+  logic [IC_SETS-1:0][IC_PLRU_W-1:0] plru_r;
+  logic [IC_SETS-1:0][IC_PLRU_W-1:0] plru_nxt;
 
   // Tree bit 0 picks the half, bits 1 and 2 the way within it
   function automatic logic [IC_PLRU_W-1:0] plru_touch(logic [IC_PLRU_W-1:0] tree,
@@ -48,20 +40,6 @@ module lk_icache_meta
   // Reads
   for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_read
     assign o_rd_valid[r] = valid_r[i_rd_set[r]];
-  end
-
-  // Parity reads at the rows the banks and tag banks were read at. Bank b
-  // holds half b[0] of the lines of the sets with low bits b[2:1].
-  for (genvar b = 0; b < IC_BANKS; b++) begin : g_bank_parity
-    logic [IC_SET_W-1:0] set;
-    assign set = {i_bank_row[b], 2'(b >> 1)};
-    for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
-      assign o_bank_parity[b][w] = data_parity_r[set][w][(b%2)*IC_HALF_WORDS+:IC_HALF_WORDS];
-    end
-  end
-
-  for (genvar t = 0; t < IC_TAG_BANKS; t++) begin : g_tag_parity
-    assign o_tag_parity[t] = tag_parity_r[{i_tag_row[t], 2'(t)}];
   end
 
   // Victim choice
@@ -128,14 +106,6 @@ module lk_icache_meta
     end else begin
       valid_r <= valid_nxt;
       plru_r  <= plru_nxt;
-    end
-  end
-
-  // Parity is data, not control state, and needs no reset
-  always_ff @(posedge i_clk) begin
-    if (i_install) begin
-      tag_parity_r[i_install_set][i_install_way]  <= i_install_tag_parity;
-      data_parity_r[i_install_set][i_install_way] <= i_install_data_parity;
     end
   end
 
