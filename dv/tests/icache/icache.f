@@ -5,6 +5,9 @@ rtl/pkg/lk_icache_pkg.sv
 rtl/units/lk_icache_data.sv
 rtl/units/lk_icache_meta.sv
 rtl/units/lk_icache_fill.sv
+rtl/units/lk_icache_queue.sv
+rtl/units/lk_icache_check.sv
+rtl/units/lk_icache_miss.sv
 rtl/units/lk_icache.sv
 dv/tb/lk_icache_arrays.sv
 dv/tests/icache/tb_lk_icache_pkg.sv

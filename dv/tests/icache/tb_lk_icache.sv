@@ -121,6 +121,12 @@ module tb_lk_icache;
   pc_t last_start = '0;
   string test_name;
 
+  // Cycles at which pairs were taken and delivered, while the rate case records
+  bit rate_record = 1'b0;
+  longint unsigned taken_at[$];
+  longint unsigned delivered_at[$];
+  int delivered_halves[$];
+
   initial begin
     clk = 1'b0;
     forever #(CLOCK_HALF_PERIOD) clk = ~clk;
@@ -392,6 +398,12 @@ module tb_lk_icache;
       if ($isunknown(ev_parity)) report("o_ev_parity unknown");
 
       if ((block[0].valid || block[1].valid) && block_ready) begin
+        if (rate_record) begin
+          delivered_at.push_back(cycle);
+          delivered_halves.push_back((block[0].valid ? $countones(block[0].half_valid
+                                     ) : 0) + (block[1].valid ? $countones(block[1].half_valid
+                                     ) : 0));
+        end
         check_pair();
         last_progress <= cycle;
       end
@@ -409,6 +421,7 @@ module tb_lk_icache;
 
       if (fetch_req.valid && fetch_ready) begin
         pair_t taken;
+        if (rate_record) taken_at.push_back(cycle);
         taken = pair_q.pop_front();
         exp_q.push_back(taken);
         if (taken.blk_valid == 2'b11 && bank_conflict(taken.start[0], taken.start[1])) begin
@@ -1202,6 +1215,151 @@ module tb_lk_icache;
     settle();
   endtask
 
+  // Pair rate. A pair takes one F0 cycle when its half-lines can all be read at once, and a
+  // second one for the half-lines of block 1 that found their bank taken. Half-lines are
+  // granted in age order. Two different half-lines cannot share a data bank (address bits
+  // 7:5), nor a tag bank (bits 7:6) unless they lie in the same set (bits 13:6).
+  function automatic int pair_cycles(pc_t first, pc_t second);
+    logic [PC_W-6:0] halves[$];
+    logic [PC_W-6:0] granted[$];
+    pc_t starts[2];
+    int cycles;
+    starts = '{first, second};
+    for (int k = 0; k < 2; k++) begin
+      halves.push_back(starts[k][PC_W-1:5]);
+      if (starts[k][4:1] != 0 && nslots_of(starts[k]) > 16 - int'(starts[k][4:1])) begin
+        halves.push_back(starts[k][PC_W-1:5] + 1);
+      end
+    end
+    cycles = 1;
+    foreach (halves[h]) begin
+      bit wait_bank;
+      wait_bank = 1'b0;
+      foreach (granted[g]) begin
+        if (granted[g] != halves[h] && granted[g][2:0] == halves[h][2:0]) wait_bank = 1'b1;
+        if (granted[g][2:1] == halves[h][2:1] && granted[g][8:1] != halves[h][8:1]) begin
+          wait_bank = 1'b1;
+        end
+      end
+      if (wait_bank) cycles = 2;
+      else granted.push_back(halves[h]);
+    end
+    return cycles;
+  endfunction
+
+  function automatic int half_lines(pc_t start);
+    return (start[4:1] != 0 && nslots_of(start) > 16 - int'(start[4:1])) ? 2 : 1;
+  endfunction
+
+  // One page of each set column, so that 256 lines fill every set once and stay cached
+  function automatic pc_t rate_va();
+    return main_va(int'($urandom % 4), int'($urandom % 'h1000) & 'hffe);
+  endfunction
+
+  // Back-to-back pairs that all hit: each must be taken and delivered at the model's rate
+  task automatic rate_burst(string what, int count, int want_cycles);
+    pc_t firsts[$];
+    pc_t seconds[$];
+    int costs[$];
+    int halves_read;
+    int halves_out;
+    int tries;
+    longint unsigned span;
+    while (firsts.size() < count && tries < 100000) begin
+      pc_t first;
+      pc_t second;
+      tries++;
+      first  = rate_va();
+      second = rate_va();
+      if (want_cycles > 0 && pair_cycles(first, second) != want_cycles) continue;
+      if (want_cycles == 1 && half_lines(first) + half_lines(second) < 4) continue;
+      firsts.push_back(first);
+      seconds.push_back(second);
+      costs.push_back(pair_cycles(first, second));
+    end
+    if (firsts.size() < count) report($sformatf("%s: found only %0d pairs", what, firsts.size()));
+
+    taken_at.delete();
+    delivered_at.delete();
+    delivered_halves.delete();
+    halves_read = 0;
+    rate_record = 1'b1;
+    foreach (firsts[index]) begin
+      push_pair(firsts[index], seconds[index]);
+      halves_read += half_lines(firsts[index]) + half_lines(seconds[index]);
+    end
+    drain();
+    rate_record = 1'b0;
+
+    expect_count({what, ": pairs taken"}, taken_at.size(), firsts.size());
+    expect_count({what, ": pairs delivered"}, delivered_at.size(), firsts.size());
+    if (taken_at.size() != firsts.size() || delivered_at.size() != firsts.size()) return;
+    for (int index = 0; index + 1 < firsts.size(); index++) begin
+      if (taken_at[index+1] - taken_at[index] != longint'(costs[index])) begin
+        report($sformatf(
+               "%s: pair %0d (%h %h) taken %0d cycles after the one before, expected %0d",
+               what,
+               index + 1,
+               firsts[index+1],
+               seconds[index+1],
+               taken_at[index+1] - taken_at[index],
+               costs[index]
+               ));
+      end
+      if (delivered_at[index+1] - delivered_at[index] != longint'(costs[index+1])) begin
+        report($sformatf(
+               "%s: pair %0d (%h %h) delivered %0d cycles after the one before, expected %0d",
+               what,
+               index + 1,
+               firsts[index+1],
+               seconds[index+1],
+               delivered_at[index+1] - delivered_at[index],
+               costs[index+1]
+               ));
+      end
+    end
+    foreach (delivered_at[index]) begin
+      if (delivered_at[index] - taken_at[index] != longint'(1 + costs[index])) begin
+        report($sformatf(
+               "%s: pair %0d delivered %0d cycles after it was taken, expected %0d",
+               what,
+               index,
+               delivered_at[index] - taken_at[index],
+               1 + costs[index]
+               ));
+      end
+    end
+    halves_out = 0;
+    foreach (delivered_halves[index]) halves_out += delivered_halves[index];
+    span = delivered_at[$] - delivered_at[0] + 1;
+    $display("tb_lk_icache: %s: %0d pairs, %0d half-line reads, %0d halfwords in %0d cycles", what,
+             firsts.size(), halves_read, halves_out, span);
+  endtask
+
+  task automatic case_pair_rate();
+    int ar_before;
+    int conflicts_before;
+    begin_case("pair_rate");
+
+    // Every line of four pages, one per set
+    for (int page = 0; page < 4; page++) begin
+      for (int line = 0; line < 64; line += 2) begin
+        push_pair(main_va(page, 64 * line), main_va(page, 64 * line + 64));
+      end
+    end
+    settle();
+    ar_before = u_axi.ar_count;
+    conflicts_before = conflict_pairs;
+
+    rate_burst("four reads a cycle", 200, 1);
+    rate_burst("a bank taken in every pair", 100, 2);
+    rate_burst("mixed pairs", 300, 0);
+    block_ready_pct = 100;
+
+    expect_count("ARs while every pair hits", u_axi.ar_count - ar_before, 0);
+    expect_at_least("pairs with a bank conflict", conflict_pairs - conflicts_before, 100);
+  endtask
+
   // Parity: arrays as the specification names them
 
   localparam string DUT_PATH = "tb_lk_icache.u_dut";
@@ -1211,6 +1369,10 @@ module tb_lk_icache;
       "u_data.g_tag_bank[%0d].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro";
   localparam int PLN_W = PADDR_W - PAGE_OFF_W;
   localparam int PARITY_OFFSET = 'h5c0;
+
+  // Tag row: way W's tag parity at bit 176+W, the parity of its line's word i at 192+16W+i
+  localparam int TAG_PARITY_LSB = IC_WAYS * PLN_W;
+  localparam int DATA_PARITY_LSB = 192;
 
   typedef logic [PADDR_W-1:0] paddr_t;
 
@@ -1424,10 +1586,20 @@ module tb_lk_icache;
     parity_access("tag bit 43", quad[2], '0, 1'b0, quad[2], 1, 1);
     expect_placed(quad[2], 2);
 
-    // Bits above the four tags belong to no way
-    flip_tag_row(phys_of(quad[0]), IC_WAYS * PLN_W);
-    flip_tag_row(phys_of(quad[0]), IC_HALF_BITS - 1);
+    // Bits between the tag parity and the data parity belong to no way
+    flip_tag_row(phys_of(quad[0]), TAG_PARITY_LSB + IC_WAYS);
+    flip_tag_row(phys_of(quad[0]), DATA_PARITY_LSB - 1);
     parity_access("unused tag row bits", quad[0] + 'h10, '0, 1'b0, quad[0], 0, 0);
+
+    // Parity bits beside the tags: the tag parity of the hitting way, then the data parity
+    // of another way in the half-line read
+    flip_tag_row(phys_of(quad[0]), TAG_PARITY_LSB + 0);
+    parity_access("tag parity bit of the hitting way", quad[0] + 'h08, '0, 1'b0, quad[0], 1, 1);
+    expect_placed(quad[0], 0);
+    flip_tag_row(phys_of(quad[1]), DATA_PARITY_LSB + 2 * 16 + 8 + 5);
+    parity_access("data parity bit of another way", quad[1] + 'h20, '0, 1'b0, quad[1], 0, 1);
+    parity_access("line of the invalidated way", quad[2] + 'h20, '0, 1'b0, quad[2], 1, 0);
+    expect_placed(quad[2], 2);
   endtask
 
   task automatic case_parity_other_way();
@@ -1760,6 +1932,7 @@ module tb_lk_icache;
       "probe": case_probe();
       "reset_mid": case_reset_mid();
       "bad_restart": case_bad_restart();
+      "pair_rate": case_pair_rate();
       "parity_data": case_parity_data();
       "parity_tag": case_parity_tag();
       "parity_other_way": case_parity_other_way();
@@ -1781,6 +1954,7 @@ module tb_lk_icache;
         case_probe();
         case_reset_mid();
         case_bad_restart();
+        case_pair_rate();
         case_parity_data();
         case_parity_tag();
         case_parity_other_way();
