@@ -676,14 +676,44 @@ way, it is a miss instead, and the line is refilled over AXI through the normal 
 delivered instructions are therefore always the memory contents. ``o_events.parity`` is high for one
 cycle in each cycle in which at least one way is invalidated this way.
 
+The parity bits are kept in the tag rows, beside the tags, so one tag bank read brings the tags,
+their parity and the data parity of the half-lines read with them. A tag row holds the four ways
+of one set:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Contents
+   * - 44W+43:44W
+     - Physical page number (address bits 55:12) of way W
+   * - 176+W
+     - Tag parity of way W
+   * - 191:180
+     - Unused, written as zero by an install
+   * - 192+16W+i
+     - Data parity of word i of way W's line (bits 32i+31:32i of the 512-bit line, so words 0
+       to 7 are half-line 0 and words 8 to 15 half-line 1)
+
+A half-line is written whole and has no room for parity, so the data parity cannot sit beside
+the data. An install already reads the tag row of its set one cycle ahead and rewrites the whole
+row, so it writes the new way's tag, tag parity and data parity in that write and copies the
+other ways' bits unchanged. The data banks of a line sit under the tag bank of its set, and every
+half-line read also reads that tag bank at the same row, so the data parity arrives in the same
+cycle as the data.
+
 Tests inject errors by flipping bits in the array contents, which are the ``mem`` arrays of the
 macro models in rtl/macros. The data of bank B (address bits 7:5), way W and row R (address bits
 13:8) is ``u_icache.u_data.g_bank[B].g_way[W].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[R]``,
-a 256-bit half-line with its byte k in bits 8k+7:8k. The tags of set S (address bits 13:6) are
+a 256-bit half-line with its byte k in bits 8k+7:8k. The tag row of set S (address bits 13:6) is
 ``u_icache.u_data.g_tag_bank[S[1:0]].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[S[7:2]]``,
-with way W's physical page number (address bits 55:12) in bits 44W+43:44W. Bits 255:176 of a tag
-row are unused. The parity bits are kept in flops outside these arrays, so any flipped bit of a
-valid way's tag or data is an error.
+laid out as in the table above. Testbenches reach both through the functions ``data_read``,
+``data_write``, ``tag_read`` and ``tag_write`` of dv/tb/lk_icache_arrays.sv, which is bound into
+``lk_icache``. In the gate-level run the same functions reach the RTL cache that runs beside the
+netlist (dv/gls/lk_gls_arrays.sv), not the gates. A flipped bit of a valid way's tag, data, tag parity or data parity is an error,
+and a flipped bit in 191:180 is not. For example, flipping bit 192+16+9 of the tag row of set S
+makes way 1 bad for a read of half-line 1 of set S, and for no read of half-line 0.
 
 Observation points
 ------------------
