@@ -154,7 +154,9 @@ module lk_icache_check
   // Tag parity and equal tags of every tag bank read
   for (genvar t = 0; t < IC_TAG_BANKS; t++) begin : g_tag_check
     for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
-      assign tag_bad[t][w] = ^{i_ram_tags[t][w*IC_TAG_W+:IC_TAG_W], i_ram_tags[t][IC_TAG_PAR_LSB+w]};
+      logic [IC_TAG_W-1:0] tag;
+      assign tag = i_ram_tags[t][w*IC_TAG_W+:IC_TAG_W];
+      assign tag_bad[t][w] = ^{tag, i_ram_tags[t][IC_TAG_PAR_LSB+w]};
       for (genvar v = 0; v < IC_WAYS; v++) begin : g_other
         if (v == w) begin : g_self
           assign same_tag[t][w][v] = 1'b0;
