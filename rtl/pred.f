@@ -1,5 +1,6 @@
 rtl/pkg/lk_hist_pkg.sv
 rtl/pkg/lk_ftq_pkg.sv
+rtl/pkg/lk_l0_pkg.sv
 rtl/units/lk_hist_rec.sv
 rtl/units/lk_hist_ghist.sv
 rtl/units/lk_hist_updq_fifo.sv

@@ -1,11 +1,13 @@
 // L0 pair predictor: 64 fully associative entries in flops
 //
-// The block in P1 is compared against every key at once and the matching entry's pair goes out
-// in the same cycle, which keeps the next pair in P0 without a bubble. A write replaces the entry
-// holding the same key, or else the entry at the allocation counter. Writes land at the clock
-// edge, so a lookup in the write cycle sees the old contents.
+// The last block in P1, keyed with the select key of its pair, is compared against every key at
+// once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
+// without a bubble. A write replaces the entry holding the same key, or else the entry at the
+// allocation counter. Writes land at the clock edge, so a lookup in the write cycle sees the old
+// contents.
 module lk_btb_l0
   import lk_pkg::*;
+  import lk_l0_pkg::*;
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -21,12 +23,6 @@ module lk_btb_l0
 
   typedef logic [KEY_W-1:0] key_t;
 
-  // Inputs outside the key
-  logic unused_inputs;
-  assign unused_inputs = ^{i_p1.clear_slots, i_p1.pred_valid, i_p1.pred_start, i_p1.pred_upd,
-                           i_p1.sel_key, i_p1.sel_upd, i_p1.blk_valid[0], i_p1.start[0][0],
-                           i_p1.start[1][0], i_write.key[0]};
-
   // Entries
   logic     [ L0_ENTRIES-1:0] valid_r;
   key_t     [ L0_ENTRIES-1:0] key_r;
@@ -39,8 +35,18 @@ module lk_btb_l0
   key_t                       lookup_key;
   logic     [ L0_ENTRIES-1:0] lookup_match;
   l0_pair_t                   lookup_pair;
+  pc_t                        last_start;
+  pc_t                        last_key;
 
-  assign lookup_key = i_p1.blk_valid[1] ? i_p1.start[1][PC_W-1:1] : i_p1.start[0][PC_W-1:1];
+  assign last_start = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
+  assign last_key   = l0_key_of(last_start, i_p1.pred_start[L0_PATH_W:1]);
+  assign lookup_key = last_key[PC_W-1:1];
+
+  // Inputs outside the key
+  logic unused_inputs;
+  assign unused_inputs = ^{i_p1.clear_slots, i_p1.pred_valid, i_p1.pred_start[PC_W-1:L0_PATH_W+1],
+                           i_p1.pred_start[0], i_p1.pred_upd, i_p1.sel_key, i_p1.sel_upd,
+                           i_p1.blk_valid[0], last_key[0], i_write.key[0]};
 
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_lookup
     assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key);
