@@ -68,6 +68,7 @@ module lk_ifu
   logic                           dual_enable;
   sel_entry_t    [           1:0] sel_entry;
   sel_write_t                     sel_write;
+  logic                           sel_hold;
   sel_write_t                     sel_upd;
   logic                           prefetch_enable;
   l0_result_t                     l0;
@@ -156,6 +157,7 @@ module lk_ifu
       .i_l0               (l0),
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
+      .i_sel_hold         (sel_hold),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -236,6 +238,7 @@ module lk_ifu
       .o_ras_op      (ras_spec_op),
       .o_sel         (sel_entry),
       .o_sel_write   (sel_write),
+      .o_sel_hold    (sel_hold),
       .o_ev_override (ev_override),
       .o_ev_misselect(ev_misselect)
   );

@@ -6,6 +6,7 @@
 // is checked against what the L0 put into P1 (override).
 module lk_bp_sel
   import lk_pkg::*;
+  import lk_l0_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -30,6 +31,7 @@ module lk_bp_sel
     output ras_spec_op_t [1:0] o_ras_op,
     output sel_entry_t   [1:0] o_sel,
     output sel_write_t         o_sel_write,
+    output logic               o_sel_hold,
     output logic               o_ev_override,
     output logic               o_ev_misselect
 );
@@ -54,7 +56,6 @@ module lk_bp_sel
   logic       [BLOCKS-1:0] rd_valid;
   sel_key_t   [BLOCKS-1:0] rd_key;
   sel_entry_t [BLOCKS-1:0] rd_entry;
-  logic                    sel_hold;
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign rd_valid[k] = i_p0.valid && i_p0.blk_valid[k];
@@ -70,7 +71,7 @@ module lk_bp_sel
       .i_write   (o_sel_write),
       .i_upd     (i_sel_upd),
       .i_walk    (i_walk),
-      .o_hold    (sel_hold)
+      .o_hold    (o_sel_hold)
   );
 
   // Slots inside the block and past the restart's cleared slots
@@ -383,7 +384,16 @@ module lk_bp_sel
     );
   end
 
-  // Misselect, fill and the last block Z
+  // The block X the pair in P2 came from is the last block P2 wrote before it.
+  // Its L0 key, whether it exits through an indirect transfer and whether it
+  // hit the target array are kept from that write.
+  pc_t  from_key_r;
+  logic from_indirect_r;
+  logic from_hit_r;
+  logic from_second;
+
+  // Misselect, fill and the last block Z. After an indirect exit no pair has a
+  // second block, so there is nothing to fill.
   logic misselect;
   logic fill;
   logic pair_ok;
@@ -391,7 +401,8 @@ module lk_bp_sel
 
   assign misselect = block_valid[1] && !claim_match[0][0];
   assign pair_ok = block_valid[1] && claim_match[0][0];
-  assign fill = block_valid[0] && !i_p2.blk_valid[1] && i_p2.pred_valid && i_dual_enable;
+  assign fill = block_valid[0] && !i_p2.blk_valid[1] && i_p2.pred_valid && i_dual_enable &&
+      !from_indirect_r;
   assign last = pair_ok;
 
   // Next pair after each block as the last one, and its check against the L0
@@ -447,22 +458,40 @@ module lk_bp_sel
   assign o_sel_write.entry = code[0];
 
   // L0 write: the override's pair keyed by Z, else the pair (B1, FP(B1)) keyed
-  // by the block the pair came from
+  // by the block the pair came from. A block's key holds the select key of the
+  // pair it was written in, so the key of the block a pair came from is the one
+  // of the last block written before it.
   l0_write_t [BLOCKS-1:0] override_write;
   l0_write_t              pair_write;
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_override_write
     assign override_write[k].valid = 1'b1;
-    assign override_write[k].key = i_p2.start[k];
+    assign override_write[k].key = l0_key_of(i_p2.start[k], i_p2.pred_start[L0_PATH_W:1]);
     assign override_write[k].pair.blk_valid = next_pair[k].blk_valid;
     assign override_write[k].pair.start = next_pair[k].start;
     assign override_write[k].pair.upd[0] = upd[k];
     assign override_write[k].pair.upd[1] = next_pair[k].sel_upd;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      from_key_r      <= '0;
+      from_indirect_r <= 1'b0;
+      from_hit_r      <= 1'b0;
+    end else if (block_valid[0]) begin
+      from_key_r      <= override_write[pair_ok].key;
+      from_indirect_r <= !code[pair_ok].valid;
+      from_hit_r      <= i_btb[pair_ok].hit;
+    end
+  end
+
+  // The pair stored for X has a second block when the entry just written gives
+  // one after X
+  assign from_second = code[0].valid && ((code[0].code != SEL_LONG) || from_hit_r);
+
   assign pair_write.valid = 1'b1;
-  assign pair_write.key = i_p2.pred_start;
-  assign pair_write.pair.blk_valid = 2'b11;
+  assign pair_write.key = from_key_r;
+  assign pair_write.pair.blk_valid = {from_second, 1'b1};
   assign pair_write.pair.start[0] = i_p2.start[0];
   assign pair_write.pair.start[1] = next[0];
   assign pair_write.pair.upd[0] = i_p2.pred_upd;
@@ -525,10 +554,8 @@ module lk_bp_sel
   assign o_ev_override  = override_r;
   assign o_ev_misselect = misselect_r;
 
-  // The hold request waits for a stall input of the P0 mux
   logic unused_sel;
   assign unused_sel = ^{
-    sel_hold,
     ras_after,
     code[1],
     exit_hot[1],
@@ -582,10 +609,12 @@ module lk_bp_sel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |-> i_p2.valid)
   else $error("lk_bp_sel: select write without a pair in P2");
 
-  a_sel_write_valid_entry :
+  a_sel_write_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
-      o_sel_write.entry.valid && (o_sel_write.entry.upd == upd[0]))
-  else $error("lk_bp_sel: select write of an invalid entry");
+      (o_sel_write.entry.valid ? (o_sel_write.entry.upd == upd[0]) :
+      ((o_sel_write.entry == '0) && exit_valid[0] &&
+      (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
+  else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
 
   a_l0_write_in_p2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
@@ -619,6 +648,17 @@ module lk_bp_sel
       ((i_p2_claim.pair.start[1] == next_pair[last].start[1]) &&
       (i_p2_claim.pair.upd[1] == next_pair[last].sel_upd)))))
   else $error("lk_bp_sel: override disagrees with the claim compare");
+
+  pc_t from_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (block_valid[0]) from_start_r <= i_p2.start[pair_ok];
+  end
+
+  a_l0_from_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && i_p2.pred_valid |->
+      i_p2.pred_start == from_start_r)
+  else $error("lk_bp_sel: pair from %h after block %h", i_p2.pred_start, from_start_r);
 
   a_l0_write_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

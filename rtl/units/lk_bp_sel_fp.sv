@@ -307,7 +307,8 @@ module lk_bp_sel_fp
         (sel_fall && claim_fall_eq && claim_fall_upd_eq);
   end
 
-  // Select code of every slot as an exit
+  // Select code of every slot as an exit. An indirect exit gives no second
+  // block: a switch dispatch has no one target to select after it.
   sel_entry_t [SLOTS-1:0] slot_code;
 
   always_comb begin
@@ -328,6 +329,7 @@ module lk_bp_sel_fp
         slot_code[i].line   = upper_line[i];
         slot_code[i].offset = i_btb.offsets[i];
       end
+      if (is_ind[i]) slot_code[i] = '0;
     end
   end
 
@@ -525,7 +527,9 @@ module lk_bp_sel_fp
     endcase
   end
 
-  assign o_c2_valid = i_dual_enable && i_sel.valid &&
+  // No second block after an indirect exit: the entry was chosen before the
+  // target was known
+  assign o_c2_valid = i_dual_enable && i_sel.valid && !sel_ind &&
       (sel_is_fall || sel_is_near || (i_sel.code == SEL_RAS) ||
       ((i_sel.code == SEL_LONG) && i_btb.hit));
 

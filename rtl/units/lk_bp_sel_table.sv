@@ -44,7 +44,6 @@ module lk_bp_sel_table
 
   pend_t [    PEND-1:0] pend_r;
   pend_t [INCOMING-1:0] incoming_r;
-  logic                 force_drain;
 
   // Writes of one cycle wait a cycle before a lookup compares against them, so
   // a lookup issued in the cycle of a write does not see it. On one key the P2
@@ -114,12 +113,10 @@ module lk_bp_sel_table
     end
   end
 
-  // A forced drain takes the bank from a lookup, which then reads an invalid
-  // entry. It only happens when the buffer is close to full and P0 was not held.
   always_comb begin
     drained = '0;
     for (int b = 0; b < BANKS; b++) begin
-      drain[b] = cand_valid[b] && !i_walk.valid && (!bank_busy[b] || force_drain);
+      drain[b] = cand_valid[b] && !i_walk.valid && !bank_busy[b];
       if (drain[b]) drained[cand_idx[b]] = 1'b1;
     end
   end
@@ -178,7 +175,6 @@ module lk_bp_sel_table
     for (int e = 0; e < PEND; e++) pend_count = pend_count + CNT_W'(pend_r[e].valid);
   end
 
-  assign force_drain = pend_count >= CNT_W'(FORCE_AT);
   assign o_hold = pend_count >= CNT_W'(HOLD_AT);
 
   // RAM banks, cleared by the walk
@@ -261,6 +257,14 @@ module lk_bp_sel_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
   else $error("lk_bp_sel_table: write buffer overflow");
 
+  // With P0 held from HOLD_AT on, the lookups still in flight and the update
+  // queue's writes cannot fill the buffer to FORCE_AT while a lookup keeps a
+  // waiting write out of its bank. Only the restart lookup ignores the hold.
+  a_no_forced_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(cand_valid & bank_busy) |->
+      pend_count < CNT_W'(FORCE_AT))
+  else $error("lk_bp_sel_table: %0d buffered writes while a lookup holds a bank", pend_count);
+
   a_keys_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_unique(pend_r))
   else $error("lk_bp_sel_table: one key buffered twice");
@@ -274,8 +278,11 @@ module lk_bp_sel_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(drained) == $countones(drain))
   else $error("lk_bp_sel_table: drained entries and banks disagree");
 
-  c_forced_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drain & bank_busy));
+  c_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hold);
+
+  c_hold_deep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pend_count >= CNT_W'(FORCE_AT));
 
   c_covered_drain :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) covered != '0);

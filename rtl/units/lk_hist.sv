@@ -37,6 +37,7 @@ module lk_hist
     input  l0_result_t        i_l0,
     input  p2_correct_t       i_p2_correct,
     input  pred_block_t [1:0] i_p2_pred,
+    input  logic              i_sel_hold,
 
     // FTQ
     input  logic                i_ftq_stall,
@@ -363,8 +364,9 @@ module lk_hist
   end
 
   // Only the restart lookup may go while the FTQ or history window is short, so
-  // that a redirect always finds its entry and cannot wait on retirement.
-  assign stall = walk_r || i_ftq_stall || window_full || upd_issue || upd_busy;
+  // that a redirect always finds its entry and cannot wait on retirement. The
+  // select tables hold lookups while their write buffer drains.
+  assign stall = walk_r || i_ftq_stall || window_full || upd_issue || upd_busy || i_sel_hold;
   assign issue = candidate.valid && !winner.valid && (from_restart || !stall);
 
   always_comb begin
@@ -496,6 +498,11 @@ module lk_hist
   a_no_lookup_under_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd_issue || upd_busy) |-> !o_p0.valid)
   else $error("lk_hist: lookup while an update holds the tables");
+
+  a_sel_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sel_hold && o_p0.valid |-> from_restart)
+  else $error("lk_hist: lookup while the select tables hold");
 
   a_restart_lookup_goes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

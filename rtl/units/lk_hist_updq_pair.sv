@@ -63,8 +63,10 @@ module lk_hist_updq_pair
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      // Second-block target from B's actual exit
-      long_exit[k] = i_exit_taken[k] && uses_long_target(i_exit_type[k]);
+      // Second-block target from B's actual exit. An indirect exit has no fixed target to
+      // remember, and its select code gives no second block.
+      long_exit[k] = i_exit_taken[k] &&
+          (i_exit_type[k] inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG});
       actual_write[k] = earlier[k].valid && i_retire[k].valid && !empty[k] &&
           earlier[k].btb_hit && long_exit[k] &&
           (i_retire[k].next != earlier[k].second_target);
