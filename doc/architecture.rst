@@ -41,7 +41,8 @@ Units
    * - lk_hist
      - P0 source mux, speculative global and path history, recovery entries, redirect
        arbitration, retire update queue, reset walk
-     - 256-bit history buffer, 64 recovery entries, 16-entry update queue
+     - 512-bit history buffer, 64 recovery entries in register files, one 16-entry queue per
+       table
    * - lk_btb
      - L0 pair predictor and main target array with slot types and near offsets
      - L0 64 entries in flops, 4 x 1,024 entries in RAM, two copies
@@ -50,14 +51,14 @@ Units
      - Base 1,024 rows of four 32-bit entries, four tagged tables of 1,024 75-bit entries, two
        copies each
    * - lk_bp_sel
-     - Full prediction of each block in P2, check of the L0
-     - none yet
+     - Select tables, full prediction of both blocks in P2, misselect and L0 checks
+     - Eight select tables of 512 entries in RAM, two copies
    * - lk_ras_ind
      - Return stack with exact recovery, path-indexed indirect targets
      - 32-entry stack, 64 nodes, 512 indirect entries in RAM, two copies
    * - lk_ftq
      - Predicted pairs until retire, fetch and prefetch pointers
-     - 32 entries of pairs in flops
+     - 32 entries of pairs: what fetch reads in flops, the rest in register files
    * - lk_itlb
      - Sv39 translation, L2 TLB misses, permission and PMA checks
      - 32 entries in flops
@@ -79,20 +80,33 @@ that are written together.
 Predictor
 ---------
 
-The predictor has three stages. In P0 lk_hist picks the next block and the table units form their
-RAM addresses from it. In P1 the tables are read, the target array compares its tags, and the
+The predictor has three stages and looks up a pair of blocks each cycle, each block on its own copy
+of every table. In P0 lk_hist picks the next pair and the table units form their RAM addresses from
+it. In P1 the tables are read, the target array compares its tags, and the
 line-index adds for near targets are done for the five lines a block's branches can reach (the line
 before, the one or two lines the block touches, and the two after). In P2 lk_bp_sel chooses the exit
 slot and the next start. P2 then only selects among ready candidates.
 
-The L0 keeps the loop going without a bubble. It is looked up in P1 with the block in P1 and names
-the block that follows, so P0 can issue it in the same cycle. P2 later checks that claim against the
-full prediction, including the history update. When they differ, P2 restarts P0 with its own answer,
-which costs one bubble, and rewrites the L0 entry.
+The L0 keeps the loop going without a bubble. It is looked up in P1 with the last block of the pair
+in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that
+claim against the full prediction, including the history updates. When they differ, P2 restarts P0
+with its own answer, which costs one bubble, and rewrites the L0 entry.
+
+The second block of a pair cannot wait for the first one's full prediction, which is known only in
+P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block
+X before the pair carries a select entry that says how FP(FP(X)) is found among the candidates of
+FP(X): its fall-through, a near target in one of four lines, a long target kept in X's own
+target-array entry, or the return stack. P2 checks that choice when FP(B1) is known. When B2 or the
+history update it was chosen with is wrong (a misselect), B1 goes into the FTQ alone, the select
+entry and the L0 entry are rewritten, and P0 takes the corrected pair in the same cycle. P1 forms
+the lines of every candidate next start ahead of time, so the corrected second block is picked
+with the exit's own select signals and no add follows P2's exit mux.
 
 Table indices must be ready at the end of P0, and a P2 correction arrives late in that cycle. We
-therefore index with the history as it stood before the previous block, which is registered, and P0
-only XORs it with the new start. The speculative history itself stays exact for every block.
+therefore index each block with the history as it stood two blocks earlier in the predicted stream.
+Those histories are registered with the pair in P1, at most two short fold updates away, and P0
+only XORs them with the new starts. The speculative history itself stays exact for every block,
+and both blocks of a pair update it in order when P2 writes them.
 
 Each slot's direction comes from the longest-history tagged table whose entry holds the block's
 tag and has the slot's valid bit set, or from the base table. The tag compares and the provider
@@ -103,15 +117,15 @@ and, on a misprediction, claims an entry in a longer table, ageing the candidate
 free. Because the write decision uses what the lookup saw, a block whose counters are all
 saturated the right way costs the lookup side nothing.
 
-The current build predicts one block per cycle. Each FTQ entry already holds a pair, and every table
-is built with two read copies, so dual-block selection goes in without reshaping the pipeline.
+A block reached on two paths (an inner loop's head, entered from the outer loop and from its own
+back edge) would make its L0 entry alternate between two pairs, so the L0 key folds low bits of
+the block a pair was predicted from into the block's start. An indirect exit has no fixed successor,
+so its select code is "no second block": a pair never guesses past a switch dispatch or a return
+through a pointer, and the pair after it starts afresh from the full prediction.
 
-When the second block comes in, an override or misselect must send both C1 = FP(B2) and C2 to P0
-in the same cycle. C2 is a line-index add from one of C1's lines, and C1 is known only after P2's
-slot priority and candidate mux, so an add after that mux would not fit the period. P1 will
-therefore compute, for every candidate next start of a block, its neighbouring lines and its
-fall-through address as well, and P2 selects C2 with the same select signals as C1, with no add
-after the mux. The misselect restart from FP(B1) uses the same precomputed values.
+The select tables sit in one-port RAM, two copies, with a small write buffer that merges writes by
+entry and drains into a bank in a cycle without a lookup on it. Lookups compare against the buffer,
+so a write is seen from the next lookup on, and P0 is held while the buffer is nearly full.
 
 History and recovery
 --------------------
@@ -125,7 +139,13 @@ transfer.
 
 Each in-flight block has a recovery entry with the history pointer, folded histories, path history
 and return-stack checkpoint before it. On a redirect at slot s of block k, lk_hist restores k's
-entry and advances it by the conditionals before s and the resolved outcome at s. The return stack
+entry and advances it by the conditionals before s and the resolved outcome at s. P2 also stores
+in the entry the history that follows the block's last conditional taking the other direction
+(the bad-branch recovery entry of "Multiple Branch and Block Prediction", section 3.3), so the most
+common redirect restores a precomputed value. The entries are read one at a time and live in
+register files behind the RAM wrapper. When that branch mispredicted and its counter turns, the
+retire queue writes the replacement selector into the select entry of the block before it, so the
+next pair through the block needs no misselect. The return stack
 restores k's checkpoint and then applies the redirected instruction's own push or pop, which
 rebuilds the stack exactly as the committed path leaves it.
 
@@ -170,7 +190,7 @@ same set joins it. A miss on a line held by a buffer of another set, or by one d
 waits until that buffer frees and then starts its own fill. Fills complete even when the fetch that
 started them was squashed.
 
-Every 32 data bits and every way's tag carry a parity bit in flops. F1 checks every valid way it
+Every 32 data bits and every way's tag carry a parity bit, kept in the tag rows beside the tags. F1 checks every valid way it
 reads, data and tag, and also looks for two ways holding one tag. A bad way is invalidated at the
 end of that cycle, and a read that would have hit it misses and refills the line through the
 normal path. The check needs no translation, so it only masks the tag compare's result and stays
