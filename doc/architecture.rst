@@ -120,8 +120,8 @@ saturated the right way costs the lookup side nothing.
 A block reached on two paths (an inner loop's head, entered from the outer loop and from its own
 back edge) would make its L0 entry alternate between two pairs, so the L0 key folds low bits of
 the block a pair was predicted from into the block's start. An indirect exit has no fixed successor,
-so its select code is "no second block": a pair never guesses past a switch dispatch or a return
-through a pointer, and the pair after it starts afresh from the full prediction.
+so its select code is "no second block": a pair never guesses past a switch dispatch or an
+indirect call, and the pair after it starts afresh from the full prediction.
 
 The select tables sit in one-port RAM, two copies, with a small write buffer that merges writes by
 entry and drains into a bank in a cycle without a lookup on it. Lookups compare against the buffer,
