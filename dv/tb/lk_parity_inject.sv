@@ -36,6 +36,7 @@ module lk_parity_inject
   localparam int INSTALL_CHECK_DELAY = 32;
   localparam int PENDING_LIMIT_MIN = 2000;
   localparam int SET_COLUMN = 4;
+  localparam int RECENT_LINES = 8;
   localparam string DATA_MACRO_FORMAT =
       "u_data.g_bank[%0d].g_way[%0d].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro";
   localparam string TAG_MACRO_FORMAT =
@@ -123,6 +124,7 @@ module lk_parity_inject
   longint next_inject;
   longint last_pc;
   bit last_pc_valid;
+  longint recent_pcs[$];
 
   // Counts
   int injections;
@@ -429,6 +431,16 @@ module lk_parity_inject
     return 1;
   endfunction
 
+  // Newest delivered PC of each of the last few lines, newest at the back
+  function automatic void remember(longint pc);
+    longint keep[$];
+    foreach (recent_pcs[index])
+    if (recent_pcs[index][63:LINE_OFF_W] != pc[63:LINE_OFF_W]) keep.push_back(recent_pcs[index]);
+    keep.push_back(pc);
+    if (keep.size() > RECENT_LINES) void'(keep.pop_front());
+    recent_pcs = keep;
+  endfunction
+
   // Pick the line of the newest delivered instruction, else the newest line installed
   function automatic bit pick_line(output pline_t line, output int set);
     longint newest;
@@ -459,6 +471,7 @@ module lk_parity_inject
     state = INJ_IDLE;
     orphans = 0;
     last_pc_valid = 0;
+    recent_pcs.delete();
     pair_fresh = 0;
     meet_step = 0;
     meet_redirect = 0;
@@ -593,6 +606,7 @@ module lk_parity_inject
         if (i_uop_valid[lane] && !i_uop[lane].exc.valid && !i_redirect_valid) begin
           last_pc = i_uop[lane].pc;
           last_pc_valid = 1;
+          remember(last_pc);
           if (state != INJ_IDLE && redirect_since && locate_pc(
                   i_uop[lane].pc, line, set
               ) && line == inj_line && set == inj_set &&
@@ -715,10 +729,16 @@ module lk_parity_inject
         end
         pair_fresh = 0;
       end
+      // The newest delivered line alone falls into the same few sets when the loop period
+      // divides the injection period, and those may hold no line of the same tag parity, so
+      // every recently delivered line is tried, newest first.
       MODE_MULTI: begin
-        if (pick_line(line, set) && bare() && inject_multi(line, set)) begin
-          done = 1;
-          inj_special = 1;
+        for (int index = recent_pcs.size() - 1; index >= 0 && !done && bare(); index--) begin
+          if (!locate_pc(recent_pcs[index], line, set) || !surely_cached(line)) continue;
+          if (inject_multi(line, set)) begin
+            done = 1;
+            inj_special = 1;
+          end
         end
       end
       default: begin
