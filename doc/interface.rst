@@ -640,8 +640,10 @@ cycle after the block that makes them retires.
   way, and it is dropped when no way holds A's tag. It is a target-array update
   with ``second_valid`` set and no known slot, and it enters the queue just ahead of B's own
   target-array write. When both blocks that retire in one cycle ask for the same write (the same
-  A start and target), only the later one is made. A block that delivered no instruction (``nslots``
-  0 at retirement) is passed over, being neither A nor B, so the block before it stays A. The first
+  A start and target), only the later one is made. A block with ``nslots`` 0 at retirement is
+  passed over, being neither A nor B, so the block before it stays A. A block refetched at the
+  second halfword of a 32-bit instruction in its slot 0 retires with ``nslots`` 1 although it
+  delivered nothing, and it does count as A and B. The first
   block to retire after reset has no A.
 * Select replacement: when B's alternate outcome happened (``alt_hit``: a redirect cut B at
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that

@@ -67,16 +67,56 @@ taken as the top of the stack). A run that made no such comparison fails.
 Predictor reference model
 -------------------------
 
-``lk_pred_monitor`` holds a transaction-level model of the base and tagged direction tables, the
-target array and the indirect table. Every block written into the FTQ (``u_ftq.i_p2_pred``) is
-compared field by field, ``dir`` included, with the model's prediction for the same start,
-snapshot, ``clear_slots``, fectl bit 0 and stack top. Each update at ``u_hist.o_dir_upd``,
-``o_btb_upd`` and ``o_ind_upd`` is applied to the model four cycles after it starts. A direction
-update must match an FTQ write with the same start and snapshot, carry that lookup's ``dir.taken``
-as ``pred_taken``, and be due by the specification's four conditions. The folds of each tagged
-table in the first block after every back-end redirect and after reset are recomputed from the
-committed global history with the monitor's own fold. A run fails on any difference, and when
-blocks were predicted but no L0 write, direction update or fold was checked.
+``lk_pred_monitor`` holds a transaction-level model (``lk_pred_model``) of the base and tagged
+direction tables, the target array, the indirect table, the select tables and the L0. The same
+monitor runs in ``tb_ifu`` and in the predictor cluster testbench ``tb_pred``. Every pair in P2
+that is written into the FTQ is compared with the model:
+
+* the select entry of each block, as read in P1 (``u_bp_sel.o_sel``);
+* both blocks as written (``u_ftq.i_p2_pred``), field by field with ``dir``, ``second_target``
+  and ``alt``, for the same start, snapshot, ``clear_slots``, fectl bit 0 and stack top;
+* the misselect, fill or override decision with its correction pair (``u_bp_sel.o_correct``);
+* the select write (``u_bp_sel.o_sel_write``) and the L0 write (``u_btb.i_l0_write``).
+
+P2 makes no correction, select write or L0 write in a cycle without an FTQ write.
+
+The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
+pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
+writes the L0 entry under that block's key, and the pair written there has a second block only
+when the select code just written gives one (a valid code, and for ``SEL_LONG`` only when that
+block hit the target array). A fill is due only when that block did not exit through an indirect
+call or jump, and no pair has a second block after a block that did. The monitor forms L0 keys
+with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start.
+
+The model takes the writes as the design makes them. The updates at ``u_hist.o_dir_upd``,
+``o_btb_upd`` and ``o_ind_upd`` count for lookups from the fourth cycle after they start, select
+writes from P2 and from the update queue (``u_hist.o_sel_upd``) from the third, and L0 writes from
+the second, so an L0 write is seen by the L0 read of the next cycle. The L0's claim is read with
+the fectl bits of the cycle in which the pair was in P1, and while fectl bit 2 is set the claimed
+pair has no second block. A new target-array entry starts with zero long and second-block targets,
+so the model knows every target it predicts. Should one still be unknown, a decision that depends
+on it is taken from the design, and the report counts these.
+
+A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
+``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The folds of
+each tagged table in the first block after every back-end redirect and after reset are recomputed
+from the committed global history. Every other block's snapshot is checked against the two-block
+lag. For this the monitor rebuilds the history of the predicted stream, from the committed history
+after a back-end restart, and after an align or decode restart from the named block's history plus
+the cut, whose length it finds from the restart block's folds. A run fails on any difference, and
+when blocks were predicted but no L0 write, snapshot, direction update or fold was checked.
+
+``tb_pred`` also checks every table update against the committed outcome of its block. It
+follows each retired block to the cycle the update queue takes it (``u_ftq.o_retire`` with
+``u_hist.o_retire_ready``). There a block with ``nslots`` above 0 becomes B of a pair whose A is
+the previous such block, and a block with ``nslots`` 0 is passed over. For each pair we expect
+A's second-block target write when B's actual exit is a taken direct call, direct jump or long
+conditional whose target differs from A's ``pred_second_target``, and A's select replacement
+(``alt.repl``, and ``alt.repl_next`` as second-block target for a ``SEL_LONG`` code) when B's
+alternate outcome happened. A wrong indirect target must write the indirect table alone, and a
+target-array write that such a block makes for another reason must carry the actual target as its
+long target. For example, an indirect call at slot 2 whose lookup missed the target array
+allocates an entry with ``long_slot`` 2 and the call's target.
 
 Parity injection
 ----------------
@@ -155,12 +195,20 @@ variables are ``SEED``, ``STALL``, ``RESOLVE``, ``ITLB_LAT``, ``L2_LAT``, ``IRQ_
      - Worst number of cycles from a back-end redirect to the next valid lane 0, over redirects
        during which neither ``icache_miss`` nor ``itlb_miss`` pulsed
    * - Misselect rate
-     - Not measured, because the design predicts one block per cycle
+     - Misselect events per second block after the first ``WARMUP`` instructions, counting as
+       second blocks the pairs written into the FTQ with ``blk_valid[1]`` (``lk_rate_mon``)
+   * - Lost cycles
+     - After warm-up, cycles with no micro-op taken, charged to the last back-end, decode or align
+       redirect or cache miss since one was taken, and cycles in which P2 wrote no block, charged
+       to a full FTQ (to the update queue when ``o_retire_ready`` is low), the last redirect,
+       misselect or override, or a table update in the three cycles before. Bank conflicts are not
+       measured, because no observation point shows them
 
 ``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
 target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most
-7 cycles, misselects below 4%) with the list of misses. A figure that was not measured is listed as
-a miss with its reason. ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
+7 cycles, misselects below 4%, judged per kernel and over the set) and the lost cycles by cause,
+with the list of misses. A figure that was not measured is listed as a miss with its reason.
+``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
 
 Directed cases
 --------------
@@ -218,6 +266,5 @@ Directed cases
        meeting does not happen; the others were seen to reach it in a probe run, and the
        testbench does not count it
 
-Not covered yet: both blocks of a pair in one bank at the top level, because the design predicts
-one block per cycle, and parity flips under Sv39, because the set is chosen by virtual address
-bits the testbench does not see on the AXI port.
+Not covered yet: parity flips under Sv39, because the set is chosen by virtual address bits the
+testbench does not see on the AXI port.

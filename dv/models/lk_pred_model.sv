@@ -5,9 +5,9 @@ package lk_pred_model;
   localparam int BASE_ENTRIES = BASE_ROWS * BASE_PER_ROW;
   localparam int FOLD_TAG2_W = TAGE_TAG_W - 1;
 
-  // Expected prediction of one lookup. The long target of a fresh target-array entry is only
-  // defined once an update wrote it, so next is left unchecked when the exit depends on one
-  // that was never written.
+  // Expected prediction of one lookup, with which of its targets the model knows. Allocation
+  // zeroes both targets of an entry, so a target is unknown only if an entry turns valid
+  // without one.
   typedef struct {
     pred_block_t blk;
     bit          next_known;
@@ -194,6 +194,15 @@ package lk_pred_model;
       entry.offset = next[LINE_OFF_W-1:1];
     end
     return entry;
+  endfunction
+
+  // L0 key of a block in a pair predicted from the block at pred_start, compared on bits 39:1
+  function automatic pc_t l0_key(pc_t start, pc_t pred_start);
+    return {start[PC_W-1:28] ^ pred_start[12:1], start[27:0]};
+  endfunction
+
+  function automatic bit exits_indirect(pred_block_t blk);
+    return blk.exit_valid && blk.types[blk.exit_slot] inside {SLOT_ICALL, SLOT_IJUMP};
   endfunction
 
   function automatic sel_entry_t block_sel_code(pred_block_t blk);
@@ -547,9 +556,12 @@ package lk_pred_model;
         alloc_count = alloc_count + 1'b1;
         btb_victims++;
       end
-      entry       = '0;
-      entry.valid = 1'b1;
-      entry.tag   = tag;
+      // A new entry starts with zero long and second-block targets
+      entry              = '0;
+      entry.valid        = 1'b1;
+      entry.tag          = tag;
+      entry.long_known   = 1'b1;
+      entry.second_known = 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
         entry.types[s]   = upd.known[s] ? upd.types[s] : SLOT_NONE;
         entry.offsets[s] = upd.known[s] ? upd.offsets[s] : '0;

@@ -78,8 +78,8 @@ module lk_pred_monitor
   pred_tables        model;
   bit                trace;
   int                print_max;
-  int unsigned       pair_kinds        [string];
-  written_t          written           [         $];
+  int unsigned       pair_kinds           [string];
+  written_t          written              [         $];
   longint            write_seq;
   bit                fold_armed;
   longint            fold_armed_cycle;
@@ -89,7 +89,7 @@ module lk_pred_monitor
   int unsigned       dir_issue_errors;
   int unsigned       dir_unmatched;
   int unsigned       dir_later_match;
-  update_rec_t       pending           [         $];
+  update_rec_t       pending              [         $];
   longint            cycle;
   logic        [2:0] update_history;
   int unsigned       compares;
@@ -101,15 +101,20 @@ module lk_pred_monitor
   int unsigned       update_cycles;
   int unsigned       l0_checks;
   int unsigned       l0_mismatches;
-  pc_t               recent_start      [         $];
-  int unsigned       field_mismatches  [string];
+  pc_t               recent_start         [         $];
+  int unsigned       field_mismatches     [string];
 
   // Select and L0 writes waiting until lookups can see them
-  sel_rec_t          sel_pending       [         $];
-  l0_rec_t           l0_pending        [         $];
+  sel_rec_t          sel_pending          [         $];
+  l0_rec_t           l0_pending           [         $];
   logic              l0_enable_p1;
   logic              dual_enable_p1;
   l0_result_t        last_claim;
+
+  // The last block P2 wrote: its L0 key and full prediction, for the pair predicted from it
+  bit                last_valid;
+  pc_t               last_key;
+  pred_block_t       last_blk;
 
   // Pairs in P2
   int unsigned       pairs;
@@ -125,17 +130,20 @@ module lk_pred_monitor
   int unsigned       decisions_adopted;
   int unsigned       stray_writes;
   int unsigned       alt_checks;
+  int unsigned       indirect_ends;
+  int unsigned       fills_after_indirect;
+  int unsigned       l0_long_cut;
 
   // Two-block lag of the lookup history over the predicted stream since the last restart
-  raw_hist_t         stream_hist       [         $];
+  raw_hist_t         stream_hist          [         $];
   int                stream_base;
   int                stream_n;
   bit                stream_seeded;
   bit                restart_pending;
   bit                restart_be;
   ftq_idx_t          restart_named;
-  raw_hist_t         hist_before       [FTQ_BLOCKS];
-  bit                hist_before_valid [FTQ_BLOCKS];
+  raw_hist_t         hist_before          [FTQ_BLOCKS];
+  bit                hist_before_valid    [FTQ_BLOCKS];
   int unsigned       lag_checks;
   int unsigned       lag_mismatches;
   int unsigned       lag_unseeded;
@@ -180,6 +188,9 @@ module lk_pred_monitor
     decisions_adopted = 0;
     stray_writes = 0;
     alt_checks = 0;
+    indirect_ends = 0;
+    fills_after_indirect = 0;
+    l0_long_cut = 0;
     lag_checks = 0;
     lag_mismatches = 0;
     lag_unseeded = 0;
@@ -188,6 +199,7 @@ module lk_pred_monitor
     l0_enable_p1 = 1'b0;
     dual_enable_p1 = 1'b0;
     last_claim = '0;
+    last_valid = 1'b0;
     stream_reset();
   end
 
@@ -413,6 +425,9 @@ module lk_pred_monitor
 
     pairs++;
     second = i_p2.valid && i_p2.blk_valid[1];
+    if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
+      pair_error("pred_start", "pair's pred_start", $sformatf(
+                 " %h, last block written %h", i_p2.pred_start, last_blk.start));
     if (!i_p2.valid || !i_p2.blk_valid[0]) pair_error("pair", "pair in P2", " not valid");
 
     // Select entries as read in P1
@@ -476,6 +491,7 @@ module lk_pred_monitor
           c2,
           c2_known
       );
+      if (exits_indirect(fp[0].blk)) c2_valid = 1'b0;
       want_correct = '{
           valid: 1'b1,
           misselect: 1'b1,
@@ -487,29 +503,17 @@ module lk_pred_monitor
           sel_upd: entry[0].upd
       };
       want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
-      want_l0 = '{
-          valid: 1'b1,
-          key: i_p2.pred_start,
-          pair: '{
-              blk_valid: {want_sel.entry.valid, 1'b1},
-              start: '{next[0], i_p2.start[0]},
-              upd: '{fp[0].blk.upd, i_p2.pred_upd}
-          }
-      };
+      want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
     end else begin
       fill = !second && i_p2.pred_valid && i_dual_enable;
+      if (fill && last_valid && exits_indirect(last_blk)) begin
+        fill = 1'b0;
+        fills_after_indirect++;
+      end
       if (fill) begin
         fills++;
         want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
-        want_l0 = '{
-            valid: 1'b1,
-            key: i_p2.pred_start,
-            pair: '{
-                blk_valid: {want_sel.entry.valid, 1'b1},
-                start: '{next[0], i_p2.start[0]},
-                upd: '{fp[0].blk.upd, i_p2.pred_upd}
-            }
-        };
+        want_l0  = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
@@ -525,8 +529,12 @@ module lk_pred_monitor
           c2,
           c2_known
       );
+      if (exits_indirect(fp[last].blk)) begin
+        c2_valid = 1'b0;
+        indirect_ends++;
+      end
       // The pair the L0 put into P1 has no second block while dual-block prediction is off
-      claim = l0_enable_p1 ? model.read_l0(i_p2.start[last]) : '0;
+      claim = l0_enable_p1 ? model.read_l0(l0_key(i_p2.start[last], i_p2.pred_start)) : '0;
       if (!dual_enable_p1) claim.pair.blk_valid[1] = 1'b0;
       last_claim = claim;
       override = !claim.hit || claim.pair.blk_valid != {c2_valid, 1'b1} ||
@@ -553,7 +561,7 @@ module lk_pred_monitor
         };
         want_l0 = '{
             valid: 1'b1,
-            key: i_p2.start[last],
+            key: l0_key(i_p2.start[last], i_p2.pred_start),
             pair: '{
                 blk_valid: {c2_valid, 1'b1},
                 start: '{c2, next[last]},
@@ -587,6 +595,25 @@ module lk_pred_monitor
                  want_l0.pair.start[1]
                  ), diff);
     end
+
+    // The block the next pair is predicted from
+    last = (second && !misselect) ? 1 : 0;
+    last_valid = 1'b1;
+    last_key = l0_key(i_p2.start[last], i_p2.pred_start);
+    last_blk = fp[last].blk;
+  endfunction
+
+  // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
+  // second block stands only when the code just written gives one after X.
+  function automatic l0_write_t fill_l0_write(sel_entry_t code, pc_t b1_next, hist_upd_t b1_upd);
+    l0_write_t wr;
+    wr.valid = 1'b1;
+    wr.key = last_key;
+    wr.pair.blk_valid = {code.valid && (code.code != SEL_LONG || last_blk.btb_hit), 1'b1};
+    if (code.valid && code.code == SEL_LONG && !last_blk.btb_hit) l0_long_cut++;
+    wr.pair.start = '{b1_next, i_p2.start[0]};
+    wr.pair.upd   = '{b1_upd, i_p2.pred_upd};
+    return wr;
   endfunction
 
   // Folds and path history of a raw history, as a snapshot holds them
@@ -828,6 +855,7 @@ module lk_pred_monitor
         sel_pending.delete();
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
+        last_valid   = 1'b0;
         stream_reset();
         fold_armed = 1'b1;
         fold_armed_cycle = cycle;
@@ -1042,6 +1070,9 @@ module lk_pred_monitor
         "[pred_mon] %0d select entries, %0d select writes, %0d corrections, %0d L0 writes (%0d mismatched), %0d alternate outcomes checked; %0d pairs with an unwritten second-block target (%0d decisions taken from the design)",
         sel_checks, sel_write_checks, correct_checks, l0_checks, l0_mismatches, alt_checks,
         second_unknown, decisions_adopted);
+    $display(
+        "[pred_mon] %0d pairs ended after an indirect exit, %0d fills left out after one, %0d L0 pairs cut after a SEL_LONG code of a block that missed the target array",
+        indirect_ends, fills_after_indirect, l0_long_cut);
     $display(
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);

@@ -28,6 +28,12 @@ module tb_pred;
   localparam int MIN_PAIRS = 500;
   localparam string TABLE_NAMES[3] = '{"direction", "target-array", "indirect"};
 
+  // Retired blocks on their way into the update queue
+  typedef struct {
+    blk_rec      blk;
+    upd_expect_t e;
+  } handover_t;
+
   logic                clk;
   logic                rst_n;
 
@@ -323,6 +329,9 @@ module tb_pred;
   upd_expect_t                      upd_queue              [          $];
   second_expect_t                   second_queue           [          $];
   sel_expect_t                      sel_queue              [          $];
+  handover_t                        handover_queue         [          $];
+  int                               handover_empty;
+  int                               handover_empty_slots;
   blk_rec                           pair_prev;
   int                               second_expected;
   int                               second_writes;
@@ -422,6 +431,7 @@ module tb_pred;
     upd_queue.delete();
     second_queue.delete();
     sel_queue.delete();
+    handover_queue.delete();
     pair_prev = null;
     drv_any   = 1'b0;
     gold.reset(ENTRY_PC);
@@ -625,6 +635,7 @@ module tb_pred;
     if (ev_misselect) misselect_events++;
     if (priv != PRIV_M) fail($sformatf("privilege %s, every redirect sets M", priv.name()));
 
+    take_handover();
     match_updates();
 
     // Coverage
@@ -633,6 +644,60 @@ module tb_pred;
     if (ev_override) overrides++;
     if (ftq_stall) stall_cycles++;
   endtask
+
+  // Retired blocks as the update queue takes them, in order. A block with nslots 0 there is
+  // neither A nor B of the pair writes, so the block before it stays A.
+  function automatic void take_handover();
+    if (!retire_ready) return;
+    for (int k = 0; k < 2; k++) begin
+      handover_t h;
+      if (!retire_block[k].valid) continue;
+      if (handover_queue.size() == 0) begin
+        fail($sformatf("block %h handed to the update queue, none retired", retire_block[k].start));
+        continue;
+      end
+      h = handover_queue.pop_front();
+      if (retire_block[k].start != h.blk.start || retire_block[k].ftq != ftq_idx_t
+'{entry: h.blk.entry, pos: h.blk.pos}
+          )
+        fail($sformatf(
+             "update queue took block %h (%0d/%0d), expected %h (%0d/%0d)",
+             retire_block[k].start,
+             retire_block[k].ftq.entry,
+             retire_block[k].ftq.pos,
+             h.blk.start,
+             h.blk.entry,
+             h.blk.pos
+             ));
+      if (retire_block[k].nslots == '0) begin
+        handover_empty++;
+        if (h.blk.insts.size() > 0)
+          fail($sformatf(
+               "block %h retired with nslots 0 after delivering %0d instructions",
+               h.blk.start,
+               h.blk.insts.size()
+               ));
+        continue;
+      end
+      if (h.blk.insts.size() == 0) begin
+        handover_empty_slots++;
+        if (handover_empty_slots <= PRINT_MAX)
+          $display(
+              "[tb_pred] cycle %0d block %h (%0d/%0d) delivered nothing, retired with nslots %0d (cut %0b at slot %0d, executed %0b)",
+              cycle,
+              h.blk.start,
+              h.blk.entry,
+              h.blk.pos,
+              retire_block[k].nslots,
+              h.blk.cut_valid,
+              h.blk.cut_slot,
+              h.blk.cut_exec
+          );
+      end
+      expect_pair_writes(pair_prev, h.blk, h.e);
+      pair_prev = h.blk;
+    end
+  endfunction
 
   // A block is done once the update of a younger block has been matched
   function automatic void finalize_update(upd_expect_t e);
@@ -892,11 +957,7 @@ module tb_pred;
       b = blocks.pop_front();
       e = upd_expect_new(b, cycle);
       upd_queue.push_back(e);
-      // A block that delivered nothing is neither A nor B
-      if (b.insts.size() > 0) begin
-        expect_pair_writes(pair_prev, b, e);
-        pair_prev = b;
-      end
+      handover_queue.push_back('{blk: b, e: e});
       if (upd_trace)
         $display("[ret] cycle %0d %s dir %h", cycle, upd_show(e), e.blk.lookup.dir.taken);
     end
@@ -1684,6 +1745,8 @@ module tb_pred;
     second_expected = 0;
     second_writes = 0;
     second_checks = 0;
+    handover_empty = 0;
+    handover_empty_slots = 0;
     sel_expected = 0;
     sel_writes = 0;
     sel_checks = 0;
@@ -1770,6 +1833,9 @@ module tb_pred;
     $display(
         "[tb_pred] pair writes of the update queue: second-block targets %0d expected, %0d written, %0d matched; select replacements %0d expected, %0d written, %0d matched",
         second_expected, second_writes, second_checks, sel_expected, sel_writes, sel_checks);
+    $display(
+        "[tb_pred] retired blocks with nslots 0 passed over %0d, blocks that delivered nothing with nslots above 0 %0d",
+        handover_empty, handover_empty_slots);
     foreach (second_queue[i])
     if (second_queue[i].required && cycle - second_queue[i].retired > RETIRE_TIMEOUT)
       fail($sformatf(
@@ -1790,6 +1856,8 @@ module tb_pred;
     if (pos1_redirects == 0) fail("no redirect named position 1");
     if (pos1_retires == 0) fail("no retire named position 1");
     if (u_pred_mon.fills == 0) fail("no fill");
+    if (u_pred_mon.indirect_ends == 0) fail("no pair ended after an indirect exit");
+    if (u_pred_mon.fills_after_indirect == 0) fail("no fill left out after an indirect exit");
     if (second_checks == 0) fail("no second-block target write checked");
     if (sel_checks == 0) fail("no select replacement checked");
     if (src_count[SRC_BE] == 0 || src_count[SRC_DEC] == 0 || src_count[SRC_ALIGN] == 0)

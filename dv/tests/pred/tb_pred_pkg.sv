@@ -678,6 +678,7 @@ package tb_pred_pkg;
     bit          dir_miss;
     bit          dir_change;
     bit          exit_predicted;
+    bit          exit_unpredicted;
     bit          target_wrong;
     fe_inst_t    last;
     e.blk           = b;
@@ -742,17 +743,17 @@ package tb_pred_pkg;
     target_wrong = e.exit_valid && exit_predicted && e.exit_target != b.lookup.next &&
         (is_direct_long(e.exit_type) || is_cond(e.exit_type));
 
-    // A mispredicted indirect exit whose lookup missed the indirect table also writes its target
-    // as the long target
+    // A wrong indirect target writes only the indirect table. A target-array write that the
+    // block makes for another reason carries the indirect exit's actual target as long target.
     e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
-    e.ind_long = e.allow_ind && !(b.lookup_valid && b.lookup.ind_hit);
+    e.ind_long = e.exit_valid && is_indirect(e.exit_type);
     e.need_ind = b.lookup_valid && e.allow_ind;
     e.need_dir = b.lookup_valid && dir_change;
     e.allow_dir = !b.lookup_valid || dir_change;
-    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong || e.ind_long);
+    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong);
+    exit_unpredicted = e.exit_valid && !exit_predicted;
     e.allow_btb = !b.lookup_valid || types_differ || target_wrong ||
-          (e.exit_valid && !exit_predicted && (is_direct_long(e.exit_type) ||
-        is_cond(e.exit_type))) || e.ind_long;
+        (exit_unpredicted && (is_direct_long(e.exit_type) || is_cond(e.exit_type)));
     return e;
   endfunction
 
