@@ -7,7 +7,7 @@
 #   tools-sim      simulate, exit 1 on $error or a failed assertion
 #   tools-sim-build  compile and elaborate only
 #   tools-elab     refuse latches, loops, undriven and multiply driven nets
-#   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v
+#   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v, worst paths in paths.txt
 #   tools-eqcheck  prove $(SYN_DIR)/out/net.v equal to the RTL
 #   tools-pnr      each unit through synthesis, layout and equivalence (pnr.mk)
 #   tools-versions print the version of each tool
@@ -58,15 +58,18 @@ SDC_FILE ?= syn/lk_ifu.sdc
 SYN_DIR ?= build/syn/$(TOP)
 SYNTH_THREADS ?= $(NPROC)
 
-SYNTH_CMD = $(GATESYN) --top $(TOP) $(PARAMS) \
-  $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
-  --sdc $(SDC_FILE) --sdc-dir $(dir $(SDC_FILE)) \
-  $(foreach cell,$(DONT_USE),--dont-use '$(cell)') \
-  --same-polarity --threads $(SYNTH_THREADS) \
-  --stages $(SYN_DIR)/out/st \
-  --stat $(SYN_DIR)/stat.txt \
-  -o $(SYN_DIR)/out/net.v \
-  -f $(FILELIST)
+# The script takes the options of the flag form (--same-polarity included) and writes the same
+# netlist, and adds the worst paths in paths.txt
+SYNTH_CMD = $(GATESYN) tools/synth.tcl top=$(TOP) 'param=$(PARAMS)' \
+  'lib=$(SYNTH_LIBS)' \
+  sdc=$(SDC_FILE) sdc_dir=$(dir $(SDC_FILE)) \
+  'dont_use=$(DONT_USE)' \
+  threads=$(SYNTH_THREADS) \
+  stages=$(SYN_DIR)/out/st \
+  stat=$(SYN_DIR)/stat.txt \
+  paths=$(SYN_DIR)/paths.txt \
+  netlist=$(SYN_DIR)/out/net.v \
+  filelist=$(FILELIST)
 
 REF_CMD = $(GATESYN) ref --top $(TOP) $(PARAMS) \
   $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \

@@ -1,0 +1,48 @@
+# Synthesis as the flag form runs it, plus a path report: gatesyn tools/synth.tcl NAME=VALUE..
+
+set options [dict create lib {} dont_use {} param {} threads 1]
+foreach word $argv {
+  set split [string first = $word]
+  dict set options [string range $word 0 [expr {$split - 1}]] [string range $word [expr {$split + 1}] end]
+}
+
+# Source files of a list, with its nested lists in place
+proc list_files {path} {
+  set files {}
+  set channel [open $path r]
+  set words [regsub -all -line {(//|#).*$} [read $channel] ""]
+  close $channel
+  set words [regexp -all -inline {\S+} $words]
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word in {-f -F}} {
+      incr index
+      lappend files {*}[list_files [lindex $words $index]]
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+foreach lib [dict get $options lib] {
+  read_liberty $lib
+}
+set_dont_use [dict get $options dont_use]
+set_design_rules -same_polarity
+set_thread_count [dict get $options threads]
+
+set read_args [list -top [dict get $options top]]
+foreach {flag value} [dict get $options param] {
+  lappend read_args -parameter $value
+}
+read_rtl {*}$read_args {*}[list_files [dict get $options filelist]]
+read_sdc -read_dir [dict get $options sdc_dir] [dict get $options sdc]
+
+synthesize -stages [dict get $options stages]
+write_netlist [dict get $options netlist]
+report_cell_usage > [dict get $options stat]
+
+# The estimate behind FLOW-040, with its four worst paths of each kind. report_checks is left out,
+# because its slack does not follow the estimate (1.5 ns apart at one lk_ifu endpoint).
+report_estimate -path_count 4 > [dict get $options paths]
