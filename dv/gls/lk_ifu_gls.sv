@@ -133,22 +133,35 @@ module lk_ifu_gls
   // Probes under the instance names the testbench uses, each with the signals of its unit
   lk_gls_probe u_ftq (
       .i_p2_pred(u_rtl.u_ftq.i_p2_pred),
-      .o_wr_idx (u_rtl.u_ftq.o_wr_idx)
+      .o_wr_idx (u_rtl.u_ftq.o_wr_idx),
+      .o_stall  (u_rtl.u_ftq.o_stall)
   );
 
   lk_gls_probe u_ras_ind (.o_ras_top(u_rtl.u_ras_ind.o_ras_top));
 
   lk_gls_probe u_hist (
-      .o_p2         (u_rtl.u_hist.o_p2),
-      .o_p2_snap    (u_rtl.u_hist.o_p2_snap[0]),
-      .o_pred_enable(u_rtl.u_hist.o_pred_enable),
-      .o_redirect   (u_rtl.u_hist.o_redirect),
-      .o_dir_upd    (u_rtl.u_hist.o_dir_upd),
-      .o_btb_upd    (u_rtl.u_hist.o_btb_upd),
-      .o_ind_upd    (u_rtl.u_hist.o_ind_upd)
+      .o_p2            (u_rtl.u_hist.o_p2),
+      .o_p2_snap       (u_rtl.u_hist.o_p2_snap),
+      .o_pred_enable   (u_rtl.u_hist.o_pred_enable),
+      .o_l0_enable     (u_rtl.u_hist.o_l0_enable),
+      .o_dual_enable   (u_rtl.u_hist.o_dual_enable),
+      .o_retire_ready  (u_rtl.u_hist.o_retire_ready),
+      .i_align_redirect(u_rtl.u_hist.i_align_redirect),
+      .i_dec_redirect  (u_rtl.u_hist.i_dec_redirect),
+      .o_redirect      (u_rtl.u_hist.o_redirect),
+      .o_dir_upd       (u_rtl.u_hist.o_dir_upd),
+      .o_btb_upd       (u_rtl.u_hist.o_btb_upd),
+      .o_ind_upd       (u_rtl.u_hist.o_ind_upd),
+      .o_sel_upd       (u_rtl.u_hist.o_sel_upd)
   );
 
   lk_gls_probe u_btb (.i_l0_write(u_rtl.u_btb.i_l0_write));
+
+  lk_gls_probe u_bp_sel (
+      .o_sel      (u_rtl.u_bp_sel.o_sel),
+      .o_correct  (u_rtl.u_bp_sel.o_correct),
+      .o_sel_write(u_rtl.u_bp_sel.o_sel_write)
+  );
 
   // The cache arrays the testbench reads and flips are those of the RTL beside the netlist
   lk_gls_icache u_icache ();
