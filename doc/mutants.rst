@@ -37,7 +37,9 @@ lk_bp_sel    top_sort                lk_dec       top_straight
 
 The table is committed before any run. When a test added later catches a surviving row, that row's test column names the new test. No other field of a row changes. ``make mutants-draw ADD=N``
 appends N rows from the same shuffled order, class with fewer rows first, and a row leaves the
-table only when it does not build or its line is gone.
+table only when it does not build or its line is gone. When a module is split and a row's line
+goes with it into another file, the row's file and line columns follow the line and nothing else
+changes.
 
 Fault operators
 ---------------
@@ -79,6 +81,10 @@ killed      The test failed through the testbench: an ``$error``, a failed asser
             golden-path mismatch or the cycle watchdog
 survived    The test passed with the fault in place
 waived      Survived, and listed with a reason in ``dv/mutants/waivers.tsv`` (at most two)
+equivalent  Survived, listed with a reason in ``dv/mutants/equivalent.tsv``, and proved equal
+            in this run: the faulty module is synthesized as its own top with its default
+            parameters (``tools-synth``) and its netlist is checked against the RTL of an
+            unchanged copy (``tools-eqcheck``)
 not_built   The copy does not build, so the row leaves the table
 line_gone   The old text is no longer in the file, so the row leaves the table
 timeout     No result within ``MUTANT_TIMEOUT`` seconds (900 by default), never a kill
@@ -86,20 +92,23 @@ error       The testbench did not start, the simulator crashed, or the test fail
             the fault
 =========== =================================================================================
 
-The target fails unless every selected row is killed or waived. Results go to
+The target fails unless every selected row is killed, waived or equivalent. Note that the runner
+takes the one other line with the old text even when that line is a different statement, so
+after a module is split or rewritten the rows are checked by hand before a run. Results go to
 ``build/mutants/report.tsv``. ``MUTANT_JOBS`` sets the number of parallel copies (``nproc`` by
 default), and ``MUTANT_TREE=head`` copies the committed tree instead of the working tree.
 
 Results
 -------
 
-``make mutants`` on the current tree killed 29 of the 30 rows, and one row
-(m06) survived and is waived with its reason in ``dv/mutants/waivers.tsv``. Nothing failed to
-build and no line was gone. The run took 90 s with eight parallel jobs. Ten rows survived the
-first run, when each row's test was the top-level run of its unit. Their test column now names the
-unit or cluster test that catches them: the decode and ITLB testbenches (m03, m05, m08, m15,
-m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cluster testbench
-(m19, m29), and the align testbench (m20, m21).
+``make mutants`` with ``MUTANT_JOBS=3``, on the working tree over the RTL of commit ``cae28ab``
+with no local RTL edits, killed 26 of the 30 rows in 455 s. Every row's test passed on an
+unchanged copy. Nothing failed to build and no line was gone. Row m06 survived and stays waived
+with its reason in ``dv/mutants/waivers.tsv``, row m33 survived and was proved equivalent, and
+rows m32 and m35 survived their top-level run (top_straight). The test column of m32 and m35 now
+names the unit testbench that catches them, and a second run of the align and decode rows
+(``MUTANT_UNITS="lk_align lk_dec"``) killed both. The table below gives the result of each row
+under the test it names now, so 28 rows are killed, one is waived and one is equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +131,7 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m02
      - lk_icache
      - control
-     - ``lk_icache.sv:591``
+     - ``lk_icache_queue.sv:357``
      - ``index +1``
      - top_selfmod
      - killed
@@ -136,7 +145,7 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m04
      - lk_icache
      - data
-     - ``lk_icache.sv:342``
+     - ``lk_icache_check.sv:83``
      - ``shift part-select``
      - top_selfmod
      - killed
@@ -150,14 +159,14 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m06
      - lk_icache
      - control
-     - ``lk_icache_meta.sv:38``
+     - ``lk_icache_meta.sv:35``
      - ``drop !``
      - top_selfmod
      - waived
    * - m07
      - lk_icache
      - data
-     - ``lk_icache.sv:557``
+     - ``lk_icache_queue.sv:323``
      - ``index +1``
      - top_selfmod
      - killed
@@ -171,7 +180,7 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m09
      - lk_itlb
      - control
-     - ``lk_itlb.sv:258``
+     - ``lk_itlb.sv:218``
      - ``== to !=``
      - top_vm_sv39_lat
      - killed
@@ -185,28 +194,28 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m11
      - lk_ftq
      - control
-     - ``lk_ftq.sv:371``
+     - ``lk_ftq.sv:365``
      - ``&& to ||``
      - top_recurse_irq_stall
      - killed
    * - m12
      - lk_btb
      - data
-     - ``lk_btb.sv:228``
+     - ``lk_btb.sv:232``
      - ``index +1``
      - top_interp
      - killed
    * - m13
      - lk_hist
      - control
-     - ``lk_hist_ghist.sv:190``
+     - ``lk_hist_rec.sv:78``
      - ``drop !``
      - top_ptrchase
      - killed
    * - m14
      - lk_bp_sel
      - control
-     - ``lk_bp_sel.sv:106``
+     - ``lk_bp_sel.sv:536``
      - ``== to !=``
      - top_sort
      - killed
@@ -217,33 +226,19 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
      - ``>= to >``
      - itlb_seed1
      - killed
-   * - m16
-     - lk_ftq
-     - data
-     - ``lk_ftq.sv:141``
-     - ``+ to -``
-     - top_recurse_irq_stall
-     - killed
    * - m17
      - lk_itlb
      - control
-     - ``lk_itlb.sv:246``
+     - ``lk_itlb.sv:284``
      - ``&& to ||``
      - top_vm_sv39_lat
      - killed
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:225``
+     - ``lk_btb.sv:229``
      - ``drop !``
      - top_interp
-     - killed
-   * - m19
-     - lk_bp_sel
-     - data
-     - ``lk_bp_sel.sv:126``
-     - ``index +1``
-     - pred_cluster_s1
      - killed
    * - m20
      - lk_align
@@ -273,13 +268,6 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
      - ``swap ?: operands``
      - top_interp
      - killed
-   * - m24
-     - lk_bp_sel
-     - data
-     - ``lk_bp_sel_fp.sv:152``
-     - ``'0 to '1``
-     - top_sort
-     - killed
    * - m25
      - lk_align
      - control
@@ -290,7 +278,7 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m26
      - lk_itlb
      - data
-     - ``lk_itlb.sv:322``
+     - ``lk_itlb.sv:336``
      - ``index +1``
      - itlb_seed1
      - killed
@@ -304,24 +292,10 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
    * - m28
      - lk_bp_dir
      - control
-     - ``lk_bp_dir.sv:54``
+     - ``lk_bp_dir.sv:108``
      - ``|| to &&``
      - top_loops
      - killed
-   * - m29
-     - lk_hist
-     - data
-     - ``lk_hist_updq.sv:118``
-     - ``index +1``
-     - pred_cluster_s1
-     - killed
-   * - m30
-     - lk_bp_dir
-     - data
-     - ``lk_bp_dir.sv:136``
-     - ``+ to -``
-     - top_loops
-     - left the table: the base counter step it faulted was rewritten with the tagged tables
    * - m31
      - lk_align
      - data
@@ -329,3 +303,135 @@ m26), the interpreter kernel (m23), the update and L0 checks of the predictor-cl
      - ``index +1``
      - top_straight
      - killed
+   * - m32
+     - lk_align
+     - data
+     - ``lk_align_predecode.sv:62``
+     - ``index +1``
+     - align_seed1
+     - killed
+   * - m33
+     - lk_hist
+     - data
+     - ``lk_hist_ghist.sv:98``
+     - ``'0 to '1``
+     - top_ptrchase
+     - equivalent
+   * - m34
+     - lk_hist
+     - data
+     - ``lk_hist_updq.sv:137``
+     - ``index +1``
+     - top_ptrchase
+     - killed
+   * - m35
+     - lk_dec
+     - data
+     - ``lk_dec_rvc.sv:145``
+     - ``flip literal bit 0``
+     - dec_seed1
+     - killed
+
+The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
+``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
+table, so the table again holds 15 control and 15 data rows.
+
+Three of the four new rows survived their first run.
+
+* m32 moves bit 4 of the c.j offset in the align predecode from ``i_raw[11]`` to ``i_raw[12]``.
+  top_straight passed with it, and the align testbench (align_seed1) fails at cycle 73 on the
+  target of a predecoded block.
+* m35 turns the case item of c.srai (``2'b01``) into that of c.srli (``2'b00``) in the compressed
+  expander. top_straight passed with it, and the decode testbench (dec_seed1) fails at cycle
+  10050 on a c.srai.
+* m33 sets the default of ``below_mask`` in ``lk_hist_ghist.sv`` to all ones. The loop right
+  below it assigns every bit of the mask, because the mask is ``SLOTS`` bits wide and the loop
+  runs over all slots, so the default is never seen. The row is listed in
+  ``dv/mutants/equivalent.tsv``, and the run proved the synthesized faulty ``lk_hist_ghist`` equal
+  to the unchanged RTL. As a check that this proof can fail, the same steps on m06 (with its
+  waiver taken away, on a copy of the table) ended not equivalent.
+
+Rows m32 to m35 were also run once from a trial draw on a copy of the table before they were
+written to it. The draw is fixed by its random source and the commit, so the rows are the same.
+
+Rows that moved
+~~~~~~~~~~~~~~~
+
+The cache unit was split along its stages, and the recovery entries of the history unit went
+into a module of their own, so the lines of four rows now lie in another file of the same unit.
+Only their file and line columns were changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 32
+
+   * - Row
+     - Drawn at
+     - Now at
+   * - m02
+     - ``lk_icache.sv:591``
+     - ``lk_icache_queue.sv:357``
+   * - m04
+     - ``lk_icache.sv:342``
+     - ``lk_icache_check.sv:83``
+   * - m07
+     - ``lk_icache.sv:557``
+     - ``lk_icache_queue.sv:323``
+   * - m13
+     - ``lk_hist_ghist.sv:190``
+     - ``lk_hist_rec.sv:78``
+
+The text of m13 (``if (!i_rst_n) begin``) still stands once in ``lk_hist_ghist.sv``, but there it
+is the reset of the history registers, not the reset of the recovery pointers and exit bits that
+the row was drawn on. The runner would have taken that other branch, so the row was followed by
+hand into ``lk_hist_rec.sv``. The reset branch of m18 (the P2 result registers of ``lk_btb.sv``)
+moved five lines down, to line 229, and because the same text stands four times in that file its
+line column was changed to match. The other rows whose lines moved inside their own file (m06,
+m09, m11, m12, m14, m17, m26, m28) were found by the runner. The text of each stood once in its
+file when it was drawn and stands once there now.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 9 27 46
+
+   * - Row
+     - Unit
+     - Class
+     - Line
+     - Reason
+   * - m16
+     - lk_ftq
+     - data
+     - ``lk_ftq.sv:141``
+     - Line gone. The next-block step moved into the FTQ package with a renamed pointer type,
+       and packages are not drawn from.
+   * - m19
+     - lk_bp_sel
+     - data
+     - ``lk_bp_sel.sv:126``
+     - Line gone. The L0 write was rewritten as a choice between the pair, fill and override
+       writes.
+   * - m24
+     - lk_bp_sel
+     - data
+     - ``lk_bp_sel_fp.sv:152``
+     - Line gone. The near-line mux was rewritten with candidate targets for every slot class.
+   * - m29
+     - lk_hist
+     - data
+     - ``lk_hist_updq.sv:118``
+     - Line gone. The update queue was rewritten with one queue per table.
+   * - m30
+     - lk_bp_dir
+     - data
+     - ``lk_bp_dir.sv:136``
+     - Line gone. The base counter step was rewritten with the tagged tables.
+
+Ten rows survived the first run of the first draw, when each row's test was the top-level run of
+its unit. Their test column names the unit or cluster test that catches them: the decode and ITLB
+testbenches (m03, m05, m08, m15, m26), the interpreter kernel (m23), the update and L0 checks of
+the predictor-cluster testbench (m19 and m29, both gone since), and the align testbench (m20,
+m21).

@@ -6,12 +6,14 @@
 # A row is killed when its test fails through the testbench after the design has built: an
 # $error, a failed assertion, a mismatch against the golden path or the cycle watchdog. A design
 # that does not build, a wall-clock time-out or a simulator crash is never a kill. Each test is
-# first run on an unchanged copy, and a row whose test fails there cannot be judged.
+# first run on an unchanged copy, and a row whose test fails there cannot be judged. A surviving
+# row listed in equivalent.tsv counts only when its faulty module is proved equal once more.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+equivalents=${MUTANT_EQUIVALENTS:-dv/mutants/equivalent.tsv}
 tests=dv/tests/tests.list
 main_build=${BUILD:-build}
 out=${MUTANT_BUILD:-$main_build/mutants}
@@ -48,6 +50,17 @@ fi
 if [ "${#waived[@]}" -gt "$max_waivers" ]; then
   echo "run.sh: ${#waived[@]} waivers in $waivers, at most $max_waivers are allowed"
   exit 1
+fi
+
+# Rows held to be equivalent, each proved again whenever it survives
+if [ -f "$equivalents" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case "$id" in '' | '#'*) continue ;; esac
+    [ -n "${reason// /}" ] || { echo "run.sh: equivalent row $id has no reason"; exit 1; }
+  done <"$equivalents"
+  equivalents=$(cd "$(dirname "$equivalents")" && pwd)/$(basename "$equivalents")
+else
+  equivalents=/dev/null
 fi
 
 # Kernel images and golden traces, shared by every copy
@@ -158,6 +171,22 @@ run_test() {
   fi
 }
 
+# Proves the faulty module of copy $1 equal to the unchanged one: the copy's module is
+# synthesized and its netlist checked against the RTL of an unchanged copy, under the targets of
+# tools/tools.mk. A module is named as its file.
+prove_equal() {
+  local dir=$1 file=$2 top clean=$1.clean syn=$1/build/equivalence status
+  top=$(basename "$file" .sv)
+  copy_tree "$clean"
+  (cd "$dir" && make --no-print-directory tools-synth TOP="$top" FILELIST=rtl/lk_ifu.f \
+    SYN_DIR="$syn" SYNTH_THREADS=1) &&
+    (cd "$clean" && make --no-print-directory tools-eqcheck TOP="$top" FILELIST=rtl/lk_ifu.f \
+      SYN_DIR="$syn")
+  status=$?
+  rm -rf "$clean"
+  return "$status"
+}
+
 # A fault can flood the log with errors, so only the first 4 MB of each log is kept
 trim_logs() {
   local log
@@ -223,14 +252,25 @@ run_one() {
   IFS=$'\t' read -r outcome detail < <(run_test "$dir" "$test")
   trim_logs "$dir"
   case "$outcome" in
-    pass) report survived "$detail" ;;
+    pass)
+      if grep -q "^$id"$'\t' "$MUTANT_RUN_EQUIV"; then
+        if prove_equal "$dir" "$file" >"$dir/equivalence.log" 2>&1; then
+          report equivalent "survived, and the faulty module was proved equal to the unchanged one"
+        else
+          report survived "$detail, and the equivalence proof failed, see $dir/equivalence.log"
+        fi
+      else
+        report survived "$detail"
+      fi
+      ;;
     fail) report killed "$detail" ;;
     *) report "$outcome" "$detail" ;;
   esac
 }
-export -f copy_tree test_args test_bench build_test run_test trim_logs baseline_one run_one
+export -f copy_tree test_args test_bench build_test run_test prove_equal trim_logs baseline_one \
+  run_one
 export MUTANT_RUN_TABLE=$table MUTANT_RUN_TESTS=$tests MUTANT_RUN_OUT=$out MUTANT_RUN_BASE=$base \
-  MUTANT_RUN_LIMIT=$limit MUTANT_RUN_TREE=$tree
+  MUTANT_RUN_LIMIT=$limit MUTANT_RUN_TREE=$tree MUTANT_RUN_EQUIV=$equivalents
 
 start=$(date +%s)
 rm -rf "$out/baseline"
@@ -261,13 +301,14 @@ for id in $rows; do
     "$used" "$detail" >>"$report"
   printf '%-4s %-11s %-8s %-22s %-10s %4ss  %s\n' "$id" "$unit" "$class" "$test" "$result" \
     "$seconds" "$detail"
-  case "$result" in killed | waived) ;; *) failed+=("$id $result") ;; esac
+  case "$result" in killed | waived | equivalent) ;; *) failed+=("$id $result") ;; esac
 done
 for id in "${!waived[@]}"; do
   grep -q "^$id"$'\t' "$report" || echo "note: waiver of $id names no selected row"
 done
 
 echo "killed ${count[killed]:-0}, survived ${count[survived]:-0}, waived ${count[waived]:-0}," \
+  "equivalent ${count[equivalent]:-0}," \
   "not built ${count[not_built]:-0}, line gone ${count[line_gone]:-0}," \
   "timeout ${count[timeout]:-0}, error ${count[error]:-0} in $(($(date +%s) - start))s; see $report"
 if [ $((${count[not_built]:-0} + ${count[line_gone]:-0})) -gt 0 ]; then
