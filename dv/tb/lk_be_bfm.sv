@@ -93,6 +93,8 @@ module lk_be_bfm
   bit require_rlast;
   bit reset_csr_valid;
   csr_write_t reset_csr;
+  logic [11:0] reset_csr_addr;
+  logic [XLEN-1:0] reset_csr_data;
   bit expect_pred_off;
   int retire_hold;
   int retire_hold_every;
@@ -282,9 +284,14 @@ module lk_be_bfm
     require_fence_full = $test$plusargs("REQUIRE_FENCE_FULL");
     require_fence_fill = $test$plusargs("REQUIRE_FENCE_FILL");
     require_rlast = $test$plusargs("REQUIRE_RLAST_REDIRECT");
-    reset_csr = '0;
-    reset_csr_valid = $value$plusargs("RESET_CSR_ADDR=%h", reset_csr.addr);
-    void'($value$plusargs("RESET_CSR_DATA=%h", reset_csr.data));
+    // Read into plain variables: Verilator cannot write a plusarg into a struct field that
+    // straddles its words
+    reset_csr_addr = '0;
+    reset_csr_data = '0;
+    reset_csr_valid = $value$plusargs("RESET_CSR_ADDR=%h", reset_csr_addr);
+    void'($value$plusargs("RESET_CSR_DATA=%h", reset_csr_data));
+    reset_csr.addr = reset_csr_addr;
+    reset_csr.data = reset_csr_data;
     expect_pred_off = $test$plusargs("EXPECT_PRED_OFF");
     retire_hold = 0;
     retire_hold_every = 0;
