@@ -405,11 +405,8 @@ merged over the instances and parameter sets of each module, and counted for ``r
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason, and every one of
 them claims code that never runs. ``make coverage`` prints how many points each removes and fails
 if one of those points was hit. The shape-choosing constant functions of ``lk_ram_1p`` run only
-at elaboration (41 points). Position 1 of a pair is never valid in the one-block design, which
-leaves four branch arms of ``lk_hist_ghist`` and ``lk_ftq`` dead (history advanced by a second
-block, a back-end redirect naming position 1, a retire pointer on an unwritten position 1). The
-position-1 arms of ``lk_align`` are not excluded, because ``tb_lk_align`` presents pairs. Assertion
-support code under ``ifndef SYNTHESIS`` is counted like the rest.
+at elaboration (41 points). The same functions of ``lk_rf_1r1w`` are not excluded and count as
+missed. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
 .. list-table:: Coverage measured by ``make coverage``
    :header-rows: 1
@@ -419,29 +416,29 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100% (38/38)
+     - 100% (40/40)
      - 100% (66/66)
    * - lk_bp_sel
-     - 100% (27/27)
-     - 100% (28/28)
+     - 100% (162/162)
+     - 97.9% (137/140)
    * - lk_btb
      - 100% (33/33)
-     - 93.8% (45/48)
+     - 100% (50/50)
    * - lk_ras_ind
      - 100% (48/48)
      - 100% (48/48)
    * - lk_hist
-     - 100% (55/55)
-     - 97.3% (109/112)
+     - 100% (79/79)
+     - 97.9% (137/140)
    * - lk_ftq
-     - 100% (54/54)
-     - 94.4% (68/72)
+     - 100% (74/74)
+     - 96.6% (112/116)
    * - lk_itlb
      - 100% (55/55)
      - 98.4% (63/64)
    * - lk_icache
-     - 99.0% (95/96)
-     - 98.8% (158/160)
+     - 98.9% (91/92)
+     - 98.7% (152/154)
    * - lk_align
      - 100% (113/113)
      - 99.1% (105/106)
@@ -449,22 +446,21 @@ support code under ``ifndef SYNTHESIS`` is counted like the rest.
      - 100% (119/119)
      - 100% (54/54)
    * - ``rtl/common``
-     - 100% (2/2)
-     - 100% (8/8)
+     - 21.1% (4/19)
+     - 87.5% (14/16)
    * - Total
-     - 99.8% (639/640)
-     - 98.2% (752/766)
+     - 98.1% (818/834)
+     - 98.3% (938/954)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
-The points never hit are the ``case`` default of ``lk_icache_fill`` and one arm of its buffer
-state, the page-end arm of the slot count in ``lk_icache``, replacement through the victim counter
-in ``lk_itlb`` and in the target array (no kernel fills all four ways of a target-array set), the
-target array's check for one tag in two ways, the truncated-block arms of the FTQ's history
-functions and one arm of its prefetch pointer, the direction-update rule applied to position 1
-of a pair in ``lk_hist_updq``, and one arm of the count comparison in ``lk_align_start``. The
-``pred_cluster_s2`` run fails in the coverage build (see the README's known issues), and its
-data is merged all the same.
+The points never hit are the shape-choosing functions of ``lk_rf_1r1w`` (15 line points and
+one branch arm, which run only at elaboration), the ``case`` default of ``lk_icache_fill`` and one
+arm of its buffer state, one arm of the fetch queue in ``lk_icache_queue``, replacement through the
+victim counter in ``lk_itlb``, three arms of the FTQ's truncated-block functions and one of its
+prefetch pointer, three arms of the per-table queue counts in ``lk_hist_updq``, one arm of the
+exit logic in ``lk_bp_sel_fp``, two arms of the select write buffer and its cover point for a
+deep hold in ``lk_bp_sel_table``, and one arm of the count comparison in ``lk_align_start``.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 
