@@ -157,6 +157,7 @@ Second review
        and the path exceeds the clock period.
      - high
      - The neighbouring lines and fall-through of every candidate next start are computed in P1
-       and carried into P2 with the target-array result (``btb_result_t``).
-     - ``make synth`` times the correction path. It was not run on the dual-block design for this
-       table
+       and carried into P2 with the target-array result (``btb_result_t``) and lk_bp_sel's own
+       P1 registers, so the second block is picked with the exit's select signals.
+     - ``make synth`` of the dual-block design: no predictor path fails (the worst path runs from
+       the redirect input into the cache); unit synthesis of lk_bp_sel meets 2,500 ps
