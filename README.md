@@ -119,16 +119,16 @@ template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack 
 | lk_dec | 20,304 | 0 | 71 | 62 | 373 | 35 | proved | 3 |
 | lk_ras_ind | 36,105 | 4 | 378 | 63 | 966 | 41 | proved | 8 |
 | lk_itlb | 40,251 | 0 | 13 | 82 | 453 | 42 | proved | 7 |
-| lk_btb | 75,675 | 32 | 135 | 80 | 572 | 41 | proved | 15 |
+| lk_btb | 74,737 | 32 | 121 | 70 | 572 | 38 | proved | 5 |
 | lk_icache | 108,263 | 36 | 94 | 75 | 638 | 39 | proved | 49 |
 | lk_align | 133,447 | 0 | 46 | 68 | 314 | 33 | proved | 19 |
 | lk_hist | 142,502 | 16 | 112 | 44 | 569 | 34 | proved | 18 |
 | lk_ftq | 106,537 | 62 | 94 | 48 | 555 | 36 | proved | 11 |
 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten. The port
-budgets are fixed shares of the period, not derived from top-level timing. The lk_btb row is from the unit before its L0 was keyed by
-path, and the lk_hist row from the unit before its lookup hold for the select write buffer and the
-last update-queue rule changes; every other row is for the unit as it stands. lk_bp_sel needs its
+budgets are fixed shares of the period, not derived from top-level timing. The lk_hist row is from the unit before its lookup hold for the
+select write buffer and the last update-queue rule changes; every other row is for the unit as it
+stands. lk_bp_sel needs its
 input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the default spacing its run ended with
 116 cut-spacing violations at the die edge.
 lk_itlb meets setup at the slow corner only with low-threshold cells on about 28% of its cells.
