@@ -94,7 +94,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Cells, registers, area | | 567,804 cells, 63,972 registers, 286,953 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps | missed by 40 ps, from the redirect input to the cache's probe queue (see the known issues) | `make synth` |
 | RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 4 of 256 x 64, 32 of 512 x 8, 78 register files of 32 x 46 | `make synth` |
-| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | every unit met it, each routed netlist proved equal to its RTL; see the table for the form each was run on | `make pnr` |
+| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | every unit met it, each routed netlist proved equal to its RTL | `make pnr` |
 | Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel and a mid-traffic reset run on interp: every instruction matched, no unknown control output, outputs equal to the RTL's every cycle (design before the cache parity moved into the tag rows) | `make gls` |
 | Equivalence of the synthesized netlists | proved | 10 of 10 units proved (same design as the gate-level run); the whole lk_ifu netlist undecided | `make equiv` |
 | Line points covered | >= 90% | 98.1% (818 of 834) | `make coverage` |
@@ -122,13 +122,11 @@ template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack 
 | lk_btb | 74,737 | 32 | 121 | 70 | 572 | 38 | proved | 5 |
 | lk_icache | 108,263 | 36 | 94 | 75 | 638 | 39 | proved | 49 |
 | lk_align | 133,447 | 0 | 46 | 68 | 314 | 33 | proved | 19 |
-| lk_hist | 142,502 | 16 | 112 | 44 | 569 | 34 | proved | 18 |
+| lk_hist | 142,992 | 16 | 100 | 50 | 566 | 33 | proved | 10 |
 | lk_ftq | 106,537 | 62 | 94 | 48 | 555 | 36 | proved | 11 |
 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten. The port
-budgets are fixed shares of the period, not derived from top-level timing. The lk_hist row is from the unit before its lookup hold for the
-select write buffer and the last update-queue rule changes; every other row is for the unit as it
-stands. lk_bp_sel needs its
+budgets are fixed shares of the period, not derived from top-level timing. Every row is for the unit as it stands. lk_bp_sel needs its
 input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the default spacing its run ended with
 116 cut-spacing violations at the die edge.
 lk_itlb meets setup at the slow corner only with low-threshold cells on about 28% of its cells.
