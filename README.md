@@ -126,10 +126,10 @@ template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack 
 | lk_ftq | 106,537 | 62 | 94 | 48 | 555 | 36 | proved | 11 |
 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten. The port
-budgets are fixed shares of the period, not derived from top-level timing. Every row is for the unit as it stands. lk_bp_sel needs its
-input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the default spacing its run ended with
-116 cut-spacing violations at the die edge.
-lk_itlb meets setup at the slow corner only with low-threshold cells on about 28% of its cells.
+budgets are fixed shares of the period, not derived from top-level timing. Every row is for the unit
+as it stands. lk_bp_sel needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the
+default spacing its run ended with 116 cut-spacing violations at the die edge. lk_itlb meets setup
+at the slow corner only with low-threshold cells on about 28% of its cells.
 
 ## Known issues
 
