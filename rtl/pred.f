@@ -16,6 +16,8 @@ rtl/units/lk_bp_dir_resolve.sv
 rtl/units/lk_bp_dir_update.sv
 rtl/units/lk_bp_dir.sv
 rtl/units/lk_bp_sel_c2.sv
+rtl/units/lk_bp_sel_pick.sv
+rtl/units/lk_bp_sel_ras.sv
 rtl/units/lk_bp_sel_fp.sv
 rtl/units/lk_bp_sel_table.sv
 rtl/units/lk_bp_sel.sv

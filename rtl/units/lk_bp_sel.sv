@@ -40,18 +40,6 @@ module lk_bp_sel
   localparam int CLAIMS = 2;
   localparam int EXT_LINES = 4;
 
-  // Line offset of a near select code from the line of the next start
-  function automatic logic signed [2:0] line_delta(sel_code_e code, logic line);
-    logic signed [2:0] delta;
-    unique case (code)
-      SEL_PREV:  delta = -3'sd1;
-      SEL_NEXT:  delta = 3'sd1;
-      SEL_NEXT2: delta = 3'sd2;
-      default:   delta = 3'sd0;
-    endcase
-    return delta + 3'(line);
-  endfunction
-
   // P0 reads, P1 data
   logic       [BLOCKS-1:0] rd_valid;
   sel_key_t   [BLOCKS-1:0] rd_key;
@@ -147,183 +135,36 @@ module lk_bp_sel
 
   assign block_valid = {BLOCKS{i_p2.valid}} & i_p2.blk_valid;
 
-  always_comb begin
-    ras_top[0]   = i_ras_top.top[0];
-    ras_below[0] = i_ras_top.top[1];
-    unique case (ras_op[0])
-      RAS_PUSH: begin
-        ras_top[1]   = ret_addr[0];
-        ras_below[1] = i_ras_top.top[0];
-      end
-      RAS_POP_PUSH: begin
-        ras_top[1]   = ret_addr[0];
-        ras_below[1] = i_ras_top.top[1];
-      end
-      RAS_POP: begin
-        ras_top[1]   = i_ras_top.top[1];
-        ras_below[1] = i_ras_top.top[2];
-      end
-      default: begin
-        ras_top[1]   = i_ras_top.top[0];
-        ras_below[1] = i_ras_top.top[1];
-      end
-    endcase
-  end
-
-  // Block selected after a return exit, from each entry the stack top can be.
-  // Block 1 picks by block 0's action, and block 0's return address is placed
-  // on block 0's lines, so no add follows block 0's exit.
-  pc_t  [       2:0] top_c2;
-  logic [       2:0] top_c2_match;
+  // Stack view of each block and the block selected after a return
   logic [LINE_W-4:0] claim_hi_inc;
   logic [LINE_W-4:0] claim_hi_dec;
 
   assign claim_hi_inc = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W+3] + (LINE_W - 3)'(1);
   assign claim_hi_dec = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W+3] - (LINE_W - 3)'(1);
 
-  lk_bp_sel_c2 u_c2_top0 (
-      .i_next        (i_ras_top.top[0]),
-      .i_is_fall     (sel_r[0].code == SEL_FALL),
-      .i_delta       (line_delta(sel_r[0].code, sel_r[0].line)),
-      .i_offset      (sel_r[0].offset),
-      .i_claim       (i_p2_claim.pair.start[1]),
-      .i_claim_hi_inc(claim_hi_inc),
-      .i_claim_hi_dec(claim_hi_dec),
-      .o_c2          (top_c2[0]),
-      .o_match       (top_c2_match[0])
+  lk_bp_sel_ras u_ras (
+      .i_clk               (i_clk),
+      .i_valid             (block_valid[1]),
+      .i_ras_top           (i_ras_top),
+      .i_sel               (sel_r),
+      .i_claim_second      (i_p2_claim.pair.start[1]),
+      .i_claim_hi_inc      (claim_hi_inc),
+      .i_claim_hi_dec      (claim_hi_dec),
+      .i_first_lines       (i_btb[0].lines),
+      .i_first_line_above  (lines_ext_r[0][1]),
+      .i_first_ras_op      (ras_op[0]),
+      .i_first_ret_addr    (ret_addr[0]),
+      .i_first_ret_match   (ret_match[0]),
+      .i_first_exit_hot    (exit_hot[0]),
+      .i_first_slot_ret_low(slot_ret_low[0]),
+      .i_first_slot_ret_up (slot_ret_up[0]),
+      .o_ras_top           (ras_top),
+      .o_ras_below         (ras_below),
+      .o_ras_c2            (ras_c2),
+      .o_ras_top_match     (ras_top_match),
+      .o_ras_below_match   (ras_below_match),
+      .o_ras_c2_match      (ras_c2_match)
   );
-
-  lk_bp_sel_c2 u_c2_top0_second (
-      .i_next        (i_ras_top.top[0]),
-      .i_is_fall     (sel_r[1].code == SEL_FALL),
-      .i_delta       (line_delta(sel_r[1].code, sel_r[1].line)),
-      .i_offset      (sel_r[1].offset),
-      .i_claim       (i_p2_claim.pair.start[1]),
-      .i_claim_hi_inc(claim_hi_inc),
-      .i_claim_hi_dec(claim_hi_dec),
-      .o_c2          (top_c2[1]),
-      .o_match       (top_c2_match[1])
-  );
-
-  lk_bp_sel_c2 u_c2_top1_second (
-      .i_next        (i_ras_top.top[1]),
-      .i_is_fall     (sel_r[1].code == SEL_FALL),
-      .i_delta       (line_delta(sel_r[1].code, sel_r[1].line)),
-      .i_offset      (sel_r[1].offset),
-      .i_claim       (i_p2_claim.pair.start[1]),
-      .i_claim_hi_inc(claim_hi_inc),
-      .i_claim_hi_dec(claim_hi_dec),
-      .o_c2          (top_c2[2]),
-      .o_match       (top_c2_match[2])
-  );
-
-  line_t [6:1] first_lines;
-  pc_t         ret_c2;
-  logic        ret_c2_match;
-
-  always_comb begin
-    for (int j = 0; j < 5; j++) first_lines[j+1] = i_btb[0].lines[j];
-    first_lines[6] = lines_ext_r[0][1];
-  end
-
-  // After a return in block 1 that pops block 0's return address, the line of
-  // the selected block is one of block 0's lines, picked by where that address
-  // lies and by block 1's code. Every slot of block 0 gets its pick and its
-  // compare with the claim beside the exit priority.
-  logic [      6:1]      claim_first_line_is;
-  logic [SLOTS-1:0][6:1] slot_ret_c2_line;
-  logic [SLOTS-1:0][5:0] slot_ret_c2_low;
-  logic [SLOTS-1:0]      slot_ret_c2_match;
-  logic [      6:1]      ret_c2_line_hot;
-  logic [      5:0]      ret_c2_low;
-
-  always_comb begin
-    for (int x = 1; x <= 6; x++) begin
-      claim_first_line_is[x] = i_p2_claim.pair.start[1][PC_W-1:LINE_OFF_W] == first_lines[x];
-    end
-    for (int i = 0; i < SLOTS; i++) begin
-      logic signed [3:0] step;
-      logic upper_half;
-      logic page_end;
-      upper_half = slot_ret_low[0][i][5];
-      step = (sel_r[1].code == SEL_FALL) ? 4'(upper_half) :
-          4'(line_delta(sel_r[1].code, sel_r[1].line));
-      step = step + 4'sd2 + 4'(slot_ret_up[0][i]);
-      for (int x = 1; x <= 6; x++) slot_ret_c2_line[i][x] = step == 4'(x);
-      page_end = upper_half && (slot_ret_up[0][i] ? (first_lines[3][LINE_OFF_W-1:0] == '1) :
-          (first_lines[2][LINE_OFF_W-1:0] == '1));
-      if (sel_r[1].code != SEL_FALL) slot_ret_c2_low[i] = {sel_r[1].offset, 1'b0};
-      else slot_ret_c2_low[i] = {!upper_half, page_end ? 5'd0 : slot_ret_low[0][i][4:0]};
-      slot_ret_c2_match[i] = |(slot_ret_c2_line[i] & claim_first_line_is) &&
-          (i_p2_claim.pair.start[1][LINE_OFF_W-1:0] == slot_ret_c2_low[i]);
-    end
-  end
-
-  always_comb begin
-    line_t line;
-    ret_c2_line_hot = '0;
-    ret_c2_low = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (exit_hot[0][i]) begin
-        ret_c2_line_hot = ret_c2_line_hot | slot_ret_c2_line[i];
-        ret_c2_low = ret_c2_low | slot_ret_c2_low[i];
-      end
-    end
-    line = '0;
-    for (int x = 1; x <= 6; x++) line = line | ({LINE_W{ret_c2_line_hot[x]}} & first_lines[x]);
-    ret_c2 = {line, ret_c2_low};
-  end
-
-  assign ret_c2_match = |(exit_hot[0] & slot_ret_c2_match);
-
-  assign ras_c2[0] = top_c2[0];
-
-  always_comb begin
-    unique case (ras_op[0])
-      RAS_PUSH, RAS_POP_PUSH: ras_c2[1] = ret_c2;
-      RAS_POP: ras_c2[1] = top_c2[2];
-      default: ras_c2[1] = top_c2[1];
-    endcase
-  end
-
-  // Stack candidates against the L0's second block
-  logic [2:0] top_match;
-
-  always_comb begin
-    for (int t = 0; t < 3; t++) begin
-      top_match[t] = i_p2_claim.pair.start[1] == i_ras_top.top[t];
-    end
-  end
-
-
-  assign ras_top_match[0]   = top_match[0];
-  assign ras_below_match[0] = top_match[1];
-  assign ras_c2_match[0]    = top_c2_match[0];
-
-  always_comb begin
-    unique case (ras_op[0])
-      RAS_PUSH: begin
-        ras_top_match[1]   = ret_match[0];
-        ras_below_match[1] = top_match[0];
-        ras_c2_match[1]    = ret_c2_match;
-      end
-      RAS_POP_PUSH: begin
-        ras_top_match[1]   = ret_match[0];
-        ras_below_match[1] = top_match[1];
-        ras_c2_match[1]    = ret_c2_match;
-      end
-      RAS_POP: begin
-        ras_top_match[1]   = top_match[1];
-        ras_below_match[1] = top_match[2];
-        ras_c2_match[1]    = top_c2_match[2];
-      end
-      default: begin
-        ras_top_match[1]   = top_match[0];
-        ras_below_match[1] = top_match[1];
-        ras_c2_match[1]    = top_c2_match[1];
-      end
-    endcase
-  end
 
   // Block 0 checks B2 and, when it is the last block, the L0 claim; block 1
   // checks the L0 claim
@@ -665,12 +506,6 @@ module lk_bp_sel
       {override_first, override_second, misselect}
   ))
   else $error("lk_bp_sel: two L0 write sources");
-
-  a_ret_c2_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] &&
-      (ras_op[0] inside {RAS_PUSH, RAS_POP_PUSH}) |->
-      ret_c2_match == (ret_c2 == i_p2_claim.pair.start[1]))
-  else $error("lk_bp_sel: parallel compare of the block after a return disagrees");
 
   a_no_second_when_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid && !i_dual_enable |->

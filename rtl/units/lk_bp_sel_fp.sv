@@ -55,10 +55,8 @@ module lk_bp_sel_fp
   localparam int LINES = 5;
   localparam int EXT_LINES = 9;
   localparam int LINE_IDX_W = 3;
-  localparam int EXT_IDX_W = 4;
   localparam int LOW_W = 6;
   localparam int HI_W = PC_W - 5;
-  localparam logic [LINE_OFF_W-1:0] LAST_LINE_OFF = '1;
 
   // Lines L-2 to L+6 around the start line L: the target array gives L-1 to
   // L+3, P1 adds the rest
@@ -349,137 +347,10 @@ module lk_bp_sel_fp
     end
   end
 
-  // Block selected after the next one. Line offset of a near code from the
-  // line of the next start, and of a fall-through code from bit 5 of it.
-  logic sel_is_fall;
-  logic sel_is_near;
-  logic signed [LINE_IDX_W-1:0] sel_delta;
-
-  assign sel_is_fall = i_sel.code == SEL_FALL;
-  assign sel_is_near = i_sel.code inside {SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2};
-
-  always_comb begin
-    unique case (i_sel.code)
-      SEL_PREV:  sel_delta = -3'sd1;
-      SEL_NEXT:  sel_delta = 3'sd1;
-      SEL_NEXT2: sel_delta = 3'sd2;
-      default:   sel_delta = 3'sd0;
-    endcase
-    sel_delta = sel_delta + LINE_IDX_W'(i_sel.line);
-  end
-
-  // Selected block from a next start held in a register. The stack's comes
-  // from outside, because block 1's stack top depends on block 0's exit.
-  pc_t  c2_long;
-  pc_t  c2_ind;
-  pc_t  c2_fall;
-  logic c2_long_match;
-  logic c2_ind_match;
-  logic c2_fall_match;
-
-  lk_bp_sel_c2 u_c2_long (
-      .i_next        (i_btb.long_target),
-      .i_is_fall     (sel_is_fall),
-      .i_delta       (sel_delta),
-      .i_offset      (i_sel.offset),
-      .i_claim       (i_claim_second),
-      .i_claim_hi_inc(i_claim_hi_inc),
-      .i_claim_hi_dec(i_claim_hi_dec),
-      .o_c2          (c2_long),
-      .o_match       (c2_long_match)
-  );
-
-  lk_bp_sel_c2 u_c2_ind (
-      .i_next        (ind_target),
-      .i_is_fall     (sel_is_fall),
-      .i_delta       (sel_delta),
-      .i_offset      (i_sel.offset),
-      .i_claim       (i_claim_second),
-      .i_claim_hi_inc(i_claim_hi_inc),
-      .i_claim_hi_dec(i_claim_hi_dec),
-      .o_c2          (c2_ind),
-      .o_match       (c2_ind_match)
-  );
-
-  lk_bp_sel_c2 u_c2_fall (
-      .i_next        (i_btb.fall_through),
-      .i_is_fall     (sel_is_fall),
-      .i_delta       (sel_delta),
-      .i_offset      (i_sel.offset),
-      .i_claim       (i_claim_second),
-      .i_claim_hi_inc(i_claim_hi_inc),
-      .i_claim_hi_dec(i_claim_hi_dec),
-      .o_c2          (c2_fall),
-      .o_match       (c2_fall_match)
-  );
-
-  // From a near exit: the line of the selected block for every slot, as a
-  // one-hot over the nine lines, and its low bits. The fall-through of the
-  // exit's target lies on the target's line or the next by the offset's upper
-  // bit, a near code on the target's line plus delta.
-  logic [SLOTS-1:0][ EXT_LINES-1:0] slot_c2_line;
-  logic [SLOTS-1:0][LINE_OFF_W-1:0] slot_c2_low;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      logic [EXT_IDX_W-1:0] target_idx;
-      logic [EXT_IDX_W-1:0] c2_idx;
-      logic upper_half;
-      upper_half = i_btb.offsets[i][NEAR_OFF_W-1];
-      target_idx = EXT_IDX_W'(line_idx[i]) + EXT_IDX_W'(1);
-      c2_idx = target_idx + (sel_is_fall ? EXT_IDX_W'(upper_half) : EXT_IDX_W'(sel_delta));
-      for (int x = 0; x < EXT_LINES; x++) begin
-        slot_c2_line[i][x] = c2_idx == EXT_IDX_W'(x);
-      end
-      if (!sel_is_fall) begin
-        slot_c2_low[i] = {i_sel.offset, 1'b0};
-      end else if (upper_half && (lines[target_idx][LINE_OFF_W-1:0] == LAST_LINE_OFF)) begin
-        slot_c2_low[i] = '0;
-      end else begin
-        slot_c2_low[i] = {!upper_half, i_btb.offsets[i][NEAR_OFF_W-2:0], 1'b0};
-      end
-    end
-  end
-
-  logic [EXT_LINES-1:0] c2_line_hot;
-  logic [LINE_OFF_W-1:0] c2_near_low;
-  pc_t c2_near;
-
-  always_comb begin
-    line_t line;
-    c2_line_hot = '0;
-    c2_near_low = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (exit_hot[i] && is_near[i]) begin
-        c2_line_hot = c2_line_hot | slot_c2_line[i];
-        c2_near_low = c2_near_low | slot_c2_low[i];
-      end
-    end
-    line = '0;
-    for (int x = 0; x < EXT_LINES; x++) begin
-      line = line | ({LINE_W{c2_line_hot[x]}} & lines[x]);
-    end
-    c2_near = {line, c2_near_low};
-  end
-
-  always_comb begin
-    o_c2 = ({PC_W{sel_near}} & c2_near) |
-        ({PC_W{sel_long}} & c2_long) |
-        ({PC_W{sel_ret}} & i_ras_c2) |
-        ({PC_W{sel_ind}} & c2_ind) |
-        ({PC_W{sel_fall}} & c2_fall);
-    if (i_sel.code == SEL_LONG) o_c2 = i_btb.second_target;
-    if (i_sel.code == SEL_RAS) o_c2 = o_ras_after;
-  end
-
-  // The L0's second block compared with every candidate, so only the exit's
-  // one-hot select remains after the priority
+  // Return address of the exit against the L0's second block
   logic [HI_W-1:0] claim_hi;
   logic [SLOTS-1:0] slot_ret_match;
-  logic [EXT_LINES-1:0] claim_line_is;
-  logic near_c2_match;
   logic ras_after_match;
-  logic c2_source_match;
 
   assign claim_hi = i_claim_second[PC_W-1:5];
 
@@ -488,24 +359,9 @@ module lk_bp_sel_fp
       slot_ret_match[i] = (ret_carry[i] ? (claim_hi == start_hi_inc) : (claim_hi == start_hi)) &&
           (i_claim_second[4:0] == ret_low[i][4:0]);
     end
-    for (int j = 0; j < EXT_LINES; j++) begin
-      claim_line_is[j] = i_claim_second[PC_W-1:LINE_OFF_W] == lines[j];
-    end
   end
 
   assign o_ret_match = |(exit_hot & slot_ret_match);
-
-  // Near candidates matched slot by slot
-  logic [SLOTS-1:0] slot_c2_match;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_c2_match[i] = |(slot_c2_line[i] & claim_line_is) &&
-          (i_claim_second[LINE_OFF_W-1:0] == slot_c2_low[i]);
-    end
-  end
-
-  assign near_c2_match = |(exit_hot & is_near & slot_c2_match);
 
   always_comb begin
     unique case (o_ras_op)
@@ -515,23 +371,36 @@ module lk_bp_sel_fp
     endcase
   end
 
-  assign c2_source_match = (sel_near && near_c2_match) ||
-      (sel_long && c2_long_match) || (sel_ret && i_ras_c2_match) ||
-      (sel_ind && c2_ind_match) || (sel_fall && c2_fall_match);
-
-  always_comb begin
-    unique case (i_sel.code)
-      SEL_LONG: o_c2_match = i_claim_second == i_btb.second_target;
-      SEL_RAS:  o_c2_match = ras_after_match;
-      default:  o_c2_match = c2_source_match;
-    endcase
-  end
-
-  // No second block after an indirect exit: the entry was chosen before the
-  // target was known
-  assign o_c2_valid = i_dual_enable && i_sel.valid && !sel_ind &&
-      (sel_is_fall || sel_is_near || (i_sel.code == SEL_RAS) ||
-      ((i_sel.code == SEL_LONG) && i_btb.hit));
+  // Block selected after the next one
+  lk_bp_sel_pick u_pick (
+      .i_sel            (i_sel),
+      .i_btb_hit        (i_btb.hit),
+      .i_offsets        (i_btb.offsets),
+      .i_long_target    (i_btb.long_target),
+      .i_second_target  (i_btb.second_target),
+      .i_fall_through   (i_btb.fall_through),
+      .i_lines          (lines),
+      .i_line_idx       (line_idx),
+      .i_exit_hot       (exit_hot),
+      .i_is_near        (is_near),
+      .i_exit_near      (sel_near),
+      .i_exit_long      (sel_long),
+      .i_exit_ret       (sel_ret),
+      .i_exit_ind       (sel_ind),
+      .i_fall           (sel_fall),
+      .i_ind_target     (ind_target),
+      .i_ras_after      (o_ras_after),
+      .i_ras_after_match(ras_after_match),
+      .i_ras_c2         (i_ras_c2),
+      .i_ras_c2_match   (i_ras_c2_match),
+      .i_claim_second   (i_claim_second),
+      .i_claim_hi_inc   (i_claim_hi_inc),
+      .i_claim_hi_dec   (i_claim_hi_dec),
+      .i_dual_enable    (i_dual_enable),
+      .o_c2             (o_c2),
+      .o_c2_match       (o_c2_match),
+      .o_c2_valid       (o_c2_valid)
+  );
 
   // Alternate outcome: the highest conditional at or below the exit
   logic [SLOTS-1:0] upto_exit;
@@ -642,7 +511,7 @@ module lk_bp_sel_fp
 
   // Way and update go to the FTQ and the pair check, not here
   logic unused_fields;
-  assign unused_fields = ^{i_btb.way, i_btb.long_slot, i_sel.upd};
+  assign unused_fields = ^{i_btb.way, i_btb.long_slot};
 
 `ifndef SYNTHESIS
   a_exit_onehot :
@@ -719,7 +588,8 @@ module lk_bp_sel_fp
   else $error("lk_bp_sel_fp: parallel compare of the return address disagrees");
 
   a_c2_rule :
-  assert property (@(posedge i_clk) i_valid && o_c2_valid && (sel_is_fall || sel_is_near) |->
+  assert property (@(posedge i_clk) i_valid && o_c2_valid &&
+      (i_sel.code inside {SEL_FALL, SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2}) |->
       o_c2 == c2_reference(
       o_next, i_sel.code, i_sel.line, i_sel.offset
   ))
