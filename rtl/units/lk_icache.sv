@@ -42,6 +42,7 @@ module lk_icache
   // Fetch queue to F1
   logic [IC_BANKS-1:0] rd_en;
   logic [IC_BANKS-1:0][IC_ROW_W-1:0] rd_row;
+  logic [IC_TAG_BANKS-1:0] queue_tag_en;
   logic [IC_TAG_BANKS-1:0] fetch_tag_en;
   logic [IC_TAG_BANKS-1:0][IC_ROW_W-1:0] fetch_tag_row;
   logic f1_valid;
@@ -98,6 +99,7 @@ module lk_icache
       .i_tag_busy      (tag_busy),
       .o_rd_en         (rd_en),
       .o_rd_row        (rd_row),
+      .o_queue_tag_en  (queue_tag_en),
       .o_fetch_tag_en  (fetch_tag_en),
       .o_fetch_tag_row (fetch_tag_row),
       .o_f1_valid      (f1_valid),
@@ -128,6 +130,7 @@ module lk_icache
       .o_probe_ready      (o_probe_ready),
       .o_pf1_valid        (pf1_valid),
       .o_pf1_line         (pf1_line),
+      .i_queue_tag_en     (queue_tag_en),
       .i_fetch_tag_en     (fetch_tag_en),
       .i_fetch_tag_row    (fetch_tag_row),
       .o_tag_busy         (tag_busy),

@@ -15,6 +15,7 @@ module lk_icache_miss
     output logic                                            o_probe_ready,
     output logic                                            o_pf1_valid,
     output line_t                                           o_pf1_line,
+    input  logic       [IC_TAG_BANKS-1:0]                   i_queue_tag_en,
     input  logic       [IC_TAG_BANKS-1:0]                   i_fetch_tag_en,
     input  logic       [IC_TAG_BANKS-1:0][    IC_ROW_W-1:0] i_fetch_tag_row,
     output logic       [IC_TAG_BANKS-1:0]                   o_tag_busy,
@@ -31,8 +32,11 @@ module lk_icache_miss
 );
 
   logic        install_busy;
-  logic  [1:0] probe_q_valid_r;
-  line_t [1:0] probe_q_line_r;
+  logic  [1:0] probe_count_r;
+  logic        probe_head_r;
+  line_t [1:0] probe_line_r;
+  line_t       probe_head_line;
+  logic        probe_full;
   logic        probe_accept;
   logic        probe_go;
   logic  [1:0] probe_bank;
@@ -47,13 +51,12 @@ module lk_icache_miss
                            (i_fill_tag_read && (i_fill_tag_read_set[1:0] == 2'(t)));
   end
 
-  // Tag bank reads
+  // Tag bank reads. The install read comes first, then the fetch, and the
+  // probe row is the default, so the probe decision never selects a row.
   always_comb begin
-    o_tag_rd_en  = i_fetch_tag_en;
-    o_tag_rd_row = i_fetch_tag_row;
-    if (probe_go) begin
-      o_tag_rd_en[probe_bank]  = 1'b1;
-      o_tag_rd_row[probe_bank] = probe_q_line_r[0][IC_SET_W-1:2];
+    for (int t = 0; t < IC_TAG_BANKS; t++) begin
+      o_tag_rd_en[t]  = i_fetch_tag_en[t] || (probe_go && (probe_bank == 2'(t)));
+      o_tag_rd_row[t] = i_fetch_tag_en[t] ? i_fetch_tag_row[t] : probe_head_line[IC_SET_W-1:2];
     end
     if (i_fill_tag_read) begin
       o_tag_rd_en[i_fill_tag_read_set[1:0]]  = 1'b1;
@@ -62,37 +65,36 @@ module lk_icache_miss
   end
 
   // Probe queue of two lines, the head read in cycles that leave its tag bank
-  // free. Ready only looks at the second entry, which keeps the F0 bank grants
-  // off the FTQ's probe path.
-  assign probe_bank = probe_q_line_r[0][1:0];
-  assign probe_go = probe_q_valid_r[0] && !i_flush && !o_tag_busy[probe_bank] &&
-      !i_fetch_tag_en[probe_bank];
-  assign o_probe_ready = i_rst_n && !i_flush && !probe_q_valid_r[1];
+  // free. We test the banks the fetch queue asks for before a redirect or
+  // restart is applied, to keep the redirect inputs off this late decision. A
+  // redirect drops the probe anyway, and the restart wins the row select above.
+  // Only the head pointer moves, and ready only looks at the count.
+  assign probe_full = probe_count_r[1];
+  assign probe_head_line = probe_line_r[probe_head_r];
+  assign probe_bank = probe_head_line[1:0];
+  assign probe_go = (probe_count_r != 2'd0) && !o_tag_busy[probe_bank] &&
+      !i_queue_tag_en[probe_bank];
+  assign o_probe_ready = i_rst_n && !i_flush && !probe_full;
   assign probe_accept = i_probe.valid && o_probe_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      probe_q_valid_r <= '0;
-      pf1_valid_r     <= 1'b0;
+      probe_count_r <= '0;
+      probe_head_r  <= 1'b0;
+      pf1_valid_r   <= 1'b0;
     end else begin
-      if (probe_go) begin
-        probe_q_valid_r <= {1'b0, probe_q_valid_r[1]};
-        if (probe_accept) probe_q_valid_r[probe_q_valid_r[1]] <= 1'b1;
-      end else if (probe_accept) begin
-        probe_q_valid_r[probe_q_valid_r[0]] <= 1'b1;
-      end
+      probe_count_r <= probe_count_r + 2'(probe_accept) - 2'(probe_go);
+      if (probe_go) probe_head_r <= !probe_head_r;
       pf1_valid_r <= probe_go;
     end
   end
 
+  // A free slot may take a line that is not accepted, because nothing reads it
   always_ff @(posedge i_clk) begin
-    if (probe_go) begin
-      probe_q_line_r[0] <= probe_q_line_r[1];
-      if (probe_accept) probe_q_line_r[probe_q_valid_r[1]] <= i_probe.line;
-      pf1_line_r <= probe_q_line_r[0];
-    end else if (probe_accept) begin
-      probe_q_line_r[probe_q_valid_r[0]] <= i_probe.line;
+    if (i_probe.valid && !probe_full) begin
+      probe_line_r[probe_head_r^probe_count_r[0]] <= i_probe.line;
     end
+    pf1_line_r <= probe_head_line;
   end
 
   assign o_pf1_valid = pf1_valid_r;
@@ -118,9 +120,15 @@ module lk_icache_miss
   assign unused_done = ^{i_fill_done.id, i_fill_done.set[IC_SET_W-1:2]};
 
 `ifndef SYNTHESIS
-  a_probe_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_q_valid_r[1] |-> probe_q_valid_r[0])
-  else $error("lk_icache_miss: probe queue holds its second entry alone");
+  a_probe_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_count_r <= 2'd2)
+  else $error("lk_icache_miss: probe queue holds more than two lines");
+
+  a_probe_row_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_go && !i_flush |-> !i_fetch_tag_en[probe_bank] &&
+      (!i_fill_tag_read || (i_fill_tag_read_set[1:0] != probe_bank)))
+  else $error("lk_icache_miss: probe lost its tag bank outside a redirect");
 
   a_install_row_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) install_busy |-> $past(

@@ -16,6 +16,7 @@ module lk_icache_queue
     input  logic         [  IC_TAG_BANKS-1:0]                   i_tag_busy,
     output logic         [      IC_BANKS-1:0]                   o_rd_en,
     output logic         [      IC_BANKS-1:0][    IC_ROW_W-1:0] o_rd_row,
+    output logic         [  IC_TAG_BANKS-1:0]                   o_queue_tag_en,
     output logic         [  IC_TAG_BANKS-1:0]                   o_fetch_tag_en,
     output logic         [  IC_TAG_BANKS-1:0][    IC_ROW_W-1:0] o_fetch_tag_row,
     output logic                                                o_f1_valid,
@@ -54,6 +55,7 @@ module lk_icache_queue
 
   // F0
   logic restart_go;
+  logic fetch_take;
   logic fetch_go;
   logic [IC_ENTRIES-1:0] ent_pend;
   logic pend_any;
@@ -69,10 +71,22 @@ module lk_icache_queue
   pc_t [1:0] new_start;
   logic [1:0] new_bvalid;
   ftq_idx_t [1:0] new_ftq;
-  pc_t [1:0] grp_start;
+  pc_t [1:0] queue_start;
+  logic [HALVES-1:0] queue_cand;
+  logic [HALVES-1:0][IC_HADDR_W-1:0] queue_addr;
+  logic [HALVES-1:0] queue_grant;
+  logic [HALVES-1:0] restart_cand;
+  logic [HALVES-1:0][IC_HADDR_W-1:0] restart_addr;
+  logic [HALVES-1:0] restart_grant;
   logic [HALVES-1:0] cand;
   logic [HALVES-1:0][IC_HADDR_W-1:0] cand_addr;
   logic [HALVES-1:0] grant;
+  logic [IC_BANKS-1:0] queue_rd_en;
+  logic [IC_BANKS-1:0][IC_ROW_W-1:0] queue_rd_row;
+  logic [IC_TAG_BANKS-1:0] queue_tag_en;
+  logic [IC_TAG_BANKS-1:0][IC_ROW_W-1:0] queue_tag_row;
+  logic [IC_BANKS-1:0] restart_rd_en;
+  logic [IC_TAG_BANKS-1:0] restart_tag_en;
 
   // F1
   logic f1_valid_r;
@@ -125,7 +139,8 @@ module lk_icache_queue
 
   assign leaving       = head_ready && i_block_ready;
   assign room          = (count_r < (IC_ENTRY_W + 1)'(IC_ENTRIES)) || leaving;
-  assign fetch_go      = !i_flush && !pend_any && room && i_fetch_req.valid;
+  assign fetch_take    = !pend_any && room && i_fetch_req.valid;
+  assign fetch_go      = !i_flush && fetch_take;
   assign o_fetch_ready = i_rst_n && !i_flush && !pend_any && room;
 
   // F0 group: a restart, the oldest entry with pending reads, or a new pair
@@ -140,55 +155,94 @@ module lk_icache_queue
   assign new_ftq[0]    = restart_go ? i_restart.ftq : '{entry: i_fetch_req.entry, pos: 1'b0};
   assign new_ftq[1]    = '{entry: i_fetch_req.entry, pos: 1'b1};
 
+  // The redirect and restart inputs arrive late, so the grants and RAM
+  // addresses are worked out for the queued group and for the restart apart,
+  // and the redirect only picks between them at the end.
   for (genvar k = 0; k < 2; k++) begin : g_grp
-    assign grp_start[k] = grp_new ? new_start[k] : blk_r[pend_id][k].start;
+    assign queue_start[k] = fetch_take ? i_fetch_req.start[k] : blk_r[pend_id][k].start;
     for (genvar j = 0; j < 2; j++) begin : g_half
-      assign cand_addr[2*k+j] = half_addr(grp_start[k][PC_W-1:5], 1'(j));
-      assign cand[2*k+j] = grp_new ? new_bvalid[k] && ((j == 0) || has_second(
-          new_start[k][PAGE_OFF_W-1:1]
-      )) : grp_valid && (blk_r[pend_id][k].state[j] == HL_PEND);
+      assign queue_addr[2*k+j] = half_addr(queue_start[k][PC_W-1:5], 1'(j));
+      assign queue_cand[2*k+j] = fetch_take ? i_fetch_req.blk_valid[k] && ((j == 0) || has_second(
+          i_fetch_req.start[k][PAGE_OFF_W-1:1]
+      )) : pend_any && (blk_r[pend_id][k].state[j] == HL_PEND);
+
+      assign restart_addr[2*k+j] = half_addr(i_restart.pc[PC_W-1:5], 1'(j));
+      assign restart_cand[2*k+j] = (k == 0) && ((j == 0) || has_second(
+          i_restart.pc[PAGE_OFF_W-1:1]
+      ));
     end
   end
 
-  // Bank grants in age order. Identical half-lines share one read, and a
-  // later half-line that needs a taken bank for another row waits a cycle.
-  // A line's two data banks sit under the tag bank of its set, so a busy tag
-  // bank also keeps reads off those data banks.
+  // Bank grants of the queued group in age order. Identical half-lines share
+  // one read, and a later half-line that needs a taken bank for another row
+  // waits a cycle. A line's two data banks sit under the tag bank of its set,
+  // so a busy tag bank also keeps reads off those data banks.
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       logic [2:0] bank;
       logic [1:0] tbank;
-      bank     = cand_addr[h][2:0];
-      tbank    = cand_addr[h][2:1];
-      grant[h] = cand[h] && !i_tag_busy[tbank];
+      bank           = queue_addr[h][2:0];
+      tbank          = queue_addr[h][2:1];
+      queue_grant[h] = queue_cand[h] && !i_tag_busy[tbank];
       for (int g = 0; g < h; g++) begin
-        if (grant[g] && (cand_addr[g][2:0] == bank) && (cand_addr[g] != cand_addr[h])) begin
-          grant[h] = 1'b0;
+        if (queue_grant[g] && (queue_addr[g][2:0] == bank) && (queue_addr[g] != queue_addr[h])) begin
+          queue_grant[h] = 1'b0;
         end
-        if (grant[g] && (cand_addr[g][2:1] == tbank) &&
-            (cand_addr[g][8:1] != cand_addr[h][8:1])) begin
-          grant[h] = 1'b0;
+        if (queue_grant[g] && (queue_addr[g][2:1] == tbank) &&
+            (queue_addr[g][8:1] != queue_addr[h][8:1])) begin
+          queue_grant[h] = 1'b0;
         end
       end
     end
   end
 
+  // The two half-lines of a restart lie in different data banks and either
+  // share their line or sit in neighbouring sets, so only a busy tag bank
+  // holds them back.
+  for (genvar h = 0; h < HALVES; h++) begin : g_restart_grant
+    assign restart_grant[h] = restart_cand[h] && !i_tag_busy[restart_addr[h][2:1]];
+  end
+
+  // Final group
+  assign cand_addr = restart_go ? restart_addr : queue_addr;
+  assign cand      = restart_go ? restart_cand : queue_cand & {HALVES{!i_flush}};
+  assign grant     = restart_go ? restart_grant : queue_grant & {HALVES{!i_flush}};
+
   // RAM addresses. The tag bank is read at the row of its data banks, which
   // also brings the data parity of the half-lines read.
   always_comb begin
-    o_rd_en         = '0;
-    o_rd_row        = '0;
-    o_fetch_tag_en  = '0;
-    o_fetch_tag_row = '0;
+    queue_rd_en    = '0;
+    queue_rd_row   = '0;
+    queue_tag_en   = '0;
+    queue_tag_row  = '0;
+    restart_rd_en  = '0;
+    restart_tag_en = '0;
     for (int h = 0; h < HALVES; h++) begin
-      if (grant[h]) begin
-        o_rd_en[cand_addr[h][2:0]]         = 1'b1;
-        o_rd_row[cand_addr[h][2:0]]        = cand_addr[h][8:3];
-        o_fetch_tag_en[cand_addr[h][2:1]]  = 1'b1;
-        o_fetch_tag_row[cand_addr[h][2:1]] = cand_addr[h][8:3];
+      if (queue_grant[h]) begin
+        queue_rd_en[queue_addr[h][2:0]]   = 1'b1;
+        queue_rd_row[queue_addr[h][2:0]]  = queue_addr[h][8:3];
+        queue_tag_en[queue_addr[h][2:1]]  = 1'b1;
+        queue_tag_row[queue_addr[h][2:1]] = queue_addr[h][8:3];
+      end
+      if (restart_grant[h]) begin
+        restart_rd_en[restart_addr[h][2:0]]  = 1'b1;
+        restart_tag_en[restart_addr[h][2:1]] = 1'b1;
+      end
+    end
+
+    o_rd_en         = restart_go ? restart_rd_en : queue_rd_en & {IC_BANKS{!i_flush}};
+    o_rd_row        = queue_rd_row;
+    o_fetch_tag_en  = restart_go ? restart_tag_en : queue_tag_en & {IC_TAG_BANKS{!i_flush}};
+    o_fetch_tag_row = queue_tag_row;
+    for (int h = 0; h < HALVES; h++) begin
+      if (restart_go && restart_cand[h]) begin
+        o_rd_row[restart_addr[h][2:0]]        = restart_addr[h][8:3];
+        o_fetch_tag_row[restart_addr[h][2:1]] = restart_addr[h][8:3];
       end
     end
   end
+
+  assign o_queue_tag_en = queue_tag_en;
 
   // F1 stage register
   always_ff @(posedge i_clk) begin
