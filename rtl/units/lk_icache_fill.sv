@@ -109,6 +109,7 @@ module lk_icache_fill
 
   // Allocation, earlier requesters first. A requester that repeats the line
   // of an earlier one never allocates and follows the earlier one instead.
+  // The enable, low on a redirect, is applied last because it comes late.
   always_comb begin
     logic [          IC_FILL_REQS-1:0]                need;
     logic [          IC_FILL_REQS-1:0]                granted;
@@ -116,12 +117,12 @@ module lk_icache_fill
     logic [$clog2(IC_FILL_REQS+1)-1:0]                rank;
     rank = '0;
     for (int r = 0; r < IC_FILL_REQS; r++) begin
-      need[r]    = i_alloc_enable && i_req[r].valid && !(|match[r]) && !(|earlier[r]);
+      need[r]    = i_req[r].valid && !(|match[r]) && !(|earlier[r]);
       granted[r] = need[r] && free_ok[rank];
       id[r]      = free_id[rank];
       rank       = rank + $bits(rank)'(need[r]);
     end
-    o_alloc  = granted;
+    o_alloc  = granted & {IC_FILL_REQS{i_alloc_enable}};
     alloc_id = id;
   end
 
