@@ -100,6 +100,7 @@ module lk_icache_queue
   logic tlb_ack;
   logic [1:0] ev_new;
   logic [IC_EV_W-1:0] ev_count_r;
+  logic [IC_EV_W-1:0] ev_base;
 
   function automatic logic has_second(logic [PAGE_OFF_W-1:1] offset);
     return (offset[4:1] != 4'd0) && (offset[PAGE_OFF_W-1:5] != 7'h7f);
@@ -446,13 +447,20 @@ module lk_icache_queue
     end
   end
 
-  // Miss events, one pulse per block that starts or joins a fill
+  // Miss events, one pulse per block that starts or joins a fill. The new
+  // events come at the end of the F1 miss path, so they only select among
+  // counts formed ahead of them.
+  assign ev_base = ev_count_r - IC_EV_W'(ev_count_r != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_count_r <= '0;
+    end else if (&ev_new) begin
+      ev_count_r <= ev_base + IC_EV_W'(2);
+    end else if (|ev_new) begin
+      ev_count_r <= ev_base + IC_EV_W'(1);
     end else begin
-      ev_count_r <= ev_count_r + IC_EV_W'(ev_new[0]) + IC_EV_W'(ev_new[1]) -
-          IC_EV_W'(ev_count_r != '0);
+      ev_count_r <= ev_base;
     end
   end
 
