@@ -30,6 +30,9 @@ package lk_align_pkg;
     logic [CAND_W-1:0]             fault_cand;
   } parse_t;
 
+  // Room needed up to the predicted exit, for each parse
+  typedef logic [1:0][COUNT_W-1:0] need_t;
+
   // A1 result of one block, registered into A2
   typedef struct packed {
     ftq_idx_t               ftq;
@@ -40,8 +43,20 @@ package lk_align_pkg;
     logic [15:0]            first_half;
     cand_t [CANDS-1:0]      cand;
     parse_t [1:0]           parse;
-    logic [COUNT_W-1:0]     count_max;
+    ftq_pred_t              pred;
+    need_t                  need;
   } a1_block_t;
+
+  // Room a block needs up to its predicted exit, or through its last slot when it falls
+  // through. A 32-bit instruction that starts at the exit slot is counted too, because a fault
+  // on it keeps it whole although it ends past the exit.
+  function automatic logic [COUNT_W-1:0] room_need(logic [SLOTS-1:0][COUNT_W-1:0] count_le,
+                                                   logic [SLOTS-1:0] ends, slot_t last,
+                                                   logic exit_valid, slot_t exit_slot);
+    slot_t bound;
+    bound = exit_valid ? exit_slot : slot_t'(SLOTS - 1);
+    return count_le[bound] + COUNT_W'((bound < last) && !ends[bound]);
+  endfunction
 
   function automatic logic [4:0] fault_cause(fault_e fault);
     return (fault == FAULT_PAGE) ? CAUSE_FETCH_PAGE : CAUSE_FETCH_ACCESS;

@@ -1,7 +1,7 @@
 // Instruction boundaries, stitching, misfetch checks and the instruction buffer
-// A1 parses each fetched block and predecodes every possible instruction, and A2 reads the
-// block's prediction from the FTQ, trims the block at its exit, raises at most one misfetch
-// redirect per cycle and compacts the kept instructions into the buffer. The redirect and the
+// A1 parses each fetched block, predecodes every possible instruction and reads the block's
+// prediction from the FTQ. A2 trims the block at its exit, raises at most one misfetch redirect
+// per cycle and compacts the kept instructions into the buffer. The redirect and the
 // actual slot contents leave from registers in the cycle after the block is written, and until
 // some redirect arrives we drop every younger block, as we also do after writing an instruction
 // with a fetch fault.
@@ -46,7 +46,17 @@ module lk_align
   logic          [            1:0]              carry;
   logic          [            1:0][COUNT_W-1:0] count;
   logic          [            1:0][COUNT_W-1:0] count_whole;
+  logic          [            1:0][COUNT_W-1:0] need;
+  logic          [            1:0]              pred_wait;
+  ftq_pred_t     [            1:0]              pred;
+  logic          [            1:0]              pred_valid;
+  logic          [            1:0][COUNT_W-1:0] room;
+  logic          [      COUNT_W:0]              pair_room;
+  need_t         [            1:0]              late_need;
   logic          [    COUNT_W-1:0]              lane_offset;
+  logic                                         fall_straddle;
+  logic          [      SLOTS-1:0][COUNT_W-1:0] whole_le;
+  logic          [    COUNT_W-1:0]              whole0;
   align_actual_t [            1:0]              actual_r;
   inst_t         [            1:0][  SLOTS-1:0] lane;
   int_redirect_t [            1:0]              check_redirect;
@@ -69,6 +79,7 @@ module lk_align
   // A1 starts
   lk_align_start u_start0 (
       .i_block     (i_block[0]),
+      .i_pred      (i_ftq_rd[0]),
       .i_prev_valid(prev_valid_r),
       .i_prev_end  (prev_end_r),
       .i_prev_half (prev_half_r),
@@ -81,6 +92,7 @@ module lk_align
 
   lk_align_start u_start1 (
       .i_block     (i_block[1]),
+      .i_pred      (i_ftq_rd[1]),
       .i_prev_valid(i_block[0].valid),
       .i_prev_end  (a1_end[0]),
       .i_prev_half (a1_last_half[0]),
@@ -110,15 +122,18 @@ module lk_align
     end
   end
 
-  // A2 checks. Block 1 continues block 0 only when block 0 falls through.
+  // A2 checks. Block 1 continues block 0 only when block 0 falls through. We take block 0's
+  // exit from the register, not from the check, because block 1 never goes beside a block 0
+  // that waits for its prediction.
   assign carry[0] = pending_r && a2_r[0].contig;
-  assign carry[1] = (a2_valid_r[0] ? pend[0] : pending_r) && a2_r[1].contig;
+  assign fall_straddle = !a2_r[0].pred.exit_valid && a2_r[0].parse[carry[0]].straddle;
+  assign carry[1] = (a2_valid_r[0] ? fall_straddle : pending_r) && a2_r[1].contig;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
     lk_align_check u_check (
         .i_block      (a2_r[k]),
         .i_carry      (carry[k]),
-        .i_pred       (i_ftq_rd[k]),
+        .i_pred       (pred[k]),
         .o_count      (count[k]),
         .o_count_whole(count_whole[k]),
         .o_lane       (lane[k]),
@@ -127,22 +142,44 @@ module lk_align
         .o_pend       (pend[k]),
         .o_actual     (actual[k])
     );
-    assign cut[k] = check_redirect[k].valid || stop[k];
-    assign o_ftq_rd_idx[k] = a2_r[k].ftq;
+    assign cut[k]  = check_redirect[k].valid || stop[k];
+    assign need[k] = a2_r[k].need[carry[k]];
   end
 
-  // A block goes only with room for its longest parse, which keeps the decision off the
-  // misfetch logic and off the decoder's ready
-  assign buf_free = BUF_COUNT_W'(IBUF_DEPTH) - buf_count;
+  // The FTQ is read for the blocks entering A1. A restart block can reach us before its
+  // prediction is written, so a block that took an invalid read into A2 reads again on the same
+  // port. It can go in the cycle the read turns valid, checked against the live read and given
+  // room for its whole parse, because its exit is not known early enough for the ready.
+  for (genvar k = 0; k < 2; k++) begin : g_pred_read
+    assign pred_wait[k] = a2_valid_r[k] && !a2_r[k].pred.valid;
+    assign o_ftq_rd_idx[k] = pred_wait[k] ? a2_r[k].ftq : i_block[k].ftq;
+    assign pred[k] = pred_wait[k] ? i_ftq_rd[k] : a2_r[k].pred;
+    assign pred_valid[k] = a2_r[k].pred.valid || i_ftq_rd[k].valid;
+    assign room[k] = pred_wait[k] ? a2_r[k].parse[carry[k]].count_le[SLOTS-1] : need[k];
+    for (genvar c = 0; c < 2; c++) begin : g_parse
+      assign late_need[k][c] = room_need(
+          a2_r[k].parse[c].count_le,
+          a2_r[k].parse[c].ends,
+          a2_r[k].last,
+          i_ftq_rd[k].exit_valid,
+          i_ftq_rd[k].exit_slot
+      );
+    end
+  end
+
+  // A block goes only with room for every instruction up to its predicted exit in the parse it
+  // takes. Whatever the checks cut, they keep no more, so the decision stays off the misfetch
+  // logic and off the decoder's ready.
+  assign buf_free  = BUF_COUNT_W'(IBUF_DEPTH) - buf_count;
+  assign pair_room = {1'b0, room[0]} + {1'b0, room[1]};
 
   always_comb begin
-    go[0] = a2_valid_r[0] && i_ftq_rd[0].valid && (BUF_COUNT_W'(a2_r[0].count_max) <= buf_free);
+    go[0] = a2_valid_r[0] && pred_valid[0] && (BUF_COUNT_W'(room[0]) <= buf_free);
     if (a2_valid_r[0]) begin
-      go[1] = a2_valid_r[1] && i_ftq_rd[1].valid && go[0] &&
-          ({1'b0, a2_r[0].count_max} + {1'b0, a2_r[1].count_max} <= (COUNT_W + 1)'(SLOTS)) &&
-          (BUF_COUNT_W'(a2_r[0].count_max) + BUF_COUNT_W'(a2_r[1].count_max) <= buf_free);
+      go[1] = a2_valid_r[1] && pred_valid[1] && go[0] && !pred_wait[0] &&
+          (pair_room <= (COUNT_W + 1)'(SLOTS)) && (BUF_COUNT_W'(pair_room) <= buf_free);
     end else begin
-      go[1] = a2_valid_r[1] && i_ftq_rd[1].valid && (BUF_COUNT_W'(a2_r[1].count_max) <= buf_free);
+      go[1] = a2_valid_r[1] && pred_valid[1] && (BUF_COUNT_W'(room[1]) <= buf_free);
     end
   end
 
@@ -156,8 +193,20 @@ module lk_align
   assign write_count1 = write[1] ? count[1] : '0;
   assign write_count = WRITE_W'(write_count0) + WRITE_W'(write_count1);
 
-  // Block 1 only goes together with an uncut block 0, so its lanes sit behind all of block 0
-  assign lane_offset = a2_valid_r[0] ? count_whole[0] : '0;
+  // Block 1 only goes together with an uncut block 0 that has its prediction, so its lanes sit
+  // behind all of block 0. A waiting block 0 goes alone and keeps every lane.
+  assign whole_le = a2_r[0].parse[carry[0]].count_le;
+  assign whole0 = a2_r[0].pred.exit_valid ? whole_le[a2_r[0].pred.exit_slot] : whole_le[a2_r[0].last];
+
+  always_comb begin
+    if (!a2_valid_r[0]) begin
+      lane_offset = '0;
+    end else if (pred_wait[0]) begin
+      lane_offset = COUNT_W'(SLOTS);
+    end else begin
+      lane_offset = whole0;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < SLOTS; l++) begin
@@ -186,7 +235,20 @@ module lk_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) a2_r <= a1;
+    if (accept) begin
+      a2_r <= a1;
+      for (int k = 0; k < 2; k++) begin
+        // A port that served a waiting block read nothing for the block behind it
+        if (pred_wait[k]) a2_r[k].pred.valid <= 1'b0;
+      end
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (pred_wait[k]) begin
+          a2_r[k].pred <= i_ftq_rd[k];
+          a2_r[k].need <= late_need[k];
+        end
+      end
+    end
   end
 
   // Carried first half, stop after a cut and the registered redirect
@@ -240,12 +302,13 @@ module lk_align
   assign o_actual = actual_r;
 
   // Instruction buffer. Our own redirect names the youngest written instruction, so it keeps
-  // the buffer.
+  // the buffer. Lanes past the count land in free entries, so we write them whenever A2 holds a
+  // block, which keeps the cut and the redirect off the entry muxes.
   lk_align_buf u_buf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_redirect.valid && (i_redirect.src != SRC_ALIGN)),
-      .i_write_valid(write[0] || write[1]),
+      .i_write_valid(|a2_valid_r),
       .i_write_count(write_count),
       .i_write      (write_lane),
       .o_count      (buf_count),
@@ -268,30 +331,36 @@ module lk_align
 
     a_pred_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (a2_valid_r[k] && i_ftq_rd[k].valid) |-> (i_ftq_rd[k].start == a2_r[k].start))
+        (a2_valid_r[k] && pred[k].valid) |-> (pred[k].start == a2_r[k].start))
     else
       $error(
-          "FTQ prediction of block %0d names start %h, fetched %h",
-          k,
-          i_ftq_rd[k].start,
-          a2_r[k].start
+          "FTQ prediction of block %0d names start %h, fetched %h", k, pred[k].start, a2_r[k].start
       );
 
     a_exit_in_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (write[k] && i_ftq_rd[k].exit_valid) |-> (i_ftq_rd[k].exit_slot <= a2_r[k].last))
+        (write[k] && pred[k].exit_valid) |-> (pred[k].exit_slot <= a2_r[k].last))
     else $error("predicted exit slot past the fetched slots of block %0d", k);
 
     a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write[k] |-> (count[k] <= a2_r[k].count_max))
-    else $error("block %0d keeps more instructions than its parse holds", k);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) write[k] |-> (count[k] <= room[k]))
+    else $error("block %0d keeps more instructions than it had room for", k);
 
     a_uncut_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (write[k] && !cut[k]) |-> (count[k] == count_whole[k]))
     else $error("uncut block %0d keeps a count other than its whole count", k);
   end
+
+  a_early_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (a2_valid_r[0] && !pred_wait[0]) |-> (pend[0] == fall_straddle))
+  else $error("block 0 carry from the register differs from the check");
+
+  a_lane_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write[1] && a2_valid_r[0]) |-> (lane_offset == count_whole[0]))
+  else $error("block 1 lanes placed at %0d behind %0d of block 0", lane_offset, count_whole[0]);
 
   a_write_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -216,7 +216,7 @@ module lk_align_check
   end
 
   assign o_stop = fault_win;
-  assign unused_fields = ^{i_block.contig, i_block.count_max, i_pred.valid, i_pred.start,
+  assign unused_fields = ^{i_block.contig, i_block.pred, i_block.need, i_pred.valid, i_pred.start,
                            i_pred.nslots};
   assign o_pend = !exit_valid && parse.straddle;
 

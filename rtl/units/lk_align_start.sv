@@ -3,11 +3,14 @@
 // the upper half of an instruction begun in the previous block, and A2 picks one when the
 // previous block's exit is known. Each slot maps "this slot starts an instruction" to "the next
 // slot does", and a four-level prefix over those maps gives every start in both parses at once.
+// The block's prediction is read from the FTQ here too, so that A2 finds in a register the room
+// the block needs up to its predicted exit.
 module lk_align_start
   import lk_pkg::*;
   import lk_align_pkg::*;
 (
     input  fetch_block_t        i_block,
+    input  ftq_pred_t           i_pred,
     input  logic                i_prev_valid,
     input  pc_t                 i_prev_end,
     input  logic         [15:0] i_prev_half,
@@ -250,8 +253,12 @@ module lk_align_start
   assign o_block.contig = i_prev_valid && (i_block.start == i_prev_end);
   assign o_block.half = i_block.half;
   assign o_block.first_half = i_prev_half;
-  assign o_block.count_max = (sum[0][LEVELS][SLOTS-1] > sum[1][LEVELS][SLOTS-1]) ?
-      sum[0][LEVELS][SLOTS-1] : sum[1][LEVELS][SLOTS-1];
+  assign o_block.pred = i_pred;
+  for (genvar c = 0; c < 2; c++) begin : g_need
+    assign o_block.need[c] = room_need(
+        sum[c][LEVELS], ends[c], last, i_pred.exit_valid, i_pred.exit_slot
+    );
+  end
 
   assign o_end_pc = addr[last+2];
   assign unused_valid = i_block.valid;
