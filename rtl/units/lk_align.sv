@@ -66,6 +66,10 @@ module lk_align
   logic          [            1:0]              cut;
   logic          [BUF_COUNT_W-1:0]              buf_count;
   logic          [BUF_COUNT_W-1:0]              buf_free;
+  logic          [BUF_COUNT_W-1:0]              buf_free_read;
+  logic          [            1:0]              fit0;
+  logic          [            1:0]              fit1;
+  logic          [            1:0]              fit_pair;
   logic          [            1:0]              go;
   logic          [            1:0]              write;
   logic                                         live;
@@ -169,17 +173,23 @@ module lk_align
 
   // A block goes only with room for every instruction up to its predicted exit in the parse it
   // takes. Whatever the checks cut, they keep no more, so the decision stays off the misfetch
-  // logic and off the decoder's ready.
-  assign buf_free  = BUF_COUNT_W'(IBUF_DEPTH) - buf_count;
+  // logic. The room is found both with and without this cycle's read from the registers, and
+  // the decoder's ready only picks one of them at the end.
   assign pair_room = {1'b0, room[0]} + {1'b0, room[1]};
+  assign buf_free = BUF_COUNT_W'(IBUF_DEPTH) - buf_count;
+  assign buf_free_read = (buf_count > BUF_COUNT_W'(DEC_WIDTH)) ?
+      BUF_COUNT_W'(IBUF_DEPTH + DEC_WIDTH) - buf_count : BUF_COUNT_W'(IBUF_DEPTH);
+  assign fit0 = {BUF_COUNT_W'(room[0]) <= buf_free_read, BUF_COUNT_W'(room[0]) <= buf_free};
+  assign fit1 = {BUF_COUNT_W'(room[1]) <= buf_free_read, BUF_COUNT_W'(room[1]) <= buf_free};
+  assign fit_pair = {BUF_COUNT_W'(pair_room) <= buf_free_read, BUF_COUNT_W'(pair_room) <= buf_free};
 
   always_comb begin
-    go[0] = a2_valid_r[0] && pred_valid[0] && (BUF_COUNT_W'(room[0]) <= buf_free);
+    go[0] = a2_valid_r[0] && pred_valid[0] && fit0[i_inst_ready];
     if (a2_valid_r[0]) begin
       go[1] = a2_valid_r[1] && pred_valid[1] && go[0] && !pred_wait[0] &&
-          (pair_room <= (COUNT_W + 1)'(SLOTS)) && (BUF_COUNT_W'(pair_room) <= buf_free);
+          (pair_room <= (COUNT_W + 1)'(SLOTS)) && fit_pair[i_inst_ready];
     end else begin
-      go[1] = a2_valid_r[1] && pred_valid[1] && (BUF_COUNT_W'(room[1]) <= buf_free);
+      go[1] = a2_valid_r[1] && pred_valid[1] && fit1[i_inst_ready];
     end
   end
 
