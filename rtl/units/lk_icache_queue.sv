@@ -65,6 +65,7 @@ module lk_icache_queue
   logic head_ready;
   logic leaving;
   logic room;
+  logic queue_go;
   logic grp_new;
   logic grp_valid;
   logic [IC_ENTRY_W-1:0] grp_id;
@@ -143,6 +144,7 @@ module lk_icache_queue
   assign fetch_take    = !pend_any && room && i_fetch_req.valid;
   assign fetch_go      = !i_flush && fetch_take;
   assign o_fetch_ready = i_rst_n && !i_flush && !pend_any && room;
+  assign queue_go      = !i_flush && (pend_any || fetch_take);
 
   // F0 group: a restart, the oldest entry with pending reads, or a new pair
   assign grp_new       = restart_go || fetch_go;
@@ -156,16 +158,18 @@ module lk_icache_queue
   assign new_ftq[0]    = restart_go ? i_restart.ftq : '{entry: i_fetch_req.entry, pos: 1'b0};
   assign new_ftq[1]    = '{entry: i_fetch_req.entry, pos: 1'b1};
 
-  // The redirect and restart inputs arrive late, so the grants and RAM
-  // addresses are worked out for the queued group and for the restart apart,
-  // and the redirect only picks between them at the end.
+  // The redirect and restart inputs arrive late, and the FTQ's fetch valid
+  // carries the redirect, so the grants and RAM addresses are worked out for
+  // the queued group and for the restart apart, without either valid, and the
+  // valids only pick and gate them at the end.
   for (genvar k = 0; k < 2; k++) begin : g_grp
-    assign queue_start[k] = fetch_take ? i_fetch_req.start[k] : blk_r[pend_id][k].start;
+    assign queue_start[k] = pend_any ? blk_r[pend_id][k].start : i_fetch_req.start[k];
     for (genvar j = 0; j < 2; j++) begin : g_half
       assign queue_addr[2*k+j] = half_addr(queue_start[k][PC_W-1:5], 1'(j));
-      assign queue_cand[2*k+j] = fetch_take ? i_fetch_req.blk_valid[k] && ((j == 0) || has_second(
+      assign queue_cand[2*k+j] = pend_any ? (blk_r[pend_id][k].state[j] == HL_PEND) :
+          i_fetch_req.blk_valid[k] && ((j == 0) || has_second(
           i_fetch_req.start[k][PAGE_OFF_W-1:1]
-      )) : pend_any && (blk_r[pend_id][k].state[j] == HL_PEND);
+      ));
 
       assign restart_addr[2*k+j] = half_addr(i_restart.pc[PC_W-1:5], 1'(j));
       assign restart_cand[2*k+j] = (k == 0) && ((j == 0) || has_second(
@@ -206,8 +210,8 @@ module lk_icache_queue
 
   // Final group
   assign cand_addr = restart_go ? restart_addr : queue_addr;
-  assign cand      = restart_go ? restart_cand : queue_cand & {HALVES{!i_flush}};
-  assign grant     = restart_go ? restart_grant : queue_grant & {HALVES{!i_flush}};
+  assign cand      = restart_go ? restart_cand : queue_cand & {HALVES{queue_go}};
+  assign grant     = restart_go ? restart_grant : queue_grant & {HALVES{queue_go}};
 
   // RAM addresses. The tag bank is read at the row of its data banks, which
   // also brings the data parity of the half-lines read.
@@ -231,9 +235,9 @@ module lk_icache_queue
       end
     end
 
-    o_rd_en         = restart_go ? restart_rd_en : queue_rd_en & {IC_BANKS{!i_flush}};
+    o_rd_en         = restart_go ? restart_rd_en : queue_rd_en & {IC_BANKS{queue_go}};
     o_rd_row        = queue_rd_row;
-    o_fetch_tag_en  = restart_go ? restart_tag_en : queue_tag_en & {IC_TAG_BANKS{!i_flush}};
+    o_fetch_tag_en  = restart_go ? restart_tag_en : queue_tag_en & {IC_TAG_BANKS{queue_go}};
     o_fetch_tag_row = queue_tag_row;
     for (int h = 0; h < HALVES; h++) begin
       if (restart_go && restart_cand[h]) begin
@@ -243,7 +247,10 @@ module lk_icache_queue
     end
   end
 
-  assign o_queue_tag_en = queue_tag_en;
+  // The probe gives way to the banks of the pair the FTQ offers whether or
+  // not the offer is valid, to keep the redirect off the probe. A probe can
+  // so wait while the FTQ has no pair to send.
+  assign o_queue_tag_en = queue_tag_en & {IC_TAG_BANKS{pend_any || room}};
 
   // F1 stage register
   always_ff @(posedge i_clk) begin
