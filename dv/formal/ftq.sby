@@ -3,9 +3,10 @@ prove
 cover
 
 [options]
-prove: mode bmc
+prove: mode prove
 cover: mode cover
-depth 14
+prove: depth 3
+cover: depth 14
 
 [engines]
 smtbmc bitwuzla

@@ -72,5 +72,11 @@ bind lk_ftq lk_ftq_props u_ftq_props (
     .fetch_blk_valid(o_fetch_req.blk_valid),
     .i_fetch_ready  (i_fetch_ready),
     .i_retire_valid (i_retire_valid),
-    .i_retire_ftq   (i_retire_ftq)
+    .i_retire_ftq   (i_retire_ftq),
+    .head_r         (head_r),
+    .wr_r           (wr_r),
+    .fetch_r        (fetch_r),
+    .ret_r          (ret_r),
+    .ret_end_r      (ret_end_r),
+    .written_r      (written_r)
 );

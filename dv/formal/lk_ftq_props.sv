@@ -1,4 +1,4 @@
-// Order and ownership properties of the FTQ, checked at its ports against our own view of its pairs
+// Order and ownership properties of the FTQ, checked against our own view of its pairs
 module lk_ftq_props
   import lk_pkg::*;
 (
@@ -21,7 +21,13 @@ module lk_ftq_props
     input logic     [            1:0] fetch_blk_valid,
     input logic                       i_fetch_ready,
     input logic                       i_retire_valid,
-    input ftq_idx_t                   i_retire_ftq
+    input ftq_idx_t                   i_retire_ftq,
+    input logic     [  FTQ_ENTRY_W:0] head_r,
+    input logic     [  FTQ_ENTRY_W:0] wr_r,
+    input logic     [  FTQ_ENTRY_W:0] fetch_r,
+    input logic     [FTQ_ENTRY_W+1:0] ret_r,
+    input logic     [FTQ_ENTRY_W+1:0] ret_end_r,
+    input logic     [            1:0] written_r      [FTQ_ENTRIES]
 );
 
   localparam int N = FTQ_ENTRIES;
@@ -258,9 +264,10 @@ module lk_ftq_props
 
   // Our own view stays a queue: the head, the oldest block, the retire end and the write pointer
   // come in that order, fetch lies between the oldest entry and one past the write pointer, a
-  // pointer to position 1 names a pair, the kept block comes just before the oldest one, and a
-  // waiting restart has no fetch pending
-  logic [7:0] view;
+  // pointer to position 1 names a pair, the kept block comes just before the oldest one, a
+  // waiting restart has no fetch pending, and every retired block went to fetch. Until the first
+  // block leaves, nothing is kept and the oldest block is the first one.
+  logic [10:0] view;
 
   always_comb begin
     view[0] = int'(occ) <= N;
@@ -273,9 +280,36 @@ module lk_ftq_props
     view[6] = !keep_valid_r || (after(keep_r, has_pair(keep_r)) == optr_r) ||
         (after(keep_r, 1'b0) == optr_r);
     view[7] = !pending_r || (fptr_r == wptr_r);
+    view[8] = rank(rend_r) <= rank(bptr_t'{ptr: fptr_r, pos: 1'b0});
+    view[9] = !keep_valid_r || !keep_r.pos || has_pair(keep_r);
+    view[10] = keep_valid_r || (optr_r == '0);
   end
 
   assign p_view = &view;
+
+  // The unit's own pointers and written bits against our view. Its retire pointer may still name
+  // position 1 of an entry that a redirect cut back to one block, which our oldest block has
+  // already stepped over.
+  bptr_t         ret_block;
+  bptr_t         ret_end_block;
+  bptr_t         ret_seen;
+  logic          p_link_ptr;
+  logic  [N-1:0] p_link_entry;
+
+  assign ret_block = ret_r;
+  assign ret_end_block = ret_end_r;
+  always_comb begin
+    ret_seen = ret_block;
+    if (ret_block.pos && !written_r[ret_block.ptr[W-1:0]][1]) ret_seen = after(ret_block, 1'b0);
+  end
+
+  assign p_link_ptr = (wr_r == wptr_r) && (fetch_r == fptr_r) && (head_r == head) &&
+      (ret_seen == optr_r) && (eptr_t'(ret_block.ptr - head) <= 1) && (ret_end_block == rend_r);
+
+  for (genvar e = 0; e < N; e++) begin : g_link
+    assign p_link_entry[e] = (written_r[e][1] == pair_r[e]) &&
+        ((eptr_t'(entry_t'(e - head[W-1:0])) >= occ) || written_r[e][0]);
+  end
 
   // Predictor and back-end rules. P2 writes the restart block alone because fetch took it alone.
   logic e_pair;
@@ -340,6 +374,8 @@ module lk_ftq_props
       a_restart_ok : assert (p_restart_ok);
       a_stall : assert (p_stall);
       a_view : assert (p_view);
+      a_link_ptr : assert (p_link_ptr);
+      a_link_entry : assert (&p_link_entry);
     end
   end
 
@@ -441,6 +477,15 @@ module lk_ftq_props
   a_view :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_view)
   else $error("ftq props: our view of the queue lost its order (%b)", $sampled(view));
+
+  a_link_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_ptr)
+  else $error("ftq props: the unit's pointers differ from our view");
+
+  a_link_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_entry)
+  else
+    $error("ftq props: the unit's written bits differ from our view (%b)", $sampled(p_link_entry));
 `endif
 
 endmodule
