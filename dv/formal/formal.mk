@@ -6,13 +6,14 @@ FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= $(shell nproc)
 
 # Name, job file and task of each proof
-FORMAL_PROOFS := fill_own fill_progress itlb ftq
+FORMAL_FILL_BUFS := 0 1 2 3 4 5 6 7
+FORMAL_PROOFS := fill_own $(addprefix fill_progress_,$(FORMAL_FILL_BUFS)) itlb ftq
 formal_job_fill_own := dv/formal/fill.sby own
-formal_job_fill_progress := dv/formal/fill.sby progress
+$(foreach buf,$(FORMAL_FILL_BUFS),$(eval formal_job_fill_progress_$(buf) := dv/formal/fill.sby progress_$(buf)))
 formal_job_itlb := dv/formal/itlb.sby prove
 formal_job_ftq := dv/formal/ftq.sby prove
 
-.PHONY: formal formal-always
+.PHONY: formal formal-always formal-fill_progress
 
 formal:
 	@rm -rf $(FORMAL_OUT)/results
@@ -49,5 +50,8 @@ formal-%: formal-always
 	  echo "formal: $* FAIL $${why:-ERROR} after $${seconds}s, see $(FORMAL_OUT)/$*.log" > $(FORMAL_OUT)/results/$*; \
 	  grep -E 'failed assertion|counterexample trace' $(FORMAL_OUT)/$*.log | sed 's/^/  /' >> $(FORMAL_OUT)/results/$*; \
 	fi
+
+# Progress is proved buffer by buffer
+formal-fill_progress: $(addprefix formal-fill_progress_,$(FORMAL_FILL_BUFS))
 
 formal-always:

@@ -131,6 +131,64 @@ module lk_icache_fill_props
     ar_last_r <= o_axi_ar;
   end
 
+  // Install order. While a buffer waits, the engine hands over one buffer every other cycle, so
+  // its wait is twice the number of others handed over so far plus the phase (the engine was
+  // busy in the cycle of the last beat). Another buffer handed over in this window needs four
+  // fresh beats before it can go first again, and those come no earlier than the fourth cycle of
+  // the window (the fifth with the phase). One beat a cycle on R then bounds how many others can
+  // go first.
+  logic [BUFS-1:0][WAIT_W-1:0] others_r;
+  logic [BUFS-1:0][  BUFS-1:0] passed_r;
+  logic [BUFS-1:0][WAIT_W-1:0] late_beats_r;
+  logic [BUFS-1:0]             phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      others_r     <= '0;
+      passed_r     <= '0;
+      late_beats_r <= '0;
+      phase_r      <= '0;
+    end else begin
+      for (int b = 0; b < BUFS; b++) begin
+        if (last_beat[b]) begin
+          others_r[b]     <= '0;
+          passed_r[b]     <= '0;
+          late_beats_r[b] <= '0;
+          phase_r[b]      <= o_fwd.valid;
+        end else if (wait_r[b] != '0) begin
+          if (o_fwd.valid && (o_fwd.id != AXI_ID_W'(b))) begin
+            others_r[b]           <= others_r[b] + 1'b1;
+            passed_r[b][o_fwd.id] <= 1'b1;
+          end
+          if (r_fire && (int'(wait_r[b]) >= 4 + int'(phase_r[b]))) begin
+            late_beats_r[b] <= late_beats_r[b] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Beats that the current fill of a buffer has taken, and the earliest wait at which a buffer
+  // handed over in the window can be in its state again. Sums stay narrow for the solver.
+  localparam int SUM_W = WAIT_W + 2;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic sum_t fill_beats(logic [2:0] state, logic [BEAT_W-1:0] beat);
+    case (state)
+      ST_DATA: return sum_t'(beat);
+      ST_FULL, ST_INST: return sum_t'(AXI_BEATS);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic sum_t earliest_wait(logic [2:0] state);
+    case (state)
+      ST_FREE: return sum_t'(2);
+      ST_ADDR: return sum_t'(3);
+      default: return sum_t'(4);
+    endcase
+  endfunction
+
   // Properties, one bit per buffer or pair
   logic [BUFS-1:0][BUFS-1:0] p_one_owner;
   logic [BUFS-1:0][BUFS-1:0] p_shadow_unique;
@@ -138,11 +196,16 @@ module lk_icache_fill_props
   logic [BUFS-1:0]           p_held_line;
   logic [BUFS-1:0]           p_alloc_free;
   logic [BUFS-1:0]           p_progress;
+  logic [BUFS-1:0]           p_wait_cadence;
+  logic [BUFS-1:0]           p_wait_passed;
+  logic [BUFS-1:0]           p_wait_beats;
+  logic [BUFS-1:0]           p_wait_others;
   logic [BUFS-1:0]           p_link_state;
   logic [BUFS-1:0]           p_link_beats;
   logic [BUFS-1:0]           p_link_drop;
   logic [BUFS-1:0]           p_link_wait;
   logic                      p_link_ar;
+  logic                      p_link_install;
   logic                      p_ar_unique;
   logic                      p_ar_line;
   logic                      p_ar_once;
@@ -168,6 +231,40 @@ module lk_icache_fill_props
     assign p_alloc_free[b] = !alloc[b] || !held_r[b];
     assign p_progress[b]   = int'(wait_r[b]) <= FWD_BOUND;
 
+    // Install order, while the buffer waits
+    always_comb begin
+      sum_t passed;
+      sum_t fresh;
+      sum_t waited;
+      sum_t others;
+      sum_t late;
+      sum_t phase;
+      passed           = '0;
+      fresh            = '0;
+      waited           = sum_t'(wait_r[b]);
+      others           = sum_t'(others_r[b]);
+      late             = sum_t'(late_beats_r[b]);
+      phase            = sum_t'(phase_r[b]);
+      p_wait_passed[b] = !passed_r[b][b];
+      for (int c = 0; c < BUFS; c++) begin
+        if (passed_r[b][c]) begin
+          passed = passed + 1'b1;
+          fresh  = fresh + fill_beats(state_r[c], beat_r[c]);
+          if (waited < earliest_wait(state_r[c]) + phase) p_wait_passed[b] = 1'b0;
+        end
+      end
+      p_wait_cadence[b] = waited == (others << 1) + sum_t'(o_fwd.valid) + phase;
+      p_wait_beats[b] = (passed <= others) && (((others - passed) << 2) + fresh <= late) &&
+          ((late == '0) || (late + sum_t'(4) + phase <= waited));
+      p_wait_others[b] = int'(others) * 2 + 2 <= FWD_BOUND;
+      if (wait_r[b] == '0) begin
+        p_wait_cadence[b] = 1'b1;
+        p_wait_passed[b]  = 1'b1;
+        p_wait_beats[b]   = 1'b1;
+        p_wait_others[b]  = 1'b1;
+      end
+    end
+
     // The shadow and the buffer's own registers tell the same story
     always_comb begin
       case (state_r[b])
@@ -190,6 +287,8 @@ module lk_icache_fill_props
 
   assign p_link_ar = (ar_wait_r == ar_lock_r) &&
       (!ar_lock_r || ((state_r[ar_lock_id_r] == ST_ADDR) && (o_axi_ar.id == ar_lock_id_r)));
+
+  assign p_link_install = !i0_valid_r || (state_r[i0_id_r] == ST_INST);
 
   assign p_ar_unique = !o_axi_arvalid || !ar_out_r[o_axi_ar.id];
   assign p_ar_line = !o_axi_arvalid ||
@@ -219,6 +318,13 @@ module lk_icache_fill_props
   // Proof: the neighbour rules are assumptions
   localparam int LINE_BITS = 4;
 
+  // The progress proof runs once per buffer, because all eight at once are far slower
+`ifdef FILL_PROGRESS_BUF
+  localparam logic [BUFS-1:0] PROGRESS_BUFS = BUFS'(1) << `FILL_PROGRESS_BUF;
+`else
+  localparam logic [BUFS-1:0] PROGRESS_BUFS = '1;
+`endif
+
   logic init_r = 1'b1;
   always @(posedge i_clk) init_r <= 1'b0;
 
@@ -242,12 +348,17 @@ module lk_icache_fill_props
       a_held_live : assert (&p_held_live);
       a_held_line : assert (&p_held_line);
       a_alloc_free : assert (&p_alloc_free);
-      a_progress : assert (&p_progress);
+      a_progress : assert (&(p_progress | ~PROGRESS_BUFS));
+      a_wait_cadence : assert (&(p_wait_cadence | ~PROGRESS_BUFS));
+      a_wait_passed : assert (&(p_wait_passed | ~PROGRESS_BUFS));
+      a_wait_beats : assert (&(p_wait_beats | ~PROGRESS_BUFS));
+      a_wait_others : assert (&(p_wait_others | ~PROGRESS_BUFS));
       a_link_state : assert (&p_link_state);
       a_link_beats : assert (&p_link_beats);
       a_link_drop : assert (&p_link_drop);
       a_link_wait : assert (&p_link_wait);
       a_link_ar : assert (p_link_ar);
+      a_link_install : assert (p_link_install);
       a_ar_unique : assert (p_ar_unique);
       a_ar_line : assert (p_ar_line);
       a_ar_once : assert (p_ar_once);
@@ -293,6 +404,26 @@ module lk_icache_fill_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_progress)
   else $error("fill props: buffer not handed over %0d cycles after its last beat", FWD_BOUND);
 
+  a_wait_cadence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_cadence)
+  else $error("fill props: a waiting buffer missed its turn (%b)", $sampled(p_wait_cadence));
+
+  a_wait_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_passed)
+  else
+    $error(
+        "fill props: a buffer refilled too soon after going first (%b)", $sampled(p_wait_passed)
+    );
+
+  a_wait_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_beats)
+  else
+    $error("fill props: more buffers went first than R beats allow (%b)", $sampled(p_wait_beats));
+
+  a_wait_others :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_others)
+  else $error("fill props: too many buffers went first (%b)", $sampled(p_wait_others));
+
   a_link_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_state)
   else $error("fill props: buffer state differs from its shadow");
@@ -312,6 +443,10 @@ module lk_icache_fill_props
   a_link_ar :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_ar)
   else $error("fill props: AR hold register differs from the AR seen");
+
+  a_link_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_install)
+  else $error("fill props: buffer %0d handed over outside INST", i0_id_r);
 
   a_ar_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_unique)
