@@ -308,7 +308,7 @@ module lk_ftq_props
 
   for (genvar e = 0; e < N; e++) begin : g_link
     assign p_link_entry[e] = (written_r[e][1] == pair_r[e]) &&
-        ((eptr_t'(entry_t'(e - head[W-1:0])) >= occ) || written_r[e][0]);
+        ((eptr_t'(entry_t'(entry_t'(e) - head[W-1:0])) >= occ) || written_r[e][0]);
   end
 
   // Predictor and back-end rules. P2 writes the restart block alone because fetch took it alone.
