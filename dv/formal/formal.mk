@@ -24,7 +24,7 @@ formal:
 	  result=$(FORMAL_OUT)/results/$$proof; \
 	  if [ ! -s $$result ]; then echo "formal: $$proof FAIL no result"; failed=1; continue; fi; \
 	  cat $$result; \
-	  grep -q '^formal: [a-z_]* PASS ' $$result || failed=1; \
+	  grep -q '^formal: [a-z0-9_]* PASS ' $$result || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
 	echo "formal: every proof passed"
