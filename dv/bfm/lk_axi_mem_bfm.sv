@@ -54,6 +54,8 @@ module lk_axi_mem_bfm
 
   burst_t                 bursts          [IDS];
   int                     latency;
+  int                     ar_stall_pct;
+  int                     r_gap_pct;
   longint unsigned        cycle;
   logic            [31:0] rng_state;
   int                     locked_id;
@@ -146,9 +148,13 @@ module lk_axi_mem_bfm
     int start;
     longint unsigned addr;
 
-    latency   = L2_LAT;
+    latency = L2_LAT;
+    ar_stall_pct = AR_STALL_PCT;
+    r_gap_pct = R_GAP_PCT;
     rng_state = SEED == 0 ? 32'h1 : 32'(SEED);
     void'($value$plusargs("L2_LAT=%d", latency));
+    void'($value$plusargs("AXI_AR_STALL=%d", ar_stall_pct));
+    void'($value$plusargs("AXI_R_GAP=%d", r_gap_pct));
     if ($value$plusargs("AXI_SEED=%d", start) && start != 0) rng_state = 32'(start);
     if (latency < 1) $fatal(1, "lk_axi_mem_bfm: L2_LAT must be at least 1");
 
@@ -214,7 +220,7 @@ module lk_axi_mem_bfm
         // next beat, held until rready
         if (!o_rvalid || i_rready) begin
           int id;
-          id = chance(R_GAP_PCT) ? NO_BEAT : pick_burst();
+          id = chance(r_gap_pct) ? NO_BEAT : pick_burst();
           if (id != NO_BEAT) begin
             if (current_id != NO_BEAT && id != current_id && bursts[current_id].valid && bursts[current_id].beat != 0)
               interleaved++;
@@ -226,7 +232,7 @@ module lk_axi_mem_bfm
           end
         end
 
-        o_arready <= !chance(AR_STALL_PCT);
+        o_arready <= !chance(ar_stall_pct);
       end
     end
   end

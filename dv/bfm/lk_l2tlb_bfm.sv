@@ -50,10 +50,12 @@ module lk_l2tlb_bfm
     l2tlb_resp_t     resp;
   } walk_slot_t;
 
-  walk_slot_t             walks       [IDS];
+  walk_slot_t             walks         [IDS];
   l2tlb_req_t             req_held;
   logic                   req_waiting;
   int                     latency;
+  int                     jitter;
+  int                     req_stall_pct;
   longint unsigned        cycle;
   logic            [31:0] rng_state;
 
@@ -223,7 +225,7 @@ module lk_l2tlb_bfm
     id = int'(req.id);
     if (walks[id].valid) $error("lk_l2tlb_bfm: request ID %0d already outstanding", id);
     walks[id].valid = 1'b1;
-    walks[id].due = cycle + longint'(latency) - 1 + (JITTER > 0 ? longint'(next_random()) % (longint'(JITTER) + 1) : 64'd0);
+    walks[id].due = cycle + longint'(latency) - 1 + (jitter > 0 ? longint'(next_random()) % (longint'(jitter) + 1) : 64'd0);
     if (forced_fault.exists(longint'(req.vpn))) begin
       walks[id].resp = '0;
       walks[id].resp.fault = 1'b1;
@@ -268,9 +270,13 @@ module lk_l2tlb_bfm
   initial begin
     string path;
     int seed;
-    latency   = ITLB_LAT;
+    latency = ITLB_LAT;
+    jitter = JITTER;
+    req_stall_pct = REQ_STALL_PCT;
     rng_state = SEED == 0 ? 32'h1 : 32'(SEED);
     void'($value$plusargs("ITLB_LAT=%d", latency));
+    void'($value$plusargs("TLB_JITTER=%d", jitter));
+    void'($value$plusargs("TLB_REQ_STALL=%d", req_stall_pct));
     if ($value$plusargs("TLB_SEED=%d", seed) && seed != 0) rng_state = 32'(seed);
     if (latency < 1) $fatal(1, "lk_l2tlb_bfm: ITLB_LAT must be at least 1");
     path = IMAGE;
@@ -341,7 +347,7 @@ module lk_l2tlb_bfm
           o_resp_valid <= 1'b0;
         end
 
-        o_req_ready <= !chance(REQ_STALL_PCT);
+        o_req_ready <= !chance(req_stall_pct);
       end
     end
   end
