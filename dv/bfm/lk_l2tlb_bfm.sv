@@ -83,6 +83,7 @@ module lk_l2tlb_bfm
   named_t     named             [IDS];
   held_leaf_t held_leaf;
   bit         sfence_seen;
+  bit         req_dropped;
   bit         satp_seen;
   int         rule_requests;
   int         rule_beside_named;
@@ -141,6 +142,7 @@ module lk_l2tlb_bfm
     foreach (named[i]) named[i].valid = 1'b0;
     sfence_seen = 1'b0;
     satp_seen   = 1'b0;
+    req_dropped = 1'b0;
   endfunction
 
   // Only the newest leaf is known to be held: any other fill may have replaced it. A leaf that
@@ -315,6 +317,10 @@ module lk_l2tlb_bfm
         // satp writes of this cycle. A request is judged in the cycle it is raised.
         if (PAGE_RULE) begin
           if (o_resp_valid) rule_response(o_resp);
+          // The miss behind a request on the port was taken a cycle earlier, so an sfence.vma
+          // in the cycle the request is raised or while it waits drops it as well
+          if (i_req_valid && !req_waiting) req_dropped = 1'b0;
+          if (sfence_seen && i_req_valid) req_dropped = 1'b1;
           if (sfence_seen) begin
             foreach (named[i]) named[i].dropped = 1'b1;
             held_leaf.valid = 1'b0;
@@ -326,7 +332,7 @@ module lk_l2tlb_bfm
           if (i_req_valid && o_req_ready) begin
             named[int'(i_req.id)] = '{
                 valid: 1'b1,
-                dropped: 1'b0,
+                dropped: req_dropped,
                 vpn: i_req.vpn,
                 asid: i_req.asid
             };
