@@ -88,6 +88,9 @@ module lk_parity_inject
   // Cache contents as the ports show them: lines installed per set since the last fence.i
   fill_t fills[IDS];
   bit fill_busy[IDS];
+  bit ar_waiting;
+  bit ar_backlog;
+  int ar_fences;
   longint installed_at[pline_t];
   int set_lines[int][pline_t];
   install_check_t checks_due[$];
@@ -464,6 +467,8 @@ module lk_parity_inject
   task automatic reset_state();
     forget_all();
     foreach (fill_busy[id]) fill_busy[id] = 0;
+    ar_waiting = 0;
+    ar_backlog = 0;
     fences = 0;
     priv = PRIV_M;
     satp_mode = 4'd0;
@@ -573,10 +578,16 @@ module lk_parity_inject
           end
         end
       end
+      // A fill belongs to the fence.i epoch of its AR. ARs that queue up behind one that was
+      // raised before a fence.i may come from misses taken before it, in any order, so they
+      // count as older until the AR channel goes idle.
+      if (!i_arvalid) ar_backlog = 0;
+      if (i_arvalid && !ar_waiting) ar_fences = ar_backlog ? fences - 1 : fences;
+      ar_waiting = i_arvalid && !i_arready;
       if (i_arvalid && i_arready) begin
         pline_t line;
         line = i_ar.addr[PADDR_W-1:LINE_OFF_W];
-        fills[int'(i_ar.id)] = '{line: line, fences: fences, bad: 0, beat: 0, data: '0};
+        fills[int'(i_ar.id)] = '{line: line, fences: ar_fences, bad: 0, beat: 0, data: '0};
         fill_busy[int'(i_ar.id)] = 1;
         forget_checks(line);
         if (state == INJ_WAIT && line == inj_line) begin
@@ -633,6 +644,7 @@ module lk_parity_inject
         if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE);
         if (fence_now) begin
           fences++;
+          ar_backlog = i_arvalid;
           set_lines.delete();
           orphans = 0;
           // A flip read in the fence.i cycle still owes its event in the next cycle
