@@ -43,7 +43,8 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  +SEED=$(SEED) +AXI_SEED=$(SEED) +TLB_SEED=$(SEED) +STALL=$(STALL) +RESOLVE=$(RESOLVE) \
 	  +ITLB_LAT=$(ITLB_LAT) +L2_LAT=$(L2_LAT) +IRQ_EVERY=$(IRQ_EVERY) \
 	  $(if $(TB_IRQ_HANDLER),+IRQ_HANDLER=$(TB_IRQ_HANDLER)) \
-	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(RUN_ARGS) > $(TB_LOG) 2>&1; \
+	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(call CASE_FAULT_ARGS,$(TB_PROG)) $(RUN_ARGS) \
+	  > $(TB_LOG) 2>&1; \
 	  status=$$?; \
 	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|reset)' $(TB_LOG); \
 	  if [ $$status -ne 0 ]; then \

@@ -78,9 +78,12 @@ $(BUILD)/sw/bare_high_alias.elf: $(CASE_DIR)/bare_high.S $(SW_COMMON) sw/lib.h s
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DHIGH_TARGET=0x$(CASE_FAULT_PC_bare_high_alias) -o $@ \
 	  $(SW_COMMON) $< -lgcc
 
-CASE_FAULT_RUN = $(MAKE) --no-print-directory run RUN_NAME=$(1) PROG=$(CASE_DIR)/$(2).S SEED=$(3) \
-  $(4) RUN_ARGS="+FAULT_PC=$(CASE_FAULT_PC_$(2)) +FAULT_CAUSE=$(CASE_FAULT_CAUSE_$(2)) \
-  +FAULT_UPPER=$(CASE_FAULT_UPPER_$(2)) +FAULT_QUIET=$(CASE_FAULT_QUIET)"
+# make run adds the expected fault of these programs itself
+CASE_FAULT_ARGS = $(if $(filter $(1),$(CASE_FAULTS)),+FAULT_PC=$(CASE_FAULT_PC_$(1)) \
+  +FAULT_CAUSE=$(CASE_FAULT_CAUSE_$(1)) +FAULT_UPPER=$(CASE_FAULT_UPPER_$(1)) \
+  +FAULT_QUIET=$(CASE_FAULT_QUIET))
+
+CASE_FAULT_RUN = $(MAKE) --no-print-directory run RUN_NAME=$(1) PROG=$(CASE_DIR)/$(2).S SEED=$(3) $(4)
 
 # Patched code must show up as P lines, or the patch never reached the golden path
 CASE_PATCHED = $(SW_GOLDEN) check $(BUILD)/golden/$(1).trace --patch
