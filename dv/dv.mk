@@ -31,7 +31,7 @@ $(BUILD)/sw/%.elf: dv/tests/cases/%.S $(SW_COMMON) sw/lib.h sw/link.ld
 
 .PRECIOUS: $(BUILD)/sw/%.elf
 
-.PHONY: run rates top-tests
+.PHONY: run rates top-tests soak
 
 run: TOP = $(TB_TOP)
 run: FILELIST = $(TB_LIST)
@@ -64,6 +64,16 @@ rates:
 	  echo "$$kernel $$?" ; \
 	done > $(TB_OUT)/rates_status.txt
 	@python3 dv/tb/rates.py $(TB_OUT) $(TB_OUT)/rates_status.txt
+
+# Random seeds and settings over every kernel and directed program, SOAK_JOBS runs at a time.
+# Images and traces are made first, so that no two runs make the same one.
+SOAK_RUNS ?= 40
+SOAK_SEED ?= 1
+SOAK_JOBS ?= 2
+SOAK_PROGS := $(SW_KERNELS) $(CASES) sv39_top_straddle bare_high_alias
+
+soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
+	python3 dv/tb/soak.py --build $(BUILD) --runs $(SOAK_RUNS) --seed $(SOAK_SEED) --jobs $(SOAK_JOBS)
 
 # Short fixed-seed runs for CI, each called as make run-NAME
 TOP_TESTS := \
