@@ -35,6 +35,7 @@ module lk_meet_mon
     input  p2_correct_t                   i_correct,
     input  sel_write_t                    i_sel_write,
     input  sel_write_t                    i_sel_upd,
+    input  l0_write_t                     i_l0_write,
     input  logic                          i_ftq_stall,
     input  int_redirect_t                 i_align_redirect,
     input  int_redirect_t                 i_dec_redirect,
@@ -92,7 +93,19 @@ module lk_meet_mon
       "misselect_same_start",
       "be_pos1",
       "sel_upd_hit",
-      "sel_upd_miss"
+      "sel_upd_miss",
+      "fills",
+      "overrides",
+      "fill_override",
+      "align_pos1",
+      "dec_pos1",
+      "irq_after_pos1",
+      "ar_stalled",
+      "r_interleaved",
+      "tlb_req_stalled",
+      "tlb_resp_reordered",
+      "dual_off_blocks",
+      "pred_off_blocks"
   };
 
   int unsigned count[string];
@@ -104,6 +117,8 @@ module lk_meet_mon
   bit refill_busy[IDS];
   pline_t refill_line[IDS];
   bit walk_busy[TLB_IDS];
+  longint walk_order[TLB_IDS];
+  int r_open_id;
   int fences;
   int installed_epoch[pline_t];
   longint tlb_seq;
@@ -120,6 +135,13 @@ module lk_meet_mon
   longint sel_upd_cycle[sel_key_t];
   bit misselect_last;
   bit restart_pending;
+
+  // fectl as written at the ports, live for every block looked up after the next redirect
+  bit dual_off;
+  bit pred_off;
+  bit dual_off_live;
+  bit pred_off_live;
+  bit blocks_since_reset;
 
   function automatic void bump(string name);
     if (!count.exists(name)) $fatal(1, "lk_meet_mon: unknown counter %s", name);
@@ -208,6 +230,8 @@ module lk_meet_mon
       if (i_align_redirect.valid) bump("be_align_meet");
       if (i_dec_redirect.valid) bump("be_dec_meet");
       if (i_redirect.ftq.pos) bump("be_pos1");
+      if (i_redirect.kind == RD_TRAP && i_redirect.after && i_redirect.ftq.pos)
+        bump("irq_after_pos1");
     end
     if (i_csr_valid && i_csr.addr == CSR_SATP && walk_out) bump("satp_walk");
     if (i_align_redirect.valid) bump("align_raised");
@@ -228,10 +252,25 @@ module lk_meet_mon
     end
     if (i_redirect_valid && i_redirect.kind == RD_FENCE_I) fences++;
 
-    if (i_tlb_resp_valid) walk_busy[i_tlb_resp.id] = 0;
+    // Slave backpressure, interleaved beats and responses out of request order
+    if (i_arvalid && !i_arready) bump("ar_stalled");
+    if (i_rvalid && i_rready) begin
+      if (r_open_id >= 0 && r_open_id != int'(i_r.id)) bump("r_interleaved");
+      r_open_id = i_r.last ? -1 : int'(i_r.id);
+    end
+    if (i_tlb_req_valid && !i_tlb_req_ready) bump("tlb_req_stalled");
+    if (i_tlb_resp_valid) begin
+      foreach (walk_busy[id]) begin
+        if (id != int'(i_tlb_resp.id) && walk_busy[id] &&
+            walk_order[id] < walk_order[int'(i_tlb_resp.id)])
+          bump("tlb_resp_reordered");
+      end
+      walk_busy[i_tlb_resp.id] = 0;
+    end
     if (i_tlb_req_valid && i_tlb_req_ready) begin
       walk_busy[i_tlb_req.id] = 1;
       tlb_seq++;
+      walk_order[i_tlb_req.id] = tlb_seq;
       tlb_req_order[i_tlb_req.vpn] = tlb_seq;
       tlb_first_use.delete(i_tlb_req.vpn);
     end
@@ -284,6 +323,38 @@ module lk_meet_mon
     end
     if (i_win_redirect.valid) restart_pending = 1;
 
+    // Predictor and dual-block bits of fectl. A write before the first block after reset,
+    // or a redirect after the write, makes them hold for every later block.
+    if (i_csr_valid && i_csr.addr == CSR_FECTL) begin
+      dual_off = i_csr.data[FECTL_DUAL_OFF];
+      pred_off = i_csr.data[FECTL_PRED_OFF];
+      dual_off_live = dual_off && !blocks_since_reset;
+      pred_off_live = pred_off && !blocks_since_reset;
+    end
+    if (i_win_redirect.valid) begin
+      dual_off_live = dual_off;
+      pred_off_live = pred_off;
+    end
+    if (!i_win_redirect.valid) begin
+      if (dual_off_live && i_p2_pred[1].valid)
+        error($sformatf(
+              "second block %h written after %h with the dual-block bit of fectl set",
+              i_p2_pred[1].start,
+              i_p2_pred[0].start
+              ));
+      for (int k = 0; k < 2; k++) begin
+        if (pred_off_live && i_p2_pred[k].valid && i_p2_pred[k].exit_valid)
+          error($sformatf(
+                "block %h predicted to exit at slot %0d with the predictor off",
+                i_p2_pred[k].start,
+                i_p2_pred[k].exit_slot
+                ));
+      end
+      if (dual_off_live && i_p2_pred[0].valid) bump("dual_off_blocks");
+      if (pred_off_live && i_p2_pred[0].valid) bump("pred_off_blocks");
+    end
+    if (i_p2_pred[0].valid) blocks_since_reset = 1;
+
     // Blocks written into the FTQ, position 0 then 1
     idx = i_wr_idx;
     if (i_p2_pred[0].valid) begin
@@ -311,6 +382,30 @@ module lk_meet_mon
                 ));
       end
     end
+
+    // The winning redirect drops the pair in P2, so nothing of it may be written
+    if (i_win_redirect.valid && (i_p2_pred[0].valid || i_p2_pred[1].valid || i_correct.valid ||
+                                 i_sel_write.valid || i_l0_write.valid))
+      error($sformatf(
+            "P2 wrote in the cycle a redirect won: blocks %b, correction %0d, select write %0d, L0 write %0d",
+            {
+              i_p2_pred[1].valid, i_p2_pred[0].valid
+            },
+            i_correct.valid,
+            i_sel_write.valid,
+            i_l0_write.valid
+            ));
+    if (i_win_redirect.valid && i_win_redirect.ftq.pos && i_win_redirect.src == SRC_ALIGN)
+      bump("align_pos1");
+    if (i_win_redirect.valid && i_win_redirect.ftq.pos && i_win_redirect.src == SRC_DEC)
+      bump("dec_pos1");
+
+    // P2 select writes that no misselect made are fills, also beside an override
+    if (i_sel_write.valid && !(i_correct.valid && i_correct.misselect)) begin
+      bump("fills");
+      if (i_correct.valid) bump("fill_override");
+    end
+    if (i_correct.valid && !i_correct.misselect) bump("overrides");
 
     // Redirects that align raised at an exit it found changed
     if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN) begin
@@ -366,8 +461,14 @@ module lk_meet_mon
     last_valid = 0;
     misselect_last = 0;
     restart_pending = 1;
+    dual_off = 0;
+    pred_off = 0;
+    dual_off_live = 0;
+    pred_off_live = 0;
+    blocks_since_reset = 0;
     fences = 0;
     tlb_seq = 0;
+    r_open_id = -1;
   endtask
 
   always @(posedge i_clk) begin

@@ -182,6 +182,7 @@ module tb_ifu;
       .i_correct       (u_dut.u_bp_sel.o_correct),
       .i_sel_write     (u_dut.u_bp_sel.o_sel_write),
       .i_sel_upd       (u_dut.u_hist.o_sel_upd),
+      .i_l0_write      (u_dut.u_btb.i_l0_write),
       .i_ftq_stall     (u_dut.u_ftq.o_stall),
       .i_align_redirect(u_dut.u_hist.i_align_redirect),
       .i_dec_redirect  (u_dut.u_hist.i_dec_redirect),
