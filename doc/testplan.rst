@@ -164,7 +164,8 @@ trace has been matched. The kernels are described with the golden path.
      - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
        followed by the FTQ stall in the next cycle
    * - ``top_pair_pos1``
-     - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect must name position 1
+     - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
+       and an interrupt with ``after`` set must each name position 1
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
        write from the update queue must be followed by a pair through that block without a
@@ -172,6 +173,17 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
        prediction goes, so only the history updates differ
+   * - ``top_tlb_reorder``
+     - ``sfence_walk.S`` with walks of 80 to 200 cycles and the L2 TLB request ready low 30% of
+       cycles. Walk responses must return out of request order, the request must wait, and an
+       sfence.vma must meet a walk in flight
+   * - ``top_axi_backpressure``
+     - ``irq_empty.S`` with ``arready`` low 60% of cycles and gaps in 40% of beat cycles, with
+       interrupts. An AR must wait and beats of two refills must interleave
+   * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
+     - fectl written in the first cycle after reset: L0 and dual-block off on ``loops``, and
+       every bit set on ``interp``. No second block and, with the predictor off, no predicted
+       exit may be written into the FTQ, and each run requires blocks written under those bits
    * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
        ``top_synonym``, ``top_straddle_itlb``, ``top_pmp_straddle``, ``top_redirect_meet``,
        ``top_redirect_meet_dec``
@@ -206,6 +218,15 @@ Invariants
        call's return address
      - ``lk_meet_mon`` on every pair written into the FTQ
      - Every ``top_*`` run
+   * - A redirect that wins drops the pair in P2: no block enters the FTQ, and P2 makes no
+       correction, select write or L0 write in that cycle
+     - ``lk_meet_mon`` in every cycle in which ``u_hist.o_redirect`` is valid
+     - Every ``top_*`` run
+   * - With the dual-block or predictor bit of fectl set, from the first redirect after the
+       write (or from reset when the write comes first), no second block and no predicted exit
+       is written
+     - ``lk_meet_mon`` on every FTQ write, from the fectl writes at the CSR port
+     - Every ``top_*`` run that writes fectl
    * - No line is held by two fill buffers
      - ``lk_ifu_mon`` fails an AR whose line is already outstanding under another ID
      - Every ``top_*`` run, and the ``icache_*`` cases through their AXI model
@@ -261,9 +282,21 @@ Corner cases
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
      - Covered
-   * - A back-end redirect naming position 1
-     - ``top_pair_pos1``
+   * - A back-end redirect, an align redirect and an interrupt with ``after`` set naming
+       position 1
+     - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``)
+     - Covered. A decode redirect naming position 1 (``dec_pos1``) is counted but no run
+       requires it
+   * - Walk responses out of request order and a waiting L2 TLB request
+     - ``top_tlb_reorder``
      - Covered
+   * - ``arready`` held low and beats of refills interleaved
+     - ``top_axi_backpressure``
+     - Covered
+   * - fectl bits set: predictor, L0 and dual-block off, prefetch off
+     - ``top_fectl_dual_off``, ``top_fectl_pred_off``, ``top_reset_first``
+     - Covered for writes in the first cycle after reset. A write in mid-run is not made, and
+       no run checks that the L0 or prefetch bit has an effect
    * - A replacement-selector write, then a pair through that block without a misselect
      - ``top_pair_sel_repl`` (``sel_upd_hit``)
      - Covered
@@ -377,14 +410,32 @@ of ``lk_hist``, because the observation points show only the redirect that won.
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
      - ``top_pair_two_exits``
+   * - ``align_pos1``, ``irq_after_pos1``
+     - Align redirects that win and name position 1, and back-end interrupts with ``after``
+       set naming position 1
+     - ``top_pair_pos1``
+   * - ``tlb_resp_reordered``, ``tlb_req_stalled``
+     - L2 TLB responses that come back while an older request of the other ID is still
+       outstanding, and cycles with a request waiting for ready
+     - ``top_tlb_reorder``
+   * - ``ar_stalled``, ``r_interleaved``
+     - Cycles with an AR waiting for ``arready``, and beats of one refill taken between two
+       beats of another
+     - ``top_axi_backpressure``
+   * - ``dual_off_blocks``, ``pred_off_blocks``
+     - Blocks written into the FTQ while the dual-block or predictor bit of fectl is in force
+     - ``top_fectl_dual_off`` (the first), ``top_fectl_pred_off`` (both)
    * - ``restart_alone``
      - First FTQ writes after a redirect or reset, each checked to hold one block
      - None, an invariant check
    * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
-       ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``
+       ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``, ``fills``,
+       ``overrides``, ``fill_override``, ``dec_pos1``
      - Pairs written into the FTQ, misselects, align and decode redirects raised, sfence.vma
        meeting an L2 TLB response, and a valid ``u_hist.o_p2``, a pair there, or a valid
-       ``u_bp_sel.o_correct`` in a cycle in which a redirect wins
+       ``u_bp_sel.o_correct`` in a cycle in which a redirect wins. P2 select writes without a
+       misselect (fills), overrides, a fill and an override in one cycle, and decode redirects
+       naming position 1
      - None, printed for information
 
 The parity runs print a second ``PARITY`` line for their kind of flip and fail unless the

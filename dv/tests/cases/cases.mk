@@ -7,7 +7,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
-  top_pair_sel_repl top_pair_two_exits
+  top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
+  top_fectl_pred_off
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -196,7 +197,7 @@ run-top_pair_misselect_full:
 
 run-top_pair_pos1:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
-	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+REQUIRE_BE_POS1"
+	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+REQUIRE_BE_POS1 +REQUIRE_ALIGN_POS1 +REQUIRE_IRQ_AFTER_POS1"
 
 run-top_pair_sel_repl:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_phase.S SEED=67 \
@@ -205,3 +206,26 @@ run-top_pair_sel_repl:
 run-top_pair_two_exits:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=68 \
 	  RUN_ARGS="+REQUIRE_MISSELECT_SAME_START"
+
+# Slave side of the ports: walks returning out of request order, with the request ready held
+# low, while sfence.vma and satp switches meet walks in flight
+run-top_tlb_reorder:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_walk.S SEED=73 \
+	  ITLB_LAT=80 RUN_ARGS="+TLB_JITTER=120 +TLB_REQ_STALL=30 +REQUIRE_TLB_RESP_REORDERED \
+	  +REQUIRE_TLB_REQ_STALLED +REQUIRE_SFENCE_WALK"
+
+# arready low 60% of cycles and gaps between beats, on cold lines under interrupts
+run-top_axi_backpressure:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/irq_empty.S SEED=54 \
+	  L2_LAT=40 IRQ_EVERY=40 RESOLVE=8 RUN_ARGS="+AXI_AR_STALL=60 +AXI_R_GAP=40 +REQUIRE_AR_STALLED \
+	  +REQUIRE_R_INTERLEAVED"
+
+# fectl written in the first cycle after reset: L0 and dual-block off, then everything off
+run-top_fectl_dual_off:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=81 \
+	  RUN_ARGS="+RESET_CSR_ADDR=7c0 +RESET_CSR_DATA=6 +REQUIRE_DUAL_OFF_BLOCKS"
+
+run-top_fectl_pred_off:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=82 STALL=10 \
+	  RUN_ARGS="+RESET_CSR_ADDR=7c0 +RESET_CSR_DATA=f +EXPECT_PRED_OFF +REQUIRE_PRED_OFF_BLOCKS \
+	  +REQUIRE_DUAL_OFF_BLOCKS"
