@@ -348,6 +348,17 @@ module lk_be_bfm
     done = 0;
   end
 
+  // Image and handler as at the start, for a reset in mid-traffic after code was patched
+  task automatic load_image();
+    foreach (mem[i]) mem[i] = '0;
+    if (image_path != "") $readmemh(image_path, mem);
+    if (handler_installed) begin
+      foreach (DEFAULT_HANDLER_WORDS[i])
+      write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
+    end
+    patch_out.delete();
+  endtask
+
   // Restart of the golden stream after every reset
   task automatic reset_state();
     exp_q.delete();

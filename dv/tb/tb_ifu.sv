@@ -216,7 +216,8 @@ module tb_ifu;
       .i_events        (events)
   );
 
-  // Reset, then an optional second reset in mid-traffic
+  // Reset, then an optional second reset in mid-traffic, with the images loaded again because
+  // the golden path starts over
   int reset_at;
   int reset_len;
   bit require_reset_outstanding;
@@ -254,20 +255,28 @@ module tb_ifu;
         $fatal(1, "no refill or walk outstanding at the mid-traffic reset");
       end
       rst_n <= 1'b0;
+      @(negedge clk);
+      u_be.load_image();
+      u_mem.load(u_be.image_path);
+      install_handler();
       repeat (reset_len) @(posedge clk);
       rst_n <= 1'b1;
     end
   end
 
-  // Handler words, code patches and satp writes reach the memory and L2 TLB models between edges
-  initial begin
-    @(negedge clk);
+  task automatic install_handler();
     if (u_be.handler_installed) begin
       foreach (u_be.DEFAULT_HANDLER_WORDS[i]) begin
         for (int b = 0; b < 4; b++)
         u_mem.write_byte(u_be.handler_addr + 64'(4 * i + b), u_be.DEFAULT_HANDLER_WORDS[i][8*b+:8]);
       end
     end
+  endtask
+
+  // Handler words, code patches and satp writes reach the memory and L2 TLB models between edges
+  initial begin
+    @(negedge clk);
+    install_handler();
     if ($value$plusargs("TLB_FAULT_VPN=%h", fault_vpn)) u_l2tlb.inject_fault(fault_vpn);
   end
 
