@@ -23,9 +23,10 @@ TB_IRQ_HANDLER = $(shell riscv64-unknown-elf-nm $(TB_ELF) 2>/dev/null | awk '$$3
 
 # Directed programs, built like the kernels
 CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
+CASE_HEADERS := $(wildcard dv/tests/cases/*.h)
 CASE_SYMBOL = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | awk '$$3 == "$(2)" {print $$1}')
 
-$(BUILD)/sw/%.elf: dv/tests/cases/%.S $(SW_COMMON) sw/lib.h sw/link.ld
+$(BUILD)/sw/%.elf: dv/tests/cases/%.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@ $(SW_COMMON) $< -lgcc
 

@@ -68,13 +68,13 @@ $(CASE_FAULTS:%=$(BUILD)/golden/%.trace): $(BUILD)/golden/%.trace: $(BUILD)/gold
 	@echo "$@: expected fault at $(CASE_FAULT_PC_$*), cause $(CASE_FAULT_CAUSE_$*)"
 
 # The page ends in the lower half of a 32-bit instruction, whose upper half is at 2^38
-$(BUILD)/sw/sv39_top_straddle.elf: $(CASE_DIR)/sv39_top.S $(SW_COMMON) sw/lib.h sw/link.ld
+$(BUILD)/sw/sv39_top_straddle.elf: $(CASE_DIR)/sv39_top.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSTRADDLE -o $@ $(SW_COMMON) $< -lgcc
 
 # The alias target keeps bits 38:0 equal to the RAM base, so a PC cut to 39 or 40 bits
 # would fetch real code instead of faulting
-$(BUILD)/sw/bare_high_alias.elf: $(CASE_DIR)/bare_high.S $(SW_COMMON) sw/lib.h sw/link.ld
+$(BUILD)/sw/bare_high_alias.elf: $(CASE_DIR)/bare_high.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DHIGH_TARGET=0x$(CASE_FAULT_PC_bare_high_alias) -o $@ \
 	  $(SW_COMMON) $< -lgcc

@@ -2,6 +2,8 @@
 // The page ends in the lower half of a 32-bit addi, so only its upper half is outside the
 // region and the addi must fault with an access fault on its second half.
 
+#include "case_sv39.h"
+
 #define REGION_END 0x80033000
 #define CODE_START 0x80032000
 #define GROUPS 255
@@ -28,12 +30,7 @@ main:
   csrw pmpcfg0, t0
   csrw satp, zero
 
-  li t0, CODE_START
-  csrw mepc, t0
-  li t0, 3 << 11
-  csrc mstatus, t0
-  li t0, 1 << 11
-  csrs mstatus, t0
+  mret_to_s CODE_START
   li s1, 0
   mret
 

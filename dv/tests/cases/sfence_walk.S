@@ -3,6 +3,8 @@
 // the old root before the write retires. That walk must never serve the code after the
 // sfence.vma, whether it answers before, with or after it.
 
+#include "case_sv39.h"
+
 #define ROUNDS 96
 #define RAM_BASE 0x80000000
 #define PT_BASE 0x80040000
@@ -16,22 +18,12 @@
 #define PAGE1_OLD_PA 0x80030000
 #define PAGE1_NEW_PA 0x80032000
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE_D 0x80
-#define PTE(pa, flags) ((((pa) >> 12) << 10) | (flags))
-#define LEAF_RX (PTE_V | PTE_R | PTE_X | PTE_A)
-
 #define ASID 5
-#define SATP(root) ((8 << 60) | (ASID << 44) | ((root) >> 12))
+#define SATP(root) SV39_SATP(ASID, root)
 
 #define PAGE0 0x40600000
 #define PAGE1 0x40601000
 #define LOOP_OFFSET 0xf00
-#define LK_SYS_EXIT 93
 
   .option norvc
   .option norelax
@@ -40,20 +32,9 @@
   .globl main
   .balign 4
 main:
-  // one NAPOT region over everything, then Sv39 on the old root and S-mode in page 0
-  li t0, -1
-  csrw pmpaddr0, t0
-  li t0, 0x1f
-  csrw pmpcfg0, t0
-  li t0, SATP(ROOT_OLD)
-  csrw satp, t0
-  sfence.vma zero, zero
-  li t0, PAGE0
-  csrw mepc, t0
-  li t0, 3 << 11
-  csrc mstatus, t0
-  li t0, 1 << 11
-  csrs mstatus, t0
+  // Sv39 on the old root, then S-mode in page 0
+  sv39_on SATP(ROOT_OLD)
+  mret_to_s PAGE0
   mret
 
   // Page 0: setup, then the switch loop at the end of the page

@@ -3,6 +3,8 @@
 // the second half only, while the first half's page is in use. sfence.vma empties the ITLB
 // before every round.
 
+#include "case_sv39.h"
+
 #define ROUNDS 3
 #define PAGES 8
 #define GROUPS 255
@@ -13,16 +15,8 @@
 #define CHAIN_PA 0x80200000
 #define CHAIN_VA 0x40000000
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE(pa, flags) ((((pa) >> 12) << 10) | (flags))
-#define LEAF_RX (PTE_V | PTE_R | PTE_X | PTE_A)
-
 #define ASID 9
-#define SATP ((8 << 60) | (ASID << 44) | (ROOT >> 12))
-#define LK_SYS_EXIT 93
+#define SATP SV39_SATP(ASID, ROOT)
 
   .option rvc
   .option norelax
@@ -31,19 +25,8 @@
   .globl main
   .balign 4
 main:
-  li t0, -1
-  csrw pmpaddr0, t0
-  li t0, 0x1f
-  csrw pmpcfg0, t0
-  li t0, SATP
-  csrw satp, t0
-  sfence.vma zero, zero
-  li t0, CHAIN_VA
-  csrw mepc, t0
-  li t0, 3 << 11
-  csrc mstatus, t0
-  li t0, 1 << 11
-  csrs mstatus, t0
+  sv39_on SATP
+  mret_to_s CHAIN_VA
   mret
 
   .section .vm_mega, "ax"

@@ -1,5 +1,7 @@
 // S-mode code in the last 4 KiB page of the lower half of Sv39 that runs off its end
 
+#include "case_sv39.h"
+
 #define PT_BASE 0x80040000
 #define ROOT PT_BASE
 #define MID (PT_BASE + 0x1000)
@@ -7,16 +9,8 @@
 #define CODE_PA 0x80032000
 #define RAM_BASE 0x80000000
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE_D 0x80
-#define PTE(pa, flags) ((((pa) >> 12) << 10) | (flags))
-
 #define ASID 3
-#define SATP ((8 << 60) | (ASID << 44) | (ROOT >> 12))
+#define SATP SV39_SATP(ASID, ROOT)
 
 #define TOP_PAGE 0x3ffffff000
 #define PAGE_END 0x4000000000
@@ -45,22 +39,10 @@ main:
   la t0, case_fault_trap
   csrw mtvec, t0
 
-  // one NAPOT region over everything, then Sv39
-  li t0, -1
-  csrw pmpaddr0, t0
-  li t0, 0x1f
-  csrw pmpcfg0, t0
-  li t0, SATP
-  csrw satp, t0
-  sfence.vma zero, zero
+  sv39_on SATP
 
   // S-mode at the start of the top page
-  li t0, TOP_PAGE
-  csrw mepc, t0
-  li t0, 3 << 11
-  csrc mstatus, t0
-  li t0, 1 << 11
-  csrs mstatus, t0
+  mret_to_s TOP_PAGE
   li s1, 0
   mret
 

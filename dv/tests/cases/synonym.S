@@ -3,6 +3,8 @@
 // indexing other cache sets (synonyms) and four the same set. fence.i makes every round cold
 // while the predictor, which has learned the jumps, runs ahead into the misses.
 
+#include "case_sv39.h"
+
 #define ROUNDS 60
 #define CHUNKS 64
 #define PAGES 8
@@ -12,18 +14,10 @@
 #define LEAF (PT_BASE + 0x2000)
 #define CODE_PA 0x80031000
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE(pa, flags) ((((pa) >> 12) << 10) | (flags))
-#define LEAF_RX (PTE_V | PTE_R | PTE_X | PTE_A)
-
 #define ASID 7
-#define SATP ((8 << 60) | (ASID << 44) | (ROOT >> 12))
+#define SATP SV39_SATP(ASID, ROOT)
 
 #define PAGE0 0x40600000
-#define LK_SYS_EXIT 93
 
   .option norvc
   .option norelax
@@ -32,19 +26,8 @@
   .globl main
   .balign 4
 main:
-  li t0, -1
-  csrw pmpaddr0, t0
-  li t0, 0x1f
-  csrw pmpcfg0, t0
-  li t0, SATP
-  csrw satp, t0
-  sfence.vma zero, zero
-  li t0, PAGE0
-  csrw mepc, t0
-  li t0, 3 << 11
-  csrc mstatus, t0
-  li t0, 1 << 11
-  csrs mstatus, t0
+  sv39_on SATP
+  mret_to_s PAGE0
   mret
 
   .section .vm_page0, "ax"
