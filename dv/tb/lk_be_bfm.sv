@@ -98,6 +98,10 @@ module lk_be_bfm
   bit expect_pred_off;
   int retire_hold;
   int retire_hold_every;
+  bit sfence_rs1_known;
+  bit sfence_rs2_known;
+  logic [XLEN-1:0] sfence_rs1;
+  logic [XLEN-1:0] sfence_rs2;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -297,6 +301,9 @@ module lk_be_bfm
     retire_hold_every = 0;
     void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));
     void'($value$plusargs("RETIRE_HOLD_EVERY=%d", retire_hold_every));
+    // A program whose every sfence.vma register operand holds one known value names it here
+    sfence_rs1_known = $value$plusargs("SFENCE_RS1=%h", sfence_rs1);
+    sfence_rs2_known = $value$plusargs("SFENCE_RS2=%h", sfence_rs2);
     if (resolve < 1) resolve = 1;
     rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
 
@@ -652,9 +659,23 @@ module lk_be_bfm
         ACT_XRET: rd.kind = RD_TRAP_RET;
         ACT_FENCE_I: rd.kind = RD_FENCE_I;
         default: begin
-          // Register operands other than x0 are unknown here, so flush everything instead
+          // Register operands other than x0 are unknown here unless the run names their
+          // values, so flush everything instead
           rd.kind = RD_SFENCE;
-          if (e.enc[19:15] != 5'd0 || e.enc[24:20] != 5'd0) sfence_widened++;
+          if (e.enc[19:15] != 5'd0 && sfence_rs1_known) begin
+            rd.sfence.addr_valid = 1'b1;
+            rd.sfence.addr = sfence_rs1;
+          end
+          if (e.enc[24:20] != 5'd0 && sfence_rs2_known) begin
+            rd.sfence.asid_valid = 1'b1;
+            rd.sfence.asid = ASID_W'(sfence_rs2);
+          end
+          if ((e.enc[19:15] != 5'd0 && !sfence_rs1_known) ||
+              (e.enc[24:20] != 5'd0 && !sfence_rs2_known))
+            rd.sfence = '0;
+          if (e.enc[19:15] != 5'd0 || e.enc[24:20] != 5'd0) begin
+            if (rd.sfence == '0) sfence_widened++;
+          end
         end
       endcase
       pend.valid = 1;

@@ -105,7 +105,10 @@ module lk_meet_mon
       "tlb_req_stalled",
       "tlb_resp_reordered",
       "dual_off_blocks",
-      "pred_off_blocks"
+      "pred_off_blocks",
+      "sfence_by_va",
+      "sfence_by_asid",
+      "sfence_by_both"
   };
 
   int unsigned count[string];
@@ -220,6 +223,16 @@ module lk_meet_mon
         bump("fence_rlast_behind");
       if (i_redirect.kind == RD_SFENCE && walk_out) bump("sfence_walk");
       if (i_redirect.kind == RD_SFENCE && i_tlb_resp_valid) bump("sfence_resp");
+      if (i_redirect.kind == RD_SFENCE) begin
+        case ({
+          i_redirect.sfence.addr_valid, i_redirect.sfence.asid_valid
+        })
+          2'b10:   bump("sfence_by_va");
+          2'b01:   bump("sfence_by_asid");
+          2'b11:   bump("sfence_by_both");
+          default: ;
+        endcase
+      end
       if (last_beat && last_line == target) bump("rlast_target");
       foreach (refill_busy[id]) begin
         if (refill_busy[id] && refill_line[id] == target) begin
