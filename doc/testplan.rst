@@ -180,6 +180,12 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_axi_backpressure``
      - ``irq_empty.S`` with ``arready`` low 60% of cycles and gaps in 40% of beat cycles, with
        interrupts. An AR must wait and beats of two refills must interleave
+   * - ``top_sfence_ops``
+     - ``sfence_ops.S``: satp switched between two roots of one ASID that map page 1 to
+       different code, each switch followed by an sfence.vma naming page 1 by address, by ASID
+       or by both. The run tells the back end the operand values, so the redirects carry them.
+       An ITLB entry of page 1 kept past its sfence.vma fetches the other root's code, which
+       the golden path catches. Each kind of sfence.vma is required
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -287,6 +293,10 @@ Corner cases
      - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``)
      - Covered. A decode redirect naming position 1 (``dec_pos1``) is counted but no run
        requires it
+   * - sfence.vma by address, by ASID and by both at the top level
+     - ``top_sfence_ops`` (``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``)
+     - Covered. Other runs send register operands as a flush of everything. That an entry the
+       sfence.vma does not name survives is not checked, because it only costs a walk
    * - Walk responses out of request order and a waiting L2 TLB request
      - ``top_tlb_reorder``
      - Covered
@@ -422,6 +432,9 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - Cycles with an AR waiting for ``arready``, and beats of one refill taken between two
        beats of another
      - ``top_axi_backpressure``
+   * - ``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``
+     - sfence.vma redirects carrying an address, an ASID or both
+     - ``top_sfence_ops``
    * - ``dual_off_blocks``, ``pred_off_blocks``
      - Blocks written into the FTQ while the dual-block or predictor bit of fectl is in force
      - ``top_fectl_dual_off`` (the first), ``top_fectl_pred_off`` (both)

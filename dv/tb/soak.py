@@ -14,15 +14,17 @@ KERNELS = ("loops", "straight", "interp", "recurse", "ptrchase", "sort", "selfmo
 CASES = ("callret", "straddle", "straddle_itlb", "false_half", "two_exits", "jump_to_call",
          "irq_empty", "fence_stale", "sfence_walk", "rlast_squash", "synonym", "redirect_meet",
          "redirect_meet_dec", "pair_callret", "pair_bank", "pair_mix", "sel_phase", "multi_hit",
-         "parity_fence")
+         "parity_fence", "sfence_ops")
 FAULT_CASES = ("sv39_top", "sv39_top_straddle", "bare_high", "bare_high_alias", "pmp_straddle")
 
 # Programs that turn on Sv39, so flips need +PARITY_SV39 to go on after the satp write
 SV39 = ("vm_sv39", "sv39_top", "sv39_top_straddle", "sfence_walk", "straddle_itlb",
-        "pmp_straddle", "synonym")
+        "pmp_straddle", "synonym", "sfence_ops")
 # Programs with fence.i or sfence.vma, for the late-fence setting
 FENCES = ("selfmod", "vm_sv39", "fence_stale", "sfence_walk", "parity_fence", "false_half",
-          "jump_to_call", "redirect_meet_dec", "synonym")
+          "jump_to_call", "redirect_meet_dec", "synonym", "sfence_ops")
+# Plusargs a program always needs
+PROGRAM_ARGS = {"sfence_ops": ["+SFENCE_RS1=40601000", "+SFENCE_RS2=5"]}
 
 RE_PASS = re.compile(r"^tb_ifu: PASS ")
 RE_PRED = re.compile(r"^tb_ifu: PRED (\d+) lookups compared with the reference model, (\d+) mismatched")
@@ -47,7 +49,7 @@ def draw(rng, index, programs):
         "L2_LAT": rng.choice((1, 3, 10, 20, 60, 150)),
         "IRQ_EVERY": 0,
     }
-    plusargs = []
+    plusargs = list(PROGRAM_ARGS.get(prog, []))
 
     # Interrupts after a delivered fault would be checked as instructions after it
     if not fault and rng.random() < 0.4:
