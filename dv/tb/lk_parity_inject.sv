@@ -89,6 +89,8 @@ module lk_parity_inject
   fill_t fills[IDS];
   bit fill_busy[IDS];
   bit ar_waiting;
+  bit tlb_req_waiting;
+  bit tlb_req_dropped;
   bit ar_backlog;
   int ar_fences;
   longint installed_at[pline_t];
@@ -225,6 +227,8 @@ module lk_parity_inject
   // No way can have been reused: at most four lines came into each set the line may sit in
   // since the last fence.i
   function automatic bit surely_cached(pline_t line);
+    // A line with a refill in flight was missed, so its old way may be invalid
+    foreach (fill_busy[id]) if (fill_busy[id] && fills[id].line == line) return 0;
     for (int index = 0; index < candidates(); index++) begin
       int set;
       set = candidate_set(line, index);
@@ -468,6 +472,8 @@ module lk_parity_inject
     forget_all();
     foreach (fill_busy[id]) fill_busy[id] = 0;
     ar_waiting = 0;
+    tlb_req_waiting = 0;
+    tlb_req_dropped = 0;
     ar_backlog = 0;
     fences = 0;
     priv = PRIV_M;
@@ -670,7 +676,11 @@ module lk_parity_inject
       end
       if (i_tlb_resp_valid && !(i_redirect_valid && i_redirect.kind == RD_SFENCE))
         tlb.response(i_tlb_resp);
-      if (i_tlb_req_valid && i_tlb_req_ready) tlb.request(i_tlb_req);
+      // A request raised with an sfence.vma, or waiting through one, is dropped too
+      if (i_tlb_req_valid && !tlb_req_waiting) tlb_req_dropped = 0;
+      if (i_tlb_req_valid && i_redirect_valid && i_redirect.kind == RD_SFENCE) tlb_req_dropped = 1;
+      if (i_tlb_req_valid && i_tlb_req_ready) tlb.request(i_tlb_req, tlb_req_dropped);
+      tlb_req_waiting = i_tlb_req_valid && !i_tlb_req_ready;
 
       // Pairs whose two blocks start in one bank, from different lines
       pair_fresh = 0;

@@ -324,6 +324,7 @@ package lk_tb_pkg;
 
   // Translations the L2 TLB port has answered, for the testbench to find the physical line of
   // a delivered virtual PC. Leaves are kept per ASID (global ones apart) until an sfence.vma.
+  // The ITLB drops the responses of requests that an sfence.vma met, so they are left out.
   class lk_tlb_shadow;
     typedef struct {
       logic [1:0]       level;
@@ -332,6 +333,7 @@ package lk_tb_pkg;
 
     logic [VPN_W-1:0] req_vpn[1<<L2TLB_ID_W];
     logic [ASID_W-1:0] req_asid[1<<L2TLB_ID_W];
+    bit req_dropped[1<<L2TLB_ID_W];
     leaf_t leaves[logic [ASID_W+VPN_W+1:0]];
     leaf_t global_leaves[logic [VPN_W+1:0]];
     logic [ASID_W-1:0] asid;
@@ -344,21 +346,23 @@ package lk_tb_pkg;
     function automatic void clear();
       leaves.delete();
       global_leaves.delete();
+      foreach (req_dropped[id]) req_dropped[id] = 1;
     endfunction
 
     function automatic logic [VPN_W-1:0] part(logic [VPN_W-1:0] vpn, int level);
       return vpn >> (9 * level);
     endfunction
 
-    function automatic void request(l2tlb_req_t req);
-      req_vpn[req.id]  = req.vpn;
+    function automatic void request(l2tlb_req_t req, bit dropped);
+      req_vpn[req.id] = req.vpn;
       req_asid[req.id] = req.asid;
+      req_dropped[req.id] = dropped;
     endfunction
 
     function automatic void response(l2tlb_resp_t resp);
       leaf_t leaf;
       logic [VPN_W-1:0] vpn;
-      if (resp.fault || resp.level > 2'd2) return;
+      if (resp.fault || resp.level > 2'd2 || req_dropped[resp.id]) return;
       leaf.level = resp.level;
       leaf.ppn = resp.ppn;
       vpn = part(req_vpn[resp.id], int'(resp.level));
