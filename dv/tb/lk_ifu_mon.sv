@@ -3,25 +3,9 @@
 module lk_ifu_mon
   import lk_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  uop_t        [DEC_WIDTH-1:0] i_uop,
-    input  logic        [DEC_WIDTH-1:0] i_uop_valid,
-    input  logic                        i_uop_ready,
-    input  logic                        i_redirect_valid,
-    input  logic                        i_arvalid,
-    input  logic                        i_arready,
-    input  axi_ar_t                     i_ar,
-    input  logic                        i_rvalid,
-    input  logic                        i_rready,
-    input  axi_r_t                      i_r,
-    input  logic                        i_tlb_req_valid,
-    input  logic                        i_tlb_req_ready,
-    input  l2tlb_req_t                  i_tlb_req,
-    input  logic                        i_tlb_resp_valid,
-    input  l2tlb_resp_t                 i_tlb_resp,
-    output logic                        o_refill_outstanding,
-    output logic                        o_tlb_outstanding
+           lk_ifu_ports.monitor ports,
+    output logic                o_refill_outstanding,
+    output logic                o_tlb_outstanding
 );
 
   localparam int IDS = 1 << AXI_ID_W;
@@ -63,23 +47,23 @@ module lk_ifu_mon
   task automatic check_ar();
     int id;
     int busy;
-    id = int'(i_ar.id);
-    if (i_ar.len != LINE_LEN || i_ar.size != BEAT_SIZE || i_ar.burst != BURST_INCR)
+    id = int'(ports.ar.id);
+    if (ports.ar.len != LINE_LEN || ports.ar.size != BEAT_SIZE || ports.ar.burst != BURST_INCR)
       $error(
           "lk_ifu_mon: AR len %0d size %0d burst %0d is not a line refill",
-          i_ar.len,
-          i_ar.size,
-          i_ar.burst
+          ports.ar.len,
+          ports.ar.size,
+          ports.ar.burst
       );
-    if (i_ar.addr[LINE_OFF_W-1:0] != '0)
-      $error("lk_ifu_mon: AR address %h not line aligned", i_ar.addr);
+    if (ports.ar.addr[LINE_OFF_W-1:0] != '0)
+      $error("lk_ifu_mon: AR address %h not line aligned", ports.ar.addr);
     if (refill_busy[id]) $error("lk_ifu_mon: AR ID %0d reused while its refill is outstanding", id);
     foreach (refill_busy[i]) begin
-      if (refill_busy[i] && refill_line[i][AXI_ADDR_W-1:LINE_OFF_W] == i_ar.addr[AXI_ADDR_W-1:LINE_OFF_W])
-        $error("lk_ifu_mon: line %h held by fill IDs %0d and %0d", i_ar.addr, i, id);
+      if (refill_busy[i] && refill_line[i][AXI_ADDR_W-1:LINE_OFF_W] == ports.ar.addr[AXI_ADDR_W-1:LINE_OFF_W])
+        $error("lk_ifu_mon: line %h held by fill IDs %0d and %0d", ports.ar.addr, i, id);
     end
     refill_busy[id]  = 1;
-    refill_line[id]  = i_ar.addr;
+    refill_line[id]  = ports.ar.addr;
     refill_beats[id] = 0;
     refills++;
     busy = 0;
@@ -89,70 +73,70 @@ module lk_ifu_mon
 
   task automatic check_r();
     int id;
-    id = int'(i_r.id);
+    id = int'(ports.r.id);
     if (!refill_busy[id]) begin
       $error("lk_ifu_mon: R beat for ID %0d with no refill outstanding", id);
       return;
     end
     refill_beats[id]++;
-    if (i_r.last != (refill_beats[id] == AXI_BEATS))
-      $error("lk_ifu_mon: R ID %0d beat %0d has rlast %0d", id, refill_beats[id], i_r.last);
+    if (ports.r.last != (refill_beats[id] == AXI_BEATS))
+      $error("lk_ifu_mon: R ID %0d beat %0d has rlast %0d", id, refill_beats[id], ports.r.last);
     if (refill_beats[id] == AXI_BEATS) refill_busy[id] = 0;
   endtask
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
+  always @(posedge ports.clk) begin
+    if (!ports.rst_n) begin
       // Outputs are judged once reset has been seen at one edge already
       if (was_reset) begin
-        if (i_arvalid) $error("lk_ifu_mon: arvalid during reset");
-        if (i_rready) $error("lk_ifu_mon: rready during reset");
-        if (i_tlb_req_valid) $error("lk_ifu_mon: L2 TLB request during reset");
-        if (|i_uop_valid) $error("lk_ifu_mon: micro-op valid during reset");
+        if (ports.arvalid) $error("lk_ifu_mon: arvalid during reset");
+        if (ports.rready) $error("lk_ifu_mon: rready during reset");
+        if (ports.tlb_req_valid) $error("lk_ifu_mon: L2 TLB request during reset");
+        if (|ports.uop_valid) $error("lk_ifu_mon: micro-op valid during reset");
       end
       was_reset = 1;
       foreach (refill_busy[i]) refill_busy[i] = 0;
       foreach (walk_busy[i]) walk_busy[i] = 0;
       held = 0;
     end else begin
-      if (i_arvalid && i_arready) check_ar();
-      if (i_rvalid && i_rready) check_r();
+      if (ports.arvalid && ports.arready) check_ar();
+      if (ports.rvalid && ports.rready) check_r();
 
-      if (i_tlb_req_valid && i_tlb_req_ready) begin
+      if (ports.tlb_req_valid && ports.tlb_req_ready) begin
         int busy;
-        if (walk_busy[i_tlb_req.id])
-          $error("lk_ifu_mon: L2 TLB ID %0d reused while outstanding", i_tlb_req.id);
-        walk_busy[i_tlb_req.id] = 1;
+        if (walk_busy[ports.tlb_req.id])
+          $error("lk_ifu_mon: L2 TLB ID %0d reused while outstanding", ports.tlb_req.id);
+        walk_busy[ports.tlb_req.id] = 1;
         walks++;
         busy = 0;
         foreach (walk_busy[i]) busy += int'(walk_busy[i]);
         if (busy > max_walks) max_walks = busy;
       end
-      if (i_tlb_resp_valid) begin
-        if (!walk_busy[i_tlb_resp.id])
-          $error("lk_ifu_mon: L2 TLB response for idle ID %0d", i_tlb_resp.id);
-        walk_busy[i_tlb_resp.id] = 0;
+      if (ports.tlb_resp_valid) begin
+        if (!walk_busy[ports.tlb_resp.id])
+          $error("lk_ifu_mon: L2 TLB response for idle ID %0d", ports.tlb_resp.id);
+        walk_busy[ports.tlb_resp.id] = 0;
       end
 
       // Lanes contiguous from lane 0
-      if ((i_uop_valid & (i_uop_valid + 1'b1)) != '0)
-        $error("lk_ifu_mon: micro-op lanes not contiguous: %b", i_uop_valid);
+      if ((ports.uop_valid & (ports.uop_valid + 1'b1)) != '0)
+        $error("lk_ifu_mon: micro-op lanes not contiguous: %b", ports.uop_valid);
 
       // Held bundle keeps every valid lane until it moves or a redirect flushes it
-      if (held && !i_redirect_valid) begin
+      if (held && !ports.redirect_valid) begin
         for (int lane = 0; lane < DEC_WIDTH; lane++) begin
-          if (held_valid[lane] && (!i_uop_valid[lane] || i_uop[lane] != held_uop[lane]))
+          if (held_valid[lane] && (!ports.uop_valid[lane] || ports.uop[lane] != held_uop[lane]))
             $error(
                 "lk_ifu_mon: lane %0d changed under backpressure (pc %h, now valid %0d pc %h)",
                 lane,
                 held_uop[lane].pc,
-                i_uop_valid[lane],
-                i_uop[lane].pc
+                ports.uop_valid[lane],
+                ports.uop[lane].pc
             );
         end
       end
-      held = |i_uop_valid && !i_uop_ready && !i_redirect_valid;
-      held_valid = i_uop_valid;
-      held_uop = i_uop;
+      held = |ports.uop_valid && !ports.uop_ready && !ports.redirect_valid;
+      held_valid = ports.uop_valid;
+      held_uop = ports.uop;
     end
   end
 

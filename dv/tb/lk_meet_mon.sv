@@ -7,39 +7,19 @@
 module lk_meet_mon
   import lk_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  uop_t          [DEC_WIDTH-1:0] i_uop,
-    input  logic          [DEC_WIDTH-1:0] i_uop_valid,
-    input  logic                          i_uop_ready,
-    input  logic                          i_redirect_valid,
-    input  be_redirect_t                  i_redirect,
-    input  logic                          i_csr_valid,
-    input  csr_write_t                    i_csr,
-    input  logic                          i_arvalid,
-    input  logic                          i_arready,
-    input  axi_ar_t                       i_ar,
-    input  logic                          i_rvalid,
-    input  logic                          i_rready,
-    input  axi_r_t                        i_r,
-    input  logic                          i_tlb_req_valid,
-    input  logic                          i_tlb_req_ready,
-    input  l2tlb_req_t                    i_tlb_req,
-    input  logic                          i_tlb_resp_valid,
-    input  l2tlb_resp_t                   i_tlb_resp,
-    input  events_t                       i_events,
-    input  pred_block_t   [          1:0] i_p2_pred,
-    input  ftq_idx_t                      i_wr_idx,
-    input  redirect_t                     i_win_redirect,
-    input  p0_lookup_t                    i_p2,
-    input  p2_correct_t                   i_correct,
-    input  sel_write_t                    i_sel_write,
-    input  sel_write_t                    i_sel_upd,
-    input  l0_write_t                     i_l0_write,
-    input  logic                          i_ftq_stall,
-    input  int_redirect_t                 i_align_redirect,
-    input  int_redirect_t                 i_dec_redirect,
-    output logic                          o_met
+           lk_ifu_ports.monitor       ports,
+    input  pred_block_t         [1:0] i_p2_pred,
+    input  ftq_idx_t                  i_wr_idx,
+    input  redirect_t                 i_win_redirect,
+    input  p0_lookup_t                i_p2,
+    input  p2_correct_t               i_correct,
+    input  sel_write_t                i_sel_write,
+    input  sel_write_t                i_sel_upd,
+    input  l0_write_t                 i_l0_write,
+    input  logic                      i_ftq_stall,
+    input  int_redirect_t             i_align_redirect,
+    input  int_redirect_t             i_dec_redirect,
+    output logic                      o_met
 );
 
   localparam int IDS = 1 << AXI_ID_W;
@@ -174,7 +154,7 @@ module lk_meet_mon
   end
 
   function automatic bit accepted(int lane);
-    return i_uop_valid[lane] && i_uop_ready && !i_redirect_valid;
+    return ports.uop_valid[lane] && ports.uop_ready && !ports.redirect_valid;
   endfunction
 
   function automatic pline_t line_of(logic [XLEN-1:0] addr);
@@ -187,7 +167,7 @@ module lk_meet_mon
       uop_t u;
       logic [VPN_W-1:0] vpn;
       if (!accepted(lane)) continue;
-      u   = i_uop[lane];
+      u   = ports.uop[lane];
       vpn = u.pc[VADDR_W-1:PAGE_OFF_W];
       if (!tlb_first_use.exists(vpn) && tlb_req_order.exists(vpn)) tlb_first_use[vpn] = tlb_seq;
       if (u.exc.valid || u.rvc || u.slot != '0) continue;
@@ -212,20 +192,20 @@ module lk_meet_mon
     pline_t last_line;
     walk_out = 1'b0;
     foreach (walk_busy[id]) walk_out |= walk_busy[id];
-    last_beat = i_rvalid && i_rready && i_r.last && refill_busy[int'(i_r.id)];
-    last_line = refill_line[int'(i_r.id)];
+    last_beat = ports.rvalid && ports.rready && ports.r.last && refill_busy[int'(ports.r.id)];
+    last_line = refill_line[int'(ports.r.id)];
 
-    if (i_redirect_valid) begin
+    if (ports.redirect_valid) begin
       pline_t target;
-      target = line_of(i_redirect.target);
-      if (i_redirect.kind == RD_FENCE_I && last_beat && last_line >= target &&
+      target = line_of(ports.redirect.target);
+      if (ports.redirect.kind == RD_FENCE_I && last_beat && last_line >= target &&
           last_line <= target + pline_t'(BEHIND_LINES))
         bump("fence_rlast_behind");
-      if (i_redirect.kind == RD_SFENCE && walk_out) bump("sfence_walk");
-      if (i_redirect.kind == RD_SFENCE && i_tlb_resp_valid) bump("sfence_resp");
-      if (i_redirect.kind == RD_SFENCE) begin
+      if (ports.redirect.kind == RD_SFENCE && walk_out) bump("sfence_walk");
+      if (ports.redirect.kind == RD_SFENCE && ports.tlb_resp_valid) bump("sfence_resp");
+      if (ports.redirect.kind == RD_SFENCE) begin
         case ({
-          i_redirect.sfence.addr_valid, i_redirect.sfence.asid_valid
+          ports.redirect.sfence.addr_valid, ports.redirect.sfence.asid_valid
         })
           2'b10:   bump("sfence_by_va");
           2'b01:   bump("sfence_by_asid");
@@ -242,53 +222,53 @@ module lk_meet_mon
       end
       if (i_align_redirect.valid) bump("be_align_meet");
       if (i_dec_redirect.valid) bump("be_dec_meet");
-      if (i_redirect.ftq.pos) bump("be_pos1");
-      if (i_redirect.kind == RD_TRAP && i_redirect.after && i_redirect.ftq.pos)
+      if (ports.redirect.ftq.pos) bump("be_pos1");
+      if (ports.redirect.kind == RD_TRAP && ports.redirect.after && ports.redirect.ftq.pos)
         bump("irq_after_pos1");
     end
-    if (i_csr_valid && i_csr.addr == CSR_SATP && walk_out) bump("satp_walk");
+    if (ports.csr_valid && ports.csr.addr == CSR_SATP && walk_out) bump("satp_walk");
     if (i_align_redirect.valid) bump("align_raised");
     if (i_dec_redirect.valid) bump("dec_raised");
 
     // Refills, counted before the fence.i of this cycle drops them
     if (last_beat) begin
-      if (i_r.resp == 2'b00 && !(i_redirect_valid && i_redirect.kind == RD_FENCE_I))
+      if (ports.r.resp == 2'b00 && !(ports.redirect_valid && ports.redirect.kind == RD_FENCE_I))
         installed_epoch[last_line] = fences;
-      refill_busy[int'(i_r.id)] = 0;
+      refill_busy[int'(ports.r.id)] = 0;
     end
-    if (i_arvalid && i_arready) begin
+    if (ports.arvalid && ports.arready) begin
       pline_t line;
-      line = line_of(64'(i_ar.addr));
+      line = line_of(64'(ports.ar.addr));
       if (installed_epoch.exists(line) && installed_epoch[line] == fences) bump("refill_again");
-      refill_busy[int'(i_ar.id)] = 1;
-      refill_line[int'(i_ar.id)] = line;
+      refill_busy[int'(ports.ar.id)] = 1;
+      refill_line[int'(ports.ar.id)] = line;
     end
-    if (i_redirect_valid && i_redirect.kind == RD_FENCE_I) fences++;
+    if (ports.redirect_valid && ports.redirect.kind == RD_FENCE_I) fences++;
 
     // Slave backpressure, interleaved beats and responses out of request order
-    if (i_arvalid && !i_arready) bump("ar_stalled");
-    if (i_rvalid && i_rready) begin
-      if (r_open_id >= 0 && r_open_id != int'(i_r.id)) bump("r_interleaved");
-      r_open_id = i_r.last ? -1 : int'(i_r.id);
+    if (ports.arvalid && !ports.arready) bump("ar_stalled");
+    if (ports.rvalid && ports.rready) begin
+      if (r_open_id >= 0 && r_open_id != int'(ports.r.id)) bump("r_interleaved");
+      r_open_id = ports.r.last ? -1 : int'(ports.r.id);
     end
-    if (i_tlb_req_valid && !i_tlb_req_ready) bump("tlb_req_stalled");
-    if (i_tlb_resp_valid) begin
+    if (ports.tlb_req_valid && !ports.tlb_req_ready) bump("tlb_req_stalled");
+    if (ports.tlb_resp_valid) begin
       foreach (walk_busy[id]) begin
-        if (id != int'(i_tlb_resp.id) && walk_busy[id] &&
-            walk_order[id] < walk_order[int'(i_tlb_resp.id)])
+        if (id != int'(ports.tlb_resp.id) && walk_busy[id] &&
+            walk_order[id] < walk_order[int'(ports.tlb_resp.id)])
           bump("tlb_resp_reordered");
       end
-      walk_busy[i_tlb_resp.id] = 0;
+      walk_busy[ports.tlb_resp.id] = 0;
     end
-    if (i_tlb_req_valid && i_tlb_req_ready) begin
-      walk_busy[i_tlb_req.id] = 1;
+    if (ports.tlb_req_valid && ports.tlb_req_ready) begin
+      walk_busy[ports.tlb_req.id] = 1;
       tlb_seq++;
-      walk_order[i_tlb_req.id] = tlb_seq;
-      tlb_req_order[i_tlb_req.vpn] = tlb_seq;
-      tlb_first_use.delete(i_tlb_req.vpn);
+      walk_order[ports.tlb_req.id] = tlb_seq;
+      tlb_req_order[ports.tlb_req.vpn] = tlb_seq;
+      tlb_first_use.delete(ports.tlb_req.vpn);
     end
-    if ((i_redirect_valid && i_redirect.kind == RD_SFENCE) ||
-        (i_csr_valid && i_csr.addr == CSR_SATP)) begin
+    if ((ports.redirect_valid && ports.redirect.kind == RD_SFENCE) ||
+        (ports.csr_valid && ports.csr.addr == CSR_SATP)) begin
       tlb_req_order.delete();
       tlb_first_use.delete();
     end
@@ -338,9 +318,9 @@ module lk_meet_mon
 
     // Predictor and dual-block bits of fectl. A write before the first block after reset,
     // or a redirect after the write, makes them hold for every later block.
-    if (i_csr_valid && i_csr.addr == CSR_FECTL) begin
-      dual_off = i_csr.data[FECTL_DUAL_OFF];
-      pred_off = i_csr.data[FECTL_PRED_OFF];
+    if (ports.csr_valid && ports.csr.addr == CSR_FECTL) begin
+      dual_off = ports.csr.data[FECTL_DUAL_OFF];
+      pred_off = ports.csr.data[FECTL_PRED_OFF];
       dual_off_live = dual_off && !blocks_since_reset;
       pred_off_live = pred_off && !blocks_since_reset;
     end
@@ -441,7 +421,7 @@ module lk_meet_mon
     misselect = i_correct.valid && i_correct.misselect;
     if (misselect) begin
       bump("misselects");
-      if (i_redirect_valid) bump("misselect_be");
+      if (ports.redirect_valid) bump("misselect_be");
       if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN) bump("misselect_align");
       if (i_p2.valid && i_p2.blk_valid[1] && i_correct.start[0] == i_p2.start[1])
         bump("misselect_same_start");
@@ -484,9 +464,9 @@ module lk_meet_mon
     r_open_id = -1;
   endtask
 
-  always @(posedge i_clk) begin
+  always @(posedge ports.clk) begin
     cycle++;
-    if (!i_rst_n) reset_state();
+    if (!ports.rst_n) reset_state();
     else begin
       watch_uops();
       watch_ports();

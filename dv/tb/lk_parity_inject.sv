@@ -6,27 +6,8 @@ module lk_parity_inject
 #(
     parameter string ICACHE_PATH = "tb_ifu.u_dut.u_icache"
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_arvalid,
-    input logic                         i_arready,
-    input axi_ar_t                      i_ar,
-    input logic                         i_rvalid,
-    input logic                         i_rready,
-    input axi_r_t                       i_r,
-    input logic                         i_redirect_valid,
-    input be_redirect_t                 i_redirect,
-    input logic                         i_csr_valid,
-    input csr_write_t                   i_csr,
-    input uop_t         [DEC_WIDTH-1:0] i_uop,
-    input logic         [DEC_WIDTH-1:0] i_uop_valid,
-    input logic                         i_tlb_req_valid,
-    input logic                         i_tlb_req_ready,
-    input l2tlb_req_t                   i_tlb_req,
-    input logic                         i_tlb_resp_valid,
-    input l2tlb_resp_t                  i_tlb_resp,
-    input pred_block_t  [          1:0] i_p2_pred,
-    input events_t                      i_events
+          lk_ifu_ports.monitor       ports,
+    input pred_block_t         [1:0] i_p2_pred
 );
 
   localparam int IDS = 1 << AXI_ID_W;
@@ -542,17 +523,17 @@ module lk_parity_inject
   end
 
   // Port traffic of the cycle that just ended
-  always @(posedge i_clk) begin
+  always @(posedge ports.clk) begin
     cycle++;
-    if (!i_rst_n) begin
+    if (!ports.rst_n) begin
       reset_state();
     end else begin
       bit fence_now;
-      fence_now = i_redirect_valid && i_redirect.kind == RD_FENCE_I;
+      fence_now = ports.redirect_valid && ports.redirect.kind == RD_FENCE_I;
 
       // Parity events, ahead of a refill they start in the same cycle
       if (meet_step > 0) meet_step++;
-      if (i_events.parity) begin
+      if (ports.events.parity) begin
         events++;
         if (state == INJ_WAIT) begin
           state = INJ_DETECTED;
@@ -569,14 +550,14 @@ module lk_parity_inject
       end
 
       // Refills
-      if (i_rvalid && i_rready) begin
+      if (ports.rvalid && ports.rready) begin
         int id;
-        id = int'(i_r.id);
+        id = int'(ports.r.id);
         if (fill_busy[id]) begin
-          fills[id].data[128*fills[id].beat+:128] = i_r.data;
+          fills[id].data[128*fills[id].beat+:128] = ports.r.data;
           fills[id].beat++;
-          if (i_r.resp != 2'b00) fills[id].bad = 1;
-          if (i_r.last) begin
+          if (ports.r.resp != 2'b00) fills[id].bad = 1;
+          if (ports.r.last) begin
             if (!fills[id].bad && fills[id].fences == fences && !fence_now) begin
               install(fills[id].line, fills[id].data);
             end
@@ -587,14 +568,14 @@ module lk_parity_inject
       // A fill belongs to the fence.i epoch of its AR. ARs that queue up behind one that was
       // raised before a fence.i may come from misses taken before it, in any order, so they
       // count as older until the AR channel goes idle.
-      if (!i_arvalid) ar_backlog = 0;
-      if (i_arvalid && !ar_waiting) ar_fences = ar_backlog ? fences - 1 : fences;
-      ar_waiting = i_arvalid && !i_arready;
-      if (i_arvalid && i_arready) begin
+      if (!ports.arvalid) ar_backlog = 0;
+      if (ports.arvalid && !ar_waiting) ar_fences = ar_backlog ? fences - 1 : fences;
+      ar_waiting = ports.arvalid && !ports.arready;
+      if (ports.arvalid && ports.arready) begin
         pline_t line;
-        line = i_ar.addr[PADDR_W-1:LINE_OFF_W];
-        fills[int'(i_ar.id)] = '{line: line, fences: ar_fences, bad: 0, beat: 0, data: '0};
-        fill_busy[int'(i_ar.id)] = 1;
+        line = ports.ar.addr[PADDR_W-1:LINE_OFF_W];
+        fills[int'(ports.ar.id)] = '{line: line, fences: ar_fences, bad: 0, beat: 0, data: '0};
+        fill_busy[int'(ports.ar.id)] = 1;
         forget_checks(line);
         if (state == INJ_WAIT && line == inj_line) begin
           fail($sformatf(
@@ -620,18 +601,18 @@ module lk_parity_inject
       for (int lane = 0; lane < DEC_WIDTH; lane++) begin
         pline_t line;
         int set;
-        if (i_uop_valid[lane] && !i_uop[lane].exc.valid && !i_redirect_valid) begin
-          last_pc = i_uop[lane].pc;
+        if (ports.uop_valid[lane] && !ports.uop[lane].exc.valid && !ports.redirect_valid) begin
+          last_pc = ports.uop[lane].pc;
           last_pc_valid = 1;
           remember(last_pc);
           if (state != INJ_IDLE && redirect_since && locate_pc(
-                  i_uop[lane].pc, line, set
-              ) && line == inj_line && set == inj_set &&
-                  (inj_tag || state == INJ_DETECTED || int'(i_uop[lane].pc[5]) == inj_half)) begin
+                  ports.uop[lane].pc, line, set
+              ) && line == inj_line && set == inj_set && (inj_tag || state == INJ_DETECTED || int'(
+                                                          ports.uop[lane].pc[5]) == inj_half)) begin
             delivered_after++;
             fail($sformatf(
                  "pc %h delivered from line %h injected at cycle %0d, %s",
-                 i_uop[lane].pc,
+                 ports.uop[lane].pc,
                  {
                    inj_line, 6'd0
                  },
@@ -644,13 +625,13 @@ module lk_parity_inject
       end
 
       // Redirects, privilege and satp
-      if (i_redirect_valid) begin
-        priv = i_redirect.priv;
+      if (ports.redirect_valid) begin
+        priv = ports.redirect.priv;
         redirect_since = 1;
         if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE);
         if (fence_now) begin
           fences++;
-          ar_backlog = i_arvalid;
+          ar_backlog = ports.arvalid;
           set_lines.delete();
           orphans = 0;
           // A flip read in the fence.i cycle still owes its event in the next cycle
@@ -668,19 +649,20 @@ module lk_parity_inject
           state = INJ_IDLE;
         end
       end
-      if (i_redirect_valid && i_redirect.kind == RD_SFENCE) tlb.clear();
-      if (i_csr_valid && i_csr.addr == CSR_SATP) begin
-        satp_mode = i_csr.data[63:60];
+      if (ports.redirect_valid && ports.redirect.kind == RD_SFENCE) tlb.clear();
+      if (ports.csr_valid && ports.csr.addr == CSR_SATP) begin
+        satp_mode = ports.csr.data[63:60];
         if (satp_mode == 4'd8) sv39_seen = 1;
-        tlb.satp(i_csr.data);
+        tlb.satp(ports.csr.data);
       end
-      if (i_tlb_resp_valid && !(i_redirect_valid && i_redirect.kind == RD_SFENCE))
-        tlb.response(i_tlb_resp);
+      if (ports.tlb_resp_valid && !(ports.redirect_valid && ports.redirect.kind == RD_SFENCE))
+        tlb.response(ports.tlb_resp);
       // A request raised with an sfence.vma, or waiting through one, is dropped too
-      if (i_tlb_req_valid && !tlb_req_waiting) tlb_req_dropped = 0;
-      if (i_tlb_req_valid && i_redirect_valid && i_redirect.kind == RD_SFENCE) tlb_req_dropped = 1;
-      if (i_tlb_req_valid && i_tlb_req_ready) tlb.request(i_tlb_req, tlb_req_dropped);
-      tlb_req_waiting = i_tlb_req_valid && !i_tlb_req_ready;
+      if (ports.tlb_req_valid && !tlb_req_waiting) tlb_req_dropped = 0;
+      if (ports.tlb_req_valid && ports.redirect_valid && ports.redirect.kind == RD_SFENCE)
+        tlb_req_dropped = 1;
+      if (ports.tlb_req_valid && ports.tlb_req_ready) tlb.request(ports.tlb_req, tlb_req_dropped);
+      tlb_req_waiting = ports.tlb_req_valid && !ports.tlb_req_ready;
 
       // Pairs whose two blocks start in one bank, from different lines
       pair_fresh = 0;
@@ -696,8 +678,8 @@ module lk_parity_inject
   end
 
   // Array reads and flips happen between edges, away from the macros' own accesses
-  always @(negedge i_clk) begin
-    if (i_rst_n) begin
+  always @(negedge ports.clk) begin
+    if (ports.rst_n) begin
 
       // A flip whose line was not read for long is put back. If its way moved on it stays, may
       // still meet one event, and stops further flips until a fence.i.

@@ -402,3 +402,54 @@ package lk_tb_pkg;
   endclass
 
 endpackage
+
+// Top-level ports of lk_ifu as the monitors watch them, driven by tb_ifu
+interface lk_ifu_ports
+  import lk_pkg::*;
+();
+  logic                         clk;
+  logic                         rst_n;
+  uop_t         [DEC_WIDTH-1:0] uop;
+  logic         [DEC_WIDTH-1:0] uop_valid;
+  logic                         uop_ready;
+  logic                         redirect_valid;
+  be_redirect_t                 redirect;
+  logic                         csr_valid;
+  csr_write_t                   csr;
+  logic                         arvalid;
+  logic                         arready;
+  axi_ar_t                      ar;
+  logic                         rvalid;
+  logic                         rready;
+  axi_r_t                       r;
+  logic                         tlb_req_valid;
+  logic                         tlb_req_ready;
+  l2tlb_req_t                   tlb_req;
+  logic                         tlb_resp_valid;
+  l2tlb_resp_t                  tlb_resp;
+  events_t                      events;
+
+  modport monitor(
+      input clk,
+      input rst_n,
+      input uop,
+      input uop_valid,
+      input uop_ready,
+      input redirect_valid,
+      input redirect,
+      input csr_valid,
+      input csr,
+      input arvalid,
+      input arready,
+      input ar,
+      input rvalid,
+      input rready,
+      input r,
+      input tlb_req_valid,
+      input tlb_req_ready,
+      input tlb_req,
+      input tlb_resp_valid,
+      input tlb_resp,
+      input events
+  );
+endinterface

@@ -8,88 +8,66 @@ module tb_ifu;
   localparam int RESET_CYCLES = 8;
   localparam int RESET_WAIT_MAX = 400;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic         [     XLEN-1:0] boot_pc;
+  // Top-level ports, shared with the monitors
+  lk_ifu_ports ports ();
 
-  logic                         redirect_valid;
-  be_redirect_t                 redirect;
-  logic                         retire_valid;
-  ftq_idx_t                     retire_ftq;
-  logic                         csr_valid;
-  csr_write_t                   csr;
-  uop_t         [DEC_WIDTH-1:0] uop;
-  logic         [DEC_WIDTH-1:0] uop_valid;
-  logic                         uop_ready;
-
-  logic                         arvalid;
-  logic                         arready;
-  axi_ar_t                      ar;
-  logic                         rvalid;
-  logic                         rready;
-  axi_r_t                       r;
-
-  logic                         tlb_req_valid;
-  logic                         tlb_req_ready;
-  l2tlb_req_t                   tlb_req;
-  logic                         tlb_resp_valid;
-  l2tlb_resp_t                  tlb_resp;
-  events_t                      events;
-
-  logic                         refill_outstanding;
-  logic                         tlb_outstanding;
-  logic                         meet_ok;
+  logic     [XLEN-1:0] boot_pc;
+  logic                retire_valid;
+  ftq_idx_t            retire_ftq;
+  logic                refill_outstanding;
+  logic                tlb_outstanding;
+  logic                meet_ok;
 
   // Clock
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  initial ports.clk = 1'b0;
+  always #1 ports.clk = !ports.clk;
 
   lk_ifu u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
+      .i_clk             (ports.clk),
+      .i_rst_n           (ports.rst_n),
       .i_boot_pc         (boot_pc),
-      .i_redirect_valid  (redirect_valid),
-      .i_redirect        (redirect),
+      .i_redirect_valid  (ports.redirect_valid),
+      .i_redirect        (ports.redirect),
       .i_retire_valid    (retire_valid),
       .i_retire_ftq      (retire_ftq),
-      .i_csr_valid       (csr_valid),
-      .i_csr             (csr),
-      .o_uop             (uop),
-      .o_uop_valid       (uop_valid),
-      .i_uop_ready       (uop_ready),
-      .o_axi_arvalid     (arvalid),
-      .i_axi_arready     (arready),
-      .o_axi_arid        (ar.id),
-      .o_axi_araddr      (ar.addr),
-      .o_axi_arlen       (ar.len),
-      .o_axi_arsize      (ar.size),
-      .o_axi_arburst     (ar.burst),
-      .i_axi_rvalid      (rvalid),
-      .o_axi_rready      (rready),
-      .i_axi_rid         (r.id),
-      .i_axi_rdata       (r.data),
-      .i_axi_rresp       (r.resp),
-      .i_axi_rlast       (r.last),
-      .o_l2tlb_req_valid (tlb_req_valid),
-      .i_l2tlb_req_ready (tlb_req_ready),
-      .o_l2tlb_req       (tlb_req),
-      .i_l2tlb_resp_valid(tlb_resp_valid),
-      .i_l2tlb_resp      (tlb_resp),
-      .o_events          (events)
+      .i_csr_valid       (ports.csr_valid),
+      .i_csr             (ports.csr),
+      .o_uop             (ports.uop),
+      .o_uop_valid       (ports.uop_valid),
+      .i_uop_ready       (ports.uop_ready),
+      .o_axi_arvalid     (ports.arvalid),
+      .i_axi_arready     (ports.arready),
+      .o_axi_arid        (ports.ar.id),
+      .o_axi_araddr      (ports.ar.addr),
+      .o_axi_arlen       (ports.ar.len),
+      .o_axi_arsize      (ports.ar.size),
+      .o_axi_arburst     (ports.ar.burst),
+      .i_axi_rvalid      (ports.rvalid),
+      .o_axi_rready      (ports.rready),
+      .i_axi_rid         (ports.r.id),
+      .i_axi_rdata       (ports.r.data),
+      .i_axi_rresp       (ports.r.resp),
+      .i_axi_rlast       (ports.r.last),
+      .o_l2tlb_req_valid (ports.tlb_req_valid),
+      .i_l2tlb_req_ready (ports.tlb_req_ready),
+      .o_l2tlb_req       (ports.tlb_req),
+      .i_l2tlb_resp_valid(ports.tlb_resp_valid),
+      .i_l2tlb_resp      (ports.tlb_resp),
+      .o_events          (ports.events)
   );
 
   lk_axi_mem_bfm #(
       .MEM_BASE (MEM_BASE),
       .MEM_BYTES(MEM_BYTES)
   ) u_mem (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .i_ar     (ar),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
-      .o_r      (r)
+      .i_clk    (ports.clk),
+      .i_rst_n  (ports.rst_n),
+      .i_arvalid(ports.arvalid),
+      .o_arready(ports.arready),
+      .i_ar     (ports.ar),
+      .o_rvalid (ports.rvalid),
+      .i_rready (ports.rready),
+      .o_r      (ports.r)
   );
 
   lk_l2tlb_bfm #(
@@ -97,33 +75,33 @@ module tb_ifu;
       .MEM_BYTES(MEM_BYTES),
       .PAGE_RULE(1'b1)
   ) u_l2tlb (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_req_valid (tlb_req_valid),
-      .o_req_ready (tlb_req_ready),
-      .i_req       (tlb_req),
-      .o_resp_valid(tlb_resp_valid),
-      .o_resp      (tlb_resp)
+      .i_clk       (ports.clk),
+      .i_rst_n     (ports.rst_n),
+      .i_req_valid (ports.tlb_req_valid),
+      .o_req_ready (ports.tlb_req_ready),
+      .i_req       (ports.tlb_req),
+      .o_resp_valid(ports.tlb_resp_valid),
+      .o_resp      (ports.tlb_resp)
   );
 
   lk_be_bfm #(
       .MEM_BASE (MEM_BASE),
       .MEM_BYTES(MEM_BYTES)
   ) u_be (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_uop               (uop),
-      .i_uop_valid         (uop_valid),
-      .o_uop_ready         (uop_ready),
-      .o_redirect_valid    (redirect_valid),
-      .o_redirect          (redirect),
+      .i_clk               (ports.clk),
+      .i_rst_n             (ports.rst_n),
+      .i_uop               (ports.uop),
+      .i_uop_valid         (ports.uop_valid),
+      .o_uop_ready         (ports.uop_ready),
+      .o_redirect_valid    (ports.redirect_valid),
+      .o_redirect          (ports.redirect),
       .o_retire_valid      (retire_valid),
       .o_retire_ftq        (retire_ftq),
-      .o_csr_valid         (csr_valid),
-      .o_csr               (csr),
-      .i_events            (events),
-      .i_refill_last       (rvalid && r.last),
-      .i_refill_last_taken (rvalid && rready && r.last),
+      .o_csr_valid         (ports.csr_valid),
+      .o_csr               (ports.csr),
+      .i_events            (ports.events),
+      .i_refill_last       (ports.rvalid && ports.r.last),
+      .i_refill_last_taken (ports.rvalid && ports.rready && ports.r.last),
       .i_refill_outstanding(refill_outstanding),
       .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
       .i_ras_top           (u_dut.u_ras_ind.o_ras_top),
@@ -131,50 +109,14 @@ module tb_ifu;
   );
 
   lk_ifu_mon u_mon (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_uop               (uop),
-      .i_uop_valid         (uop_valid),
-      .i_uop_ready         (uop_ready),
-      .i_redirect_valid    (redirect_valid),
-      .i_arvalid           (arvalid),
-      .i_arready           (arready),
-      .i_ar                (ar),
-      .i_rvalid            (rvalid),
-      .i_rready            (rready),
-      .i_r                 (r),
-      .i_tlb_req_valid     (tlb_req_valid),
-      .i_tlb_req_ready     (tlb_req_ready),
-      .i_tlb_req           (tlb_req),
-      .i_tlb_resp_valid    (tlb_resp_valid),
-      .i_tlb_resp          (tlb_resp),
+      .ports               (ports),
       .o_refill_outstanding(refill_outstanding),
       .o_tlb_outstanding   (tlb_outstanding)
   );
 
   // Meetings of the directed runs
   lk_meet_mon u_meet (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_uop           (uop),
-      .i_uop_valid     (uop_valid),
-      .i_uop_ready     (uop_ready),
-      .i_redirect_valid(redirect_valid),
-      .i_redirect      (redirect),
-      .i_csr_valid     (csr_valid),
-      .i_csr           (csr),
-      .i_arvalid       (arvalid),
-      .i_arready       (arready),
-      .i_ar            (ar),
-      .i_rvalid        (rvalid),
-      .i_rready        (rready),
-      .i_r             (r),
-      .i_tlb_req_valid (tlb_req_valid),
-      .i_tlb_req_ready (tlb_req_ready),
-      .i_tlb_req       (tlb_req),
-      .i_tlb_resp_valid(tlb_resp_valid),
-      .i_tlb_resp      (tlb_resp),
-      .i_events        (events),
+      .ports           (ports),
       .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
       .i_wr_idx        (u_dut.u_ftq.o_wr_idx),
       .i_win_redirect  (u_dut.u_hist.o_redirect),
@@ -193,27 +135,8 @@ module tb_ifu;
   bind lk_icache lk_icache_arrays u_tb_arrays ();
 
   lk_parity_inject u_parity (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_arvalid       (arvalid),
-      .i_arready       (arready),
-      .i_ar            (ar),
-      .i_rvalid        (rvalid),
-      .i_rready        (rready),
-      .i_r             (r),
-      .i_redirect_valid(redirect_valid),
-      .i_redirect      (redirect),
-      .i_csr_valid     (csr_valid),
-      .i_csr           (csr),
-      .i_uop           (uop),
-      .i_uop_valid     (uop_valid),
-      .i_tlb_req_valid (tlb_req_valid),
-      .i_tlb_req_ready (tlb_req_ready),
-      .i_tlb_req       (tlb_req),
-      .i_tlb_resp_valid(tlb_resp_valid),
-      .i_tlb_resp      (tlb_resp),
-      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
-      .i_events        (events)
+      .ports    (ports),
+      .i_p2_pred(u_dut.u_ftq.i_p2_pred)
   );
 
   // Reset, then an optional second reset in mid-traffic, with the images loaded again because
@@ -236,15 +159,15 @@ module tb_ifu;
     reset_met_refill = 0;
     reset_met_walk = 0;
 
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    ports.rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge ports.clk);
+    ports.rst_n <= 1'b1;
 
     if (reset_at > 0) begin
-      repeat (reset_at) @(posedge clk);
+      repeat (reset_at) @(posedge ports.clk);
       // Wait for a refill or walk in flight, so the reset cuts into traffic
       for (int i = 0; i < RESET_WAIT_MAX && !(refill_outstanding || tlb_outstanding); i++)
-      @(posedge clk);
+      @(posedge ports.clk);
       reset_met_refill = refill_outstanding;
       reset_met_walk   = tlb_outstanding;
       $display(
@@ -254,13 +177,13 @@ module tb_ifu;
         $display("tb_ifu: FAIL no refill or walk outstanding at the mid-traffic reset");
         $fatal(1, "no refill or walk outstanding at the mid-traffic reset");
       end
-      rst_n <= 1'b0;
-      @(negedge clk);
+      ports.rst_n <= 1'b0;
+      @(negedge ports.clk);
       u_be.load_image();
       u_mem.load(u_be.image_path);
       install_handler();
-      repeat (reset_len) @(posedge clk);
-      rst_n <= 1'b1;
+      repeat (reset_len) @(posedge ports.clk);
+      ports.rst_n <= 1'b1;
     end
   end
 
@@ -275,29 +198,30 @@ module tb_ifu;
 
   // Handler words, code patches and satp writes reach the memory and L2 TLB models between edges
   initial begin
-    @(negedge clk);
+    @(negedge ports.clk);
     install_handler();
     if ($value$plusargs("TLB_FAULT_VPN=%h", fault_vpn)) u_l2tlb.inject_fault(fault_vpn);
   end
 
   // sfence.vma and satp writes as the ports carry them, for the L2 TLB page rule
-  always @(negedge clk) begin
-    if (rst_n && redirect_valid && redirect.kind == RD_SFENCE) u_l2tlb.note_sfence();
-    if (rst_n && csr_valid && csr.addr == CSR_SATP) u_l2tlb.note_satp();
+  always @(negedge ports.clk) begin
+    if (ports.rst_n && ports.redirect_valid && ports.redirect.kind == RD_SFENCE)
+      u_l2tlb.note_sfence();
+    if (ports.rst_n && ports.csr_valid && ports.csr.addr == CSR_SATP) u_l2tlb.note_satp();
   end
 
-  always @(negedge clk) begin
+  always @(negedge ports.clk) begin
     while (u_be.patch_out.size() != 0) u_mem.apply_patch(u_be.patch_out.pop_front());
     while (u_be.satp_out.size() != 0) u_l2tlb.set_satp(u_be.satp_out.pop_front());
   end
 
   // Predictor reference model, compared on every block written into the FTQ
   logic [GHIST_BUF-1:0] commit_ghist;
-  always @(negedge clk) if (u_be.snap != null) commit_ghist <= GHIST_BUF'(u_be.snap.ghist);
+  always @(negedge ports.clk) if (u_be.snap != null) commit_ghist <= GHIST_BUF'(u_be.snap.ghist);
 
   lk_pred_monitor u_pred_mon (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_clk         (ports.clk),
+      .i_rst_n       (ports.rst_n),
       .i_p2_pred     (u_dut.u_ftq.i_p2_pred),
       .i_wr_idx      (u_dut.u_ftq.o_wr_idx),
       .i_p2          (u_dut.u_hist.o_p2),
@@ -320,13 +244,13 @@ module tb_ifu;
 
   // Misselect rate and lost cycles for the rate runs
   lk_rate_mon u_rate_mon (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
+      .i_clk               (ports.clk),
+      .i_rst_n             (ports.rst_n),
       .i_measure           (u_be.rate_start_cycle >= 0),
-      .i_uop_valid         (uop_valid),
-      .i_uop_ready         (uop_ready),
-      .i_redirect_valid    (redirect_valid),
-      .i_events            (events),
+      .i_uop_valid         (ports.uop_valid),
+      .i_uop_ready         (ports.uop_ready),
+      .i_redirect_valid    (ports.redirect_valid),
+      .i_events            (ports.events),
       .i_refill_outstanding(refill_outstanding),
       .i_redirect          (u_dut.u_hist.o_redirect),
       .i_p2                (u_dut.u_hist.o_p2),
