@@ -122,6 +122,7 @@ module lk_parity_inject
   int dropped_fence;
   int dropped_unfetched;
   int orphans;
+  longint fence_drop_cycle;
   int orphan_events;
   int undone;
   int skipped;
@@ -462,6 +463,7 @@ module lk_parity_inject
     sv39_seen = 0;
     state = INJ_IDLE;
     orphans = 0;
+    fence_drop_cycle = -2;
     last_pc_valid = 0;
     recent_pcs.delete();
     pair_fresh = 0;
@@ -545,6 +547,9 @@ module lk_parity_inject
           end else if (inj_special) special_met++;
         end else if (orphans > 0) begin
           orphans--;
+          orphan_events++;
+        end else if (cycle == fence_drop_cycle + 1) begin
+          fence_drop_cycle = -2;
           orphan_events++;
         end else fail("parity event with no flipped bit in a valid way");
       end
@@ -637,6 +642,8 @@ module lk_parity_inject
           // A flip read in the fence.i cycle still owes its event in the next cycle
           if (state == INJ_WAIT && meet_step == 3 && meet_redirect) meet_fence = 1;
           else if (state != INJ_IDLE) begin
+            // A read checked in the fence.i cycle still pulses the event in the next one
+            if (state == INJ_WAIT) fence_drop_cycle = cycle;
             dropped_fence++;
             state = INJ_IDLE;
           end
