@@ -15,6 +15,7 @@ module lk_parity_inject
   localparam int LINE_BITS = 512;
   localparam int HALF_BITS = 256;
   localparam int INSTALL_CHECK_DELAY = 32;
+  localparam int INSTALL_GUARD = 4;
   localparam int PENDING_LIMIT_MIN = 2000;
   localparam int SET_COLUMN = 4;
   localparam int RECENT_LINES = 8;
@@ -76,6 +77,7 @@ module lk_parity_inject
   int ar_fences;
   longint installed_at[pline_t];
   int set_lines[int][pline_t];
+  longint set_install_at[int];
   install_check_t checks_due[$];
   int fences;
   priv_e priv;
@@ -235,13 +237,22 @@ module lk_parity_inject
 
   function automatic void forget_all();
     set_lines.delete();
+    set_install_at.delete();
     installed_at.delete();
     checks_due.delete();
   endfunction
 
+  // An install writes the arrays a few cycles after its last beat and rewrites the whole tag
+  // row of its set as read before, so a flip into that set meanwhile would be lost
+  function automatic bit installing(int set);
+    return set_install_at.exists(set) && cycle <= set_install_at[set] + INSTALL_GUARD;
+  endfunction
+
   function automatic void install(pline_t line, logic [LINE_BITS-1:0] data);
-    for (int index = 0; index < candidates(); index++)
-    set_lines[candidate_set(line, index)][line] = 1;
+    for (int index = 0; index < candidates(); index++) begin
+      set_lines[candidate_set(line, index)][line] = 1;
+      set_install_at[candidate_set(line, index)]  = cycle;
+    end
     installed_at[line] = cycle;
     checks_due.push_back('{line: line, due: cycle + longint'(INSTALL_CHECK_DELAY), data: data});
   endfunction
@@ -308,6 +319,7 @@ module lk_parity_inject
     logic [IC_WAYS-1:0] ways;
     int half;
     int index;
+    if (installing(set)) return 0;
     ways = ways_holding(line, set);
     if (ways == '0) begin
       // Under Sv39 the shadow translation may be stale, so only a bare miss is an error
@@ -338,7 +350,7 @@ module lk_parity_inject
     int in_set[pline_t];
     number = line[PADDR_W-LINE_OFF_W-1:PAGE_OFF_W-LINE_OFF_W];
     ways   = ways_holding(line, set);
-    if (ways == '0 || !set_lines.exists(set)) return 0;
+    if (installing(set) || ways == '0 || !set_lines.exists(set)) return 0;
     in_set = set_lines[set];
     foreach (in_set[other]) begin
       logic [IC_WAYS-1:0] other_ways;
