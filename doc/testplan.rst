@@ -282,9 +282,11 @@ Corner cases
        is predicted during the table walk and no request is outstanding, so no test sends them
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
-     - Not counted: ``u_hist.o_p2`` shows no pair in any cycle in which a redirect wins, so the
-       misselect it would have made cannot be seen. Both runs fail and are listed as known
-       failures
+     - Not reachable as written. The specification lets the redirect win and drops the pair in
+       P2, so no misselect is made in that cycle, and a correction, select write or L0 write
+       there is an error in every run. The two runs require a misselect on
+       ``u_bp_sel.o_correct`` in a redirect cycle, fail for that reason and are listed as known
+       failures. What the specification does decide, that the pair is dropped, is checked
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
      - Covered
@@ -533,10 +535,13 @@ Not covered
 
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
-* A misselect in the same cycle as a back-end or an align redirect. ``u_hist.o_p2`` shows no
-  pair in a cycle in which a redirect wins, and ``u_bp_sel.o_correct`` shows no misselect then,
-  so the observation points cannot tell that the dropped pair would have misselected.
-  ``top_pair_misselect_be`` and ``top_pair_misselect_align`` fail for this reason.
+* A redirect meeting a pair that would have misselected. ``u_hist.o_p2`` shows no pair in a
+  cycle in which a redirect wins, so the observation points cannot tell that the dropped pair
+  would have misselected, and no run counts the meeting. ``top_pair_misselect_be`` and
+  ``top_pair_misselect_align`` require the misselect itself, which the specification rules
+  out, and fail.
+* Entries that a selective sfence.vma does not name are not checked to survive, and a fectl
+  write in mid-run is not made.
 * Retire, AXI R and L2 TLB responses in the first cycle after reset. No block exists to be
   retired and no request is outstanding then, so the specification leaves nothing to send.
 * The timing of the P2 correction path when it carries a second block, whose start comes from
