@@ -196,6 +196,50 @@ trace has been matched. The kernels are described with the golden path.
      - One meeting each, listed in the testbench description and counted by the testbench
        (cover points below); ``top_pmp_straddle`` expects cause 1 with ``upper`` set
 
+Soak runs
+---------
+
+``make soak`` runs the kernels and directed programs on random seeds and settings, two at a
+time (``SOAK_RUNS``, ``SOAK_SEED``, ``SOAK_JOBS``). Each run draws backpressure, resolve delay,
+ITLB and L2 latencies, interrupts, ``arready`` stalls and gaps between beats, L2 TLB request
+stalls and walk jitter, parity flips, a random start state, fectl bits written at reset,
+redirects held for a last beat, retire held, late fences and a reset in mid-traffic. A run
+counts only when it passed, compared lookups with the reference model and checked history
+after a redirect. The results go to ``$(BUILD)/soak/summary_s<SEED>.tsv``.
+
+Sixty-two soak runs were made while the settings above were added, with the testbench as it
+stood at each run. Six failed, five of them traced to a fault of the testbench and none to
+the design. Each fault was fixed and every failing setting then passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Setting
+     - Testbench fault
+   * - ``irq_empty.S`` seed 53013, ``+AXI_AR_STALL=90``
+     - The cache array check dated a fill by its AR handshake, but ARs held by ``arready``
+       leave in an order the ports do not show, so fills dropped by a fence.i were expected in
+       the arrays
+   * - ``selfmod.c`` seed 92973, ``+RESET_AT=1312``
+     - Code patched before a mid-traffic reset stayed in the memory model
+   * - ``sfence_walk.S`` seed 63511, flips every 300 cycles under Sv39
+     - A flip went into a line whose refill was in flight, whose old way was invalid
+   * - ``loops.c`` seed 62967, flips every 50 cycles and a mid-traffic reset
+     - A flip with no event before its line was fetched again. It passed once the fault above
+       was fixed, but the reload at reset changed its timing too, so its own cause was not
+       traced
+   * - ``parity_fence.S`` seed 97410, ``+AXI_R_GAP=80``, ``L2_LAT=150``
+     - A flip dropped by a fence.i still pulsed its event in the next cycle, which was taken
+       for an event without a flip
+   * - ``selfmod.c`` seed 29958, ``L2_LAT=150``, flips every 300 cycles
+     - A flip made while an install rewrote the tag row of its set was lost
+
+A seventh fault came from a directed probe of walk jitter (``sfence_walk.S`` seed 73,
+``ITLB_LAT=80``, ``+TLB_JITTER=120``): the L2 TLB page rule took a request raised in the cycle
+of an sfence.vma as live, and failed a correct request for the same page. It is the run
+``top_tlb_reorder`` now.
+
 Invariants
 ----------
 
