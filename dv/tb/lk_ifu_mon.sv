@@ -35,14 +35,22 @@ module lk_ifu_mon
     refills = 0;
     walks = 0;
     was_reset = 0;
-  end
-
-  always_comb begin
     o_refill_outstanding = 1'b0;
     o_tlb_outstanding = 1'b0;
-    foreach (refill_busy[i]) o_refill_outstanding |= refill_busy[i];
-    foreach (walk_busy[i]) o_tlb_outstanding |= walk_busy[i];
   end
+
+  // Outstanding flags change after the edge, never at it, because the back end gates its
+  // redirect with them and the DUT samples that redirect at the same edge
+  task automatic drive_outstanding();
+    bit refill_out;
+    bit tlb_out;
+    refill_out = 1'b0;
+    tlb_out = 1'b0;
+    foreach (refill_busy[i]) refill_out |= refill_busy[i];
+    foreach (walk_busy[i]) tlb_out |= walk_busy[i];
+    o_refill_outstanding <= refill_out;
+    o_tlb_outstanding <= tlb_out;
+  endtask
 
   task automatic check_ar();
     int id;
@@ -138,6 +146,7 @@ module lk_ifu_mon
       held_valid = ports.uop_valid;
       held_uop = ports.uop;
     end
+    drive_outstanding();
   end
 
 endmodule
