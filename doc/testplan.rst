@@ -235,7 +235,14 @@ the design. Each fault was fixed and every failing setting then passed:
    * - ``selfmod.c`` seed 29958, ``L2_LAT=150``, flips every 300 cycles
      - A flip made while an install rewrote the tag row of its set was lost
 
-A seventh fault came from a directed probe of walk jitter (``sfence_walk.S`` seed 73,
+Eight more runs on the finished testbench (``make soak SOAK_SEED=2 SOAK_RUNS=8``) gave two
+failures, ``redirect_meet.S`` seed 95805 and ``selfmod.c`` seed 98877, both with
+``+SYNC_RLAST`` and a random start state. The back end gated its redirect with a refill flag
+that changed at the clock edge, so the DUT and the back end disagreed on whether the redirect
+was sent. With the flag driven after the edge both pass, and so do the CI runs that hold
+redirects for a last beat.
+
+A further fault came from a directed probe of walk jitter (``sfence_walk.S`` seed 73,
 ``ITLB_LAT=80``, ``+TLB_JITTER=120``): the L2 TLB page rule took a request raised in the cycle
 of an sfence.vma as live, and failed a correct request for the same page. It is the run
 ``top_tlb_reorder`` now.
