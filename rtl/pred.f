@@ -9,6 +9,9 @@ rtl/units/lk_hist_updq.sv
 rtl/units/lk_hist.sv
 rtl/units/lk_ftq_store.sv
 rtl/units/lk_ftq_probe.sv
+rtl/units/lk_ftq_ptr.sv
+rtl/units/lk_ftq_redirect.sv
+rtl/units/lk_ftq_retire.sv
 rtl/units/lk_ftq.sv
 rtl/units/lk_btb_l0.sv
 rtl/units/lk_btb.sv

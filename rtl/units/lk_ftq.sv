@@ -40,20 +40,17 @@ module lk_ftq
     input ftq_idx_t i_retire_ftq
 );
 
-
-  localparam int STALL_LEVEL = FTQ_ENTRIES - 3;
-
   typedef logic [FTQ_ENTRY_W-1:0] entry_t;
 
   // Per-block state
-  ftq_blk_t                         blk_r          [FTQ_ENTRIES] [2];
-  logic        [          1:0]      written_r      [FTQ_ENTRIES];
-  logic                             seen_r         [FTQ_ENTRIES] [2];
-  logic                             cut_r          [FTQ_ENTRIES] [2];
-  logic                             cut_exec_r     [FTQ_ENTRIES] [2];
-  logic                             cut_taken_r    [FTQ_ENTRIES] [2];
-  slot_t                            cut_slot_r     [FTQ_ENTRIES] [2];
-  pc_t                              cut_next_r     [FTQ_ENTRIES] [2];
+  ftq_blk_t                         blk_r         [FTQ_ENTRIES] [2];
+  logic        [          1:0]      written_r     [FTQ_ENTRIES];
+  logic                             seen_r        [FTQ_ENTRIES] [2];
+  logic                             cut_r         [FTQ_ENTRIES] [2];
+  logic                             cut_exec_r    [FTQ_ENTRIES] [2];
+  logic                             cut_taken_r   [FTQ_ENTRIES] [2];
+  slot_t                            cut_slot_r    [FTQ_ENTRIES] [2];
+  pc_t                              cut_next_r    [FTQ_ENTRIES] [2];
 
   // Pointers
   ftq_eptr_t                        head_r;
@@ -64,26 +61,16 @@ module lk_ftq
 
   // Occupancy
   logic        [FTQ_ENTRY_W:0]      count;
-  entry_t                           named_offset;
-  logic                             named_live;
-  ftq_eptr_t                        named_ptr;
   ftq_eptr_t                        wr_base;
-  ftq_eptr_t                        restart_count;
   logic                             redirect_live;
   logic                             p2_write;
   logic                             bad_write;
 
   // Retire
-  ftq_bptr_t                        retire_named;
-  ftq_bptr_t                        retire_end;
-  ftq_bptr_t                        ret_end_nxt;
   ftq_bptr_t                        move0;
   ftq_bptr_t                        move1;
   logic                             move0_valid;
   logic                             move1_valid;
-  logic                             retire_take;
-  ftq_bptr_t                        ret_nxt;
-  logic                             ret_nxt_second;
   entry_t                           ahead_entry;
 
   // Register files
@@ -99,57 +86,43 @@ module lk_ftq
 
   // Fetch and prefetch
   logic                             fetch_take;
-  ftq_eptr_t                        fetch_next;
   ftq_bptr_t                        probe_idx;
   logic                             unused_inputs;
+  logic                             unused_views;
 
-  assign count = wr_r - head_r;
-  assign o_wr_idx.entry = wr_r[FTQ_ENTRY_W-1:0];
-  assign o_wr_idx.pos = 1'b0;
-  assign o_stall = int'(count) >= STALL_LEVEL;
+  // head_r, ret_r and ret_end_r are registers of lk_ftq_retire, wr_r and
+  // fetch_r of lk_ftq_ptr, and the cut fields of lk_ftq_redirect. They keep
+  // their names here for the testbenches and the bound property checker.
+  lk_ftq_ptr u_ptr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_p2_valid      (i_p2_pred[0].valid),
+      .i_redirect_valid(i_redirect.valid),
+      .i_named_entry   (i_redirect.ftq.entry),
+      .i_named_written (written_r[i_redirect.ftq.entry][i_redirect.ftq.pos]),
+      .i_restart_valid (i_restart.valid),
+      .i_restart_bad   (i_restart.bad),
+      .i_head          (head_r),
+      .i_fetch_take    (fetch_take),
+      .o_wr            (wr_r),
+      .o_fetch         (fetch_r),
+      .o_count         (count),
+      .o_redirect_live (redirect_live),
+      .o_wr_base       (wr_base),
+      .o_p2_write      (p2_write),
+      .o_bad_write     (bad_write),
+      .o_wr_idx        (o_wr_idx),
+      .o_stall         (o_stall),
+      .o_restart_ok    (o_restart_ok)
+  );
 
-  // Redirect: the named block stays, every younger block goes
-  assign named_offset = i_redirect.ftq.entry - head_r[FTQ_ENTRY_W-1:0];
-  assign named_live = ({1'b0, named_offset} < count) &&
-      written_r[i_redirect.ftq.entry][i_redirect.ftq.pos];
-  assign named_ptr = head_r + ftq_eptr_t'(named_offset);
-  assign redirect_live = i_redirect.valid && named_live;
-  assign wr_base = redirect_live ? named_ptr + ftq_eptr_t'(1) : wr_r;
-  assign restart_count = wr_base - head_r;
-  assign o_restart_ok = int'(restart_count) < FTQ_ENTRIES;
-
-  assign p2_write = i_p2_pred[0].valid && !i_redirect.valid && !i_restart.valid;
-  assign bad_write = i_restart.valid && i_restart.bad;
-
-  // Pointer updates
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_r    <= '0;
-      fetch_r <= '0;
-    end else begin
-      if (i_restart.valid) begin
-        wr_r    <= bad_write ? wr_base + ftq_eptr_t'(1) : wr_base;
-        fetch_r <= wr_base + ftq_eptr_t'(1);
-      end else if (redirect_live) begin
-        wr_r    <= wr_base;
-        fetch_r <= wr_base;
-      end else begin
-        if (p2_write) wr_r <= wr_r + ftq_eptr_t'(1);
-        if (fetch_take) fetch_r <= fetch_next;
-      end
-    end
-  end
-
-  // Which blocks an entry holds, whether align reported their actual slots, and
-  // whether a redirect truncated them. Position 1 goes with a redirect at position 0.
+  // Which blocks an entry holds and whether align reported their actual slots.
+  // Position 1 goes with a redirect at position 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < FTQ_ENTRIES; e++) begin
         written_r[e] <= '0;
-        for (int p = 0; p < 2; p++) begin
-          seen_r[e][p] <= 1'b0;
-          cut_r[e][p]  <= 1'b0;
-        end
+        for (int p = 0; p < 2; p++) seen_r[e][p] <= 1'b0;
       end
     end else begin
       // A report for a block a redirect has just dropped can still arrive in the
@@ -160,65 +133,14 @@ module lk_ftq
         end
       end
       if (p2_write) begin
-        for (int p = 0; p < 2; p++) begin
-          seen_r[wr_r[FTQ_ENTRY_W-1:0]][p] <= 1'b0;
-          cut_r[wr_r[FTQ_ENTRY_W-1:0]][p]  <= 1'b0;
-        end
+        for (int p = 0; p < 2; p++) seen_r[wr_r[FTQ_ENTRY_W-1:0]][p] <= 1'b0;
         written_r[wr_r[FTQ_ENTRY_W-1:0]] <= {i_p2_pred[1].valid, 1'b1};
       end
       if (bad_write) begin
-        for (int p = 0; p < 2; p++) begin
-          seen_r[wr_base[FTQ_ENTRY_W-1:0]][p] <= 1'b0;
-          cut_r[wr_base[FTQ_ENTRY_W-1:0]][p]  <= 1'b0;
-        end
+        for (int p = 0; p < 2; p++) seen_r[wr_base[FTQ_ENTRY_W-1:0]][p] <= 1'b0;
         written_r[wr_base[FTQ_ENTRY_W-1:0]] <= 2'b01;
       end
-      if (redirect_live) begin
-        cut_r[i_redirect.ftq.entry][i_redirect.ftq.pos] <= 1'b1;
-        if (!i_redirect.ftq.pos) written_r[i_redirect.ftq.entry][1] <= 1'b0;
-      end
-    end
-  end
-
-  // Where a block ends now: the truncation if any, else its prediction
-  function automatic logic hist_exit_valid(ftq_idx_t idx);
-    if (cut_r[idx.entry][idx.pos])
-      return cut_exec_r[idx.entry][idx.pos] && cut_taken_r[idx.entry][idx.pos];
-    return blk_r[idx.entry][idx.pos].exit_valid;
-  endfunction
-
-  function automatic slot_t hist_exit_slot(ftq_idx_t idx);
-    if (cut_r[idx.entry][idx.pos]) return cut_slot_r[idx.entry][idx.pos];
-    return blk_r[idx.entry][idx.pos].exit_slot;
-  endfunction
-
-  function automatic pc_t hist_exit_next(ftq_idx_t idx);
-    if (cut_r[idx.entry][idx.pos]) return cut_next_r[idx.entry][idx.pos];
-    return blk_r[idx.entry][idx.pos].next;
-  endfunction
-
-  // Outcome of a redirected block: where it now ends and whether the named instruction ran
-  logic cut_exec;
-  logic cut_taken;
-  pc_t  cut_next;
-
-  always_comb begin
-    cut_exec  = 1'b1;
-    cut_taken = i_redirect.taken;
-    cut_next  = i_redirect.target[PC_W-1:0];
-    if (i_redirect.src != SRC_BE) begin
-      cut_exec = !i_redirect.refetch;
-    end else begin
-      case (i_redirect.kind)
-        RD_BRANCH: ;
-        RD_TRAP: begin
-          cut_exec = i_redirect.after;
-          cut_taken = i_redirect.after && hist_exit_valid(i_redirect.ftq) &&
-              (hist_exit_slot(i_redirect.ftq) == i_redirect.slot);
-          cut_next = hist_exit_next(i_redirect.ftq);
-        end
-        default:   cut_taken = 1'b0;
-      endcase
+      if (redirect_live && !i_redirect.ftq.pos) written_r[i_redirect.ftq.entry][1] <= 1'b0;
     end
   end
 
@@ -235,16 +157,30 @@ module lk_ftq
           blk_r[e][p].start <= i_restart.pc;
           blk_r[e][p].next  <= i_restart.pc;
         end
-        if (redirect_live && (i_redirect.ftq.entry == FTQ_ENTRY_W'(e)) &&
-            (i_redirect.ftq.pos == 1'(p))) begin
-          cut_slot_r[e][p]  <= i_redirect.slot;
-          cut_exec_r[e][p]  <= cut_exec;
-          cut_taken_r[e][p] <= cut_taken;
-          cut_next_r[e][p]  <= cut_next;
-        end
       end
     end
   end
+
+  lk_ftq_redirect u_redirect (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_p2_write     (p2_write),
+      .i_wr_entry     (wr_r[FTQ_ENTRY_W-1:0]),
+      .i_bad_write    (bad_write),
+      .i_bad_entry    (wr_base[FTQ_ENTRY_W-1:0]),
+      .i_redirect     (i_redirect),
+      .i_redirect_live(redirect_live),
+      .i_blk          (blk_r),
+      .i_seen         (seen_r),
+      .i_hist_rd_idx  (i_hist_rd_idx),
+      .o_hist_rd      (o_hist_rd),
+      .i_rec          (rec_rd),
+      .o_cut          (cut_r),
+      .o_cut_exec     (cut_exec_r),
+      .o_cut_taken    (cut_taken_r),
+      .o_cut_slot     (cut_slot_r),
+      .o_cut_next     (cut_next_r)
+  );
 
   // Late fields and actual slots. The placeholder of a faulting restart holds
   // zeros at position 0, as its flops did.
@@ -292,35 +228,6 @@ module lk_ftq
       .o_rec         (rec_rd)
   );
 
-  // Slot types as far as align knows them
-  function automatic slot_type_e [SLOTS-1:0] merge_types(
-      logic [SLOTS-1:0] known, slot_type_e [SLOTS-1:0] actual, slot_type_e [SLOTS-1:0] pred);
-    slot_type_e [SLOTS-1:0] types;
-    for (int i = 0; i < SLOTS; i++) types[i] = known[i] ? actual[i] : pred[i];
-    return types;
-  endfunction
-
-  // History read port. The recovery file was read for the block of last cycle's
-  // redirect, which is the block lk_hist names now.
-  logic [SLOTS-1:0] rec_known;
-
-  always_comb begin
-    rec_known = seen_r[i_hist_rd_idx.entry][i_hist_rd_idx.pos] ? rec_rd[i_hist_rd_idx.pos].known :
-        '0;
-    o_hist_rd.start = blk_r[i_hist_rd_idx.entry][i_hist_rd_idx.pos].start;
-    o_hist_rd.nslots = blk_r[i_hist_rd_idx.entry][i_hist_rd_idx.pos].nslots;
-    o_hist_rd.types = merge_types(
-      rec_known,
-      rec_rd[i_hist_rd_idx.pos].types,
-      blk_r[i_hist_rd_idx.entry][i_hist_rd_idx.pos].types
-    );
-    o_hist_rd.exit_valid = hist_exit_valid(i_hist_rd_idx);
-    o_hist_rd.exit_slot = hist_exit_slot(i_hist_rd_idx);
-    for (int i = 0; i < SLOTS; i++) begin
-      o_hist_rd.cond[i] = is_cond(o_hist_rd.types[i]) && (SLOT_CNT_W'(i) < o_hist_rd.nslots);
-    end
-  end
-
   // Align read ports
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -336,137 +243,37 @@ module lk_ftq
     end
   end
 
-  // Retire: blocks up to the youngest retired one move out in order, two a cycle.
-  // The entry of the last block moved stays until a younger block moves.
-  assign retire_named.entry = to_ptr(head_r, i_retire_ftq.entry);
-  assign retire_named.pos = i_retire_ftq.pos;
+  lk_ftq_retire u_retire (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_retire_valid (i_retire_valid),
+      .i_retire_ftq   (i_retire_ftq),
+      .i_retire_ready (i_retire_ready),
+      .o_retire       (o_retire),
+      .i_redirect_live(redirect_live),
+      .i_redirect_ftq (i_redirect.ftq),
+      .i_wr           (wr_r),
+      .i_blk          (blk_r),
+      .i_written      (written_r),
+      .i_seen         (seen_r),
+      .i_cut          (cut_r),
+      .i_cut_exec     (cut_exec_r),
+      .i_cut_taken    (cut_taken_r),
+      .i_cut_slot     (cut_slot_r),
+      .i_cut_next     (cut_next_r),
+      .i_late         (late_rd),
+      .i_actual       (actual_rd),
+      .o_ahead_entry  (ahead_entry),
+      .o_head         (head_r),
+      .o_ret          (ret_r),
+      .o_ret_end      (ret_end_r),
+      .o_move0        (move0),
+      .o_move1        (move1),
+      .o_move0_valid  (move0_valid),
+      .o_move1_valid  (move1_valid)
+  );
 
-  assign retire_end = next_block(retire_named, written_r[i_retire_ftq.entry][1]);
-
-  // A redirect at position 0 drops position 1, so a retire end there moves on
-  // to the next entry, in the cycle of the redirect or later
-  always_comb begin
-    ret_end_nxt = ret_end_r;
-    if (i_retire_valid && block_before(ret_end_r, retire_end)) ret_end_nxt = retire_end;
-    if (redirect_live && !i_redirect.ftq.pos && ret_end_nxt.pos &&
-        (ret_end_nxt.entry[FTQ_ENTRY_W-1:0] == i_redirect.ftq.entry)) begin
-      ret_end_nxt.entry = ret_end_nxt.entry + ftq_eptr_t'(1);
-      ret_end_nxt.pos   = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ret_end_r <= '0;
-    else ret_end_r <= ret_end_nxt;
-  end
-
-  always_comb begin
-    move0 = ret_r;
-    if (move0.pos && !written_r[move0.entry[FTQ_ENTRY_W-1:0]][1]) begin
-      move0.entry = move0.entry + ftq_eptr_t'(1);
-      move0.pos   = 1'b0;
-    end
-    move1 = next_block(move0, written_r[move0.entry[FTQ_ENTRY_W-1:0]][1]);
-    move0_valid = block_before(move0, ret_end_r);
-    move1_valid = move0_valid && block_before(move1, ret_end_r);
-  end
-
-  assign retire_take = move0_valid && i_retire_ready;
-
-  always_comb begin
-    ret_nxt = ret_r;
-    if (retire_take) begin
-      ret_nxt = move1_valid ? next_block(move1, written_r[move1.entry[FTQ_ENTRY_W-1:0]][1]) : move1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_r  <= '0;
-      head_r <= '0;
-    end else begin
-      ret_r <= ret_nxt;
-      if (retire_take) head_r <= move1_valid ? move1.entry : move0.entry;
-    end
-  end
-
-  // Rows read for the next cycle's moves: the entry of its first block and the
-  // one after. A redirect at position 0 in this cycle drops position 1, so next
-  // cycle's first block then lies in the following entry.
-  always_comb begin
-    ret_nxt_second = written_r[ret_nxt.entry[FTQ_ENTRY_W-1:0]][1] &&
-        !(redirect_live && !i_redirect.ftq.pos &&
-          (i_redirect.ftq.entry == ret_nxt.entry[FTQ_ENTRY_W-1:0]));
-    ahead_entry = ret_nxt.entry[FTQ_ENTRY_W-1:0];
-    if (ret_nxt.pos && !ret_nxt_second) ahead_entry = ahead_entry + FTQ_ENTRY_W'(1);
-  end
-
-  function automatic retire_block_t make_retire(ftq_bptr_t blk);
-    retire_block_t out;
-    ftq_idx_t      idx;
-    ftq_late_t     late;
-    ftq_actual_t   actual;
-    idx.entry = blk.entry[FTQ_ENTRY_W-1:0];
-    idx.pos = blk.pos;
-    late = late_rd[idx.entry[0]][idx.pos];
-    actual = actual_rd[idx.entry[0]][idx.pos];
-
-    out.valid = 1'b1;
-    out.ftq = idx;
-    out.start = blk_r[idx.entry][idx.pos].start;
-    out.pred_types = blk_r[idx.entry][idx.pos].types;
-    out.pred_dir = late.dir;
-    out.btb_hit = late.btb_hit;
-    out.btb_way = late.btb_way;
-    out.ind_hit = late.ind_hit;
-    out.pred_second_target = late.second_target;
-    out.snap = late.snap;
-    out.alt = late.alt;
-    out.pred_exit_valid = blk_r[idx.entry][idx.pos].exit_valid;
-    out.pred_exit_slot = blk_r[idx.entry][idx.pos].exit_slot;
-    out.pred_next = blk_r[idx.entry][idx.pos].next;
-    out.known = seen_r[idx.entry][idx.pos] ? actual.known : '0;
-    out.types = merge_types(out.known, actual.types, blk_r[idx.entry][idx.pos].types);
-    out.offsets = actual.offsets;
-    out.long_valid = seen_r[idx.entry][idx.pos] && actual.long_valid;
-    out.long_target = actual.long_target;
-    out.long_slot = actual.long_slot;
-
-    // The alternate outcome happened: the named instruction at the alternate
-    // slot ran and went the alternate way
-    out.alt_hit = late.alt.valid && cut_r[idx.entry][idx.pos] && cut_exec_r[idx.entry][idx.pos] &&
-        (cut_slot_r[idx.entry][idx.pos] == late.alt.slot) &&
-        (cut_taken_r[idx.entry][idx.pos] == late.alt.taken);
-
-    // Without an exit, nslots counts the slots whose instructions ran
-    if (cut_r[idx.entry][idx.pos]) begin
-      out.exit_valid = cut_exec_r[idx.entry][idx.pos];
-      out.exit_slot = cut_slot_r[idx.entry][idx.pos];
-      out.exit_taken = cut_exec_r[idx.entry][idx.pos] && cut_taken_r[idx.entry][idx.pos];
-      out.next = cut_next_r[idx.entry][idx.pos];
-      out.nslots     = cut_exec_r[idx.entry][idx.pos] ?
-          SLOT_CNT_W'(cut_slot_r[idx.entry][idx.pos]) + SLOT_CNT_W'(1) :
-          SLOT_CNT_W'(cut_slot_r[idx.entry][idx.pos]);
-    end else begin
-      out.exit_valid = blk_r[idx.entry][idx.pos].exit_valid;
-      out.exit_slot  = blk_r[idx.entry][idx.pos].exit_slot;
-      out.exit_taken = blk_r[idx.entry][idx.pos].exit_valid;
-      out.next       = blk_r[idx.entry][idx.pos].next;
-      out.nslots     = blk_r[idx.entry][idx.pos].nslots;
-    end
-    return out;
-  endfunction
-
-  always_comb begin
-    o_retire[0] = '0;
-    o_retire[1] = '0;
-    if (move0_valid) o_retire[0] = make_retire(move0);
-    if (move1_valid) o_retire[1] = make_retire(move1);
-  end
-
-  // Fetch: the restart block was already started from the restart itself
-  assign fetch_next = fetch_r + ftq_eptr_t'(1);
-
+  // Fetch
   always_comb begin
     o_fetch_req.valid = entry_before(fetch_r, wr_r) && !i_redirect.valid && !i_restart.valid;
     o_fetch_req.entry = fetch_r[FTQ_ENTRY_W-1:0];
@@ -499,73 +306,14 @@ module lk_ftq
                            i_restart.bad_pc, i_restart.bad_cause, i_p2_pred[0].upd,
                            i_p2_pred[1].upd};
 
+  // Pointers that only the testbenches and the bound property checker read
+  assign unused_views = ^{ret_r, ret_end_r, count};
+
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count) <= FTQ_ENTRIES)
-  else $error("lk_ftq: more than %0d entries in use", FTQ_ENTRIES);
-
-  a_write_free_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_write |-> (int'(count) < FTQ_ENTRIES))
-  else $error("lk_ftq: P2 write to an occupied entry");
-
-  a_restart_entry_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart.valid |-> o_restart_ok)
-  else $error("lk_ftq: restart issued with no free entry");
-
   a_restart_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart.valid |-> (i_restart.ftq.entry == wr_base[FTQ_ENTRY_W-1:0]) && !i_restart.ftq.pos)
   else $error("lk_ftq: restart entry %0d is not the next free entry", i_restart.ftq.entry);
-
-  a_retire_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> entry_before(
-      retire_named.entry, wr_r
-  ) && written_r[i_retire_ftq.entry][i_retire_ftq.pos])
-  else
-    $error(
-        "lk_ftq: retire names block %0d.%0d beyond the write pointer",
-        i_retire_ftq.entry,
-        i_retire_ftq.pos
-    );
-
-  a_retire_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> (retire_end == ret_end_r) || block_before(
-      ret_end_r, retire_end
-  ))
-  else $error("lk_ftq: retire names a block older than one already retired");
-
-  a_retire_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ret_r == ret_end_r) || block_before(
-      ret_r, ret_end_r
-  ))
-  else $error("lk_ftq: retire pointer passed the youngest retired block");
-
-  a_retire_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_end_r.entry == wr_r || entry_before(
-      ret_end_r.entry, wr_r
-  ) || ((ret_end_r.entry == wr_r + ftq_eptr_t'(1)) && !ret_end_r.pos) ||
-      ((ret_end_r.entry == wr_r) && !ret_end_r.pos))
-  else $error("lk_ftq: retire passed the write pointer");
-
-  a_fetch_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fetch_r == wr_r) || (fetch_r == wr_r + ftq_eptr_t'(1)) || entry_before(
-      fetch_r, wr_r
-  ))
-  else $error("lk_ftq: fetch pointer beyond the write pointer");
-
-  a_head_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r == wr_r) || entry_before(
-      head_r, wr_r
-  ))
-  else $error("lk_ftq: head pointer passed the write pointer");
-
-  a_head_at_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ret_r.entry == head_r) || (ret_r.entry == head_r + ftq_eptr_t'(1)))
-  else
-    $error("lk_ftq: retire pointer %0d is not at or after the kept entry %0d", ret_r.entry, head_r);
 
   a_no_write_on_redirect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -578,7 +326,7 @@ module lk_ftq
       o_fetch_req.valid || i_redirect.valid || i_restart.valid)
   else $error("lk_ftq: fetch request withdrawn without a redirect");
 
-  // Pairs: position 1 only with position 0, and the two moves are adjacent blocks
+  // Pairs: position 1 only with position 0
   a_p2_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p2_pred[1].valid |-> i_p2_pred[0].valid)
@@ -595,24 +343,7 @@ module lk_ftq
       o_fetch_req.valid |-> o_fetch_req.blk_valid[0])
   else $error("lk_ftq: fetch of entry %0d without position 0", o_fetch_req.entry);
 
-  a_retire_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire[1].valid |->
-      o_retire[0].valid && (move1 == next_block(
-      move0, written_r[move0.entry[FTQ_ENTRY_W-1:0]][1]
-  )))
-  else $error("lk_ftq: second retired block does not follow the first");
-
   for (genvar k = 0; k < 2; k++) begin : g_block_check
-    a_retire_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_retire[k].valid |-> written_r[o_retire[k].ftq.entry][o_retire[k].ftq.pos])
-    else
-      $error(
-          "lk_ftq: retired block %0d.%0d was never written",
-          o_retire[k].ftq.entry,
-          o_retire[k].ftq.pos
-      );
-
     a_actual_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_actual[k].valid |->
         written_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos])
@@ -648,25 +379,6 @@ module lk_ftq
       (move1.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r + FTQ_ENTRY_W'(1)))
   else
     $error("lk_ftq: second block %0d.%0d moves outside the entries read", move1.entry, move1.pos);
-
-  a_rec_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_redirect.valid
-  ) |-> (i_hist_rd_idx == $past(
-      i_redirect.ftq
-  )))
-  else
-    $error(
-        "lk_ftq: recovery read of %0d.%0d, but the redirect named %0d.%0d",
-        i_hist_rd_idx.entry,
-        i_hist_rd_idx.pos,
-        $past(
-            i_redirect.ftq.entry
-        ),
-        $past(
-            i_redirect.ftq.pos
-        )
-    );
 
   // The same fields in flops, written as the queue held them before the register
   // files: whatever the files return must equal what was written for that block

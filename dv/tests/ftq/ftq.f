@@ -4,5 +4,8 @@ rtl/pkg/lk_pkg.sv
 rtl/pkg/lk_ftq_pkg.sv
 rtl/units/lk_ftq_store.sv
 rtl/units/lk_ftq_probe.sv
+rtl/units/lk_ftq_ptr.sv
+rtl/units/lk_ftq_redirect.sv
+rtl/units/lk_ftq_retire.sv
 rtl/units/lk_ftq.sv
 dv/tests/ftq/tb_ftq.sv
