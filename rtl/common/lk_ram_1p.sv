@@ -3,7 +3,9 @@
 // elaboration. Read data appears the cycle after the read and holds through
 // idle cycles and writes until the next read.
 
-module lk_ram_1p #(
+module lk_ram_1p
+  import lk_ram_shape_pkg::*;
+#(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32,
     // Raise to trade bits for fewer, larger macros
@@ -44,72 +46,24 @@ module lk_ram_1p #(
   localparam int SHAPE_FAKERAM_64X20 = 13;
   localparam int SHAPE_FAKERAM_64X22 = 14;
 
-  function automatic int shape_depth(input int shape);
-    case (shape)
-      SHAPE_FAKERAM7_128X64: return 128;
-      SHAPE_FAKERAM7_2048X39: return 2048;
-      SHAPE_FAKERAM7_256X256: return 256;
-      SHAPE_FAKERAM7_256X32: return 256;
-      SHAPE_FAKERAM7_256X34: return 256;
-      SHAPE_FAKERAM7_64X21: return 64;
-      SHAPE_FAKERAM7_64X25: return 64;
-      SHAPE_FAKERAM7_64X256: return 64;
-      SHAPE_FAKERAM7_64X28: return 64;
-      SHAPE_FAKERAM_256X128: return 256;
-      SHAPE_FAKERAM_256X64: return 256;
-      SHAPE_FAKERAM_32X46: return 32;
-      SHAPE_FAKERAM_512X8: return 512;
-      SHAPE_FAKERAM_64X20: return 64;
-      SHAPE_FAKERAM_64X22: return 64;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int shape_width(input int shape);
-    case (shape)
-      SHAPE_FAKERAM7_128X64: return 64;
-      SHAPE_FAKERAM7_2048X39: return 39;
-      SHAPE_FAKERAM7_256X256: return 256;
-      SHAPE_FAKERAM7_256X32: return 32;
-      SHAPE_FAKERAM7_256X34: return 34;
-      SHAPE_FAKERAM7_64X21: return 21;
-      SHAPE_FAKERAM7_64X25: return 25;
-      SHAPE_FAKERAM7_64X256: return 256;
-      SHAPE_FAKERAM7_64X28: return 28;
-      SHAPE_FAKERAM_256X128: return 128;
-      SHAPE_FAKERAM_256X64: return 64;
-      SHAPE_FAKERAM_32X46: return 46;
-      SHAPE_FAKERAM_512X8: return 8;
-      SHAPE_FAKERAM_64X20: return 20;
-      SHAPE_FAKERAM_64X22: return 22;
-      default: return 1;
-    endcase
-  endfunction
-
-  // Shape choice
-  function automatic int tiles(input int size, input int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  function automatic int shape_count(input int shape);
-    return tiles(DEPTH, shape_depth(shape)) * tiles(WIDTH, shape_width(shape));
-  endfunction
-
-  function automatic int shape_cost(input int shape);
-    return shape_count(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_CHARGE_BITS);
-  endfunction
-
-  function automatic int pick_shape();
-    int best = 0;
-    for (int shape = 1; shape < NUM_SHAPES; shape++) begin
-      int cost = shape_cost(shape);
-      int best_cost = shape_cost(best);
-      if (cost < best_cost || (cost == best_cost && shape_count(shape) < shape_count(best))) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
+  localparam shape_table_t SHAPES = '{
+      SHAPE_FAKERAM7_128X64: '{depth: 128, width: 64},
+      SHAPE_FAKERAM7_2048X39: '{depth: 2048, width: 39},
+      SHAPE_FAKERAM7_256X256: '{depth: 256, width: 256},
+      SHAPE_FAKERAM7_256X32: '{depth: 256, width: 32},
+      SHAPE_FAKERAM7_256X34: '{depth: 256, width: 34},
+      SHAPE_FAKERAM7_64X21: '{depth: 64, width: 21},
+      SHAPE_FAKERAM7_64X25: '{depth: 64, width: 25},
+      SHAPE_FAKERAM7_64X256: '{depth: 64, width: 256},
+      SHAPE_FAKERAM7_64X28: '{depth: 64, width: 28},
+      SHAPE_FAKERAM_256X128: '{depth: 256, width: 128},
+      SHAPE_FAKERAM_256X64: '{depth: 256, width: 64},
+      SHAPE_FAKERAM_32X46: '{depth: 32, width: 46},
+      SHAPE_FAKERAM_512X8: '{depth: 512, width: 8},
+      SHAPE_FAKERAM_64X20: '{depth: 64, width: 20},
+      SHAPE_FAKERAM_64X22: '{depth: 64, width: 22},
+      default: '0
+  };
 
   if (DEPTH < 2) begin : g_bad_depth
     $error("lk_ram_1p needs DEPTH of at least 2");
@@ -128,9 +82,9 @@ module lk_ram_1p #(
     end
 
   end else begin : g_macros
-    localparam int SHAPE = pick_shape();
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = pick_shape(SHAPES, NUM_SHAPES, DEPTH, WIDTH, MACRO_CHARGE_BITS);
+    localparam int MACRO_DEPTH = SHAPES[SHAPE].depth;
+    localparam int MACRO_WIDTH = SHAPES[SHAPE].width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int COLS = tiles(WIDTH, MACRO_WIDTH);

@@ -4,7 +4,9 @@
 // cycle after the read and holds until the next read. A read in the cycle of
 // a write to the same word returns the old word.
 
-module lk_rf_1r1w #(
+module lk_rf_1r1w
+  import lk_ram_shape_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64,
     // Raise to trade bits for fewer, larger macros
@@ -23,54 +25,18 @@ module lk_rf_1r1w #(
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int FLOP_LIMIT_BITS = 4096;
 
-  // Macro shapes
+  // Macro shapes, chosen by the same cost rule as lk_ram_1p
   localparam int NUM_SHAPES = 3;
   localparam int SHAPE_FAKEREGFILE_128X64 = 0;
   localparam int SHAPE_FAKEREGFILE_32X46 = 1;
   localparam int SHAPE_FAKEREGFILE_64X64 = 2;
 
-  function automatic int shape_depth(input int shape);
-    case (shape)
-      SHAPE_FAKEREGFILE_128X64: return 128;
-      SHAPE_FAKEREGFILE_32X46: return 32;
-      SHAPE_FAKEREGFILE_64X64: return 64;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int shape_width(input int shape);
-    case (shape)
-      SHAPE_FAKEREGFILE_128X64: return 64;
-      SHAPE_FAKEREGFILE_32X46: return 46;
-      SHAPE_FAKEREGFILE_64X64: return 64;
-      default: return 1;
-    endcase
-  endfunction
-
-  // Shape choice, by the same cost rule as lk_ram_1p
-  function automatic int tiles(input int size, input int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  function automatic int shape_count(input int shape);
-    return tiles(DEPTH, shape_depth(shape)) * tiles(WIDTH, shape_width(shape));
-  endfunction
-
-  function automatic int shape_cost(input int shape);
-    return shape_count(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_CHARGE_BITS);
-  endfunction
-
-  function automatic int pick_shape();
-    int best = 0;
-    for (int shape = 1; shape < NUM_SHAPES; shape++) begin
-      int cost = shape_cost(shape);
-      int best_cost = shape_cost(best);
-      if (cost < best_cost || (cost == best_cost && shape_count(shape) < shape_count(best))) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
+  localparam shape_table_t SHAPES = '{
+      SHAPE_FAKEREGFILE_128X64: '{depth: 128, width: 64},
+      SHAPE_FAKEREGFILE_32X46: '{depth: 32, width: 46},
+      SHAPE_FAKEREGFILE_64X64: '{depth: 64, width: 64},
+      default: '0
+  };
 
   if (DEPTH < 2) begin : g_bad_depth
     $error("lk_rf_1r1w needs DEPTH of at least 2");
@@ -89,9 +55,9 @@ module lk_rf_1r1w #(
     end
 
   end else begin : g_macros
-    localparam int SHAPE = pick_shape();
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = pick_shape(SHAPES, NUM_SHAPES, DEPTH, WIDTH, MACRO_CHARGE_BITS);
+    localparam int MACRO_DEPTH = SHAPES[SHAPE].depth;
+    localparam int MACRO_WIDTH = SHAPES[SHAPE].width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int COLS = tiles(WIDTH, MACRO_WIDTH);
