@@ -1,13 +1,11 @@
-# Gate-level run of the synthesized netlist and the equivalence proofs, included after tools.mk
+# Gate-level runs of the synthesized netlist and the equivalence proofs, included after tools.mk
 
 GLS_TOP := lk_ifu
 GLS_SYN_DIR ?= $(BUILD)/syn/$(GLS_TOP)
 GLS_NETLIST = $(GLS_SYN_DIR)/out/net.v
 GLS_THREADS ?= 3
-GLS_PROG ?= sw/straight.c
-GLS_SEED ?= 2
-GLS_RUN_NAME ?= gls_$(basename $(notdir $(GLS_PROG)))_s$(GLS_SEED)
-GLS_LOG = $(BUILD)/tb/$(GLS_RUN_NAME).log
+GLS_TESTS ?= top_straight top_reset_mid
+GLS_OUT = $(BUILD)/gls
 
 # Zero-delay cell models: the specify blocks are switched off, and the netlist starts from X
 # because no random or zero start is asked for.
@@ -20,8 +18,11 @@ EQ_RESET_CYCLES ?= 1
 EQ_UNITS := lk_bp_dir lk_bp_sel lk_btb lk_ras_ind lk_hist lk_ftq lk_itlb lk_icache lk_align lk_dec
 EQ_UNIT_DIR = $(BUILD)/eq
 EQ_UNIT_SDC ?= syn/lk_ifu_synth.sdc
+EQ_HIER_DIR = $(BUILD)/eq_hier
+EQ_HIER_NETLIST = $(EQ_HIER_DIR)/syn/out/net.v
 
-.PHONY: tools-gls tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset
+.PHONY: tools-gls tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset tools-eqcheck-verdict \
+  tools-eqcheck-hier tools-synth-hier
 
 # Synthesized again whenever the RTL or its constraints are newer than the netlist
 GLS_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv) syn/lk_ifu.sdc syn/lk_ifu_synth.sdc
@@ -30,17 +31,25 @@ $(GLS_NETLIST): $(GLS_SOURCES)
 	$(MAKE) --no-print-directory tools-synth TOP=$(GLS_TOP) FILELIST=$(DESIGN_LIST) \
 	  SDC_FILE=syn/lk_ifu_synth.sdc SYN_DIR=$(GLS_SYN_DIR) SYNTH_THREADS=$(GLS_THREADS)
 
-# The netlist replaces the RTL through gls_config, so make run's plusargs and golden trace are reused
+# Each test of GLS_TESTS runs as make run-NAME does, with its own program, seed and plusargs, but
+# gls_config puts the netlist in place of lk_ifu and the logs go to GLS_OUT.
 tools-gls: $(GLS_NETLIST)
 	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory run PROG=$(GLS_PROG) SEED=$(GLS_SEED) RUN_NAME=$(GLS_RUN_NAME) \
-	  TOP=gls_config FILELIST=dv/gls/gls.f PARAMS="$(GLS_SIM_OPTS)"; \
+	@mkdir -p $(GLS_OUT)
+	@failed=0; \
+	for test in $(GLS_TESTS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory run-$$test TOP=gls_config FILELIST=dv/gls/gls.f \
+	    PARAMS="$(GLS_SIM_OPTS)" TB_OUT=$(GLS_OUT); \
 	  status=$$?; \
-	  grep -E '^tb_ifu: GLS' $(GLS_LOG) || { echo "no gate-level summary in $(GLS_LOG)"; status=1; }; \
-	  grep -m 3 -E 'lk_ifu_gls: ' $(GLS_LOG); \
-	  echo "gate-level run: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  exit $$status
+	  log=$(GLS_OUT)/$$test.log; \
+	  grep -E '^tb_ifu: GLS' $$log || { echo "no gate-level summary in $$log"; status=1; }; \
+	  grep -m 3 -E 'lk_ifu_gls: ' $$log; \
+	  echo "$$test gate-level run: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || failed=$$((failed + 1)); \
+	done; \
+	echo "$$failed of $(words $(GLS_TESTS)) gate-level runs failed"; \
+	[ $$failed -eq 0 ]
 
 tools-eqcheck-top: $(GLS_NETLIST)
 	@start=$$(date +%s); \
@@ -51,8 +60,8 @@ tools-eqcheck-top: $(GLS_NETLIST)
 	  exit $$status
 
 # The job of tools-eqcheck again, with the reset held low for EQ_RESET_CYCLES first. This proves
-# less (equal once reset, not from any power-up), so the unit loop tries it only after the plain
-# job ends without an answer, and its summary line keeps both verdicts.
+# less (equal once reset, not from any power-up), so it is tried only after the plain job ends
+# without an answer, and the result keeps both verdicts.
 tools-eqcheck-reset: tools-check-vars
 	test -f $(SYN_DIR)/eq.yaml
 	sed "s/^report_json:.*/report_json: 'eq_reset_report.json'/" $(SYN_DIR)/eq.yaml > $(SYN_DIR)/eq_reset.yaml
@@ -61,7 +70,24 @@ tools-eqcheck-reset: tools-check-vars
 	  status=$$?; tail -1 eq_reset.log; \
 	  if [ $$status -ne 0 ]; then echo "equivalence after reset not proved (exit $$status)"; exit 1; fi
 
-# One line a unit: cells, synthesis and proof times, and the checker's exit status
+# Proves the netlist in SYN_DIR and writes one line to SYN_DIR/result.txt that starts with proved
+# or FAIL. The netlist must already be there.
+tools-eqcheck-verdict: tools-check-vars
+	@rm -f $(SYN_DIR)/result.txt $(SYN_DIR)/eq.log
+	@$(MAKE) --no-print-directory tools-eqcheck > $(SYN_DIR)/eq.out 2>&1; \
+	eq_status=$$?; \
+	verdict=$$(grep -o 'Verdict: [A-Z-]* (exit [0-9])' $(SYN_DIR)/eq.log 2>/dev/null | tail -1); \
+	if [ $$eq_status -eq 0 ]; then \
+	  result=proved; \
+	elif echo "$$verdict" | grep -q 'exit 2' && \
+	  $(MAKE) --no-print-directory tools-eqcheck-reset > $(SYN_DIR)/eq_reset.out 2>&1; then \
+	  result="proved after a $(EQ_RESET_CYCLES)-cycle reset; from power-up $$verdict"; \
+	else \
+	  result="FAIL ($${verdict:-no verdict, make exit $$eq_status})"; \
+	fi; \
+	echo "$$result" > $(SYN_DIR)/result.txt
+
+# One line a unit: cells, synthesis and proof times, and the result
 tools-eqcheck-units:
 	@mkdir -p $(EQ_UNIT_DIR)
 	@printf '%-11s %8s %8s %8s %s\n' unit cells synth_s eq_s result > $(EQ_UNIT_DIR)/summary.txt
@@ -74,26 +100,76 @@ tools-eqcheck-units:
 	  synth_status=$$?; \
 	  middle=$$(date +%s); \
 	  if [ $$synth_status -eq 0 ]; then \
-	    $(MAKE) --no-print-directory tools-eqcheck TOP=$$unit FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir > $$dir.eq.out 2>&1; \
-	    eq_status=$$?; \
-	    verdict=$$(grep -o 'Verdict: [A-Z-]* (exit [0-9])' $$dir/eq.log | tail -1); \
-	    if [ $$eq_status -eq 0 ]; then \
-	      result=proved; \
-	    elif echo "$$verdict" | grep -q 'exit 2' && \
-	      $(MAKE) --no-print-directory tools-eqcheck-reset TOP=$$unit FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir \
-	        > $$dir.eq_reset.out 2>&1; then \
-	      result="proved after a $(EQ_RESET_CYCLES)-cycle reset; from power-up $$verdict"; \
-	    else \
-	      result="FAIL ($${verdict:-no verdict, make exit $$eq_status})"; \
-	    fi; \
+	    $(MAKE) --no-print-directory tools-eqcheck-verdict TOP=$$unit FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir; \
+	    result=$$(cat $$dir/result.txt 2>/dev/null); \
 	  else \
 	    result="FAIL (synthesis exit $$synth_status)"; \
 	  fi; \
 	  end=$$(date +%s); \
 	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$dir/stat.txt 2>/dev/null); \
-	  printf '%-11s %8s %8s %8s %s\n' $$unit "$${cells:-none}" $$((middle - start)) $$((end - middle)) "$$result" \
-	    | tee -a $(EQ_UNIT_DIR)/summary.txt; \
+	  printf '%-11s %8s %8s %8s %s\n' $$unit "$${cells:-none}" $$((middle - start)) $$((end - middle)) \
+	    "$${result:-FAIL (no result)}" | tee -a $(EQ_UNIT_DIR)/summary.txt; \
 	  case "$$result" in proved*) ;; *) failed=$$((failed + 1)) ;; esac; \
 	done; \
 	echo "$$failed of $(words $(EQ_UNITS)) units not proved; table in $(EQ_UNIT_DIR)/summary.txt"; \
+	[ $$failed -eq 0 ]
+
+# The whole lk_ifu with the ten units kept as modules under the names and ports of the RTL.
+# Nothing is optimised across their borders, so each unit module can be proved alone.
+HIER_SYNTH_CMD = $(GATESYN) --top $(GLS_TOP) \
+  $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+  $(foreach pattern,$(DONT_USE),--dont-use '$(pattern)') \
+  --sdc syn/lk_ifu_synth.sdc --sdc-dir syn \
+  --same-polarity --modules-apart --keep-ports \
+  $(foreach unit,$(EQ_UNITS),--keep $(unit)) \
+  --threads $(GLS_THREADS) \
+  --stages $(EQ_HIER_DIR)/syn/out/st \
+  -o $(EQ_HIER_NETLIST) \
+  -f $(DESIGN_LIST)
+
+$(EQ_HIER_NETLIST): $(GLS_SOURCES)
+	rm -rf $(EQ_HIER_DIR)/syn
+	mkdir -p $(EQ_HIER_DIR)/syn/out
+	$(HIER_SYNTH_CMD) > $(EQ_HIER_DIR)/syn/synth.log 2>&1 || \
+	  { tail -20 $(EQ_HIER_DIR)/syn/synth.log; rm -f $@; exit 1; }
+	grep -E 'ERROR|Warning|FLOW-04[06]|FLOW-08[56]|SV-014' $(EQ_HIER_DIR)/syn/synth.log || true
+
+tools-synth-hier: $(EQ_HIER_NETLIST)
+
+# Composition proof: each unit module of the kept-hierarchy netlist against its RTL, then the top
+# module with the ten units as black boxes on both sides. The module list of the netlist must be
+# exactly lk_ifu and the ten units, so that no unit was written in variants.
+tools-eqcheck-hier: $(EQ_HIER_NETLIST)
+	@start=$$(date +%s); \
+	modules=$$(sed -n 's/^module \([A-Za-z0-9_$$\\]*\).*/\1/p' $(EQ_HIER_NETLIST) | sort | tr '\n' ' '); \
+	expected=$$(echo $(GLS_TOP) $(EQ_UNITS) | tr ' ' '\n' | sort | tr '\n' ' '); \
+	if [ "$$modules" != "$$expected" ]; then \
+	  echo "modules of $(EQ_HIER_NETLIST): $$modules"; echo "expected: $$expected"; exit 1; fi; \
+	printf '%-11s %8s %s\n' module eq_s result > $(EQ_HIER_DIR)/summary.txt; \
+	failed=0; \
+	for module in $(EQ_UNITS) $(GLS_TOP); do \
+	  dir=$(EQ_HIER_DIR)/$$module; \
+	  rm -rf $$dir; mkdir -p $$dir/out; \
+	  awk -v name=$$module '/^module /{ keep = ($$2 == name || index($$2, name "(") == 1) } \
+	    keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $$dir/out/net.v; \
+	  cp -al $(EQ_HIER_DIR)/syn/out/st $$dir/out/st; \
+	  if [ $$module = $(GLS_TOP) ]; then boxes="$(EQ_UNITS)"; else boxes=; fi; \
+	  begin=$$(date +%s); \
+	  if [ $$(grep -c '^module ' $$dir/out/net.v) -ne 1 ]; then \
+	    echo "FAIL (module not found once in the netlist)" > $$dir/result.txt; \
+	  else \
+	    $(MAKE) --no-print-directory tools-eqcheck-verdict TOP=$$module FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir \
+	      EQ_REF_OPTS=--modules-apart EQ_BLACKBOXES="$$boxes"; \
+	  fi; \
+	  result=$$(cat $$dir/result.txt 2>/dev/null); \
+	  printf '%-11s %8s %s\n' $$module $$(( $$(date +%s) - begin )) "$${result:-FAIL (no result)}" \
+	    | tee -a $(EQ_HIER_DIR)/summary.txt; \
+	  case "$$result" in proved*) ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	boxes=$$(grep -o 'boxes, compared at their pins alone: [0-9]*' $(EQ_HIER_DIR)/$(GLS_TOP)/eq.log | tail -1); \
+	echo "top proof: $${boxes:-no box count}" | tee -a $(EQ_HIER_DIR)/summary.txt; \
+	[ "$${boxes##*: }" = "$(words $(EQ_UNITS))" ] || { echo "FAIL: the top proof must compare $(words $(EQ_UNITS)) boxes" \
+	  | tee -a $(EQ_HIER_DIR)/summary.txt; failed=$$((failed + 1)); }; \
+	echo "$$failed of $(words $(EQ_UNITS) $(GLS_TOP)) modules not proved after $$(( $$(date +%s) - start )) s; \
+	table in $(EQ_HIER_DIR)/summary.txt" | tee -a $(EQ_HIER_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]

@@ -71,14 +71,18 @@ SYNTH_CMD = $(GATESYN) tools/synth.tcl top=$(TOP) 'param=$(PARAMS)' \
   netlist=$(SYN_DIR)/out/net.v \
   filelist=$(FILELIST)
 
-REF_CMD = $(GATESYN) ref --top $(TOP) $(PARAMS) \
+REF_CMD = $(GATESYN) ref --top $(TOP) $(PARAMS) $(EQ_REF_OPTS) \
   $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
+  $(foreach box,$(EQ_BLACKBOXES),--blackbox $(box)) \
   --findings $(SYN_DIR)/out/findings.txt \
   -o $(SYN_DIR)/out/ref.v \
   -f $(FILELIST)
 
 EQ_CLOCKS ?= i_clk
 EQ_WALL_S ?= 1800
+EQ_THREADS ?= 3
+EQ_REF_OPTS ?=
+EQ_BLACKBOXES ?=
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -126,6 +130,7 @@ tools-eqcheck: tools-check-vars
 	  "clock: [$(call quoted_list,$(EQ_CLOCKS))]" \
 	  "hints: ['out/st']" \
 	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "threads: $(EQ_THREADS)" \
 	  "report_json: 'eq_report.json'" \
 	  > $(SYN_DIR)/eq.yaml
 	cd $$(realpath $(SYN_DIR)) && $(EQCHECK) --config eq.yaml > eq.log 2>&1; \
