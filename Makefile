@@ -48,12 +48,15 @@ synth:
 pnr:
 	$(MAKE) --no-print-directory tools-pnr FILELIST=$(DESIGN_LIST) PNR_BUILD=$(BUILD)/pnr
 
-# Gate-level run of the synthesized netlist, and its equivalence to the RTL unit by unit
+# Gate-level runs of the synthesized netlist, and its equivalence to the RTL
 gls:
 	$(MAKE) --no-print-directory tools-gls
 
+# The whole IFU by composition of its units, then each unit synthesized alone
 equiv:
-	$(MAKE) --no-print-directory tools-eqcheck-units
+	@$(MAKE) --no-print-directory tools-eqcheck-hier; whole=$$?; \
+	$(MAKE) --no-print-directory tools-eqcheck-units; units=$$?; \
+	[ $$whole -eq 0 ] && [ $$units -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
