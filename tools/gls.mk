@@ -20,6 +20,7 @@ EQ_UNIT_DIR = $(BUILD)/eq
 EQ_UNIT_SDC ?= syn/lk_ifu_synth.sdc
 EQ_HIER_DIR = $(BUILD)/eq_hier
 EQ_HIER_NETLIST = $(EQ_HIER_DIR)/syn/out/net.v
+EQ_HIER_MODULES ?= $(EQ_UNITS) $(GLS_TOP)
 
 .PHONY: tools-gls tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset tools-eqcheck-verdict \
   tools-eqcheck-hier tools-synth-hier
@@ -139,22 +140,34 @@ tools-synth-hier: $(EQ_HIER_NETLIST)
 # Composition proof: each unit module of the kept-hierarchy netlist against its RTL, then the top
 # module with the ten units as black boxes on both sides. The module list of the netlist must be
 # exactly lk_ifu and the ten units, so that no unit was written in variants.
+# The checker reads no stage of the whole run for a unit proof (the design is over its size limit
+# and has other ports), so a unit takes the stages of its own synthesis in EQ_UNIT_DIR as hints,
+# made again here if they are missing or older than the sources. Hints only guide the search.
 tools-eqcheck-hier: $(EQ_HIER_NETLIST)
 	@start=$$(date +%s); \
 	modules=$$(sed -n 's/^module \([A-Za-z0-9_$$\\]*\).*/\1/p' $(EQ_HIER_NETLIST) | sort | tr '\n' ' '); \
 	expected=$$(echo $(GLS_TOP) $(EQ_UNITS) | tr ' ' '\n' | sort | tr '\n' ' '); \
 	if [ "$$modules" != "$$expected" ]; then \
 	  echo "modules of $(EQ_HIER_NETLIST): $$modules"; echo "expected: $$expected"; exit 1; fi; \
-	printf '%-11s %8s %s\n' module eq_s result > $(EQ_HIER_DIR)/summary.txt; \
+	printf '%-11s %8s %s\n' module seconds result > $(EQ_HIER_DIR)/summary.txt; \
 	failed=0; \
-	for module in $(EQ_UNITS) $(GLS_TOP); do \
+	for module in $(EQ_HIER_MODULES); do \
 	  dir=$(EQ_HIER_DIR)/$$module; \
 	  rm -rf $$dir; mkdir -p $$dir/out; \
 	  awk -v name=$$module '/^module /{ keep = ($$2 == name || index($$2, name "(") == 1) } \
 	    keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $$dir/out/net.v; \
-	  cp -al $(EQ_HIER_DIR)/syn/out/st $$dir/out/st; \
-	  if [ $$module = $(GLS_TOP) ]; then boxes="$(EQ_UNITS)"; else boxes=; fi; \
 	  begin=$$(date +%s); \
+	  if [ $$module = $(GLS_TOP) ]; then \
+	    boxes="$(EQ_UNITS)"; hints=$(EQ_HIER_DIR)/syn; \
+	  else \
+	    boxes=; hints=$(EQ_UNIT_DIR)/$$module; \
+	    if [ ! -f $$hints/out/net.v ] || [ -n "$$(find $(GLS_SOURCES) -newer $$hints/out/net.v | head -1)" ]; then \
+	      mkdir -p $(EQ_UNIT_DIR); \
+	      $(MAKE) --no-print-directory tools-synth TOP=$$module FILELIST=$(DESIGN_LIST) SDC_FILE=$(EQ_UNIT_SDC) \
+	        SYN_DIR=$$hints SYNTH_THREADS=$(GLS_THREADS) > $$hints.synth.out 2>&1; \
+	    fi; \
+	  fi; \
+	  cp -al $$hints/out/st $$dir/out/st; \
 	  if [ $$(grep -c '^module ' $$dir/out/net.v) -ne 1 ]; then \
 	    echo "FAIL (module not found once in the netlist)" > $$dir/result.txt; \
 	  else \
@@ -166,10 +179,12 @@ tools-eqcheck-hier: $(EQ_HIER_NETLIST)
 	    | tee -a $(EQ_HIER_DIR)/summary.txt; \
 	  case "$$result" in proved*) ;; *) failed=$$((failed + 1)) ;; esac; \
 	done; \
+	$(if $(filter $(GLS_TOP),$(EQ_HIER_MODULES)),\
 	boxes=$$(grep -o 'boxes, compared at their pins alone: [0-9]*' $(EQ_HIER_DIR)/$(GLS_TOP)/eq.log | tail -1); \
 	echo "top proof: $${boxes:-no box count}" | tee -a $(EQ_HIER_DIR)/summary.txt; \
 	[ "$${boxes##*: }" = "$(words $(EQ_UNITS))" ] || { echo "FAIL: the top proof must compare $(words $(EQ_UNITS)) boxes" \
 	  | tee -a $(EQ_HIER_DIR)/summary.txt; failed=$$((failed + 1)); }; \
-	echo "$$failed of $(words $(EQ_UNITS) $(GLS_TOP)) modules not proved after $$(( $$(date +%s) - start )) s; \
+	) \
+	echo "$$failed of $(words $(EQ_HIER_MODULES)) modules not proved after $$(( $$(date +%s) - start )) s; \
 	table in $(EQ_HIER_DIR)/summary.txt" | tee -a $(EQ_HIER_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
