@@ -52,11 +52,11 @@ pnr:
 gls:
 	$(MAKE) --no-print-directory tools-gls
 
-# The whole IFU by composition of its units, then each unit synthesized alone
+# Each unit synthesized alone, then the whole IFU by composition of its units
 equiv:
-	@$(MAKE) --no-print-directory tools-eqcheck-hier; whole=$$?; \
-	$(MAKE) --no-print-directory tools-eqcheck-units; units=$$?; \
-	[ $$whole -eq 0 ] && [ $$units -eq 0 ]
+	@$(MAKE) --no-print-directory tools-eqcheck-units; units=$$?; \
+	$(MAKE) --no-print-directory tools-eqcheck-hier; whole=$$?; \
+	[ $$units -eq 0 ] && [ $$whole -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
