@@ -182,6 +182,20 @@ variables are ``SEED``, ``STALL``, ``RESOLVE``, ``ITLB_LAT``, ``L2_LAT``, ``IRQ_
 ``MAX_CYCLES``, ``WARMUP`` and ``RUN_ARGS`` (more plusargs). The log goes to
 ``$(BUILD)/tb/NAME_sSEED.log``, and the result lines are printed.
 
+The bus models take more plusargs, all off by default. ``+AXI_AR_STALL=P`` holds ``arready`` low
+in P percent of cycles and ``+AXI_R_GAP=P`` sends no R beat in P percent of cycles.
+``+TLB_REQ_STALL=P`` holds the L2 TLB request ready low in P percent of cycles, and
+``+TLB_JITTER=N`` adds up to N random cycles to each walk, so walks return out of order. A
+program whose every sfence.vma register operand holds one known value names it with
+``+SFENCE_RS1=H`` and ``+SFENCE_RS2=H``, and the back end then sends that operand instead of a
+full flush. A mid-traffic reset (``+RESET_AT``) reloads the program image, because code patched
+before the reset would otherwise stay in memory.
+
+The cache array check dates a fill by the cycle its AR was raised, and an AR queued behind one
+that waits at a fence.i counts as older than the fence.i. The parity injector leaves alone a line
+that is being refilled and a set written by an install in the last four cycles, because the
+refill or the install overwrites the flip.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
