@@ -521,9 +521,9 @@ merged over the instances and parameter sets of each module, and counted for ``r
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason, and every one of
 them claims code that never runs. ``make coverage`` prints how many points each removes and fails
-if one of those points was hit. The shape-choosing constant functions of ``lk_ram_1p`` run only
-at elaboration (41 points). The same functions of ``lk_rf_1r1w`` are not excluded and count as
-missed. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
+if one of those points was hit. The RAM wrappers choose their macro shape in the functions of
+``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
+for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
 .. list-table:: Coverage measured by ``make coverage``
    :header-rows: 1
@@ -548,36 +548,35 @@ missed. Assertion support code under ``ifndef SYNTHESIS`` is counted like the re
      - 100% (79/79)
      - 97.9% (137/140)
    * - lk_ftq
-     - 100% (74/74)
-     - 96.6% (112/116)
+     - 100% (82/82)
+     - 96.8% (120/124)
    * - lk_itlb
      - 100% (55/55)
      - 98.4% (63/64)
    * - lk_icache
-     - 98.9% (91/92)
-     - 98.7% (152/154)
+     - 99.0% (95/96)
+     - 98.8% (160/162)
    * - lk_align
-     - 100% (113/113)
-     - 99.1% (105/106)
+     - 100% (119/119)
+     - 100% (116/116)
    * - lk_dec
      - 100% (119/119)
      - 100% (54/54)
    * - ``rtl/common``
-     - 21.1% (4/19)
-     - 87.5% (14/16)
+     - 100% (4/4)
+     - 100% (14/14)
    * - Total
-     - 98.1% (818/834)
-     - 98.3% (938/954)
+     - 99.9% (836/837)
+     - 98.7% (965/978)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
-The points never hit are the shape-choosing functions of ``lk_rf_1r1w`` (15 line points and
-one branch arm, which run only at elaboration), the ``case`` default of ``lk_icache_fill`` and one
-arm of its buffer state, one arm of the fetch queue in ``lk_icache_queue``, replacement through the
-victim counter in ``lk_itlb``, three arms of the FTQ's truncated-block functions and one of its
-prefetch pointer, three arms of the per-table queue counts in ``lk_hist_updq``, one arm of the
-exit logic in ``lk_bp_sel_fp``, two arms of the select write buffer and its cover point for a
-deep hold in ``lk_bp_sel_table``, and one arm of the count comparison in ``lk_align_start``.
+The points never hit are the ``case`` default of ``lk_icache_fill`` and one arm of its buffer
+state, one arm of the fetch queue in ``lk_icache_queue``, replacement through the victim counter in
+``lk_itlb``, three arms of the truncated-block functions in ``lk_ftq_redirect`` and one of the
+prefetch pointer in ``lk_ftq_probe``, three arms of the per-table queue counts in ``lk_hist_updq``,
+one arm of the exit logic in ``lk_bp_sel_fp``, and two arms of the select write buffer and its
+cover point for a deep hold in ``lk_bp_sel_table``.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 
