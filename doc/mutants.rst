@@ -131,7 +131,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m02
      - lk_icache
      - control
-     - ``lk_icache_queue.sv:357``
+     - ``lk_icache_queue.sv:419``
      - ``index +1``
      - top_selfmod
      - killed
@@ -166,7 +166,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m07
      - lk_icache
      - data
-     - ``lk_icache_queue.sv:323``
+     - ``lk_icache_queue.sv:385``
      - ``index +1``
      - top_selfmod
      - killed
@@ -194,7 +194,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m11
      - lk_ftq
      - control
-     - ``lk_ftq.sv:365``
+     - ``lk_ftq_retire.sv:92``
      - ``&& to ||``
      - top_recurse_irq_stall
      - killed
@@ -215,7 +215,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m14
      - lk_bp_sel
      - control
-     - ``lk_bp_sel.sv:536``
+     - ``lk_bp_sel.sv:377``
      - ``== to !=``
      - top_sort
      - killed
@@ -271,7 +271,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m25
      - lk_align
      - control
-     - ``lk_align_start.sv:149``
+     - ``lk_align_start.sv:152``
      - ``swap ?: operands``
      - top_straight
      - killed
