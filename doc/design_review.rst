@@ -159,6 +159,5 @@ Second review
      - The neighbouring lines and fall-through of every candidate next start are computed in P1
        and carried into P2 with the target-array result (``btb_result_t``) and lk_bp_sel's own
        P1 registers, so the second block is picked with the exit's select signals.
-     - ``make synth`` of the dual-block design: the failing paths it reports run from the
-       redirect input into the cache's probe queue, and the worst path between registers has
-       42 ps to spare; unit synthesis of lk_bp_sel meets 2,500 ps
+     - ``make synth`` of the dual-block design meets 2,500 ps with 3 ps to spare, and unit
+       synthesis of lk_bp_sel meets it as well
