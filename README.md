@@ -83,30 +83,30 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops | >= 6.5 | 2.88 | `make rates` |
-| Fetch rate, straight | >= 6.5 | 6.88 | `make rates` |
-| Fetch rate, average over the eight kernels | >= 4.0 | 2.33 | `make rates` |
-| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.60 / 3.02 / 0.89 / 0.76 / 0.32 / 1.30 | `make rates` |
-| Misselects, share of second blocks after warm-up, over the set | < 4% | 9.90% (loops 8.91, straight 0.48, interp 0.16, recurse 3.73, ptrchase 7.26, sort 29.23, selfmod 2.77, vm_sv39 18.51) | `make rates` |
+| Fetch rate, loops | >= 6.5 | 3.02 | `make rates` |
+| Fetch rate, straight | >= 6.5 | 7.75 | `make rates` |
+| Fetch rate, average over the eight kernels | >= 4.0 | 2.53 | `make rates` |
+| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.69 / 3.49 / 0.90 / 0.77 / 0.33 / 1.31 | `make rates` |
+| Misselects, share of second blocks after warm-up, over the set | < 4% | 10.11% (loops 9.41, straight 0.42, interp 0.16, recurse 4.29, ptrchase 7.41, sort 29.36, selfmod 2.82, vm_sv39 18.83) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run | `make test` |
 | Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, every top-level run but the two listed below | `make test` |
-| Cells, registers, area | | 567,804 cells, 63,972 registers, 286,953 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps | missed by 40 ps, from the redirect input to the cache's probe queue (see the known issues) | `make synth` |
+| Cells, registers, area | | 575,545 cells, 64,208 registers, 287,562 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps | met with 3 ps to spare (latest path from the instruction buffer to the decoder's redirect register) | `make synth` |
 | RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 4 of 256 x 64, 32 of 512 x 8, 78 register files of 32 x 46 | `make synth` |
-| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | every unit met it, each routed netlist proved equal to its RTL | `make pnr` |
-| Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | straight kernel and a mid-traffic reset run on interp: every instruction matched, no unknown control output, outputs equal to the RTL's every cycle (design before the cache parity moved into the tag rows) | `make gls` |
-| Equivalence of the synthesized netlists | proved | 10 of 10 units proved (same design as the gate-level run); the whole lk_ifu netlist undecided | `make equiv` |
-| Line points covered | >= 90% | 98.1% (818 of 834) | `make coverage` |
-| Branch points covered | >= 90% | 98.3% (938 of 954) | `make coverage` |
+| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | every unit met it, each routed netlist proved equal to its RTL (table below) | `make pnr` |
+| Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | `top_straight` and `top_reset_mid` (interp with a mid-traffic reset) on the present netlist: every instruction matched, 0 unknown control outputs, 0 cycles differing from the RTL (7,363 and 21,757 cycles) | `make gls` |
+| Equivalence of the synthesized netlists | proved | the lk_ifu netlist with its units kept proved by composition (ten unit modules, then the top with the ten units as boxes), on the design before the aligner and cache timing changes and the lk_ftq split; on the present design, the four changed units through their layout runs (see the known issues) | `make equiv` |
+| Line points covered | >= 90% | 99.9% (836 of 837) | `make coverage` |
+| Branch points covered | >= 90% | 98.7% (965 of 978) | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 killed, 1 waived, 1 proved equivalent | `make mutants` |
-| Formal proofs | all | fill-buffer ownership and ITLB miss tracking proved unbounded; FTQ ordering of pairs bounded to 14 steps and fill progress to 30 cycles after reset | `make formal` |
+| Formal proofs | all | fill-buffer ownership and progress, ITLB miss tracking and FTQ ordering of pairs, all proved unbounded by k-induction | `make formal` |
 
 The fetch rates come from runs with RESOLVE=14 and a back end that never stalls. `make rates`
 also prints, per kernel, where the cycles without a micro-op and the cycles without a predicted
 block go. On every kernel but straight, most go to conditional and indirect mispredictions
-resolved 14 cycles after rename, to P2 overrides and misselects, and to the aligner, which mostly
-takes the two blocks of a pair in two cycles (see the known issues).
+resolved 14 cycles after rename, to P2 overrides and misselects, and to pairs whose blocks the
+aligner takes in two cycles (see the known issues).
 
 Place and route runs each unit through the stock flow from one configuration and one constraint
 template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack is in ps, at
@@ -120,60 +120,71 @@ template (`syn/pnr/`), because the whole IFU is far past the flow's size. Slack 
 | lk_ras_ind | 36,105 | 4 | 378 | 63 | 966 | 41 | proved | 8 |
 | lk_itlb | 40,251 | 0 | 13 | 82 | 453 | 42 | proved | 7 |
 | lk_btb | 74,737 | 32 | 121 | 70 | 572 | 38 | proved | 5 |
-| lk_icache | 108,263 | 36 | 94 | 75 | 638 | 39 | proved | 49 |
-| lk_align | 133,447 | 0 | 46 | 68 | 314 | 33 | proved | 19 |
+| lk_icache | 107,035 | 36 | 132 | 71 | 657 | 36 | proved | 41 |
+| lk_align | 144,200 | 0 | 36 | 65 | 299 | 33 | proved | 48 |
 | lk_hist | 142,992 | 16 | 100 | 50 | 566 | 33 | proved | 10 |
-| lk_ftq | 106,537 | 62 | 94 | 48 | 555 | 36 | proved | 11 |
+| lk_ftq | 106,072 | 62 | 102 | 41 | 557 | 36 | proved | 58 |
 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten. The port
 budgets are fixed shares of the period, not derived from top-level timing. Every row is for the unit
-as it stands. lk_bp_sel needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the
+as it stands. lk_bp_sel was split into more modules after its run, and the new RTL was proved
+equal to that run's routed netlist (`tools-eqcheck-routed`). The lk_icache, lk_align and lk_ftq
+rows ran on a shared, heavily loaded machine, so their minutes are long. lk_bp_sel needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the
 default spacing its run ended with 116 cut-spacing violations at the die edge. lk_itlb meets setup
 at the slow corner only with low-threshold cells on about 28% of its cells.
 
 ## Known issues
 
-- Fetch rate misses its targets on loops (2.88 against 6.5) and on average (2.33 against 4.0),
-  and misselects are 9.90% of second blocks over the set against 4% (loops 8.91%, recurse 3.73%,
-  ptrchase 7.26%, sort 29.23%, vm_sv39 18.51%). `make rates` prints where the cycles go. On loops,
-  of 15,717 cycles after warm-up, 6,964 predict no block: 2,310 go to overrides, 1,284 to a full
-  FTQ, 1,205 to update windows and 736 to misselects. Many of the rest are lost after the
-  predictor: lk_align writes both blocks of a pair in one cycle only when their longest parses
-  over all 16 slots fit the 16 write lanes, which a whole block of 32-bit code never does, so a
-  pair mostly enters the buffer over two cycles. Bounding each block by its predicted exit slot
-  was tried: both blocks then went in one cycle 2,379 times on loops, but the rate only rose to
-  2.94 and the ready path of the aligner missed 2,500 ps by 45 ps in unit synthesis, so the change
-  was not kept. Misselects on sort and vm_sv39 follow data-dependent branches whose select entry
-  is indexed by ten history bits only.
-- `make synth` misses 2,500 ps by 40 ps on its estimate of the layout (within the 3% by which the
-  flow says layouts part from it, but a miss). The path runs from `i_redirect_valid` through the
-  fetch stage's tag-bank grants, which decide whether a prefetch probe may read a tag bank in the
-  same cycle, into the line register of the cache's probe queue (lk_icache_miss). A run before the
-  parity bits moved into the tag rows missed by 5 ps on the same input into a tag-bank address. The
-  path is not fixed yet: the probe queue should shift on a registered grant instead.
-- The whole lk_ifu netlist is not proved equal to its RTL: with both RAM copies read, the checker
-  compared every macro pin but left 99,315 points undecided after its 1,800 s budget, with no
-  difference found. In the gate-level run the testbench's predictor checks and cache-array
-  accesses reach the RTL that runs beside the netlist, not the gates. lk_itlb meets setup in
+- Fetch rate misses its targets on loops (3.02 against 6.5) and on average (2.53 against 4.0),
+  and misselects are 10.11% of second blocks over the set against 4% (loops 9.41%, recurse 4.29%,
+  ptrchase 7.41%, sort 29.36%, vm_sv39 18.83%). `make rates` prints where the cycles go. On loops,
+  of 14,985 cycles after warm-up, 6,428 predict no block: 2,329 go to overrides, 1,182 to update
+  windows, 838 to a full FTQ and 744 to misselects. The aligner now bounds each block by its
+  predicted exit, so both blocks of a pair enter the buffer in one cycle when they fit the 16
+  write lanes. Blocks of about nine instructions still often go one at a time, and after a
+  redirect the restart block waits about three cycles for its FTQ entry. The misselect share rose
+  with that change (recurse from 3.73% to 4.29%) because fewer pairs carry a second block, not
+  because misselects grew (228 to 235 on recurse).
+- Misselects follow mostly from the select key. On loops (before the aligner change), 228 of 728
+  misselects come from an entry last written by another block start and 197 from the same block
+  after another first block: the key holds nine history bits from two blocks back. After a
+  replacement-selector write, the next pair through the block still misselects in 55 of 75 cases
+  on loops. Of these, 22 share the key with another first block, 15 are a block whose branch goes
+  both ways under one snapshot, and 11 meet a select write that landed the cycle after its block
+  retired while the direction write it anticipates waited about 90 cycles for an update window.
+  Taking only P2's select writes gave 9.80% against 9.90% with no fetch rate lower, but it needs a
+  rule and model change and leaves the update queue's select writes unused, so it was not kept. A
+  key from the path history gave 8.71% but lowered selfmod's fetch rate (0.32 to 0.30).
+- `make synth` meets 2,500 ps with 3 ps to spare on its estimate of the layout, and the flow says
+  layouts part from the estimate by up to 3%. The latest path runs from the instruction buffer to
+  the decoder's redirect register.
+- The whole lk_ifu netlist is proved equal to its RTL by composition (each of the ten units in a
+  netlist synthesized with the units kept, then the top with the units as boxes) on the design
+  before the aligner and cache timing changes and the lk_ftq split. The last step from eleven
+  proofs to the whole netlist is reasoning, not one checker run, and it covers the netlist with
+  the units kept, not the flat one of the gate-level runs. On the present design the four changed
+  units (lk_icache, lk_align, lk_ftq and lk_bp_sel) are proved through the equivalence runs of
+  their layouts instead. In the gate-level runs the testbench's predictor checks and cache-array
+  accesses reach the RTL that runs beside the netlist, and only 4 of 19 control output bits are
+  unknown before the first clock edge, so the start-from-X check is weak. lk_itlb meets setup in
   layout only with low-threshold cells.
-- A misselect in the same cycle as a back-end or align redirect cannot be counted: P2 drops its
-  pair in a redirect cycle, so ``u_hist.o_p2`` shows no pair then and no misselect is evaluated.
-  ``top_pair_misselect_be`` and ``top_pair_misselect_align`` fail for that reason and are listed in
-  ``dv/tests/known_failures.txt``.
-- After a replacement-selector write the next pair through that block still misselects in many
-  cases (loops: 52 of 74 such pairs). The write and its key match the reference model, so the rule
-  itself, with its ten history bits of select index, is the likely cause; it is not analysed.
-- The FTQ properties are proved only to 14 steps after reset, which reaches neither a full queue
-  nor a pointer wrap; the earlier single-block properties were proved unbounded. The fill-buffer
-  progress proof is bounded to 30 cycles after reset, while the worst case worked out by hand
-  (eight fills staged before a burst of last beats) needs about 53 to 75 steps; longer runs and
-  induction did not finish in 1,200 s. The ITLB property proof takes the unit's own page match as
-  given; simulation checks that match against the checker's.
+- A misselect in the same cycle as a back-end or align redirect cannot occur: the specification
+  lets the redirect win and drops the pair in P2. ``top_pair_misselect_be`` and
+  ``top_pair_misselect_align`` require such a misselect and fail, and are listed in
+  ``dv/tests/known_failures.txt``. That the pair is dropped is checked in every run, but no run
+  counts a dropped pair that would have misselected.
+- No formal cover reaches a full FTQ or a pointer wrap, although the unbounded proofs include
+  those states. The ITLB property proof takes the unit's own page match as given, and simulation
+  checks that match against the checker's. The FTQ and cache unit testbenches do not bind the
+  formal checkers, so only the top-level runs check them in simulation.
 - The history buffer stalls the predictor when more than 256 speculative history bits lie beyond
   the oldest block a redirect can name.
-- The interrupt handler of the testbench must be straight-line code ending in mret, and
-  sfence.vma operands other than x0 are sent as a full flush, because the golden trace carries no
-  register values.
+- The interrupt handler of the testbench must be straight-line code ending in mret, because the
+  golden trace carries no register values. For the same reason sfence.vma operands are sent as a
+  full flush except in ``top_sfence_ops``, whose program names them, and no run checks that an
+  entry a selective sfence.vma does not name survives.
+- The fetch control bits are written only at reset, and no run checks that the L0-off or
+  prefetch-off bit has an effect.
 - Bank conflicts are not counted by the rate monitor: no observation point shows the cache bank
   arbitration. The cache unit test ``icache_pair_rate`` measures them (one pair a cycle without a
   conflict, two cycles with one).
@@ -182,5 +193,4 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   resulting function takes the compiler over ten minutes at -O1.
 - Coverage counts Verilator's line and branch points (one line point per block of statements),
   over the unit and top-level tests. The points never hit are listed in doc/testplan.rst.
-- lk_bp_sel_fp.sv and lk_ftq.sv are past about 600 lines (750 and 789 with their assertions) and
-  are not split yet.
+- lk_bp_sel_fp.sv has 621 lines with its assertions.
