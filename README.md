@@ -129,7 +129,9 @@ Each row comes from that unit's own run, not from one pass of `make pnr` over al
 budgets are fixed shares of the period, not derived from top-level timing. Every row is for the unit
 as it stands. lk_bp_sel was split into more modules after its run, and the new RTL was proved
 equal to that run's routed netlist (`tools-eqcheck-routed`). The lk_icache, lk_align and lk_ftq
-rows ran on a shared, heavily loaded machine, so their minutes are long. lk_bp_sel needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the
+rows ran on a shared, heavily loaded machine, so their minutes are long. The RAM wrappers' shape
+choice moved into a package after the other six units' runs; it runs only at elaboration, and
+lk_bp_dir's unit netlist came out byte-identical. lk_bp_sel needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`): at the
 default spacing its run ended with 116 cut-spacing violations at the die edge. lk_itlb meets setup
 at the slow corner only with low-threshold cells on about 28% of its cells.
 
