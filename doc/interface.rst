@@ -229,7 +229,10 @@ Each field of ``o_events`` is high for one cycle per event: ``misselect`` (secon
 misselected), ``override`` (P2 replaced the L0's pair), ``redirect_be``, ``redirect_dec``,
 ``redirect_align`` (a redirect from that source won arbitration), ``icache_miss`` (a fetch block
 missed the cache and started or joined a fill), ``itlb_miss`` (an L2 TLB request was sent),
-``parity`` (a parity error or multiple hit invalidated a way).
+``parity`` (a parity error or multiple hit invalidated a way), ``bank_conflict`` (one cycle
+after an F0 cycle in which at least one half-line of the group presented to the cache could not
+read its data or tag bank and waits for a later cycle, because another half-line of the pair, a
+fill write or a prefetch probe took that bank).
 
 Reset
 -----

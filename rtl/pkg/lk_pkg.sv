@@ -682,6 +682,7 @@ package lk_pkg;
     logic icache_miss;
     logic itlb_miss;
     logic parity;
+    logic bank_conflict;
   } events_t;
 
   // PMA regions: executable ranges below 2^39

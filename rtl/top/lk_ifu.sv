@@ -127,6 +127,7 @@ module lk_ifu
   logic                           ev_redirect_dec;
   logic                           ev_redirect_align;
   logic                           ev_icache_miss;
+  logic                           ev_bank_conflict;
   logic                           ev_itlb_miss;
   logic                           ev_parity;
 
@@ -311,6 +312,7 @@ module lk_ifu
       .o_axi_rready    (o_axi_rready),
       .i_axi_r         (axi_r),
       .o_ev_miss       (ev_icache_miss),
+      .o_ev_conflict   (ev_bank_conflict),
       .o_ev_parity     (ev_parity)
   );
 
@@ -368,5 +370,6 @@ module lk_ifu
   assign o_events.icache_miss    = ev_icache_miss;
   assign o_events.itlb_miss      = ev_itlb_miss;
   assign o_events.parity         = ev_parity;
+  assign o_events.bank_conflict  = ev_bank_conflict;
 
 endmodule

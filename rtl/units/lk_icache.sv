@@ -31,6 +31,7 @@ module lk_icache
     output logic                          o_axi_rready,
     input  axi_r_t                        i_axi_r,
     output logic                          o_ev_miss,
+    output logic                          o_ev_conflict,
     output logic                          o_ev_parity
 );
 
@@ -118,7 +119,8 @@ module lk_icache
       .i_tlb_miss_ready(i_tlb_miss_ready),
       .o_block         (o_block),
       .i_block_ready   (i_block_ready),
-      .o_ev_miss       (o_ev_miss)
+      .o_ev_miss       (o_ev_miss),
+      .o_ev_conflict   (o_ev_conflict)
   );
 
   lk_icache_miss u_miss (

@@ -35,7 +35,8 @@ module lk_icache_queue
     input  logic                                                i_tlb_miss_ready,
     output fetch_block_t [               1:0]                   o_block,
     input  logic                                                i_block_ready,
-    output logic                                                o_ev_miss
+    output logic                                                o_ev_miss,
+    output logic                                                o_ev_conflict
 );
 
   localparam int HALVES = IC_PAIR_HALVES;
@@ -102,6 +103,7 @@ module lk_icache_queue
   logic [1:0] ev_new;
   logic [IC_EV_W-1:0] ev_count_r;
   logic [IC_EV_W-1:0] ev_base;
+  logic ev_conflict_r;
 
   function automatic logic has_second(logic [PAGE_OFF_W-1:1] offset);
     return (offset[4:1] != 4'd0) && (offset[PAGE_OFF_W-1:5] != 7'h7f);
@@ -472,6 +474,17 @@ module lk_icache_queue
   end
 
   assign o_ev_miss = (ev_count_r != '0);
+
+  // Bank conflict: a half-line of the F0 group waits for its bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_conflict_r <= 1'b0;
+    end else begin
+      ev_conflict_r <= grp_valid && |(cand & ~grant);
+    end
+  end
+
+  assign o_ev_conflict = ev_conflict_r;
 
   logic unused_fields;
   assign unused_fields = ^{i_restart.bad_pc, i_restart.bad_cause, i_fill_fwd.set, i_fill_fwd.ppn,

@@ -63,6 +63,7 @@ module tb_lk_icache;
   logic axi_rready;
   axi_r_t axi_r;
   logic ev_miss;
+  logic ev_conflict;
   logic ev_parity;
 
   // Stimulus queues and requests from the test tasks
@@ -106,6 +107,7 @@ module tb_lk_icache;
   int fences = 0;
   int probes_taken = 0;
   int ev_miss_count = 0;
+  int ev_conflict_count = 0;
   int ev_parity_count = 0;
   int resets = 0;
   int fill_read_meets = 0;
@@ -154,6 +156,7 @@ module tb_lk_icache;
       .o_axi_rready(axi_rready),
       .i_axi_r(axi_r),
       .o_ev_miss(ev_miss),
+      .o_ev_conflict(ev_conflict),
       .o_ev_parity(ev_parity)
   );
 
@@ -394,6 +397,7 @@ module tb_lk_icache;
       last_progress <= cycle;
     end else begin
       if (ev_miss) ev_miss_count++;
+      if (ev_conflict) ev_conflict_count++;
       if (ev_parity) ev_parity_count++;
       if ($isunknown(ev_parity)) report("o_ev_parity unknown");
 
@@ -765,10 +769,12 @@ module tb_lk_icache;
   task automatic case_bank_conflict();
     int ar_before;
     int conflicts_before;
+    int events_before;
     pc_t firsts[$];
     pc_t seconds[$];
     begin_case("bank_conflict");
     conflicts_before = conflict_pairs;
+    events_before = ev_conflict_count;
     firsts = '{
         main_va(3, 'h020),
         main_va(3, 'h030),
@@ -809,6 +815,9 @@ module tb_lk_icache;
     foreach (firsts[index]) push_pair(seconds[index], firsts[index]);
     settle();
     expect_at_least("pairs with a bank conflict", conflict_pairs - conflicts_before, 60);
+    // Each such pair defers one half-line at least once when it enters F0
+    expect_at_least("bank-conflict events", ev_conflict_count - events_before,
+                    conflict_pairs - conflicts_before);
   endtask
 
   task automatic case_fill_collide();
