@@ -196,6 +196,30 @@ trace has been matched. The kernels are described with the golden path.
      - One meeting each, listed in the testbench description and counted by the testbench
        (cover points below); ``top_pmp_straddle`` expects cause 1 with ``upper`` set
 
+Rate runs
+---------
+
+``make rates`` measures the figures of merit (fetch rate, misselects and redirect latency) on
+the rate kernels. These figures describe a warm front end, so every rate kernel and every rate
+run follows one warm-up rule:
+
+* A rate kernel repeats its main work in passes, and calls a marker right after its first full
+  pass. The marker is a function that does nothing and is never inlined (``lk_rate_marker`` in
+  ``sw/lib.c``).
+* The warm-up that ``make rates`` leaves out ends when the first instruction of the marker is
+  matched, so it covers at least the whole first pass with its cold-cache fills and the first
+  training of the predictor. Every figure counts from that cycle.
+* At least 100,000 instructions must be matched after the marker. A rate run fails when the
+  marker is never matched or when fewer instructions follow it, and ``make rates`` then lists
+  the kernel among the misses.
+
+``make rates`` reads the marker's address from the ELF with ``riscv64-unknown-elf-nm``, as it
+does for the interrupt handler, and hands it to the testbench. Each kernel is built twice from
+one source. The long build (``-DLK_LONG``, ``$(BUILD)/sw/NAME_long.elf``) runs enough passes for
+the rule, and only ``make rates`` runs it. The short build (``$(BUILD)/sw/NAME.elf``) runs fewer
+passes, and the CI runs and soak runs load it. ``make sw-check`` bounds the instruction count of
+each build and, for the long build, the count after the marker.
+
 Soak runs
 ---------
 
