@@ -11,14 +11,17 @@ Kernels
 
 The kernels live in ``sw/`` and are built with Debian's ``gcc-riscv64-unknown-elf`` for
 ``-march=rv64gc -mabi=lp64d -O2 -mcmodel=medany``. Each one is linked by ``sw/link.ld`` at the
-boot address 0x8000_0000, the RAM base of QEMU's virt machine, and commits between 20,000 and
-60,000 instructions.
+boot address 0x8000_0000, the RAM base of QEMU's virt machine. Each one is built twice, as the
+test plan describes under rate runs. The short build commits between 20,000 and 60,000
+instructions, and the long build (``-DLK_LONG``) between 120,000 and 250,000, at least 100,000 of
+them after the call of its warm-up marker.
 
 =========== ==================================================================================
 Kernel      Content
 =========== ==================================================================================
-loops       dense loops with short and long trip counts, then ecall, ebreak, c.ebreak and two
-            illegal instructions, each resumed by the trap handler
+loops       dense counted loops over arrays of 64 words and 8 x 8 matrices, single and nested
+loops_bits  loops with short and long trip counts and bit counts that exit on the data, then
+            ecall, ebreak, c.ebreak and two illegal instructions, each resumed by the trap handler
 straight    64 copies of a 16-instruction group, 13 of them compressed, so each copy moves the
             block alignment by one halfword
 interp      stack bytecode interpreter dispatched by a ``switch`` (a jump table)
@@ -160,15 +163,19 @@ folder.
 Target                              Result
 =================================== ==========================================================
 ``$(BUILD)/sw/NAME.elf``            kernel ``sw/NAME.c`` linked with ``crt0.S`` and ``lib.c``
+``$(BUILD)/sw/NAME_long.elf``       the long build of the same kernel
 ``$(BUILD)/sw/NAME.hex``            memory image of that ELF
 ``$(BUILD)/golden/NAME.trace``      golden trace of that ELF
-``sw``                              all of the above for every kernel
+``sw``                              the short build, image and trace of every kernel
+``sw-long``                         the same for the long builds
 ``spike PROG=sw/NAME.c``            image and trace of one kernel, printing where they went
 ``sw-check``                        ``golden.py check`` on every trace
 =================================== ==========================================================
 
-``sw-check`` fails unless every trace parses line by line, ends in E, and has between 20,000
-and 60,000 I lines, and unless ``vm_sv39`` has a ``satp`` C line and S-mode instructions and
+``sw-check`` fails unless every trace of both builds parses line by line, ends in E, holds the
+I line count of its build and reaches the marker (``lk_rate_marker``, or ``vm_rate_marker`` in
+the S-mode code of ``vm_sv39``), unless every long build has at least 100,000 I lines after
+the marker, and unless ``vm_sv39`` has a ``satp`` C line and S-mode instructions and
 ``selfmod`` has P lines. The converter runs the same line checks before it writes a trace.
 Traces are generated, never committed.
 

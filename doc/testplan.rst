@@ -29,8 +29,10 @@ Unit tests
        lines, P-line patches, walks of the ``vm_sv39`` page map, and a reset with bursts or walks
        in flight
    * - ``sw_golden_check``
-     - Every golden trace holds 20,000 to 60,000 instructions, ``vm_sv39`` shows its satp write
-       and S-mode, and ``selfmod`` shows its patches. It simulates nothing.
+     - Every golden trace of a short build holds 20,000 to 60,000 instructions, and of a long
+       build 120,000 to 250,000 with at least 100,000 after the marker. Both builds reach the
+       marker, ``vm_sv39`` shows its satp write and S-mode, and ``selfmod`` shows its patches.
+       It simulates nothing.
    * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
      - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
        illegal, random words, compressed expansion, exits with right and wrong targets, fetch
@@ -84,8 +86,9 @@ trace has been matched. The kernels are described with the golden path.
    * - Run
      - Setting
    * - ``top_loops`` to ``top_vm_sv39``
-     - Each of the eight kernels once, on its own seed, the back end never stalling
-       (``top_interp`` with 10% backpressure)
+     - The short build of each kernel once, on its own seed, the back end never stalling
+       (``top_interp`` with 10% backpressure). ``top_loops`` loads ``loops_bits`` and
+       ``top_loops_dense`` loads ``loops``
    * - ``top_loops_stall``
      - 25% backpressure
    * - ``top_interp_irq``, ``top_recurse_irq_stall``
@@ -131,6 +134,10 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_irq_empty``
      - Interrupts while the back end holds nothing (``after`` set), at least 20 of them, with
        fetch waiting on cold lines
+   * - ``top_traps``
+     - ``traps.S``: ecall, ebreak, c.ebreak, the all-zero halfword and a write of the
+       read-only cycle CSR, 20 rounds, each resumed after the trapping instruction, with 10%
+       backpressure
    * - ``top_parity_loops``, ``top_parity_interp``, ``top_parity_selfmod``
      - Parity flips into executing lines (see the testbench description), with backpressure and
        with fence.i patches
@@ -140,7 +147,7 @@ trace has been matched. The kernels are described with the golden path.
        detected and refilled
    * - ``top_parity_redirect``, ``top_parity_fence``
      - A tag bit of the newest delivered line is flipped just before a cycle in which the back
-       end sends a redirect, on ``loops``, or a fence.i, on ``parity_fence.S`` (a fence.i, a
+       end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence.S`` (a fence.i, a
        jump and a loop in one line, so fetch runs the loop from the cache while the fence.i
        resolves). A read in that cycle finds the flip. Each run requires one flip whose event
        came in the cycle after the redirect and whose line was then refilled
@@ -187,7 +194,7 @@ trace has been matched. The kernels are described with the golden path.
        An ITLB entry of page 1 kept past its sfence.vma fetches the other root's code, which
        the golden path catches. Each kind of sfence.vma is required
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
-     - fectl written in the first cycle after reset: L0 and dual-block off on ``loops``, and
+     - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
        exit may be written into the FTQ, and each run requires blocks written under those bits
    * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
@@ -220,6 +227,70 @@ the rule, and only ``make rates`` runs it. The short build (``$(BUILD)/sw/NAME.e
 passes, and the CI runs and soak runs load it. ``make sw-check`` bounds the instruction count of
 each build and, for the long build, the count after the marker.
 
+Each kernel stays in its own class. The table gives the class, what the conditional branches
+depend on, and what one pass is. Instruction counts are those of ``make sw-check``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 38 30
+
+   * - Kernel
+     - Class
+     - Branches
+     - Pass, and passes in the short and long build
+   * - ``loops``
+     - Dense counted loops
+     - Every conditional branch closes a loop whose trip count is fixed at compile time (8, 62
+       or 64). The result is compared once, after the last pass. No trap
+     - Two rounds over eleven loop functions, 2 and 5 passes (26,921 and 107,624 instructions
+       after the marker)
+   * - ``loops_bits``
+     - Loops with data-dependent exits and traps
+     - Counted loops, and eight bit counts per repeat whose loop exits after as many trips as
+       the value has set bits. Five traps after the last repeat
+     - 20 repeats, 1 and 4 passes (142,944 after the marker)
+   * - ``straight``
+     - Long straight-line blocks
+     - One loop branch per 1,024-instruction block, and the self-check
+     - 45 calls of the block, 1 and 4 passes (141,941)
+   * - ``interp``
+     - Indirect dispatch
+     - A jump table on each bytecode, and the interpreted loop's own test, taken 63 of 64 times
+     - One interpretation of the program, 1 and 4 runs (147,080)
+   * - ``recurse``
+     - Deep calls and returns
+     - Recursion depth 41 to 48 and Ackermann A(2, 18), branches on the depth
+     - 24 descents and one Ackermann call, 1 and 4 passes (102,481)
+   * - ``ptrchase``
+     - Data-dependent branches and indirect calls
+     - Branches on random node keys, an indirect call through a table of four
+     - Two walks of 600 steps, 1 and 5 passes (112,985)
+   * - ``sort``
+     - Data-dependent branches
+     - Quicksort and insertion-sort comparisons on random keys
+     - Sorting 320 new keys from the same generator, 1 and 4 passes (110,323)
+   * - ``selfmod``
+     - Code patched under fence.i
+     - A counted loop, with a store, a fence.i and a call of the patched code in every round
+     - 1,200 rounds, 1 and 6 passes (120,051)
+   * - ``vm_sv39``
+     - Paged code in S-mode
+     - Counted loops, one key-dependent branch in the checksum, calls across pages and a satp
+       switch with sfence.vma in every pass
+     - The whole S-mode sequence, 1 and 7 passes (114,316)
+
+The earlier ``loops`` program is kept under the name ``loops_bits``, unchanged apart from its
+first comment line, the repeat count and the marker. It was not a dense-loops kernel, because
+its bit counts end in a data-dependent exit and it takes traps. It stays in the rate set and in
+the average. Its traps are also run on their own in ``traps.S``. The CI runs that loaded the
+earlier program (``top_loops``, ``top_loops_stall``, ``top_parity_loops``,
+``top_parity_redirect`` and ``top_fectl_dual_off``) keep their names and load ``loops_bits``.
+
+In ``interp`` the compiler merges repeated calls of the interpreter with no call between them,
+because the interpreter only reads constant data. The short build therefore interprets the
+program once, as the earlier program did, and the marker call after the first run keeps every
+later run in the long build.
+
 Soak runs
 ---------
 
@@ -249,7 +320,7 @@ the design. Each fault was fixed and every failing setting then passed:
      - Code patched before a mid-traffic reset stayed in the memory model
    * - ``sfence_walk.S`` seed 63511, flips every 300 cycles under Sv39
      - A flip went into a line whose refill was in flight, whose old way was invalid
-   * - ``loops.c`` seed 62967, flips every 50 cycles and a mid-traffic reset
+   * - ``loops.c`` (now ``loops_bits.c``) seed 62967, flips every 50 cycles and a mid-traffic reset
      - A flip with no event before its line was fetched again. It passed once the fault above
        was fixed, but the reload at reset changed its timing too, so its own cause was not
        traced

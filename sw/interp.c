@@ -21,6 +21,11 @@ enum opcode {
 };
 
 #define LIMIT 64
+#ifdef LK_LONG
+#define REPEATS 4
+#else
+#define REPEATS 2
+#endif
 
 /* for (i = 0; i < LIMIT; i++) { acc += ((i * i) ^ (i << 3)) & 0xfff; fib step } */
 static const int16_t program[] = {
@@ -89,8 +94,9 @@ static int64_t direct(void) {
 
 int main(void) {
   int64_t expected = direct();
-  for (int rep = 0; rep < 2; rep++) {
+  for (int rep = 0; rep < REPEATS; rep++) {
     if (run(program) != expected) return 1;
+    if (rep == 0) lk_rate_marker();
   }
   return 0;
 }

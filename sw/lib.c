@@ -14,6 +14,9 @@ uint64_t lk_rand(uint64_t *state) {
   return x * 0x2545f4914f6cdd1dull;
 }
 
+/* Rate runs measure from the first instruction of this call, so it must stay a real call */
+__attribute__((noinline, noipa)) void lk_rate_marker(void) { __asm__ volatile("" : : : "memory"); }
+
 /* Also called from S-mode through the 1 GiB alias, so it must stay position independent */
 uint64_t lk_mix(uint64_t value, uint64_t rounds) {
   for (uint64_t i = 0; i < rounds; i++) {

@@ -19,5 +19,6 @@ extern volatile uint64_t lk_trap_count;
 void lk_exit(uint64_t code) __attribute__((noreturn));
 uint64_t lk_rand(uint64_t *state);
 uint64_t lk_mix(uint64_t value, uint64_t rounds);
+void lk_rate_marker(void);
 
 #endif

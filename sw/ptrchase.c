@@ -3,6 +3,11 @@
 
 #define NODES 256
 #define STEPS 600
+#ifdef LK_LONG
+#define PASSES 5
+#else
+#define PASSES 1
+#endif
 
 struct node {
   struct node *next;
@@ -72,5 +77,9 @@ int main(void) {
     successor[from] = (uint16_t)to;
   }
 
-  return chase(&pool[order[0]], STEPS) == chase_by_index(order[0], STEPS) ? 0 : 1;
+  for (int pass = 0; pass < PASSES; pass++) {
+    if (chase(&pool[order[0]], STEPS) != chase_by_index(order[0], STEPS)) return 1;
+    if (pass == 0) lk_rate_marker();
+  }
+  return 0;
 }

@@ -4,6 +4,11 @@
 #define DEPTH 48
 #define CALLS 24
 #define GOLDEN 0x9e3779b97f4a7c15ull
+#ifdef LK_LONG
+#define PASSES 4
+#else
+#define PASSES 1
+#endif
 
 static uint64_t rotate_left(uint64_t value) { return (value << 1) | (value >> 63); }
 
@@ -28,10 +33,13 @@ __attribute__((noipa)) static uint64_t ackermann(uint64_t m, uint64_t n) {
 }
 
 int main(void) {
-  for (uint64_t call = 0; call < CALLS; call++) {
-    uint64_t depth = DEPTH - (call & 7);
-    if (descend(depth, call * 77) != descend_loop(depth, call * 77)) return 1;
+  for (int pass = 0; pass < PASSES; pass++) {
+    for (uint64_t call = 0; call < CALLS; call++) {
+      uint64_t depth = DEPTH - (call & 7);
+      if (descend(depth, call * 77) != descend_loop(depth, call * 77)) return 1;
+    }
+    if (ackermann(2, 18) != 39) return 2;
+    if (pass == 0) lk_rate_marker();
   }
-  if (ackermann(2, 18) != 39) return 2;
   return 0;
 }

@@ -2,6 +2,11 @@
 #include "lib.h"
 
 #define ROUNDS 1200
+#ifdef LK_LONG
+#define PASSES 6
+#else
+#define PASSES 1
+#endif
 
 /* hop returns 1 while its site is a jump and 101 once the site is a call to the same target;
    skip returns 1 while its site is c.j and 2 once it is c.nop;
@@ -83,13 +88,16 @@ int main(void) {
   sync_code();
   if (sm_skip() != 2) return 3;
 
-  for (uint32_t round = 0; round < ROUNDS; round++) {
-    uint32_t imm = (round * 37u) & 0x7ff;
-    uint32_t word = sm_bump_site[0] & ~((uint32_t)IMM_MASK << IMM_SHIFT);
-    *(volatile uint32_t *)sm_bump_site = word | (imm << IMM_SHIFT);
-    sync_code();
-    sum += sm_bump(round);
-    expected += round + imm;
+  for (int pass = 0; pass < PASSES; pass++) {
+    for (uint32_t round = 0; round < ROUNDS; round++) {
+      uint32_t imm = (round * 37u) & 0x7ff;
+      uint32_t word = sm_bump_site[0] & ~((uint32_t)IMM_MASK << IMM_SHIFT);
+      *(volatile uint32_t *)sm_bump_site = word | (imm << IMM_SHIFT);
+      sync_code();
+      sum += sm_bump(round);
+      expected += round + imm;
+    }
+    if (pass == 0) lk_rate_marker();
   }
   return sum == expected ? 0 : 4;
 }

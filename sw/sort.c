@@ -3,6 +3,11 @@
 
 #define COUNT 320
 #define CUTOFF 8
+#ifdef LK_LONG
+#define PASSES 4
+#else
+#define PASSES 1
+#endif
 
 static uint32_t keys[COUNT];
 
@@ -48,17 +53,23 @@ __attribute__((noinline)) static void quick_sort(uint32_t *base, int count) {
 
 int main(void) {
   uint64_t seed = 0x0ddc0ffee15badull;
-  uint64_t sum_before = 0;
-  uint64_t sum_after = 0;
 
-  for (int i = 0; i < COUNT; i++) {
-    keys[i] = (uint32_t)lk_rand(&seed) % 100000u;
-    sum_before += keys[i];
+  /* each pass sorts new keys, drawn on from the same generator */
+  for (int pass = 0; pass < PASSES; pass++) {
+    uint64_t sum_before = 0;
+    uint64_t sum_after = 0;
+
+    for (int i = 0; i < COUNT; i++) {
+      keys[i] = (uint32_t)lk_rand(&seed) % 100000u;
+      sum_before += keys[i];
+    }
+    quick_sort(keys, COUNT);
+    for (int i = 0; i < COUNT; i++) {
+      if (i > 0 && keys[i - 1] > keys[i]) return 1;
+      sum_after += keys[i];
+    }
+    if (sum_before != sum_after) return 2;
+    if (pass == 0) lk_rate_marker();
   }
-  quick_sort(keys, COUNT);
-  for (int i = 0; i < COUNT; i++) {
-    if (i > 0 && keys[i - 1] > keys[i]) return 1;
-    sum_after += keys[i];
-  }
-  return sum_before == sum_after ? 0 : 2;
+  return 0;
 }

@@ -2,6 +2,11 @@
 #include "lib.h"
 
 #define REPEATS 40
+#ifdef LK_LONG
+#define PASSES 4
+#else
+#define PASSES 1
+#endif
 
 /* 16 instructions in 38 bytes, so each copy shifts the block alignment by one halfword */
 #define GROUP                \
@@ -44,11 +49,14 @@ __attribute__((noinline)) static uint64_t run_block(uint64_t seed) {
 int main(void) {
   uint64_t first[REPEATS];
 
-  for (int rep = 0; rep < REPEATS; rep++) first[rep] = run_block((uint64_t)rep * 0x9e37);
+  for (int pass = 0; pass < PASSES; pass++) {
+    for (int rep = 0; rep < REPEATS; rep++) first[rep] = run_block((uint64_t)rep * 0x9e37);
 
-  /* the block must be a pure function of its seed */
-  for (int rep = 0; rep < REPEATS; rep += 8) {
-    if (run_block((uint64_t)rep * 0x9e37) != first[rep]) return 1;
+    /* the block must be a pure function of its seed */
+    for (int rep = 0; rep < REPEATS; rep += 8) {
+      if (run_block((uint64_t)rep * 0x9e37) != first[rep]) return 1;
+    }
+    if (pass == 0) lk_rate_marker();
   }
   return 0;
 }

@@ -110,6 +110,11 @@ __asm__(
 #define WORDS 160
 #define CHECK_ROUNDS 8
 #define MIX_ROUNDS 300
+#ifdef LK_LONG
+#define PASSES 7
+#else
+#define PASSES 1
+#endif
 
 uint64_t vm_small_loop(uint64_t count);
 uint64_t vm_cross(void);
@@ -138,6 +143,11 @@ __attribute__((section(".vm_mega"))) static void s_set_satp(uint64_t value) {
   __asm__ volatile("csrw satp, %0" : : "r"(value) : "memory");
 }
 
+/* The rate marker of this kernel, in S-mode code because lk_rate_marker is not mapped executable */
+__attribute__((noinline, noipa, section(".vm_mega"))) void vm_rate_marker(void) {
+  __asm__ volatile("" : : : "memory");
+}
+
 __attribute__((section(".vm_mega"), noreturn)) void s_main(void) {
   uint64_t checksum = 0;
   uint64_t cross_a = 0;
@@ -146,24 +156,27 @@ __attribute__((section(".vm_mega"), noreturn)) void s_main(void) {
   uint64_t (*alias_mix)(uint64_t, uint64_t) = (uint64_t(*)(uint64_t, uint64_t))((uintptr_t)&lk_mix - RAM_BASE);
   uint64_t fail = 0;
 
-  for (uint64_t round = 0; round < CHECK_ROUNDS; round++) checksum += s_checksum(words, round);
-  for (int i = 0; i < CROSS_CALLS; i++) cross_a += vm_cross();
-  small = vm_small_loop(100);
-  if (alias_mix(7, MIX_ROUNDS) != expected_mix) fail |= 1;
+  for (int pass = 0; pass < PASSES; pass++) {
+    for (uint64_t round = 0; round < CHECK_ROUNDS; round++) checksum += s_checksum(words, round);
+    for (int i = 0; i < CROSS_CALLS; i++) cross_a += vm_cross();
+    small += vm_small_loop(100);
+    if (alias_mix(7, MIX_ROUNDS) != expected_mix) fail |= 1;
 
-  /* same virtual page 1, new physical page under another ASID */
-  s_set_satp(SATP(ROOT_B, ASID_B));
-  __asm__ volatile("sfence.vma zero, zero" : : : "memory");
-  for (int i = 0; i < CROSS_CALLS; i++) cross_b += vm_cross();
+    /* same virtual page 1, new physical page under another ASID */
+    s_set_satp(SATP(ROOT_B, ASID_B));
+    __asm__ volatile("sfence.vma zero, zero" : : : "memory");
+    for (int i = 0; i < CROSS_CALLS; i++) cross_b += vm_cross();
 
-  s_set_satp(SATP(ROOT_A, ASID_A));
-  __asm__ volatile("sfence.vma zero, %0" : : "r"(ASID_B) : "memory");
-  cross_a += vm_cross();
+    s_set_satp(SATP(ROOT_A, ASID_A));
+    __asm__ volatile("sfence.vma zero, %0" : : "r"(ASID_B) : "memory");
+    cross_a += vm_cross();
+    if (pass == 0) vm_rate_marker();
+  }
 
-  if (checksum != expected_checksum) fail |= 2;
-  if (cross_a != CROSS_A * (CROSS_CALLS + 1)) fail |= 4;
-  if (cross_b != CROSS_B * CROSS_CALLS) fail |= 8;
-  if (small != 5050) fail |= 16;
+  if (checksum != expected_checksum * PASSES) fail |= 2;
+  if (cross_a != CROSS_A * (CROSS_CALLS + 1) * PASSES) fail |= 4;
+  if (cross_b != CROSS_B * CROSS_CALLS * PASSES) fail |= 8;
+  if (small != 5050 * PASSES) fail |= 16;
 
   register uint64_t code __asm__("a0") = fail;
   register uint64_t number __asm__("a7") = LK_SYS_EXIT;

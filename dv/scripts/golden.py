@@ -391,11 +391,40 @@ def check_lines(lines, name, minimum=None, maximum=None, csrs=(), privs=(), patc
     return counts
 
 
+def count_after_marker(lines, name, elf_path, symbol):
+    """I lines after the first instruction of the marker function."""
+    symbols = Elf(elf_path).symbols
+    if symbol not in symbols:
+        raise TraceError(f"{elf_path}: no symbol {symbol}")
+    marker = f"I {symbols[symbol]:016x} "
+    count = None
+    for line in lines:
+        if not line.startswith("I "):
+            continue
+        if count is not None:
+            count += 1
+        elif line.startswith(marker):
+            count = 0
+    if count is None:
+        raise TraceError(f"{name}: the marker {symbol} at {symbols[symbol]:#x} is never reached")
+    return count
+
+
 def check_trace(args):
     with open(args.trace) as f:
         lines = f.read().splitlines()
     counts = check_lines(lines, args.trace, args.min, args.max, [int(x, 16) for x in args.csr], args.priv, args.patch)
-    print(f"{args.trace}: ok, {counts['I']} I, {counts['C']} C, {counts['P']} P")
+    marker = ""
+    if args.marker:
+        if not args.elf:
+            raise TraceError("--marker needs --elf")
+        after = count_after_marker(lines, args.trace, args.elf, args.marker)
+        if args.after is not None and after < args.after:
+            raise TraceError(f"{args.trace}: {after} instructions after {args.marker}, fewer than {args.after}")
+        marker = f", {after} I after {args.marker}"
+    elif args.after is not None:
+        raise TraceError("--after needs --marker")
+    print(f"{args.trace}: ok, {counts['I']} I, {counts['C']} C, {counts['P']} P{marker}")
 
 
 def make_hex(args):
@@ -431,6 +460,9 @@ def main():
     check.add_argument("--csr", action="append", default=[], help="CSR number in hex that must be written")
     check.add_argument("--priv", action="append", default=[], choices="MSU", help="mode that must appear")
     check.add_argument("--patch", action="store_true", help="require P lines")
+    check.add_argument("--elf", help="ELF of the trace, for --marker")
+    check.add_argument("--marker", help="symbol whose first instruction the trace must reach")
+    check.add_argument("--after", type=int, help="least number of I lines after the marker")
     image = commands.add_parser("hex", help="write the $readmemh image of an ELF")
     image.add_argument("elf")
     image.add_argument("out")
