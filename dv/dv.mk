@@ -12,14 +12,19 @@ MAX_CYCLES ?= 2000000
 WARMUP ?= 2000
 RUN_ARGS ?=
 RUN_NAME ?=
+# LONG=1 runs the long build of a kernel and measures from its marker
+LONG ?=
 
 TB_TOP := tb_ifu
 TB_LIST := dv/tb.f
 TB_OUT := $(BUILD)/tb
-TB_PROG = $(basename $(notdir $(PROG)))
+TB_PROG = $(basename $(notdir $(PROG)))$(if $(filter 1,$(LONG)),_long)
 TB_LOG = $(TB_OUT)/$(if $(RUN_NAME),$(RUN_NAME),$(TB_PROG)_s$(SEED)).log
 TB_ELF = $(BUILD)/sw/$(TB_PROG).elf
 TB_IRQ_HANDLER = $(shell riscv64-unknown-elf-nm $(TB_ELF) 2>/dev/null | awk '$$3 == "lk_irq_entry" {print $$1}')
+TB_MARKER_SYMBOL = $(call sw_marker,$(basename $(notdir $(PROG))))
+TB_MARKER = $(shell riscv64-unknown-elf-nm $(TB_ELF) 2>/dev/null | awk '$$3 == "$(TB_MARKER_SYMBOL)" {print $$1}')
+TB_RATE_ARGS = $(if $(filter 1,$(LONG)),+RATE_MARKER=$(or $(TB_MARKER),missing) +RATE_MIN=$(SW_RATE_MIN))
 
 # Directed programs, built like the kernels
 CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
@@ -44,7 +49,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  +SEED=$(SEED) +AXI_SEED=$(SEED) +TLB_SEED=$(SEED) +STALL=$(STALL) +RESOLVE=$(RESOLVE) \
 	  +ITLB_LAT=$(ITLB_LAT) +L2_LAT=$(L2_LAT) +IRQ_EVERY=$(IRQ_EVERY) \
 	  $(if $(TB_IRQ_HANDLER),+IRQ_HANDLER=$(TB_IRQ_HANDLER)) \
-	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(call CASE_FAULT_ARGS,$(TB_PROG)) $(RUN_ARGS) \
+	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(TB_RATE_ARGS) $(call CASE_FAULT_ARGS,$(TB_PROG)) $(RUN_ARGS) \
 	  > $(TB_LOG) 2>&1; \
 	  status=$$?; \
 	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|reset)' $(TB_LOG); \
@@ -54,17 +59,26 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  fi; \
 	  exit $$status
 
-# Every kernel with the back end never stalling
+# The long build of every kernel with the back end never stalling, RATE_JOBS runs at a time,
+# the slowest kernels first
 RATE_KERNELS ?= $(SW_KERNELS)
+RATE_JOBS ?= 3
+RATE_SLOW := selfmod sort ptrchase vm_sv39 interp
+RATE_ORDER = $(filter $(RATE_SLOW),$(RATE_KERNELS)) $(filter-out $(RATE_SLOW),$(RATE_KERNELS))
 
 rates:
 	@mkdir -p $(TB_OUT)
+	@rm -f $(RATE_KERNELS:%=$(TB_OUT)/rates_%.status)
+	@$(MAKE) --no-print-directory -j$(RATE_JOBS) $(RATE_ORDER:%=rate-%)
 	@for kernel in $(RATE_KERNELS); do \
-	  $(MAKE) --no-print-directory run PROG=sw/$$kernel.c SEED=1 STALL=0 RESOLVE=14 IRQ_EVERY=0 \
-	    RUN_NAME=rates_$$kernel > /dev/null 2>&1; \
-	  echo "$$kernel $$?" ; \
+	  cat $(TB_OUT)/rates_$$kernel.status 2>/dev/null || echo "$$kernel 1"; \
 	done > $(TB_OUT)/rates_status.txt
 	@python3 dv/tb/rates.py $(TB_OUT) $(TB_OUT)/rates_status.txt
+
+rate-%:
+	@$(MAKE) --no-print-directory run PROG=sw/$*.c LONG=1 SEED=1 STALL=0 RESOLVE=14 IRQ_EVERY=0 \
+	  RUN_NAME=rates_$* > $(TB_OUT)/rates_$*.make.log 2>&1; \
+	  echo "$* $$?" > $(TB_OUT)/rates_$*.status
 
 # Random seeds and settings over every kernel and directed program, SOAK_JOBS runs at a time.
 # Images and traces are made first, so that no two runs make the same one.
@@ -78,14 +92,15 @@ soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
 
 # Short fixed-seed runs for CI, each called as make run-NAME
 TOP_TESTS := \
-  top_loops top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
+  top_loops top_loops_dense top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
   top_random_init top_random_init_recurse top_reset_mid top_reset_first top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
   top_parity_loops top_parity_interp top_parity_selfmod top_parity_sv39 top_parity_redirect \
   top_parity_fence top_parity_multi
 
-run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=1
+run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=1
+run-top_loops_dense: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=9
 run-top_straight: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/straight.c SEED=2
 run-top_interp: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=3 STALL=10
 run-top_recurse: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=4
@@ -93,7 +108,7 @@ run-top_ptrchase: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG
 run-top_sort: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=6
 run-top_selfmod: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=7
 run-top_vm_sv39: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=8
-run-top_loops_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=11 STALL=25 RESOLVE=14
+run-top_loops_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=11 STALL=25 RESOLVE=14
 run-top_interp_irq: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=12 IRQ_EVERY=997
 run-top_recurse_irq_stall: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=13 IRQ_EVERY=501 STALL=40 RESOLVE=3
 run-top_vm_sv39_lat: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=14 ITLB_LAT=40 L2_LAT=60 IRQ_EVERY=1500
@@ -121,7 +136,7 @@ run-top_straddle_axi_fault: $(BUILD)/sw/straddle.elf
 	  +AXI_ERR=$(call CASE_SYMBOL,straddle,straddle_fault_line)"
 run-top_straddle_tlb_fault: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=24 \
   RUN_ARGS="+FAULT_PC=40600ffe +FAULT_CAUSE=12 +FAULT_UPPER=1 +TLB_FAULT_VPN=40601"
-run-top_parity_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=41 \
+run-top_parity_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=41 \
   RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=41"
 run-top_parity_interp: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=42 STALL=25 \
   RUN_ARGS="+PARITY_EVERY=400 +PARITY_SEED=42"
@@ -129,7 +144,7 @@ run-top_parity_selfmod: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%
   RUN_ARGS="+PARITY_EVERY=250 +PARITY_SEED=43"
 run-top_parity_sv39: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=44 \
   RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=44 +PARITY_SV39"
-run-top_parity_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=45 \
+run-top_parity_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=45 \
   RESOLVE=8 RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=45 +PARITY_MODE=redirect"
 run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/parity_fence.S \
   SEED=46 RESOLVE=20 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"

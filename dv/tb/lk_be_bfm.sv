@@ -159,6 +159,12 @@ module lk_be_bfm
   logic [63:0] hist_start;
   longint rate_start_cycle;
   longint rate_end_cycle;
+  longint rate_start_matched;
+  // Rate runs start measuring at the first instruction of the kernel's marker
+  bit rate_marker_on;
+  string rate_marker_text;
+  logic [63:0] rate_marker;
+  longint rate_min;
   bit lat_armed;
   bit lat_clean;
   longint lat_start;
@@ -275,6 +281,10 @@ module lk_be_bfm
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("WARMUP=%d", warmup));
+    rate_marker_on = $value$plusargs("RATE_MARKER=%s", rate_marker_text);
+    rate_marker = rate_marker_on ? rate_marker_text.atohex() : '0;
+    rate_min = 0;
+    void'($value$plusargs("RATE_MIN=%d", rate_min));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("FENCE_HOLD=%d", fence_hold));
     void'($value$plusargs("FENCE_HOLD_COUNT=%d", fence_hold_left));
@@ -384,6 +394,7 @@ module lk_be_bfm
     matched = 0;
     rate_start_cycle = -1;
     rate_end_cycle = -1;
+    rate_start_matched = 0;
     irq_next = irq_every;
     lat_armed = 0;
     blocks_since_retire = 0;
@@ -523,11 +534,27 @@ module lk_be_bfm
     if (expect_pred_off && pred_off_checked == 0)
       fail("no taken conditional branch or indirect jump was delivered to check the predictor off");
     if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
+    if (rate_marker_on && rate_marker_text == "missing")
+      fail("the rate run was given no marker address (no marker symbol in the ELF)");
+    if (rate_marker_on && rate_start_cycle < 0)
+      fail($sformatf("the rate marker at %h was never matched", rate_marker));
+    if (rate_marker_on && matched - rate_start_matched < rate_min)
+      fail($sformatf(
+           "%0d instructions matched after the rate marker, fewer than %0d",
+           matched - rate_start_matched,
+           rate_min
+           ));
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
     else
-      rate = $sformatf("%0.2f", real'(matched - warmup) / real'(rate_end_cycle - rate_start_cycle));
+      rate = $sformatf(
+          "%0.2f", real'(matched - rate_start_matched) / real'(rate_end_cycle - rate_start_cycle)
+      );
+    if (rate_marker_on)
+      $display(
+          "tb_ifu: RATE %s warmup %0d instructions up to the marker at %h, %0d measured after it",
+          prog_name, rate_start_matched, rate_marker, matched - rate_start_matched);
     if (lat_clean_count == 0) latency = "not measured: no redirect on a cache and ITLB hit";
     else latency = $sformatf("%0d", lat_worst);
     $display(
@@ -639,7 +666,10 @@ module lk_be_bfm
     if (e.handler) handler_matched++;
     else begin
       matched++;
-      if (matched == warmup) rate_start_cycle = cycle;
+      if (rate_start_cycle < 0 && (rate_marker_on ? e.pc == rate_marker : matched == warmup)) begin
+        rate_start_cycle   = cycle;
+        rate_start_matched = matched;
+      end
       rate_end_cycle = cycle;
     end
 

@@ -10,8 +10,8 @@ import subprocess
 import sys
 import time
 
-KERNELS = ("loops", "straight", "interp", "recurse", "ptrchase", "sort", "selfmod", "vm_sv39")
-CASES = ("callret", "straddle", "straddle_itlb", "false_half", "two_exits", "jump_to_call",
+KERNELS = ("loops", "loops_bits", "straight", "interp", "recurse", "ptrchase", "sort", "selfmod", "vm_sv39")
+CASES = ("traps", "callret", "straddle", "straddle_itlb", "false_half", "two_exits", "jump_to_call",
          "irq_empty", "fence_stale", "sfence_walk", "rlast_squash", "synonym", "redirect_meet",
          "redirect_meet_dec", "pair_callret", "pair_bank", "pair_mix", "sel_phase", "multi_hit",
          "parity_fence", "sfence_ops")

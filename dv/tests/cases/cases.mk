@@ -8,7 +8,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
-  top_fectl_pred_off top_sfence_ops
+  top_fectl_pred_off top_sfence_ops top_traps
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -222,7 +222,7 @@ run-top_axi_backpressure:
 
 # fectl written in the first cycle after reset: L0 and dual-block off, then everything off
 run-top_fectl_dual_off:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=81 \
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=81 \
 	  RUN_ARGS="+RESET_CSR_ADDR=7c0 +RESET_CSR_DATA=6 +REQUIRE_DUAL_OFF_BLOCKS"
 
 run-top_fectl_pred_off:
@@ -235,3 +235,8 @@ run-top_sfence_ops:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_ops.S SEED=91 \
 	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40601000 +SFENCE_RS2=5 +REQUIRE_SFENCE_BY_VA \
 	  +REQUIRE_SFENCE_BY_ASID +REQUIRE_SFENCE_BY_BOTH"
+
+# Traps taken and resumed in rounds, with backpressure
+run-top_traps:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/traps.S SEED=95 STALL=10 \
+	  RESOLVE=8
