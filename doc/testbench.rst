@@ -203,25 +203,69 @@ refill or the install overwrites the flip.
    * - Figure
      - Measurement
    * - Fetch rate
-     - Correct-path instructions accepted per cycle after the first ``WARMUP`` (default 2,000),
-       only when ``STALL`` is 0
+     - Correct-path instructions accepted per cycle after the warm-up, only when ``STALL`` is 0.
+       A rate run (``LONG=1``) measures from the first instruction of the kernel's marker and
+       fails unless at least ``RATE_MIN`` (100,000) instructions follow it. Other runs measure
+       after the first ``WARMUP`` instructions (default 2,000)
    * - Redirect latency
      - Worst number of cycles from a back-end redirect to the next valid lane 0, over redirects
-       during which neither ``icache_miss`` nor ``itlb_miss`` pulsed
+       during which neither ``icache_miss`` nor ``itlb_miss`` pulsed, over the whole run
    * - Misselect rate
-     - Misselect events per second block after the first ``WARMUP`` instructions, counting as
-       second blocks the pairs written into the FTQ with ``blk_valid[1]`` (``lk_rate_mon``)
-   * - Lost cycles
-     - After warm-up, cycles with no micro-op taken, charged to the last back-end, decode or align
-       redirect or cache miss since one was taken, and cycles in which P2 wrote no block, charged
-       to a full FTQ (to the update queue when ``o_retire_ready`` is low), the last redirect,
-       misselect or override, or a table update in the three cycles before. Bank conflicts are not
-       measured, because no observation point shows them
+     - Misselect events per second block after the warm-up, counting as second blocks the pairs
+       written into the FTQ with ``blk_valid[1]`` (``lk_rate_mon``)
+   * - Cycles with no micro-op taken
+     - After the warm-up, by cause (below)
+   * - Cycles with no block predicted
+     - After the warm-up, cycles in which P2 wrote no block, charged to a full FTQ (to the update
+       queue when ``o_retire_ready`` is low), the last redirect, misselect or override, or a
+       table update in the three cycles before
+   * - Bank conflicts
+     - Cycles with ``o_events.bank_conflict`` high after the warm-up
 
-``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
-target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most
-7 cycles, misselects below 4%, judged per kernel and over the set) and the lost cycles by cause,
-with the list of misses. A figure that was not measured is listed as a miss with its reason.
+``lk_rate_mon`` gives every cycle with no micro-op taken one cause. It follows the blocks as P2
+writes them into the FTQ (``u_ftq.i_p2_pred`` and ``u_ftq.o_wr_idx``) and the FTQ index and
+slot of every micro-op taken, so it knows the block that the next micro-op must come from. The
+causes are checked in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cause
+     - Cycle with no micro-op taken
+   * - ``redirect_be``, ``redirect_dec``, ``redirect_align``
+     - From a redirect that won (``u_hist.o_redirect``) until a micro-op of its restart block
+       is taken. A bundle flushed by a back-end redirect counts as not taken
+   * - ``backend``
+     - A valid lane 0 that rename did not take
+   * - ``block_split``
+     - The last micro-op taken did not end its block (its exit slot, or the last or second-last
+       slot of a block that falls through)
+   * - ``align_pair``
+     - The last block taken was the first block of a pair, so the second one came later
+   * - ``predictor``
+     - The next block was not yet written into the FTQ, or was written fewer cycles before than
+       the shortest lag seen from an FTQ write to the first micro-op of a block (restart blocks
+       excepted, whose fetch starts before their write)
+   * - ``cache_miss``, ``itlb_miss``, ``bank_conflict``
+     - The next block was written long enough before, and a refill is outstanding or the event
+       pulsed since that write or since the last micro-op taken, in this order
+   * - ``fetch_late``
+     - The next block was written long enough before, and none of these was seen
+
+The shortest lags are printed with the figures (``delivery_lag``). The attribution uses only
+the top ports and the observation points. A bank conflict or miss seen in the window may belong
+to a later pair than the one waited for, because the events do not name their block.
+
+``make rates`` runs the long build of every kernel with ``STALL=0 RESOLVE=14``, three at a time
+(``RATE_JOBS``), and prints each figure against its target (fetch rate at least 6.5 on loops and
+straight and 4.0 on average over the nine kernels, redirect latency at most 7 cycles, misselects
+below 4%, judged per kernel and over the set), the lost cycles by cause, the bank conflicts and
+the P2 overrides by cause, with the list of misses. The override causes come from a line
+``tb_ifu: RATE <kernel> override_causes <total>: l0_miss <n> wrong_start <n> wrong_history <n>
+fill <n> other <n>`` in the run log. A figure that was not measured, a breakdown whose causes do
+not add up to its total, and a kernel without an override line are listed as misses with their
+reason.
 ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
 
 Directed cases

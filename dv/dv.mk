@@ -64,7 +64,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 RATE_KERNELS ?= $(SW_KERNELS)
 RATE_JOBS ?= 3
 RATE_SLOW := selfmod sort ptrchase vm_sv39 interp
-RATE_ORDER = $(filter $(RATE_SLOW),$(RATE_KERNELS)) $(filter-out $(RATE_SLOW),$(RATE_KERNELS))
+RATE_ORDER = $(filter $(RATE_KERNELS),$(RATE_SLOW)) $(filter-out $(RATE_SLOW),$(RATE_KERNELS))
 
 rates:
 	@mkdir -p $(TB_OUT)

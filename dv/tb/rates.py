@@ -15,10 +15,11 @@ RE_MISSELECT = re.compile(r"\((\d+) misselects, (\d+) second blocks")
 RE_COUNT = re.compile(r"(\w+) (\d+)")
 
 # Lost cycles as lk_rate_mon prints them, in print order
-EMPTY_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "cache_miss", "backend",
-                "unattributed")
+EMPTY_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "backend", "predictor",
+                "cache_miss", "itlb_miss", "bank_conflict", "align_pair", "block_split", "fetch_late")
 IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "override",
                "ftq_full", "updq_stall", "table_update", "other")
+OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
 
 
 def read_run(out, kernel, status):
@@ -28,10 +29,12 @@ def read_run(out, kernel, status):
             lines = f.read().splitlines()
     except OSError:
         return figures, "no log"
-    passed = any(line.startswith(f"tb_ifu: PASS {kernel} ") for line in lines)
+    # The long build of a kernel runs under the name NAME_long
+    names = (kernel, f"{kernel}_long")
+    passed = any(line.startswith(tuple(f"tb_ifu: PASS {name} " for name in names)) for line in lines)
     for line in lines:
         match = RE_RATE.match(line)
-        if match and match.group(1) == kernel:
+        if match and match.group(1) in names:
             figures[match.group(2)] = match.group(3)
     if status != 0 or not passed:
         first = next((line for line in lines if line.startswith(("tb_ifu: FAIL", "ERROR", "FATAL"))), "")
@@ -59,6 +62,30 @@ def breakdown(text, causes):
     if total is None or any(cause not in counts for cause in causes):
         return None
     return int(total), counts
+
+
+def print_breakdown(measured, key, causes, misses, missing=None):
+    """One row per kernel of a lost-cycle or cause line, checked to add up to its total."""
+    widths = [max(len(cause), 6) for cause in causes]
+    print(f"{'kernel':10} {'total':>7} {'cycles':>7} "
+          + " ".join(f"{cause:>{width}}" for cause, width in zip(causes, widths)))
+    for kernel, figures in measured:
+        text = figures.get(key)
+        parsed = breakdown(text or "", causes)
+        if parsed is None:
+            reason = missing or f"not measured: no {key} line in the log"
+            if text is not None:
+                reason = f"not measured: unparsed {key} line {text!r}"
+            print(f"{kernel:10} {reason}")
+            misses.append(f"{kernel}: {reason}" if missing and text is None else f"{kernel}: {key} {reason}")
+            continue
+        total, counts = parsed
+        cycles = number(text.partition(" of ")[2].partition(":")[0]) if " of " in text else None
+        print(f"{kernel:10} {total:>7} {int(cycles) if cycles else '':>7} "
+              + " ".join(f"{counts[cause]:>{width}}" for cause, width in zip(causes, widths)))
+        if sum(counts[cause] for cause in causes) != total:
+            misses.append(f"{kernel}: {key} causes add up to {sum(counts[c] for c in causes)}, "
+                          f"not to the total {total}")
 
 
 def main():
@@ -99,6 +126,15 @@ def main():
         elif latency_value > REDIRECT_LATENCY:
             misses.append(f"{kernel}: redirect latency {latency_value:.0f} above {REDIRECT_LATENCY}")
         print(f"{kernel:10} {fetch + fetch_note:>34} {latency + latency_note:>40}")
+
+    # Warm-up up to the marker, and the instructions measured after it
+    for kernel, figures in measured:
+        text = figures.get("warmup")
+        if text is None:
+            print(f"{kernel:10} warm-up: no marker line in the log")
+            misses.append(f"{kernel}: no warm-up marker line in the log")
+        else:
+            print(f"{kernel:10} warm-up {text}")
 
     if rates and all(rate is not None for rate in rates):
         average = sum(rates) / len(rates)
@@ -149,24 +185,34 @@ def main():
                                ("idle_cycles", IDLE_CAUSES, "cycles with no block predicted")):
         print()
         print(f"{title}, after warm-up, by cause:")
-        print(f"{'kernel':10} {'lost':>7} {'cycles':>7} " + " ".join(f"{c:>14}" for c in causes))
-        for kernel, figures in measured:
-            parsed = breakdown(figures.get(key, ""), causes)
-            if parsed is None:
-                print(f"{kernel:10} not measured: no {key} line in the log")
-                misses.append(f"{kernel}: {key} breakdown not measured, no line in the log")
-                continue
-            lost, counts = parsed
-            cycles = number(figures[key].partition(" of ")[2].partition(":")[0])
-            print(f"{kernel:10} {lost:>7} {int(cycles or 0):>7} "
-                  + " ".join(f"{counts[c]:>14}" for c in causes))
-    print("unattributed: no micro-op taken with no redirect or cache miss pending; the fetch side "
-          "(bank conflicts, predictor bubbles that reach delivery) has no observation point")
-    unmeasured = [kernel for kernel, figures in measured
-                  if figures.get("bank_conflict", "not measured").startswith("not measured")]
-    if unmeasured or not measured:
-        print("bank conflicts: not measured, no observation point shows the cache bank arbitration")
-        misses.append("bank conflict cycles: not measured, no observation point")
+        print_breakdown(measured, key, causes, misses)
+    print("predictor: the next block was not yet in the FTQ, or was written fewer cycles before than the")
+    print("shortest lag from an FTQ write to delivery. Later waits go to a cache miss, an ITLB miss or a")
+    print("bank conflict seen since the block was written or the last micro-op was taken, and otherwise")
+    print("to fetch_late. align_pair: the second block of a pair came a cycle or more after the first.")
+    print("block_split: the rest of a block came a cycle or more after its first micro-ops.")
+    for kernel, figures in measured:
+        if "delivery_lag" in figures:
+            print(f"  {kernel}: {figures['delivery_lag']}")
+
+    # Bank conflicts: F0 cycles in which a half-line waited for its bank
+    print()
+    print("bank conflicts after warm-up (cycles with o_events.bank_conflict):")
+    for kernel, figures in measured:
+        count = number(figures.get("bank_conflict", ""))
+        if count is None:
+            print(f"{kernel:10} not measured: no bank_conflict line in the log")
+            misses.append(f"{kernel}: bank conflict cycles not measured, no line in the log")
+            continue
+        cycles = number(figures.get("empty_cycles", "").partition(" of ")[2].partition(":")[0])
+        share = f" ({100.0 * count / cycles:.2f}% of {int(cycles)} cycles)" if cycles else ""
+        print(f"{kernel:10} {int(count):>8}{share}")
+
+    # P2 overrides by cause, when the run log carries them
+    print()
+    print("P2 overrides after warm-up, by cause:")
+    print_breakdown(measured, "override_causes", OVERRIDE_CAUSES, misses,
+                    missing="override causes: not measured")
 
     print("misses:" if misses else "misses: none")
     for miss in misses:
