@@ -238,6 +238,9 @@ causes are checked in this order:
        is taken. A bundle flushed by a back-end redirect counts as not taken
    * - ``backend``
      - A valid lane 0 that rename did not take
+   * - ``fetch_fault``
+     - The last micro-op taken carried a fetch fault, so decode takes nothing until the back end
+       redirects (on the wrong path, a fetch at a predicted target with no code)
    * - ``block_split``
      - The last micro-op taken did not end its block (its exit slot, or the last or second-last
        slot of a block that falls through)

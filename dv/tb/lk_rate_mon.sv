@@ -71,6 +71,7 @@ module lk_rate_mon
   ftq_idx_t     last_block;
   bit           last_block_valid;
   bit           last_block_done;
+  bit           last_fault;
   longint       last_accept_cycle;
   longint       cycles_total;
   longint       last_miss_cycle;
@@ -81,6 +82,7 @@ module lk_rate_mon
   // Those earlier than the shortest lag from FTQ write to delivery waited on the predictor.
   longint       empty_align_pair;
   longint       empty_block_split;
+  longint       empty_fetch_fault;
   longint       empty_unwritten;
   longint       empty_by_lag   [FETCH_COUNT] [LAG_MAX+1];
   longint       lag_min;
@@ -108,6 +110,7 @@ module lk_rate_mon
     empty_backend = 0;
     empty_align_pair = 0;
     empty_block_split = 0;
+    empty_fetch_fault = 0;
     empty_unwritten = 0;
     lag_min = -1;
     lag_restart = -1;
@@ -156,6 +159,10 @@ module lk_rate_mon
       empty_unwritten++;
       return;
     end
+    if (last_fault) begin
+      empty_fetch_fault++;
+      return;
+    end
     if (!last_block_done) begin
       empty_block_split++;
       return;
@@ -188,6 +195,7 @@ module lk_rate_mon
       restart_next = 0;
       cycles_total = 0;
       last_block_valid = 0;
+      last_fault = 0;
       last_block_done = 0;
       last_accept_cycle = 0;
       last_miss_cycle = -1;
@@ -264,6 +272,7 @@ module lk_rate_mon
             last_block = i_uop[lane].ftq;
             last_block_valid = 1;
             last_block_done = ends_block(i_uop[lane]);
+            last_fault = i_uop[lane].exc.valid;
           end
         end
         last_accept_cycle = cycles_total;
@@ -306,11 +315,11 @@ module lk_rate_mon
       else fetch_total[f] += empty_by_lag[f][l];
     end
     $display(
-        "tb_ifu: RATE %s empty_cycles %0d of %0d: redirect_be %0d redirect_dec %0d redirect_align %0d backend %0d predictor %0d cache_miss %0d itlb_miss %0d bank_conflict %0d align_pair %0d block_split %0d fetch_late %0d",
+        "tb_ifu: RATE %s empty_cycles %0d of %0d: redirect_be %0d redirect_dec %0d redirect_align %0d backend %0d predictor %0d cache_miss %0d itlb_miss %0d bank_conflict %0d align_pair %0d block_split %0d fetch_fault %0d fetch_late %0d",
         prog_name, empty_cycles, cycles, empty_by[CAUSE_BE], empty_by[CAUSE_DEC],
         empty_by[CAUSE_ALIGN], empty_backend, fetch_total[FETCH_PREDICTOR] + empty_unwritten,
         fetch_total[FETCH_MISS], fetch_total[FETCH_ITLB], fetch_total[FETCH_BANK],
-        empty_align_pair, empty_block_split, fetch_total[FETCH_LATE]);
+        empty_align_pair, empty_block_split, empty_fetch_fault, fetch_total[FETCH_LATE]);
     $display(
         "tb_ifu: RATE %s delivery_lag %0d cycles at least from an FTQ write to the first micro-op of its block, %0d for the first block after a redirect",
         prog_name, lag_min, lag_restart);

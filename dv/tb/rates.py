@@ -16,7 +16,7 @@ RE_COUNT = re.compile(r"(\w+) (\d+)")
 
 # Lost cycles as lk_rate_mon prints them, in print order
 EMPTY_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "backend", "predictor",
-                "cache_miss", "itlb_miss", "bank_conflict", "align_pair", "block_split", "fetch_late")
+                "cache_miss", "itlb_miss", "bank_conflict", "align_pair", "block_split", "fetch_fault", "fetch_late")
 IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "override",
                "ftq_full", "updq_stall", "table_update", "other")
 OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
@@ -191,6 +191,8 @@ def main():
     print("bank conflict seen since the block was written or the last micro-op was taken, and otherwise")
     print("to fetch_late. align_pair: the second block of a pair came a cycle or more after the first.")
     print("block_split: the rest of a block came a cycle or more after its first micro-ops.")
+    print("fetch_fault: the last micro-op taken carried a fetch fault, so nothing follows until the")
+    print("back end redirects.")
     for kernel, figures in measured:
         if "delivery_lag" in figures:
             print(f"  {kernel}: {figures['delivery_lag']}")
