@@ -169,6 +169,7 @@ Target                              Result
 ``sw``                              the short build, image and trace of every kernel
 ``sw-long``                         the same for the long builds
 ``spike PROG=sw/NAME.c``            image and trace of one kernel, printing where they went
+                                    (``PROG=sw/NAME_long.c`` for its long build)
 ``sw-check``                        ``golden.py check`` on every trace
 =================================== ==========================================================
 
