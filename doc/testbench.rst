@@ -191,6 +191,12 @@ program whose every sfence.vma register operand holds one known value names it w
 full flush. A mid-traffic reset (``+RESET_AT``) reloads the program image, because code patched
 before the reset would otherwise stay in memory.
 
+For counted loops the back end takes the PC of a window label (``+LOOP_WINDOW=H``) and the PCs
+of the loop-exit branches (``+LOOP_EXITS=H,H,...``). Once the label has been accepted, it counts
+the exits that retire and every branch redirect it sends for one of those branches, prints them
+on ``LOOP`` lines per branch, and fails the run if any such redirect was sent.
+``+REQUIRE_LOOP_EXITS`` also fails it when no exit retired in the window.
+
 The cache array check dates a fill by the cycle its AR was raised, and an AR queued behind one
 that waits at a fence.i counts as older than the fence.i. The parity injector leaves alone a line
 that is being refilled and a set written by an install in the last four cycles, because the

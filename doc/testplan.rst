@@ -186,6 +186,11 @@ trace has been matched. The kernels are described with the golden path.
        or by both. The run tells the back end the operand values, so the redirects carry them.
        An ITLB entry of page 1 kept past its sfence.vma fetches the other root's code, which
        the golden path catches. Each kind of sfence.vma is required
+   * - ``top_counted_loops``
+     - ``counted_loops.S``: counted loops of 3, 8, 21 and 64 trips, each with a body of one
+       fetch block and of two, run for 24 passes and then for 16 measured passes from the label
+       ``counted_window``. Once that label is accepted, no back-end branch redirect may name a
+       loop-exit branch (the ``counted_exit_*`` labels), and at least one exit must be seen
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

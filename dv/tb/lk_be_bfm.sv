@@ -52,6 +52,7 @@ module lk_be_bfm
     slot_t    slot;
     longint   accepted;
     action_e  act;
+    bit       window;
   } rob_t;
 
   typedef struct {
@@ -63,6 +64,7 @@ module lk_be_bfm
     action_e      act;
     be_redirect_t rd;
     expect_t      e;
+    bit           window;
   } pending_t;
 
   // Settings
@@ -102,6 +104,10 @@ module lk_be_bfm
   bit sfence_rs2_known;
   logic [XLEN-1:0] sfence_rs1;
   logic [XLEN-1:0] sfence_rs2;
+  bit loop_window_known;
+  logic [63:0] loop_window_pc;
+  logic [63:0] loop_exit_pc[$];
+  bit require_loop_exits;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -171,6 +177,12 @@ module lk_be_bfm
   longint rlast_redirect_count;
   longint sfence_widened;
   longint pred_off_checked;
+  bit loop_window_open;
+  longint loop_exits_seen;
+  longint loop_exits_mispredicted;
+  longint loop_trips_mispredicted;
+  longint loop_seen_at[logic [63:0]];
+  longint loop_missed_at[logic [63:0]];
   bit fault_seen;
   longint fault_cycle;
   bit done;
@@ -302,8 +314,14 @@ module lk_be_bfm
     void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));
     void'($value$plusargs("RETIRE_HOLD_EVERY=%d", retire_hold_every));
     // A program whose every sfence.vma register operand holds one known value names it here
-    sfence_rs1_known = $value$plusargs("SFENCE_RS1=%h", sfence_rs1);
-    sfence_rs2_known = $value$plusargs("SFENCE_RS2=%h", sfence_rs2);
+    sfence_rs1_known  = $value$plusargs("SFENCE_RS1=%h", sfence_rs1);
+    sfence_rs2_known  = $value$plusargs("SFENCE_RS2=%h", sfence_rs2);
+
+    // Measured window of counted loops
+    loop_window_known = $value$plusargs("LOOP_WINDOW=%h", loop_window_pc);
+    read_loop_exits();
+    require_loop_exits = $test$plusargs("REQUIRE_LOOP_EXITS");
+
     if (resolve < 1) resolve = 1;
     rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
 
@@ -352,8 +370,40 @@ module lk_be_bfm
     rlast_redirect_count = 0;
     sfence_widened = 0;
     pred_off_checked = 0;
+    loop_window_open = 0;
+    loop_exits_seen = 0;
+    loop_exits_mispredicted = 0;
+    loop_trips_mispredicted = 0;
     done = 0;
   end
+
+  // Loop-exit branch PCs, comma-separated hex
+  task automatic read_loop_exits();
+    string list;
+    string item;
+    logic [63:0] pc;
+    int first;
+    if (!$value$plusargs("LOOP_EXITS=%s", list)) return;
+    first = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        item = list.substr(first, i - 1);
+        if (item.len() == 0 || $sscanf(item, "%h", pc) != 1) begin
+          $display("tb_ifu: FAIL unparsed +LOOP_EXITS entry '%s'", item);
+          $fatal(1, "unparsed +LOOP_EXITS entry '%s'", item);
+        end
+        loop_exit_pc.push_back(pc);
+        loop_seen_at[pc] = 0;
+        loop_missed_at[pc] = 0;
+        first = i + 1;
+      end
+    end
+  endtask
+
+  function automatic bit is_loop_exit(logic [63:0] pc);
+    foreach (loop_exit_pc[i]) if (loop_exit_pc[i] == pc) return 1;
+    return 0;
+  endfunction
 
   // Image and handler as at the start, for a reset in mid-traffic after code was patched
   task automatic load_image();
@@ -388,6 +438,14 @@ module lk_be_bfm
     lat_armed = 0;
     blocks_since_retire = 0;
     fault_seen = 0;
+    loop_window_open = 0;
+    loop_exits_seen = 0;
+    loop_exits_mispredicted = 0;
+    loop_trips_mispredicted = 0;
+    foreach (loop_exit_pc[i]) begin
+      loop_seen_at[loop_exit_pc[i]]   = 0;
+      loop_missed_at[loop_exit_pc[i]] = 0;
+    end
     hist_armed = 1;
     hist_rd_cycle = 0;
     hist_start = boot_pc;
@@ -485,6 +543,13 @@ module lk_be_bfm
   task automatic on_redirect_sent();
     redirects++;
     if (rd_src_q == SRC_PENDING) begin
+      if (pend.act == ACT_BRANCH && pend.window && is_loop_exit(pend.e.pc)) begin
+        if (pend.rd.taken) loop_trips_mispredicted++;
+        else begin
+          loop_exits_mispredicted++;
+          loop_missed_at[pend.e.pc]++;
+        end
+      end
       if (pend.act != ACT_TRAP) begin
         cand_valid = 1;
         cand_ftq   = pend.rd.ftq;
@@ -523,6 +588,7 @@ module lk_be_bfm
     if (expect_pred_off && pred_off_checked == 0)
       fail("no taken conditional branch or indirect jump was delivered to check the predictor off");
     if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
+    if (loop_exit_pc.size() != 0) check_loop_exits();
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
@@ -542,6 +608,27 @@ module lk_be_bfm
         sfence_widened);
     done = 1;
     $finish;
+  endtask
+
+  // Loop exits retired after the window label, and redirects that named a loop-exit branch
+  task automatic check_loop_exits();
+    $display(
+        "tb_ifu: LOOP %s window %s: %0d exits seen, %0d exits mispredicted, %0d taken trips mispredicted, %0d exit branches",
+        prog_name, loop_window_open ? "open" : "never opened", loop_exits_seen,
+        loop_exits_mispredicted, loop_trips_mispredicted, loop_exit_pc.size());
+    foreach (loop_exit_pc[i]) begin
+      logic [63:0] pc;
+      pc = loop_exit_pc[i];
+      $display("tb_ifu: LOOP %s exit %h: %0d seen, %0d mispredicted", prog_name, pc,
+               loop_seen_at[pc], loop_missed_at[pc]);
+    end
+    if (require_loop_exits && (!loop_window_known || !loop_window_open || loop_exits_seen == 0))
+      fail("no loop exit was seen in the measured window");
+    if (loop_exits_mispredicted + loop_trips_mispredicted != 0)
+      fail($sformatf(
+           "%0d back-end branch redirects named a loop-exit branch in the measured window",
+           loop_exits_mispredicted + loop_trips_mispredicted
+           ));
   endtask
 
   // With fectl bit 0 set every block falls through. Align still cuts at unpredicted direct
@@ -630,11 +717,13 @@ module lk_be_bfm
            "lane %0d: %s delivered with exception cause %0d", lane, describe(e), u.exc.cause));
 
     void'(exp_q.pop_front());
+    if (loop_window_known && !e.handler && e.pc == loop_window_pc) loop_window_open = 1;
     r.e = e;
     r.ftq = u.ftq;
     r.slot = u.slot;
     r.accepted = cycle;
     r.act = act;
+    r.window = loop_window_open;
     rob.push_back(r);
     if (e.handler) handler_matched++;
     else begin
@@ -682,6 +771,7 @@ module lk_be_bfm
       pend.act = act;
       pend.rd = rd;
       pend.e = e;
+      pend.window = loop_window_open;
       pend.csr_sent = 0;
       pend.csr_due = cycle + resolve;
       pend.due = cycle + resolve + (act == ACT_CSR ? 1 : 0);
@@ -697,6 +787,12 @@ module lk_be_bfm
   endtask
 
   task automatic retire_one(rob_t r);
+    logic [63:0] fall;
+    fall = r.e.pc + 64'(inst_len(r.e.enc));
+    if (r.window && !r.e.handler && is_loop_exit(r.e.pc) && r.e.next_pc == fall) begin
+      loop_exits_seen++;
+      loop_seen_at[r.e.pc]++;
+    end
     if (r.act != ACT_TRAP) model.commit(r.e.pc, r.e.enc, r.e.next_pc);
     if (r.act == ACT_FENCE_I && !r.e.handler && trace.patch_of.exists(r.e.index)) begin
       string patches[$];

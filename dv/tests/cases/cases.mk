@@ -8,7 +8,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
-  top_fectl_pred_off top_sfence_ops
+  top_fectl_pred_off top_sfence_ops top_counted_loops
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -235,3 +235,13 @@ run-top_sfence_ops:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_ops.S SEED=91 \
 	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40601000 +SFENCE_RS2=5 +REQUIRE_SFENCE_BY_VA \
 	  +REQUIRE_SFENCE_BY_ASID +REQUIRE_SFENCE_BY_BOTH"
+
+# Counted loops after warm-up: no back-end branch redirect may name a loop-exit branch once
+# counted_window has been accepted
+CASE_LOOP_EXITS = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | \
+  awk '$$3 ~ /^counted_exit_/ {printf "%s%s", sep, $$1; sep = ","}')
+
+run-top_counted_loops: $(BUILD)/sw/counted_loops.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_loops.S SEED=92 \
+	  RUN_ARGS="+LOOP_WINDOW=$(call CASE_SYMBOL,counted_loops,counted_window) \
+	  +LOOP_EXITS=$(call CASE_LOOP_EXITS,counted_loops) +REQUIRE_LOOP_EXITS"
