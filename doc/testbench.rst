@@ -80,6 +80,18 @@ that is written into the FTQ is compared with the model:
 
 P2 makes no correction, select write or L0 write in a cycle without an FTQ write.
 
+The monitor also follows the pair due in P2 in the next cycle. Without a correction it is the
+pair the L0 put into P1 behind the pair just written, and after a correction it is the correction
+pair, two cycles later. A pair held by the FTQ stall on the way is not followed. Every followed
+pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag on
+``u_hist.o_p2_snap``. When a back-end or align redirect wins in the cycle such a pair is due, P2
+shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
+whether the pair would have misselected. If it would have, the pair must leave no trace. Up to the
+restart block's FTQ write P2 makes no correction, select write or L0 write, and that block stands
+alone at the redirect target in the entry after the named block. Its history must pass the fold
+check against the committed path (back end) or the trace back to the named block (align). Each
+such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
+
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
 writes the L0 entry under that block's key, and the pair written there has a second block only

@@ -160,6 +160,10 @@ trace has been matched. The kernels are described with the golden path.
      - ``pair_mix.S``: random branches and a chain of jump blocks that evict each other from one
        target-array set. A misselect must meet a back-end redirect, and an align redirect, in one
        cycle
+   * - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
+     - ``pair_mix.S`` with branches resolved after one cycle, and after eight. A pair in P2 that
+       would have misselected must be dropped by a back-end redirect, and by an align redirect,
+       leaving no select, L0 or FTQ write and the restart history checked
    * - ``top_pair_misselect_full``
      - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
        followed by the FTQ stall in the next cycle
@@ -343,6 +347,10 @@ Corner cases
        there is an error in every run. The two runs require a misselect on
        ``u_bp_sel.o_correct`` in a redirect cycle, fail for that reason and are listed as known
        failures. What the specification does decide, that the pair is dropped, is checked
+   * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
+     - ``top_pair_dropped_misselect_be`` (``dropped_misselect_be``),
+       ``top_pair_dropped_misselect_align`` (``dropped_misselect_align``)
+     - Covered. The pair is followed from the cycles before and judged by the reference model
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
      - Covered
@@ -493,6 +501,10 @@ of ``lk_hist``, because the observation points show only the redirect that won.
    * - ``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``
      - sfence.vma redirects carrying an address, an ASID or both
      - ``top_sfence_ops``
+   * - ``dropped_misselect_be``, ``dropped_misselect_align``
+     - Pairs due in P2 that would have misselected, dropped by a winning back-end or align
+       redirect without trace (``lk_pred_monitor``, see the testbench description)
+     - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
    * - ``dual_off_blocks``, ``pred_off_blocks``
      - Blocks written into the FTQ while the dual-block or predictor bit of fectl is in force
      - ``top_fectl_dual_off`` (the first), ``top_fectl_pred_off`` (both)
@@ -590,11 +602,9 @@ Not covered
 
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
-* A redirect meeting a pair that would have misselected. ``u_hist.o_p2`` shows no pair in a
-  cycle in which a redirect wins, so the observation points cannot tell that the dropped pair
-  would have misselected, and no run counts the meeting. ``top_pair_misselect_be`` and
-  ``top_pair_misselect_align`` require the misselect itself, which the specification rules
-  out, and fail.
+* ``top_pair_misselect_be`` and ``top_pair_misselect_align`` require a misselect in a redirect
+  cycle, which the specification rules out, and fail. The meeting it does allow is counted by
+  the two ``top_pair_dropped_misselect`` runs.
 * Entries that a selective sfence.vma does not name are not checked to survive, and a fectl
   write in mid-run is not made.
 * Retire, AXI R and L2 TLB responses in the first cycle after reset. No block exists to be

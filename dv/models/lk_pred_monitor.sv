@@ -5,27 +5,31 @@ module lk_pred_monitor
 #(
     parameter int PRINT_MAX = 5
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input pred_block_t [          1:0] i_p2_pred,
-    input ftq_idx_t                    i_wr_idx,
-    input p0_lookup_t                  i_p2,
-    input hist_snap_t  [          1:0] i_p2_snap,
-    input logic                        i_pred_enable,
-    input logic                        i_l0_enable,
-    input logic                        i_dual_enable,
-    input ras_top_t                    i_ras_top,
-    input redirect_t                   i_redirect,
-    input dir_update_t                 i_dir_upd,
-    input btb_update_t                 i_btb_upd,
-    input ind_update_t                 i_ind_upd,
-    input l0_write_t                   i_l0_write,
-    input sel_entry_t  [          1:0] i_sel,
-    input p2_correct_t                 i_correct,
-    input sel_write_t                  i_sel_write,
-    input sel_write_t                  i_sel_upd,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  pred_block_t [          1:0] i_p2_pred,
+    input  ftq_idx_t                    i_wr_idx,
+    input  p0_lookup_t                  i_p2,
+    input  hist_snap_t  [          1:0] i_p2_snap,
+    input  logic                        i_pred_enable,
+    input  logic                        i_l0_enable,
+    input  logic                        i_dual_enable,
+    input  ras_top_t                    i_ras_top,
+    input  redirect_t                   i_redirect,
+    input  dir_update_t                 i_dir_upd,
+    input  btb_update_t                 i_btb_upd,
+    input  ind_update_t                 i_ind_upd,
+    input  l0_write_t                   i_l0_write,
+    input  sel_entry_t  [          1:0] i_sel,
+    input  p2_correct_t                 i_correct,
+    input  sel_write_t                  i_sel_write,
+    input  sel_write_t                  i_sel_upd,
     // Global history of the committed path up to the last back-end redirect, newest bit 0
-    input logic        [GHIST_BUF-1:0] i_commit_ghist
+    input  logic        [GHIST_BUF-1:0] i_commit_ghist,
+    input  logic                        i_ftq_stall,
+    // A pair that would have misselected, dropped by a back-end or align redirect without trace
+    output logic                        o_dropped_be,
+    output logic                        o_dropped_align
 );
 
   // An update read at t writes at t+1 and is seen by lookups from t+2. A block in P2 at c was
@@ -150,6 +154,32 @@ module lk_pred_monitor
   int unsigned       lag_restores;
   int unsigned       lag_restore_fails;
 
+  // The next pair due in P2: the L0's pair in P1 behind the last pair written, or the
+  // correction pair P0 took
+  bit                ahead_valid;
+  longint            ahead_due;
+  pc_t               ahead_start          [         2];
+  hist_upd_t         ahead_sel_upd;
+  ras_top_t          ahead_top;
+
+  // A dropped pair that would have misselected, followed up to the restart block's write
+  bit                drop_watch;
+  rd_src_e           drop_src;
+  ftq_idx_t          drop_named;
+  pc_t               drop_target;
+  pc_t               drop_start           [         2];
+  int unsigned       drop_before          [         6];
+  int unsigned       drop_seen;
+  int unsigned       drop_would;
+  int unsigned       drop_not_in_p2;
+  int unsigned       drop_unknown;
+  int unsigned       drop_confirmed       [         2];
+  int unsigned       drop_cancelled;
+  int unsigned       drop_errors;
+  int unsigned       ahead_checks;
+  int unsigned       ahead_wrong;
+  int unsigned       ahead_misselects;
+
   initial begin
     model = new();
     trace = $test$plusargs("PRED_TRACE");
@@ -198,6 +228,20 @@ module lk_pred_monitor
     lag_restore_fails = 0;
     l0_enable_p1 = 1'b0;
     dual_enable_p1 = 1'b0;
+    ahead_valid = 1'b0;
+    drop_watch = 1'b0;
+    drop_seen = 0;
+    drop_would = 0;
+    drop_not_in_p2 = 0;
+    drop_unknown = 0;
+    drop_confirmed = '{0, 0};
+    drop_cancelled = 0;
+    drop_errors = 0;
+    ahead_checks = 0;
+    ahead_wrong = 0;
+    ahead_misselects = 0;
+    o_dropped_be = 1'b0;
+    o_dropped_align = 1'b0;
     last_claim = '0;
     last_valid = 1'b0;
     stream_reset();
@@ -596,6 +640,31 @@ module lk_pred_monitor
                  ), diff);
     end
 
+    // The pair followed from the cycles before must be this one
+    if (ahead_valid && ahead_due == cycle) begin
+      ahead_checks++;
+      if (!second || i_p2.start[0] != ahead_start[0] || i_p2.start[1] != ahead_start[1] ||
+          i_p2.sel_upd != ahead_sel_upd ||
+          !same_history(
+              i_p2_snap[0], stream_snap(stream_n)
+          ) || !same_history(
+              i_p2_snap[1], stream_snap(stream_n + 1)
+          )) begin
+        ahead_wrong++;
+        $display("[pred_mon] cycle %0d pair %h, %h in P2, followed from P1 or P0 as %h, %h", cycle,
+                 i_p2.start[0], i_p2.start[1], ahead_start[0], ahead_start[1]);
+        $error("[pred_mon] the pair in P2 is not the one the cycles before gave");
+      end else if (misselect) ahead_misselects++;
+    end
+
+    // Without a correction the L0's pair moves on to P2 in the next cycle, and a correction
+    // pair reaches P2 one cycle later
+    ahead_valid = c2_valid && c2_known && (i_correct.valid == want_correct.valid);
+    ahead_due = want_correct.valid ? cycle + 2 : cycle + 1;
+    ahead_start = '{next[last], c2};
+    ahead_sel_upd = entry[last].upd;
+    ahead_top = misselect ? top_after[0] : top_after[last];
+
     // The block the next pair is predicted from
     last = (second && !misselect) ? 1 : 0;
     last_valid = 1'b1;
@@ -741,6 +810,106 @@ module lk_pred_monitor
     end
   endfunction
 
+  // Lookup history of block n of the stream since the last restart
+  function automatic hist_snap_t stream_snap(int n);
+    return snap_of(stream_hist[((n>=2)?n-2 : 0)-stream_base]);
+  endfunction
+
+  function automatic void drop_error(string message);
+    drop_errors++;
+    $display("[pred_mon] cycle %0d dropped pair %h, %h: %s", cycle, drop_start[0], drop_start[1],
+             message);
+    $error("[pred_mon] a pair dropped by a redirect left a trace: %s", message);
+  endfunction
+
+  // A winning redirect against the pair due in P2. Whether that pair would have misselected is
+  // found from the model, and its snapshots on o_p2_snap tell that it did reach P2. The buffer
+  // pointer of a snapshot is left out, because the model keeps no buffer.
+  function automatic void redirect_meets_pair();
+    hist_snap_t   snap[2];
+    pred_expect_t fp;
+    if (!ahead_valid || ahead_due != cycle || restart_pending || !stream_seeded) return;
+    drop_seen++;
+    snap[0] = stream_snap(stream_n);
+    snap[1] = stream_snap(stream_n + 1);
+    if (!same_history(i_p2_snap[0], snap[0]) || !same_history(i_p2_snap[1], snap[1])) begin
+      drop_not_in_p2++;
+      return;
+    end
+    fp = model.lookup(ahead_start[0], snap[0], 2'd0, i_pred_enable, ahead_top);
+    if (!fp.next_known) begin
+      drop_unknown++;
+      return;
+    end
+    if (ahead_start[1] == fp.blk.next && ahead_sel_upd == fp.blk.upd) return;
+    drop_would++;
+    drop_watch = 1'b1;
+    drop_src = i_redirect.src;
+    drop_named = i_redirect.ftq;
+    drop_target = pc_t'(i_redirect.target);
+    drop_start = ahead_start;
+  endfunction
+
+  // Until the restart block is written, P2 may write nothing. That block must stand alone at
+  // the redirect target in the entry after the named block, with its history checked.
+  function automatic void drop_watch_cycle();
+    if (!drop_watch) return;
+    if (i_p2_pred[0].valid) begin
+      if (i_p2_pred[0].start != drop_target)
+        drop_error(
+            $sformatf(
+            "first block written %h, not the redirect target %h", i_p2_pred[0].start, drop_target));
+      if (i_p2_pred[1].valid)
+        drop_error($sformatf("second block %h written with the restart block", i_p2_pred[1].start));
+      if (i_wr_idx.entry != drop_named.entry + 1'b1)
+        drop_error(
+            $sformatf(
+            "restart block written to entry %0d, named entry %0d", i_wr_idx.entry, drop_named.entry
+            ));
+      drop_before = '{
+          fold_checks,
+          fold_mismatches,
+          lag_restores,
+          lag_restore_fails,
+          lag_mismatches,
+          drop_errors
+      };
+    end else if (i_correct.valid || i_sel_write.valid || i_l0_write.valid) begin
+      drop_error($sformatf(
+                 "correction %0b, select write %0b, L0 write %0b before the restart block",
+                 i_correct.valid,
+                 i_sel_write.valid,
+                 i_l0_write.valid
+                 ));
+      drop_watch = 1'b0;
+    end else if (i_redirect.valid) begin
+      drop_cancelled++;
+      drop_watch = 1'b0;
+    end
+  endfunction
+
+  // After the restart block's checks: its folds against the committed history (back end), or
+  // its history traced back to the named block (align)
+  function automatic void drop_watch_done();
+    bit history_checked;
+    if (!drop_watch || !i_p2_pred[0].valid) return;
+    drop_watch = 1'b0;
+    if (drop_src == SRC_BE)
+      history_checked = fold_checks > drop_before[0] && fold_mismatches == drop_before[1];
+    else
+      history_checked = lag_restores > drop_before[2] && lag_restore_fails == drop_before[3] &&
+          lag_mismatches == drop_before[4];
+    if (!history_checked) drop_error("the restart block's history was not checked or differs");
+    if (drop_errors != drop_before[5]) return;
+    if (drop_src == SRC_BE) begin
+      drop_confirmed[0]++;
+      o_dropped_be <= 1'b1;
+    end else if (drop_src == SRC_ALIGN) begin
+      drop_confirmed[1]++;
+      o_dropped_align <= 1'b1;
+    end
+  endfunction
+
   // Folds of the first block after a back-end redirect or reset, against the committed history
   function automatic void check_folds(pred_block_t blk);
     string diff;
@@ -856,6 +1025,8 @@ module lk_pred_monitor
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
         last_valid   = 1'b0;
+        ahead_valid  = 1'b0;
+        drop_watch   = 1'b0;
         stream_reset();
         fold_armed = 1'b1;
         fold_armed_cycle = cycle;
@@ -880,6 +1051,9 @@ module lk_pred_monitor
           void'(l0_pending.pop_front());
         end
 
+        o_dropped_be <= 1'b0;
+        o_dropped_align <= 1'b0;
+        drop_watch_cycle();
         if (i_p2_pred[0].valid) begin
           check_pair();
         end else if (i_p2_pred[1].valid || i_correct.valid || i_sel_write.valid ||
@@ -923,6 +1097,9 @@ module lk_pred_monitor
             if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
           end
         end
+        drop_watch_done();
+        // Pairs held by the FTQ stall are not followed
+        if (ahead_valid && i_ftq_stall && cycle < ahead_due) ahead_valid = 1'b0;
 
         if (trace) begin
           if (i_sel_upd.valid)
@@ -980,6 +1157,8 @@ module lk_pred_monitor
 
         // Redirects after this cycle's write, which is younger than any block they name
         if (i_redirect.valid) begin
+          if (i_redirect.src inside {SRC_BE, SRC_ALIGN}) redirect_meets_pair();
+          ahead_valid = 1'b0;
           drop_younger(i_redirect.ftq);
           restart_pending = 1'b1;
           restart_be = i_redirect.src == SRC_BE;
@@ -1079,6 +1258,16 @@ module lk_pred_monitor
     $display(
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
+    $display(
+        "[pred_mon] %0d pairs in P2 followed from the L0's pair or a correction, %0d differed, %0d misselected",
+        ahead_checks, ahead_wrong, ahead_misselects);
+    $display(
+        "[pred_mon] %0d redirects met the pair due in P2 (%0d not seen there, %0d with an unknown target): %0d would have misselected, dropped without trace after %0d back-end and %0d align redirects, %0d followed by another redirect first, %0d errors",
+        drop_seen, drop_not_in_p2, drop_unknown, drop_would, drop_confirmed[0], drop_confirmed[1],
+        drop_cancelled, drop_errors);
+    mismatched += drop_errors + ahead_wrong;
+
+
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
     if (compares > 0 && lag_checks == 0)

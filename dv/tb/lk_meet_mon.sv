@@ -19,6 +19,8 @@ module lk_meet_mon
     input  logic                      i_ftq_stall,
     input  int_redirect_t             i_align_redirect,
     input  int_redirect_t             i_dec_redirect,
+    input  logic                      i_dropped_be,
+    input  logic                      i_dropped_align,
     output logic                      o_met
 );
 
@@ -88,7 +90,9 @@ module lk_meet_mon
       "pred_off_blocks",
       "sfence_by_va",
       "sfence_by_asid",
-      "sfence_by_both"
+      "sfence_by_both",
+      "dropped_misselect_be",
+      "dropped_misselect_align"
   };
 
   int unsigned count[string];
@@ -427,6 +431,10 @@ module lk_meet_mon
         bump("misselect_same_start");
     end
     if (misselect_last && i_ftq_stall) bump("misselect_then_stall");
+
+    // Pairs that would have misselected, dropped by a redirect without trace (lk_pred_monitor)
+    if (i_dropped_be) bump("dropped_misselect_be");
+    if (i_dropped_align) bump("dropped_misselect_align");
     misselect_last = misselect && !i_ftq_stall;
 
     // The next pair through a block whose select entry the update queue rewrote

@@ -17,6 +17,8 @@ module tb_ifu;
   logic                refill_outstanding;
   logic                tlb_outstanding;
   logic                meet_ok;
+  logic                dropped_be;
+  logic                dropped_align;
 
   // Clock
   initial ports.clk = 1'b0;
@@ -128,6 +130,8 @@ module tb_ifu;
       .i_ftq_stall     (u_dut.u_ftq.o_stall),
       .i_align_redirect(u_dut.u_hist.i_align_redirect),
       .i_dec_redirect  (u_dut.u_hist.i_dec_redirect),
+      .i_dropped_be    (dropped_be),
+      .i_dropped_align (dropped_align),
       .o_met           (meet_ok)
   );
 
@@ -220,26 +224,29 @@ module tb_ifu;
   always @(negedge ports.clk) if (u_be.snap != null) commit_ghist <= GHIST_BUF'(u_be.snap.ghist);
 
   lk_pred_monitor u_pred_mon (
-      .i_clk         (ports.clk),
-      .i_rst_n       (ports.rst_n),
-      .i_p2_pred     (u_dut.u_ftq.i_p2_pred),
-      .i_wr_idx      (u_dut.u_ftq.o_wr_idx),
-      .i_p2          (u_dut.u_hist.o_p2),
-      .i_p2_snap     (u_dut.u_hist.o_p2_snap),
-      .i_pred_enable (u_dut.u_hist.o_pred_enable),
-      .i_l0_enable   (u_dut.u_hist.o_l0_enable),
-      .i_dual_enable (u_dut.u_hist.o_dual_enable),
-      .i_ras_top     (u_dut.u_ras_ind.o_ras_top),
-      .i_redirect    (u_dut.u_hist.o_redirect),
-      .i_dir_upd     (u_dut.u_hist.o_dir_upd),
-      .i_btb_upd     (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd     (u_dut.u_hist.o_ind_upd),
-      .i_l0_write    (u_dut.u_btb.i_l0_write),
-      .i_sel         (u_dut.u_bp_sel.o_sel),
-      .i_correct     (u_dut.u_bp_sel.o_correct),
-      .i_sel_write   (u_dut.u_bp_sel.o_sel_write),
-      .i_sel_upd     (u_dut.u_hist.o_sel_upd),
-      .i_commit_ghist(commit_ghist)
+      .i_clk          (ports.clk),
+      .i_rst_n        (ports.rst_n),
+      .i_p2_pred      (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx       (u_dut.u_ftq.o_wr_idx),
+      .i_p2           (u_dut.u_hist.o_p2),
+      .i_p2_snap      (u_dut.u_hist.o_p2_snap),
+      .i_pred_enable  (u_dut.u_hist.o_pred_enable),
+      .i_l0_enable    (u_dut.u_hist.o_l0_enable),
+      .i_dual_enable  (u_dut.u_hist.o_dual_enable),
+      .i_ras_top      (u_dut.u_ras_ind.o_ras_top),
+      .i_redirect     (u_dut.u_hist.o_redirect),
+      .i_dir_upd      (u_dut.u_hist.o_dir_upd),
+      .i_btb_upd      (u_dut.u_hist.o_btb_upd),
+      .i_ind_upd      (u_dut.u_hist.o_ind_upd),
+      .i_l0_write     (u_dut.u_btb.i_l0_write),
+      .i_sel          (u_dut.u_bp_sel.o_sel),
+      .i_correct      (u_dut.u_bp_sel.o_correct),
+      .i_sel_write    (u_dut.u_bp_sel.o_sel_write),
+      .i_sel_upd      (u_dut.u_hist.o_sel_upd),
+      .i_commit_ghist (commit_ghist),
+      .i_ftq_stall    (u_dut.u_ftq.o_stall),
+      .o_dropped_be   (dropped_be),
+      .o_dropped_align(dropped_align)
   );
 
   // Misselect rate and lost cycles for the rate runs

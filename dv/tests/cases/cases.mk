@@ -8,7 +8,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
-  top_fectl_pred_off top_sfence_ops top_counted_loops
+  top_fectl_pred_off top_sfence_ops top_counted_loops top_pair_dropped_misselect_be \
+  top_pair_dropped_misselect_align
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -189,6 +190,16 @@ run-top_pair_misselect_be:
 run-top_pair_misselect_align:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=64 \
 	  RUN_ARGS="+REQUIRE_MISSELECT_ALIGN"
+
+# A pair in P2 that would have misselected, dropped by a back-end redirect (branches resolved
+# after one cycle) and by an align redirect, with nothing of it written
+run-top_pair_dropped_misselect_be:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=69 \
+	  RESOLVE=1 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_BE"
+
+run-top_pair_dropped_misselect_align:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=70 \
+	  RESOLVE=8 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_ALIGN"
 
 # Retire naming held 150 of every 200 cycles, so the FTQ fills while misselects go on
 run-top_pair_misselect_full:

@@ -173,8 +173,9 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
 - A misselect in the same cycle as a back-end or align redirect cannot occur: the specification
   lets the redirect win and drops the pair in P2. ``top_pair_misselect_be`` and
   ``top_pair_misselect_align`` require such a misselect and fail, and are listed in
-  ``dv/tests/known_failures.txt``. That the pair is dropped is checked in every run, but no run
-  counts a dropped pair that would have misselected.
+  ``dv/tests/known_failures.txt``. That the pair is dropped is checked in every run, and
+  ``top_pair_dropped_misselect_be`` and ``top_pair_dropped_misselect_align`` count dropped pairs
+  that would have misselected.
 - No formal cover reaches a full FTQ or a pointer wrap, although the unbounded proofs include
   those states. The ITLB property proof takes the unit's own page match as given, and simulation
   checks that match against the checker's. The FTQ and cache unit testbenches do not bind the
