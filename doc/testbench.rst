@@ -162,9 +162,11 @@ Monitors and stops
    * - L2 TLB
      - No ID reused while outstanding (so at most two), responses only for outstanding IDs. No
        request raised for a VPN and ASID that a live request names, or that the newest leaf
-       response covers (level, and any ASID when G is set) while no other leaf, sfence.vma or
-       satp write came after it. A leaf meeting an sfence.vma, or answering a request that an
-       sfence.vma dropped, counts as not installed. A run with two or more requests fails
+       response covers (level, and any ASID when G is set) while no other leaf, satp write or
+       sfence.vma naming it came after it. An sfence.vma with an address names the leaf that
+       maps it, one with an ASID the leaves of that ASID without G, one with both the leaves
+       that match both, and one with neither every leaf. A leaf meeting an sfence.vma, or
+       answering a request that an sfence.vma dropped, counts as not installed. A run with two or more requests fails
        unless one was judged beside a live request or a held leaf
    * - Cache arrays
      - 32 cycles after each refill installs a line (no error beat, no fence.i since its AR or in
@@ -202,6 +204,12 @@ program whose every sfence.vma register operand holds one known value names it w
 ``+SFENCE_RS1=H`` and ``+SFENCE_RS2=H``, and the back end then sends that operand instead of a
 full flush. A mid-traffic reset (``+RESET_AT``) reloads the program image, because code patched
 before the reset would otherwise stay in memory.
+
+fectl cannot be written on the golden path, so a run names marker instructions with
+``+FECTL_PCS=H,H,...`` and the values to write there with ``+FECTL_VALUES=H,H,...``. The golden
+path runs each marker as an ordinary instruction (a nop). When the back end resolves one, it
+sends the fectl write and then ``RD_BRANCH`` to the next instruction, as for a C line, and a run
+with markers fails if no write was made.
 
 For counted loops the back end takes the PC of a window label (``+LOOP_WINDOW=H``) and the PCs
 of the loop-exit branches (``+LOOP_EXITS=H,H,...``). Once the label has been accepted, it counts

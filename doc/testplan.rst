@@ -199,6 +199,19 @@ trace has been matched. The kernels are described with the golden path.
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
        exit may be written into the FTQ, and each run requires blocks written under those bits
+   * - ``top_fectl_mid_l0``, ``top_fectl_mid_prefetch``
+     - ``fectl_mid.S``: three phases of a loop and cold straight-line code. The back end sets
+       the L0 bit, or the prefetch bit, at a marker after the first phase and clears it at a
+       marker after the second. While the L0 bit holds, every FTQ write must come with a P2
+       correction, because no pair can reach P2 from an L0 hit. While the prefetch bit holds,
+       the cache's probe port (``u_icache.i_probe`` with ``o_probe_ready``) may take no probe,
+       so no prefetch refill can start. Each run requires writes or misses checked under the
+       bit, and L0 hits or probes again once it is cleared
+   * - ``top_sfence_spare``
+     - ``sfence_spare.S``: each round flushes the ITLB, walks pages 0 and 1 again, and runs in
+       page 1 across sfence.vma naming page 2, ASID 6, and both. The L2 TLB page rule keeps the
+       newest leaf past an sfence.vma that does not name it, so a new request for page 1 fails
+       the run, and each kind must be followed by a micro-op from page 1 without one
    * - ``top_fence_stale``, ``top_sfence_walk``, ``top_sfence_walk_full``, ``top_rlast_squash``,
        ``top_synonym``, ``top_straddle_itlb``, ``top_pmp_straddle``, ``top_redirect_meet``,
        ``top_redirect_meet_dec``
@@ -362,7 +375,8 @@ Corner cases
    * - sfence.vma by address, by ASID and by both at the top level
      - ``top_sfence_ops`` (``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``)
      - Covered. Other runs send register operands as a flush of everything. That an entry the
-       sfence.vma does not name survives is not checked, because it only costs a walk
+       sfence.vma does not name survives is checked by ``top_sfence_spare`` (``spared_by_va``,
+       ``spared_by_asid``, ``spared_by_both``)
    * - Walk responses out of request order and a waiting L2 TLB request
      - ``top_tlb_reorder``
      - Covered
@@ -371,8 +385,9 @@ Corner cases
      - Covered
    * - fectl bits set: predictor, L0 and dual-block off, prefetch off
      - ``top_fectl_dual_off``, ``top_fectl_pred_off``, ``top_reset_first``
-     - Covered for writes in the first cycle after reset. A write in mid-run is not made, and
-       no run checks that the L0 or prefetch bit has an effect
+     - Covered for writes in the first cycle after reset, and for the L0 and prefetch bits set
+       and cleared in mid-run (``top_fectl_mid_l0``, ``top_fectl_mid_prefetch``). A mid-run
+       write of the predictor and dual-block bits is not made
    * - A replacement-selector write, then a pair through that block without a misselect
      - ``top_pair_sel_repl`` (``sel_upd_hit``)
      - Covered
@@ -505,6 +520,18 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - Pairs due in P2 that would have misselected, dropped by a winning back-end or align
        redirect without trace (``lk_pred_monitor``, see the testbench description)
      - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
+   * - ``l0_off_pairs``, ``l0_hits_restored``
+     - FTQ writes checked while the L0 bit of fectl is in force, and writes without a P2
+       correction after it was cleared again
+     - ``top_fectl_mid_l0``
+   * - ``prefetch_off_misses``, ``probes_restored``
+     - ``icache_miss`` events while the prefetch bit of fectl is in force, and probes taken
+       after it was cleared again
+     - ``top_fectl_mid_prefetch``
+   * - ``spared_by_va``, ``spared_by_asid``, ``spared_by_both``
+     - sfence.vma with an address, an ASID or both that does not name the newest leaf, followed
+       by a micro-op from that leaf's pages with no L2 TLB request for them
+     - ``top_sfence_spare``
    * - ``dual_off_blocks``, ``pred_off_blocks``
      - Blocks written into the FTQ while the dual-block or predictor bit of fectl is in force
      - ``top_fectl_dual_off`` (the first), ``top_fectl_pred_off`` (both)
@@ -605,8 +632,11 @@ Not covered
 * ``top_pair_misselect_be`` and ``top_pair_misselect_align`` require a misselect in a redirect
   cycle, which the specification rules out, and fail. The meeting it does allow is counted by
   the two ``top_pair_dropped_misselect`` runs.
-* Entries that a selective sfence.vma does not name are not checked to survive, and a fectl
-  write in mid-run is not made.
+* A mid-run fectl write of the predictor and dual-block bits is not made. fectl bits set at a
+  marker count from the redirect that follows the write, not from the cycle after it.
+* Prefetch refills are not told apart from demand refills at the AXI port, because one
+  ``icache_miss`` event can stand for two refills. The prefetch-off check rests on the probe
+  port alone.
 * Retire, AXI R and L2 TLB responses in the first cycle after reset. No block exists to be
   retired and no request is outstanding then, so the specification leaves nothing to send.
 * The timing of the P2 correction path when it carries a second block, whose start comes from

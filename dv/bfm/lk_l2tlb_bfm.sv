@@ -83,12 +83,14 @@ module lk_l2tlb_bfm
   named_t     named             [IDS];
   held_leaf_t held_leaf;
   bit         sfence_seen;
+  sfence_t    sfence_op;
   bit         req_dropped;
   bit         satp_seen;
   int         rule_requests;
   int         rule_beside_named;
   int         rule_beside_leaf;
   int         rule_errors;
+  int         rule_spared;
 
   function automatic logic [31:0] next_random();
     rng_state ^= rng_state << 13;
@@ -122,8 +124,9 @@ module lk_l2tlb_bfm
   endtask
 
   // The testbench reports sfence.vma and satp writes at the ports, between edges
-  task automatic note_sfence();
+  task automatic note_sfence(sfence_t op);
     sfence_seen = 1'b1;
+    sfence_op   = op;
   endtask
 
   task automatic note_satp();
@@ -135,6 +138,21 @@ module lk_l2tlb_bfm
     int shift;
     shift = VPN_PART_W * int'(leaf.level);
     return leaf.valid && (leaf.g || leaf.asid == asid) && (leaf.vpn >> shift) == (vpn >> shift);
+  endfunction
+
+  // An sfence.vma with no operand names every entry. An address names the leaf that maps it, in
+  // any ASID, and an ASID names the leaves of that ASID that are not global.
+  function automatic bit sfence_names(sfence_t op, held_leaf_t leaf);
+    int shift;
+    bit addr_hit;
+    bit asid_hit;
+    shift = VPN_PART_W * int'(leaf.level);
+    addr_hit = (VPN_W'(op.addr >> PAGE_OFF_W) >> shift) == (leaf.vpn >> shift);
+    asid_hit = !leaf.g && leaf.asid == op.asid;
+    if (op.addr_valid && op.asid_valid) return addr_hit && asid_hit;
+    if (op.addr_valid) return addr_hit;
+    if (op.asid_valid) return asid_hit;
+    return 1'b1;
   endfunction
 
   function automatic void rule_clear();
@@ -293,6 +311,7 @@ module lk_l2tlb_bfm
     rule_beside_named = 0;
     rule_beside_leaf = 0;
     rule_errors = 0;
+    rule_spared = 0;
     rule_clear();
 
     forever begin
@@ -323,7 +342,8 @@ module lk_l2tlb_bfm
           if (sfence_seen && i_req_valid) req_dropped = 1'b1;
           if (sfence_seen) begin
             foreach (named[i]) named[i].dropped = 1'b1;
-            held_leaf.valid = 1'b0;
+            if (held_leaf.valid && !sfence_names(sfence_op, held_leaf)) rule_spared++;
+            else held_leaf.valid = 1'b0;
           end
           if (satp_seen) held_leaf.valid = 1'b0;
           sfence_seen = 1'b0;
@@ -361,8 +381,8 @@ module lk_l2tlb_bfm
   final begin
     if (PAGE_RULE) begin
       $display(
-          "lk_l2tlb_bfm: page rule judged %0d requests, %0d beside an outstanding one, %0d beside a held leaf, %0d broke it",
-          rule_requests, rule_beside_named, rule_beside_leaf, rule_errors);
+          "lk_l2tlb_bfm: page rule judged %0d requests, %0d beside an outstanding one, %0d beside a held leaf, %0d broke it; %0d held leaves kept past an sfence.vma that did not name them",
+          rule_requests, rule_beside_named, rule_beside_leaf, rule_errors, rule_spared);
       if (rule_requests > 1 && rule_beside_leaf + rule_beside_named == 0)
         $error("lk_l2tlb_bfm: no request was judged against a held leaf or a live request");
     end

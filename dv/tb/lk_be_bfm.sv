@@ -108,6 +108,9 @@ module lk_be_bfm
   logic [63:0] loop_window_pc;
   logic [63:0] loop_exit_pc[$];
   bit require_loop_exits;
+  logic [63:0] fectl_pc[$];
+  logic [63:0] fectl_value[$];
+  longint fectl_writes;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -320,6 +323,7 @@ module lk_be_bfm
     // Measured window of counted loops
     loop_window_known = $value$plusargs("LOOP_WINDOW=%h", loop_window_pc);
     read_loop_exits();
+    read_fectl_writes();
     require_loop_exits = $test$plusargs("REQUIRE_LOOP_EXITS");
 
     if (resolve < 1) resolve = 1;
@@ -374,31 +378,54 @@ module lk_be_bfm
     loop_exits_seen = 0;
     loop_exits_mispredicted = 0;
     loop_trips_mispredicted = 0;
+    fectl_writes = 0;
     done = 0;
   end
 
-  // Loop-exit branch PCs, comma-separated hex
-  task automatic read_loop_exits();
+  // Comma-separated hex values of one plusarg
+  task automatic read_hex_list(string name, ref logic [63:0] values[$]);
     string list;
     string item;
-    logic [63:0] pc;
+    logic [63:0] value;
     int first;
-    if (!$value$plusargs("LOOP_EXITS=%s", list)) return;
+    if (!$value$plusargs({name, "=%s"}, list)) return;
     first = 0;
     for (int i = 0; i <= list.len(); i++) begin
       if (i == list.len() || list[i] == ",") begin
         item = list.substr(first, i - 1);
-        if (item.len() == 0 || $sscanf(item, "%h", pc) != 1) begin
-          $display("tb_ifu: FAIL unparsed +LOOP_EXITS entry '%s'", item);
-          $fatal(1, "unparsed +LOOP_EXITS entry '%s'", item);
+        if (item.len() == 0 || $sscanf(item, "%h", value) != 1) begin
+          $display("tb_ifu: FAIL unparsed +%s entry '%s'", name, item);
+          $fatal(1, "unparsed +%s entry '%s'", name, item);
         end
-        loop_exit_pc.push_back(pc);
-        loop_seen_at[pc] = 0;
-        loop_missed_at[pc] = 0;
+        values.push_back(value);
         first = i + 1;
       end
     end
   endtask
+
+  task automatic read_loop_exits();
+    read_hex_list("LOOP_EXITS", loop_exit_pc);
+    foreach (loop_exit_pc[i]) begin
+      loop_seen_at[loop_exit_pc[i]]   = 0;
+      loop_missed_at[loop_exit_pc[i]] = 0;
+    end
+  endtask
+
+  // fectl writes of the back end at marker instructions, which the golden path runs as nops
+  task automatic read_fectl_writes();
+    read_hex_list("FECTL_PCS", fectl_pc);
+    read_hex_list("FECTL_VALUES", fectl_value);
+    if (fectl_pc.size() != fectl_value.size()) begin
+      $display("tb_ifu: FAIL %0d +FECTL_PCS entries but %0d +FECTL_VALUES entries",
+               fectl_pc.size(), fectl_value.size());
+      $fatal(1, "+FECTL_PCS and +FECTL_VALUES differ in length");
+    end
+  endtask
+
+  function automatic int fectl_write_at(logic [63:0] pc);
+    foreach (fectl_pc[i]) if (fectl_pc[i] == pc) return i;
+    return -1;
+  endfunction
 
   function automatic bit is_loop_exit(logic [63:0] pc);
     foreach (loop_exit_pc[i]) if (loop_exit_pc[i] == pc) return 1;
@@ -589,6 +616,7 @@ module lk_be_bfm
       fail("no taken conditional branch or indirect jump was delivered to check the predictor off");
     if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
     if (loop_exit_pc.size() != 0) check_loop_exits();
+    if (fectl_pc.size() != 0 && fectl_writes == 0) fail("no fectl write was made at a marker");
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
@@ -655,7 +683,7 @@ module lk_be_bfm
     if (is_xret(e.enc)) return ACT_XRET;
     if (is_fence_i(e.enc)) return ACT_FENCE_I;
     if (is_sfence(e.enc)) return ACT_SFENCE;
-    if (trace.csr_of.exists(e.index)) return ACT_CSR;
+    if (trace.csr_of.exists(e.index) || fectl_write_at(e.pc) >= 0) return ACT_CSR;
     if (is_env_trap(e.enc) || (!is_ctrl(e.enc) && e.next_pc != e.pc + 64'(inst_len(e.enc))))
       return ACT_TRAP;
     return u.pred_next != e.next_pc ? ACT_BRANCH : ACT_NONE;
@@ -896,7 +924,11 @@ module lk_be_bfm
     if (pend.valid && pend.act == ACT_CSR && !pend.csr_sent && pend.csr_due <= next) begin
       csr_write_t writes[$];
       csr_write_t w;
-      writes = trace.csr_of[pend.e.index];
+      if (trace.csr_of.exists(pend.e.index)) writes = trace.csr_of[pend.e.index];
+      if (fectl_write_at(pend.e.pc) >= 0) begin
+        writes.push_back('{addr: CSR_FECTL, data: fectl_value[fectl_write_at(pend.e.pc)]});
+        fectl_writes++;
+      end
       if (writes.size() != 1)
         fail($sformatf("%0d C lines after %s", writes.size(), describe(pend.e)));
       w = writes[0];

@@ -21,6 +21,8 @@ module lk_meet_mon
     input  int_redirect_t             i_dec_redirect,
     input  logic                      i_dropped_be,
     input  logic                      i_dropped_align,
+    input  probe_t                    i_probe,
+    input  logic                      i_probe_ready,
     output logic                      o_met
 );
 
@@ -92,7 +94,14 @@ module lk_meet_mon
       "sfence_by_asid",
       "sfence_by_both",
       "dropped_misselect_be",
-      "dropped_misselect_align"
+      "dropped_misselect_align",
+      "l0_off_pairs",
+      "l0_hits_restored",
+      "prefetch_off_misses",
+      "probes_restored",
+      "spared_by_va",
+      "spared_by_asid",
+      "spared_by_both"
   };
 
   int unsigned count[string];
@@ -112,6 +121,22 @@ module lk_meet_mon
   longint tlb_req_order[logic [VPN_W-1:0]];
   longint tlb_first_use[logic [VPN_W-1:0]];
 
+  // Newest leaf installed, and the one a selective sfence.vma left alone
+  typedef struct packed {
+    logic              valid;
+    logic [VPN_W-1:0]  vpn;
+    logic [1:0]        level;
+    logic [ASID_W-1:0] asid;
+    logic              g;
+  } leaf_t;
+
+  leaf_t leaf_new;
+  leaf_t leaf_spared;
+  string spared_kind;
+  logic [VPN_W-1:0] walk_vpn[TLB_IDS];
+  logic [ASID_W-1:0] walk_asid[TLB_IDS];
+  bit walk_stale[TLB_IDS];
+
   // Predicted stream
   written_t written[FTQ_ENTRIES][2];
   bit last_valid;
@@ -129,6 +154,12 @@ module lk_meet_mon
   bit dual_off_live;
   bit pred_off_live;
   bit blocks_since_reset;
+  bit l0_off;
+  bit l0_off_live;
+  bit l0_was_off;
+  bit prefetch_off;
+  bit prefetch_off_live;
+  bit prefetch_was_off;
 
   function automatic void bump(string name);
     if (!count.exists(name)) $fatal(1, "lk_meet_mon: unknown counter %s", name);
@@ -278,6 +309,71 @@ module lk_meet_mon
     end
   endtask
 
+  function automatic bit leaf_covers(leaf_t leaf, logic [VPN_W-1:0] vpn);
+    int shift;
+    shift = 9 * int'(leaf.level);
+    return leaf.valid && (leaf.vpn >> shift) == (vpn >> shift);
+  endfunction
+
+  function automatic bit sfence_names(sfence_t op, leaf_t leaf);
+    bit addr_hit;
+    bit asid_hit;
+    addr_hit = leaf_covers(leaf, VPN_W'(op.addr >> PAGE_OFF_W));
+    asid_hit = !leaf.g && leaf.asid == op.asid;
+    if (op.addr_valid && op.asid_valid) return addr_hit && asid_hit;
+    if (op.addr_valid) return addr_hit;
+    if (op.asid_valid) return asid_hit;
+    return 1'b1;
+  endfunction
+
+  // A leaf kept by a selective sfence.vma that fetch then uses without a new request
+  task automatic watch_spared();
+    bit sfence;
+    sfence = ports.redirect_valid && ports.redirect.kind == RD_SFENCE;
+    if (ports.tlb_resp_valid) begin
+      int id;
+      id = int'(ports.tlb_resp.id);
+      if (!walk_stale[id] && !sfence && !ports.tlb_resp.fault && ports.tlb_resp.x)
+        leaf_new = '{
+            valid: 1'b1,
+            vpn: walk_vpn[id],
+            level: ports.tlb_resp.level,
+            asid: walk_asid[id],
+            g: ports.tlb_resp.g
+        };
+      walk_stale[id] = 1;
+    end
+    if (sfence) begin
+      sfence_t op;
+      op = ports.redirect.sfence;
+      foreach (walk_stale[id]) walk_stale[id] = 1;
+      leaf_spared = '0;
+      if ((op.addr_valid || op.asid_valid) && leaf_new.valid && !sfence_names(op, leaf_new)) begin
+        leaf_spared = leaf_new;
+        spared_kind = op.addr_valid ? (op.asid_valid ? "spared_by_both" : "spared_by_va") :
+            "spared_by_asid";
+      end else leaf_new = '0;
+    end
+    if (ports.csr_valid && ports.csr.addr == CSR_SATP) begin
+      leaf_new = '0;
+      leaf_spared = '0;
+    end
+    if (ports.tlb_req_valid && ports.tlb_req_ready) begin
+      walk_vpn[ports.tlb_req.id]   = ports.tlb_req.vpn;
+      walk_asid[ports.tlb_req.id]  = ports.tlb_req.asid;
+      walk_stale[ports.tlb_req.id] = 0;
+      if (leaf_covers(leaf_spared, ports.tlb_req.vpn)) leaf_spared = '0;
+    end
+    for (int lane = 0; lane < DEC_WIDTH; lane++) begin
+      logic [VPN_W-1:0] vpn;
+      vpn = ports.uop[lane].pc[VADDR_W-1:PAGE_OFF_W];
+      if (accepted(lane) && !ports.uop[lane].exc.valid && leaf_covers(leaf_spared, vpn)) begin
+        bump(spared_kind);
+        leaf_spared = '0;
+      end
+    end
+  endtask
+
   // One block of the predicted stream, in order
   task automatic watch_block(pred_block_t blk, ftq_idx_t idx);
     written[idx.entry][idx.pos] = '{
@@ -327,11 +423,36 @@ module lk_meet_mon
       pred_off = ports.csr.data[FECTL_PRED_OFF];
       dual_off_live = dual_off && !blocks_since_reset;
       pred_off_live = pred_off && !blocks_since_reset;
+      l0_off = ports.csr.data[FECTL_L0_OFF];
+      prefetch_off = ports.csr.data[FECTL_PREFETCH_OFF];
+      l0_off_live = l0_off && l0_off_live;
+      prefetch_off_live = prefetch_off && prefetch_off_live;
     end
     if (i_win_redirect.valid) begin
       dual_off_live = dual_off;
       pred_off_live = pred_off;
+      l0_off_live = l0_off;
+      prefetch_off_live = prefetch_off;
+      if (l0_off) l0_was_off = 1;
+      if (prefetch_off) prefetch_was_off = 1;
     end
+
+    // With the L0 off no pair reaches P2 from an L0 hit, so P2 corrects after every write
+    if (l0_off_live && i_p2_pred[0].valid) begin
+      bump("l0_off_pairs");
+      if (!i_correct.valid)
+        error($sformatf(
+              "block %h written without a correction while the L0 is off", i_p2_pred[0].start));
+    end
+    if (l0_was_off && !l0_off_live && !l0_off && i_p2_pred[0].valid && !i_correct.valid)
+      bump("l0_hits_restored");
+
+    // With prefetch off the FTQ sends the cache no probe
+    if (prefetch_off_live && i_probe.valid && i_probe_ready)
+      error($sformatf("probe of line %h taken while prefetch is off", i_probe.line));
+    if (prefetch_off_live && ports.events.icache_miss) bump("prefetch_off_misses");
+    if (prefetch_was_off && !prefetch_off_live && !prefetch_off && i_probe.valid && i_probe_ready)
+      bump("probes_restored");
     if (!i_win_redirect.valid) begin
       if (dual_off_live && i_p2_pred[1].valid)
         error($sformatf(
@@ -466,9 +587,18 @@ module lk_meet_mon
     pred_off = 0;
     dual_off_live = 0;
     pred_off_live = 0;
+    l0_off = 0;
+    l0_off_live = 0;
+    l0_was_off = 0;
+    prefetch_off = 0;
+    prefetch_off_live = 0;
+    prefetch_was_off = 0;
     blocks_since_reset = 0;
     fences = 0;
     tlb_seq = 0;
+    leaf_new = '0;
+    leaf_spared = '0;
+    foreach (walk_stale[id]) walk_stale[id] = 1;
     r_open_id = -1;
   endtask
 
@@ -478,6 +608,7 @@ module lk_meet_mon
     else begin
       watch_uops();
       watch_ports();
+      watch_spared();
       watch_predictor();
       o_met = 1'b1;
       foreach (required[name]) if (required[name] && count[name] == 0) o_met = 1'b0;

@@ -132,6 +132,8 @@ module tb_ifu;
       .i_dec_redirect  (u_dut.u_hist.i_dec_redirect),
       .i_dropped_be    (dropped_be),
       .i_dropped_align (dropped_align),
+      .i_probe         (u_dut.u_icache.i_probe),
+      .i_probe_ready   (u_dut.u_icache.o_probe_ready),
       .o_met           (meet_ok)
   );
 
@@ -210,7 +212,7 @@ module tb_ifu;
   // sfence.vma and satp writes as the ports carry them, for the L2 TLB page rule
   always @(negedge ports.clk) begin
     if (ports.rst_n && ports.redirect_valid && ports.redirect.kind == RD_SFENCE)
-      u_l2tlb.note_sfence();
+      u_l2tlb.note_sfence(ports.redirect.sfence);
     if (ports.rst_n && ports.csr_valid && ports.csr.addr == CSR_SATP) u_l2tlb.note_satp();
   end
 

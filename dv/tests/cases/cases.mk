@@ -9,7 +9,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_counted_loops top_pair_dropped_misselect_be \
-  top_pair_dropped_misselect_align
+  top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -256,3 +256,24 @@ run-top_counted_loops: $(BUILD)/sw/counted_loops.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_loops.S SEED=92 \
 	  RUN_ARGS="+LOOP_WINDOW=$(call CASE_SYMBOL,counted_loops,counted_window) \
 	  +LOOP_EXITS=$(call CASE_LOOP_EXITS,counted_loops) +REQUIRE_LOOP_EXITS"
+
+# fectl written by the back end at fectl_first and cleared at fectl_second, each write followed
+# by a redirect: first the L0 bit, then the prefetch bit
+CASE_FECTL_PCS = $(call CASE_SYMBOL,fectl_mid,fectl_first),$(call CASE_SYMBOL,fectl_mid,fectl_second)
+
+run-top_fectl_mid_l0: $(BUILD)/sw/fectl_mid.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/fectl_mid.S SEED=93 \
+	  RUN_ARGS="+FECTL_PCS=$(CASE_FECTL_PCS) +FECTL_VALUES=2,0 +REQUIRE_L0_OFF_PAIRS \
+	  +REQUIRE_L0_HITS_RESTORED"
+
+run-top_fectl_mid_prefetch: $(BUILD)/sw/fectl_mid.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/fectl_mid.S SEED=94 \
+	  L2_LAT=40 RUN_ARGS="+FECTL_PCS=$(CASE_FECTL_PCS) +FECTL_VALUES=8,0 +REQUIRE_PREFETCH_OFF_MISSES \
+	  +REQUIRE_PROBES_RESTORED"
+
+# sfence.vma naming page 2 by address, ASID 6, and both, while page 1 runs: the ITLB entry of
+# page 1 must keep hitting, with no new L2 TLB request for it
+run-top_sfence_spare:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_spare.S SEED=95 \
+	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40602000 +SFENCE_RS2=6 +REQUIRE_SPARED_BY_VA \
+	  +REQUIRE_SPARED_BY_ASID +REQUIRE_SPARED_BY_BOTH"

@@ -184,10 +184,17 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   the oldest block a redirect can name.
 - The interrupt handler of the testbench must be straight-line code ending in mret, because the
   golden trace carries no register values. For the same reason sfence.vma operands are sent as a
-  full flush except in ``top_sfence_ops``, whose program names them, and no run checks that an
-  entry a selective sfence.vma does not name survives.
-- The fetch control bits are written only at reset, and no run checks that the L0-off or
-  prefetch-off bit has an effect.
+  full flush except in ``top_sfence_ops`` and ``top_sfence_spare``, whose programs name them.
+  ``top_sfence_spare`` checks that an ITLB entry a selective sfence.vma does not name keeps
+  hitting.
+- fectl cannot be written on the golden path, so the back end writes it at marker nops
+  (``top_fectl_mid_l0``, ``top_fectl_mid_prefetch``). The predictor and dual-block bits are
+  still written only at reset. Prefetch refills are not told apart from demand refills at the
+  AXI port, so the prefetch-off check rests on the cache's probe port.
+- ``top_counted_loops`` fails: after warm-up, loop exits in ``counted_loops.S`` are still
+  mispredicted (17 of 128, all of them in the 3-trip and 8-trip loops of one-block body),
+  because the direction predictor does not learn counted loop exits. It is listed in
+  ``dv/tests/known_failures.txt``.
 - Bank conflicts are not counted by the rate monitor: no observation point shows the cache bank
   arbitration. The cache unit test ``icache_pair_rate`` measures them (one pair a cycle without a
   conflict, two cycles with one).
