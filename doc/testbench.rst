@@ -84,7 +84,8 @@ The monitor also follows the pair due in P2 in the next cycle. Without a correct
 pair the L0 put into P1 behind the pair just written, and after a correction it is the correction
 pair, two cycles later. A pair held by the FTQ stall on the way is not followed. Every followed
 pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag on
-``u_hist.o_p2_snap``. When a back-end or align redirect wins in the cycle such a pair is due, P2
+``u_hist.o_p2_snap``, and whether the model judges it a misselect must agree with P2's
+decision. When a back-end or align redirect wins in the cycle such a pair is due, P2
 shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
 whether the pair would have misselected. If it would have, the pair must leave no trace. Up to the
 restart block's FTQ write P2 makes no correction, select write or L0 write, and that block stands

@@ -176,6 +176,7 @@ module lk_pred_monitor
   int unsigned       drop_confirmed       [         2];
   int unsigned       drop_cancelled;
   int unsigned       drop_errors;
+  logic        [1:0] drop_now;
   int unsigned       ahead_checks;
   int unsigned       ahead_wrong;
   int unsigned       ahead_misselects;
@@ -466,6 +467,8 @@ module lk_pred_monitor
     sel_write_t   want_sel;
     l0_write_t    want_l0;
     string        diff;
+    bit           judged;
+    bit           known;
 
     pairs++;
     second = i_p2.valid && i_p2.blk_valid[1];
@@ -654,7 +657,17 @@ module lk_pred_monitor
         $display("[pred_mon] cycle %0d pair %h, %h in P2, followed from P1 or P0 as %h, %h", cycle,
                  i_p2.start[0], i_p2.start[1], ahead_start[0], ahead_start[1]);
         $error("[pred_mon] the pair in P2 is not the one the cycles before gave");
-      end else if (misselect) ahead_misselects++;
+      end else begin
+        // The judgement made for a dropped pair must agree with P2's own
+        if (misselect) ahead_misselects++;
+        judged = would_misselect(stream_snap(stream_n), known);
+        if (known && judged != misselect) begin
+          ahead_wrong++;
+          $display("[pred_mon] cycle %0d pair %h, %h: misselect %0b, judged %0b", cycle,
+                   ahead_start[0], ahead_start[1], misselect, !misselect);
+          $error("[pred_mon] the misselect judgement of a followed pair differs from P2's");
+        end
+      end
     end
 
     // Without a correction the L0's pair moves on to P2 in the next cycle, and a correction
@@ -822,12 +835,20 @@ module lk_pred_monitor
     $error("[pred_mon] a pair dropped by a redirect left a trace: %s", message);
   endfunction
 
+  // Misselect of the followed pair by the model, judged only when it knows B1's next start
+  function automatic bit would_misselect(hist_snap_t snap, output bit known);
+    pred_expect_t fp;
+    fp = model.lookup(ahead_start[0], snap, 2'd0, i_pred_enable, ahead_top);
+    known = fp.next_known;
+    return ahead_start[1] != fp.blk.next || ahead_sel_upd != fp.blk.upd;
+  endfunction
+
   // A winning redirect against the pair due in P2. Whether that pair would have misselected is
   // found from the model, and its snapshots on o_p2_snap tell that it did reach P2. The buffer
   // pointer of a snapshot is left out, because the model keeps no buffer.
   function automatic void redirect_meets_pair();
-    hist_snap_t   snap[2];
-    pred_expect_t fp;
+    hist_snap_t snap  [2];
+    bit         known;
     if (!ahead_valid || ahead_due != cycle || restart_pending || !stream_seeded) return;
     drop_seen++;
     snap[0] = stream_snap(stream_n);
@@ -836,12 +857,11 @@ module lk_pred_monitor
       drop_not_in_p2++;
       return;
     end
-    fp = model.lookup(ahead_start[0], snap[0], 2'd0, i_pred_enable, ahead_top);
-    if (!fp.next_known) begin
+    if (!would_misselect(snap[0], known)) return;
+    if (!known) begin
       drop_unknown++;
       return;
     end
-    if (ahead_start[1] == fp.blk.next && ahead_sel_upd == fp.blk.upd) return;
     drop_would++;
     drop_watch = 1'b1;
     drop_src = i_redirect.src;
@@ -903,10 +923,10 @@ module lk_pred_monitor
     if (drop_errors != drop_before[5]) return;
     if (drop_src == SRC_BE) begin
       drop_confirmed[0]++;
-      o_dropped_be <= 1'b1;
+      drop_now[0] = 1'b1;
     end else if (drop_src == SRC_ALIGN) begin
       drop_confirmed[1]++;
-      o_dropped_align <= 1'b1;
+      drop_now[1] = 1'b1;
     end
   endfunction
 
@@ -1027,6 +1047,8 @@ module lk_pred_monitor
         last_valid   = 1'b0;
         ahead_valid  = 1'b0;
         drop_watch   = 1'b0;
+        o_dropped_be <= 1'b0;
+        o_dropped_align <= 1'b0;
         stream_reset();
         fold_armed = 1'b1;
         fold_armed_cycle = cycle;
@@ -1051,8 +1073,7 @@ module lk_pred_monitor
           void'(l0_pending.pop_front());
         end
 
-        o_dropped_be <= 1'b0;
-        o_dropped_align <= 1'b0;
+        drop_now = '0;
         drop_watch_cycle();
         if (i_p2_pred[0].valid) begin
           check_pair();
@@ -1098,6 +1119,8 @@ module lk_pred_monitor
           end
         end
         drop_watch_done();
+        o_dropped_be <= drop_now[0];
+        o_dropped_align <= drop_now[1];
         // Pairs held by the FTQ stall are not followed
         if (ahead_valid && i_ftq_stall && cycle < ahead_due) ahead_valid = 1'b0;
 
