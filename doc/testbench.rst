@@ -80,6 +80,19 @@ that is written into the FTQ is compared with the model:
 
 P2 makes no correction, select write or L0 write in a cycle without an FTQ write.
 
+The monitor also follows the pair due in P2 in the next cycle. Without a correction it is the
+pair the L0 put into P1 behind the pair just written, and after a correction it is the correction
+pair, two cycles later. A pair held by the FTQ stall on the way is not followed. Every followed
+pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag on
+``u_hist.o_p2_snap``, and whether the model judges it a misselect must agree with P2's
+decision. When a back-end or align redirect wins in the cycle such a pair is due, P2
+shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
+whether the pair would have misselected. If it would have, the pair must leave no trace. Up to the
+restart block's FTQ write P2 makes no correction, select write or L0 write, and that block stands
+alone at the redirect target in the entry after the named block. Its history must pass the fold
+check against the committed path (back end) or the trace back to the named block (align). Each
+such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
+
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
 writes the L0 entry under that block's key, and the pair written there has a second block only
@@ -150,9 +163,11 @@ Monitors and stops
    * - L2 TLB
      - No ID reused while outstanding (so at most two), responses only for outstanding IDs. No
        request raised for a VPN and ASID that a live request names, or that the newest leaf
-       response covers (level, and any ASID when G is set) while no other leaf, sfence.vma or
-       satp write came after it. A leaf meeting an sfence.vma, or answering a request that an
-       sfence.vma dropped, counts as not installed. A run with two or more requests fails
+       response covers (level, and any ASID when G is set) while no other leaf, satp write or
+       sfence.vma naming it came after it. An sfence.vma with an address names the leaf that
+       maps it, one with an ASID the leaves of that ASID without G, one with both the leaves
+       that match both, and one with neither every leaf. A leaf meeting an sfence.vma, or
+       answering a request that an sfence.vma dropped, counts as not installed. A run with two or more requests fails
        unless one was judged beside a live request or a held leaf
    * - Cache arrays
      - 32 cycles after each refill installs a line (no error beat, no fence.i since its AR or in
@@ -190,6 +205,18 @@ program whose every sfence.vma register operand holds one known value names it w
 ``+SFENCE_RS1=H`` and ``+SFENCE_RS2=H``, and the back end then sends that operand instead of a
 full flush. A mid-traffic reset (``+RESET_AT``) reloads the program image, because code patched
 before the reset would otherwise stay in memory.
+
+fectl cannot be written on the golden path, so a run names marker instructions with
+``+FECTL_PCS=H,H,...`` and the values to write there with ``+FECTL_VALUES=H,H,...``. The golden
+path runs each marker as an ordinary instruction (a nop). When the back end resolves one, it
+sends the fectl write and then ``RD_BRANCH`` to the next instruction, as for a C line, and a run
+with markers fails if no write was made.
+
+For counted loops the back end takes the PC of a window label (``+LOOP_WINDOW=H``) and the PCs
+of the loop-exit branches (``+LOOP_EXITS=H,H,...``). Once the label has been accepted, it counts
+the exits that retire and every branch redirect it sends for one of those branches, prints them
+on ``LOOP`` lines per branch, and fails the run if any such redirect was sent.
+``+REQUIRE_LOOP_EXITS`` also fails it when no exit retired in the window.
 
 The cache array check dates a fill by the cycle its AR was raised, and an AR queued behind one
 that waits at a fence.i counts as older than the fence.i. The parity injector leaves alone a line
