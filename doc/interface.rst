@@ -450,11 +450,23 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    misselect.
 3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
    FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
-   from it (L0 miss, a different ``blk_valid``, ``start[0]``, ``upd[0]`` against FP(Z).upd, or
-   with a second block ``start[1]`` or ``upd[1]`` against the select entry's update), P2
-   overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the same cycle, the L0 entry keyed by
-   Z is written with it, and the ``override`` event pulses one cycle later. When a fill and an
-   override both write the L0 in one cycle, only the override's write is made.
+   from it (L0 miss, a different ``start[0]``, ``upd[0]`` against FP(Z).upd, no second block where
+   C2 exists, or, when both have a second block, a different ``start[1]`` or ``upd[1]`` against
+   the select entry's update), P2 overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the
+   same cycle, the L0 entry keyed by Z is written with it, and the ``override`` event pulses one
+   cycle later. When a fill and an override both write the L0 in one cycle, only the override's
+   write is tried. When the L0's pair has a second block and Z's select entry gives none while
+   FP(Z) does not exit through an indirect call or jump, the L0's pair is not overridden for that
+   reason. It goes on with its second block, which P2 checks one stage later like any other.
+
+Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
+and no override) sets the confirm bit of the entry that gave it. The entry that gave the claim of
+the pair in P2 is the one its lookup hit, unless a write was made to that entry in the lookup cycle
+(the cycle before), in which case no entry gave it. An L0 write from P2 (misselect, fill or
+override) whose key is held by an entry with the confirm bit set is not made, and the bit is cleared
+instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
+cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
+so the last pass of a loop does not displace the pair that every other pass takes.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -633,8 +645,11 @@ cycle after the block that makes them retires.
   target array for another reason (a new or changed slot type); that write carries the actual
   target.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
-  Replacement: the entry with the same key if present, else the entry named by a six-bit counter
-  that advances by one on each new allocation (reset 0).
+  Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
+  the lowest-numbered entry whose used bit is clear. An entry's used bit is set when a write is made
+  to it and when P2 writes a pair whose claim this entry gave, in every case (misselect included).
+  When the bits set in a cycle would leave no used bit clear, every used bit is cleared at the end
+  of that cycle except those set in it. Used and confirm bits are clear after reset and the walk.
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw
