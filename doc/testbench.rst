@@ -217,6 +217,9 @@ refill or the install overwrites the flip.
        to a full FTQ (to the update queue when ``o_retire_ready`` is low), the last redirect,
        misselect or override, or a table update in the three cycles before. Bank conflicts are not
        measured, because no observation point shows them
+   * - Overrides by cause, restart cost
+     - After warm-up, P2 overrides by the cause defined in the test plan, and per restart the
+       cycles to its first FTQ write and whether its pair held one block (``lk_override_mon``)
 
 ``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
 target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most

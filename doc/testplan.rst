@@ -580,6 +580,41 @@ cover point for a deep hold in ``lk_bp_sel_table``.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 
+Override and restart counts
+---------------------------
+
+``lk_override_mon`` counts, after the warm-up instructions, every P2 override by its cause and
+every restart by its cost, and prints them on two ``RATE`` lines that ``make rates`` tabulates.
+An override is charged to the first cause in the list below that holds, comparing the L0's claim
+of the pair in P2 with the pair P2 puts into P0 in its place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cause
+     - The override happened because
+   * - ``l0_miss``
+     - The L0 had no entry for the key of the pair's last block
+   * - ``wrong_start``
+     - The claim's ``start[0]`` differs from C1, or both pairs have a second block and the
+       claim's ``start[1]`` differs from C2
+   * - ``wrong_history``
+     - The starts agree but ``upd[0]``, or with two second blocks ``upd[1]``, differs
+   * - ``fill``
+     - The claim has no second block where P2's pair has one, everything else agreeing (the
+       select entry gained a block since the L0 entry was written)
+   * - ``other``
+     - The claim has a second block where P2's pair has none, everything else agreeing (the
+       select entry lost its block, or the block now exits through an indirect transfer)
+
+A further line splits the L0 misses into keys never written since reset or the walk and keys
+written and since replaced, and counts the wrong starts in which only ``start[1]`` differs. For
+every restart that is not bad, the restart line adds the cycles from ``o_restart`` to the restart
+block's FTQ write (``ftq_wait_cycles``), counts the restart pairs written with one block while
+dual-block prediction is on (``lone_blocks``), and counts those of them whose next pair the L0
+already held, so that P2 did not override it (``lone_next_in_l0``).
+
 Not covered
 -----------
 

@@ -20,6 +20,10 @@ EMPTY_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "cache_miss", "
 IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "override",
                "ftq_full", "updq_stall", "table_update", "other")
 
+# Overrides by cause and restart costs as lk_override_mon prints them, in print order
+OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
+RESTART_COSTS = ("ftq_wait_cycles", "lone_blocks", "lone_next_in_l0")
+
 
 def read_run(out, kernel, status):
     figures = {}
@@ -160,6 +164,20 @@ def main():
             cycles = number(figures[key].partition(" of ")[2].partition(":")[0])
             print(f"{kernel:10} {lost:>7} {int(cycles or 0):>7} "
                   + " ".join(f"{counts[c]:>14}" for c in causes))
+    # P2 overrides by cause and the cost of restarts, as lk_override_mon prints them
+    for key, causes, title in (("override_causes", OVERRIDE_CAUSES, "P2 overrides after warm-up, by cause"),
+                               ("restart_cost", RESTART_COSTS, "restarts after warm-up and their cost")):
+        print()
+        print(f"{title}:")
+        print(f"{'kernel':10} {'total':>9} " + " ".join(f"{c:>16}" for c in causes))
+        for kernel, figures in measured:
+            parsed = breakdown(figures.get(key, ""), causes)
+            if parsed is None:
+                print(f"{kernel:10} not measured: no {key} line in the log")
+                misses.append(f"{kernel}: {key} not measured, no line in the log")
+                continue
+            total, counts = parsed
+            print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in causes))
     print("unattributed: no micro-op taken with no redirect or cache miss pending; the fetch side "
           "(bank conflicts, predictor bubbles that reach delivery) has no observation point")
     unmeasured = [kernel for kernel, figures in measured

@@ -263,6 +263,22 @@ module tb_ifu;
       .i_ind_upd           (u_dut.u_hist.o_ind_upd)
   );
 
+  // Overrides by cause and restart cost for the rate runs
+  lk_override_mon u_override_mon (
+      .i_clk        (ports.clk),
+      .i_rst_n      (ports.rst_n),
+      .i_measure    (u_be.rate_start_cycle >= 0),
+      .i_dual_enable(u_dut.u_hist.o_dual_enable),
+      .i_p2         (u_dut.u_hist.o_p2),
+      .i_p2_claim   (u_dut.u_hist.o_p2_claim),
+      .i_correct    (u_dut.u_bp_sel.o_correct),
+      .i_l0_write   (u_dut.u_btb.i_l0_write),
+      .i_l0_flush   (u_dut.u_btb.i_walk.valid),
+      .i_redirect   (u_dut.u_hist.o_redirect),
+      .i_restart    (u_dut.u_hist.o_restart),
+      .i_p2_pred    (u_dut.u_ftq.i_p2_pred)
+  );
+
   final begin
     int unsigned pred_compared;
     int unsigned pred_mismatched;
