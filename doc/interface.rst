@@ -646,10 +646,11 @@ cycle after the block that makes them retires.
   target.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
   Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
-  the lowest-numbered entry whose used bit is clear. An entry's used bit is set when a write is made
-  to it and when P2 writes a pair whose claim this entry gave, in every case (misselect included).
-  When the bits set in a cycle would leave no used bit clear, every used bit is cleared at the end
-  of that cycle except those set in it. Used and confirm bits are clear after reset and the walk.
+  the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
+  entry's used bit is set when a write is made to it and when P2 writes a pair whose claim this
+  entry gave, in every case (misselect included). When every used bit is set at the start of a
+  cycle, every used bit is cleared at the end of that cycle except those set in it. Used and
+  confirm bits are clear after reset and the walk.
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw
