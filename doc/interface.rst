@@ -450,14 +450,11 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    misselect.
 3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
    FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
-   from it (L0 miss, a different ``start[0]``, ``upd[0]`` against FP(Z).upd, no second block where
-   C2 exists, or, when both have a second block, a different ``start[1]`` or ``upd[1]`` against
-   the select entry's update), P2 overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the
-   same cycle, the L0 entry keyed by Z is written with it, and the ``override`` event pulses one
-   cycle later. When a fill and an override both write the L0 in one cycle, only the override's
-   write is tried. When the L0's pair has a second block and Z's select entry gives none while
-   FP(Z) does not exit through an indirect call or jump, the L0's pair is not overridden for that
-   reason. It goes on with its second block, which P2 checks one stage later like any other.
+   from it (L0 miss, a different ``blk_valid``, ``start[0]``, ``upd[0]`` against FP(Z).upd, or
+   with a second block ``start[1]`` or ``upd[1]`` against the select entry's update), P2
+   overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the same cycle, the L0 entry keyed by
+   Z is written with it, and the ``override`` event pulses one cycle later. When a fill and an
+   override both write the L0 in one cycle, only the override's write is tried.
 
 Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
 and no override) sets the confirm bit of the entry that gave it. The entry that gave the claim of
