@@ -73,6 +73,8 @@ module lk_ifu
   logic                           prefetch_enable;
   l0_result_t                     l0;
   l0_write_t                      l0_write;
+  logic                           l0_claim;
+  logic                           l0_right;
   btb_result_t   [           1:0] btb_result;
   dir_pred_t     [           1:0] dir_pred;
   ind_result_t   [           1:0] ind_result;
@@ -186,6 +188,8 @@ module lk_ifu
       .i_l0_enable(l0_enable),
       .o_l0       (l0),
       .i_l0_write (l0_write),
+      .i_l0_claim (l0_claim),
+      .i_l0_right (l0_right),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
       .i_walk     (walk)
@@ -236,6 +240,8 @@ module lk_ifu
       .o_pred        (p2_pred),
       .o_correct     (p2_correct),
       .o_l0_write    (l0_write),
+      .o_l0_claim    (l0_claim),
+      .o_l0_right    (l0_right),
       .o_ras_op      (ras_spec_op),
       .o_sel         (sel_entry),
       .o_sel_write   (sel_write),

@@ -15,6 +15,8 @@ module lk_btb
     input  logic              i_l0_enable,
     output l0_result_t        o_l0,
     input  l0_write_t         i_l0_write,
+    input  logic              i_l0_claim,
+    input  logic              i_l0_right,
     output btb_result_t [1:0] o_result,
     input  btb_update_t       i_upd,
     input  walk_t             i_walk
@@ -326,13 +328,15 @@ module lk_btb
 
   // L0
   lk_btb_l0 u_l0 (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flush (i_walk.valid),
-      .i_p1    (i_p1),
-      .i_enable(i_l0_enable),
-      .o_l0    (o_l0),
-      .i_write (i_l0_write)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_walk.valid),
+      .i_p1        (i_p1),
+      .i_enable    (i_l0_enable),
+      .o_l0        (o_l0),
+      .i_write     (i_l0_write),
+      .i_claim_used(i_l0_claim),
+      .i_claim_ok  (i_l0_right)
   );
 
 `ifndef SYNTHESIS

@@ -2,9 +2,10 @@
 //
 // The last block in P1, keyed with the select key of its pair, is compared against every key at
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
-// without a bubble. A write replaces the entry holding the same key, or else the entry at the
-// allocation counter. Writes land at the clock edge, so a lookup in the write cycle sees the old
-// contents.
+// without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
+// entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
+// claim P2 found right is confirmed and survives the next write to its key. Writes land at the
+// clock edge, so a lookup in the write cycle sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -15,28 +16,30 @@ module lk_btb_l0
     input  p0_lookup_t i_p1,
     input  logic       i_enable,
     output l0_result_t o_l0,
-    input  l0_write_t  i_write
+    input  l0_write_t  i_write,
+    input  logic       i_claim_used,
+    input  logic       i_claim_ok
 );
 
-  localparam int ENTRY_IDX_W = $clog2(L0_ENTRIES);
   localparam int KEY_W = PC_W - 1;
 
   typedef logic [KEY_W-1:0] key_t;
 
   // Entries
-  logic     [ L0_ENTRIES-1:0] valid_r;
-  key_t     [ L0_ENTRIES-1:0] key_r;
-  l0_pair_t [ L0_ENTRIES-1:0] pair_r;
-  logic     [ENTRY_IDX_W-1:0] alloc_r;
+  logic     [L0_ENTRIES-1:0] valid_r;
+  key_t     [L0_ENTRIES-1:0] key_r;
+  l0_pair_t [L0_ENTRIES-1:0] pair_r;
+  logic     [L0_ENTRIES-1:0] used_r;
+  logic     [L0_ENTRIES-1:0] confirmed_r;
 
   // Lookup CAM
   // The lookup key is the second block of the pair when it is valid. The compare, OR-reduce and
   // AND-OR data mux are kept flat because this feeds the P0 mux on the L0 loop.
-  key_t                       lookup_key;
-  logic     [ L0_ENTRIES-1:0] lookup_match;
-  l0_pair_t                   lookup_pair;
-  pc_t                        last_start;
-  pc_t                        last_key;
+  key_t                      lookup_key;
+  logic     [L0_ENTRIES-1:0] lookup_match;
+  l0_pair_t                  lookup_pair;
+  pc_t                       last_start;
+  pc_t                       last_key;
 
   assign last_start = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
   assign last_key   = l0_key_of(last_start, i_p1.pred_start[L0_PATH_W:1]);
@@ -66,7 +69,9 @@ module lk_btb_l0
   key_t                  write_key;
   logic [L0_ENTRIES-1:0] write_match;
   logic                  write_present;
-  logic [L0_ENTRIES-1:0] write_onehot;
+  logic [L0_ENTRIES-1:0] write_made_mask;
+  logic [L0_ENTRIES-1:0] victim_pool;
+  logic [L0_ENTRIES-1:0] victim;
 
   assign write_key = i_write.key[PC_W-1:1];
 
@@ -76,36 +81,80 @@ module lk_btb_l0
 
   assign write_present = |write_match;
 
+  // Victim: lowest invalid entry, else lowest entry with its used bit clear, else entry 0
+  assign victim_pool   = (&valid_r) ? ~used_r : ~valid_r;
+
   always_comb begin
-    write_onehot = '0;
-    if (write_present) begin
-      write_onehot = write_match;
-    end else begin
-      write_onehot[alloc_r] = 1'b1;
+    victim = '0;
+    victim[0] = 1'b1;
+    for (int e = L0_ENTRIES - 1; e >= 0; e--) begin
+      if (victim_pool[e]) begin
+        victim    = '0;
+        victim[e] = 1'b1;
+      end
     end
   end
 
-  // Valid bits and allocation counter
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      valid_r <= '0;
-    end else if (i_write.valid) begin
-      valid_r <= valid_r | write_onehot;
-    end
+  // A confirmed entry takes the write as its one strike and keeps its pair. The enables are
+  // formed per entry, so the confirm bits add no reduce after the write compare.
+  for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_enable
+    assign write_made_mask[e] = i_write.valid &&
+        (write_match[e] ? !confirmed_r[e] : (!write_present && victim[e]));
   end
+
+  // Entry that gave the claim now in P2, unless a write replaced it in the lookup cycle
+  logic [L0_ENTRIES-1:0] claim_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_r <= '0;
-    end else if (i_write.valid && !write_present) begin
-      alloc_r <= alloc_r + ENTRY_IDX_W'(1);
+      claim_entry_r <= '0;
+    end else begin
+      claim_entry_r <= (o_l0.hit ? lookup_match : '0) & ~write_made_mask;
+    end
+  end
+
+  // Used bits: set by writes and by claims P2 takes up, cleared together in the cycle after the
+  // last one is set
+  logic [L0_ENTRIES-1:0] used_set;
+
+  assign used_set = write_made_mask | (i_claim_used ? claim_entry_r : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      used_r <= '0;
+    end else begin
+      used_r <= ((&used_r) ? '0 : used_r) | used_set;
+    end
+  end
+
+  // Confirm bits: set by a claim P2 found right, cleared by any write to the entry
+  logic [L0_ENTRIES-1:0] confirm_set;
+  logic [L0_ENTRIES-1:0] confirm_clear;
+
+  assign confirm_set   = i_claim_ok ? claim_entry_r : '0;
+  assign confirm_clear = (i_write.valid ? write_match : '0) | write_made_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      confirmed_r <= '0;
+    end else begin
+      confirmed_r <= (confirmed_r | confirm_set) & ~confirm_clear;
+    end
+  end
+
+  // Valid bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_r | write_made_mask;
     end
   end
 
   // Keys and pairs
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < L0_ENTRIES; e++) begin
-      if (i_write.valid && write_onehot[e]) begin
+      if (write_made_mask[e]) begin
         key_r[e]  <= write_key;
         pair_r[e] <= i_write.pair;
       end
@@ -120,6 +169,25 @@ module lk_btb_l0
   a_write_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> $onehot0(write_match))
   else $error("lk_btb_l0: key held by more than one entry on write");
+
+  a_victim_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(victim))
+  else $error("lk_btb_l0: victim choice not one entry");
+
+  a_write_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_made_mask))
+  else $error("lk_btb_l0: one write made to two entries");
+
+  a_write_new_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid && !write_present |->
+      $onehot(
+      write_made_mask
+  ))
+  else $error("lk_btb_l0: write of a new key made nowhere");
+
+  a_claim_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_entry_r))
+  else $error("lk_btb_l0: claim from more than one entry");
 
   a_hit_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0.hit |-> i_enable && i_p1.valid)
