@@ -90,7 +90,10 @@ slot and the next start. P2 then only selects among ready candidates.
 The L0 keeps the loop going without a bubble. It is looked up in P1 with the last block of the pair
 in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that
 claim against the full prediction, including the history updates. When they differ, P2 restarts P0
-with its own answer, which costs one bubble, and rewrites the L0 entry.
+with its own answer, which costs one bubble, and rewrites the L0 entry. An entry whose claim P2 has
+found right is confirmed and turns away the next rewrite, so a loop's last pass or an odd direction
+leaves the pair of the common case in place. New keys take the lowest invalid entry, else the
+lowest entry that no write or claim has used since the used bits were last cleared.
 
 The second block of a pair cannot wait for the first one's full prediction, which is known only in
 P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block
