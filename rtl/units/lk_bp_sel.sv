@@ -29,7 +29,6 @@ module lk_bp_sel
     output p2_correct_t        o_correct,
     output l0_write_t          o_l0_write,
     output logic               o_l0_claim,
-    output logic               o_l0_right,
     output ras_spec_op_t [1:0] o_ras_op,
     output sel_entry_t   [1:0] o_sel,
     output sel_write_t         o_sel_write,
@@ -349,9 +348,8 @@ module lk_bp_sel
     o_l0_write.valid = override || misselect || fill;
   end
 
-  // Claim of the pair in P2: taken up by every pair written, found right in case 3
+  // Claim of the pair in P2, taken up by every pair written
   assign o_l0_claim = block_valid[0] && i_p2_claim.hit;
-  assign o_l0_right = block_valid[0] && !misselect && !override && i_p2_claim.hit;
 
   // FTQ write and stack actions
   logic [BLOCKS-1:0] write_valid;

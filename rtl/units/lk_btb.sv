@@ -16,7 +16,7 @@ module lk_btb
     output l0_result_t        o_l0,
     input  l0_write_t         i_l0_write,
     input  logic              i_l0_claim,
-    input  logic              i_l0_right,
+    input  p2_correct_t       i_correct,
     output btb_result_t [1:0] o_result,
     input  btb_update_t       i_upd,
     input  walk_t             i_walk
@@ -54,7 +54,10 @@ module lk_btb
   logic unused_inputs;
   assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
                            i_upd.long_target[0], i_upd.second_target[0],
-                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd};
+                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
+                           i_correct.misselect, i_correct.blk_valid, i_correct.start,
+                           i_correct.pred_start, i_correct.pred_upd, i_correct.sel_key,
+                           i_correct.sel_upd};
 
   // P0 set addresses
   logic [LOOKUPS-1:0] lookup_en;
@@ -326,7 +329,11 @@ module lk_btb
   assign wr_addr  = i_walk.valid ? i_walk.row : upd_set_r;
   assign wr_entry = i_walk.valid ? '0 : upd_entry;
 
-  // L0
+  // L0. A claim taken up with no correction in P2 was right.
+  logic l0_right;
+
+  assign l0_right = i_l0_claim && !i_correct.valid;
+
   lk_btb_l0 u_l0 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -336,7 +343,7 @@ module lk_btb
       .o_l0        (o_l0),
       .i_write     (i_l0_write),
       .i_claim_used(i_l0_claim),
-      .i_claim_ok  (i_l0_right)
+      .i_claim_ok  (l0_right)
   );
 
 `ifndef SYNTHESIS
