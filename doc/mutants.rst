@@ -201,7 +201,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m12
      - lk_btb
      - data
-     - ``lk_btb.sv:232``
+     - ``lk_btb.sv:237``
      - ``index +1``
      - top_interp
      - killed
@@ -215,7 +215,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m14
      - lk_bp_sel
      - control
-     - ``lk_bp_sel.sv:377``
+     - ``lk_bp_sel.sv:381``
      - ``== to !=``
      - top_sort
      - killed
@@ -236,7 +236,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:229``
+     - ``lk_btb.sv:234``
      - ``drop !``
      - top_interp
      - killed

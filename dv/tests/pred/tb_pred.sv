@@ -66,6 +66,7 @@ module tb_pred;
   logic                prefetch_enable;
   l0_result_t          l0;
   l0_write_t           l0_write;
+  logic                l0_claim;
   btb_result_t   [1:0] btb_result;
   dir_pred_t     [1:0] dir_pred;
   ind_result_t   [1:0] ind_result;
@@ -165,6 +166,8 @@ module tb_pred;
       .i_l0_enable(l0_enable),
       .o_l0       (l0),
       .i_l0_write (l0_write),
+      .i_l0_claim (l0_claim),
+      .i_correct  (p2_correct),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
       .i_walk     (walk)
@@ -215,6 +218,7 @@ module tb_pred;
       .o_pred        (p2_pred),
       .o_correct     (p2_correct),
       .o_l0_write    (l0_write),
+      .o_l0_claim    (l0_claim),
       .o_ras_op      (ras_spec_op),
       .o_sel         (sel_entry),
       .o_sel_write   (sel_write),
