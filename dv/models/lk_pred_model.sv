@@ -264,7 +264,10 @@ package lk_pred_model;
     logic        [BTB_WAY_W-1:0]      alloc_count;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
-    logic        [          5:0]      l0_count;
+    logic        [L0_ENTRIES-1:0]     l0_used;
+    logic        [L0_ENTRIES-1:0]     l0_confirm;
+    longint                           l0_made_cycle;
+    int                               l0_made_index;
 
     // Counts of applied operations
     int unsigned                      dir_updates;
@@ -277,6 +280,10 @@ package lk_pred_model;
     int unsigned                      second_dropped;
     int unsigned                      sel_writes;
     int unsigned                      l0_writes;
+    int unsigned                      l0_dropped;
+    int unsigned                      l0_confirms;
+    int unsigned                      l0_used_clears;
+    int unsigned                      l0_stale_claims;
 
     // Tagged-table activity, per table
     int unsigned                      tage_provided  [ TAGE_TABLES];
@@ -309,6 +316,10 @@ package lk_pred_model;
       second_dropped = 0;
       sel_writes = 0;
       l0_writes = 0;
+      l0_dropped = 0;
+      l0_confirms = 0;
+      l0_used_clears = 0;
+      l0_stale_claims = 0;
       reset();
     endfunction
 
@@ -329,7 +340,10 @@ package lk_pred_model;
         for (int i = 0; i < SEL_ROWS; i++) sel[t][i] = '0;
       end
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
-      l0_count = '0;
+      l0_used = '0;
+      l0_confirm = '0;
+      l0_made_cycle = -2;
+      l0_made_index = -1;
     endfunction
 
     // Select tables
@@ -343,32 +357,81 @@ package lk_pred_model;
       sel_writes++;
     endfunction
 
-    // L0: the entry with the key, else the next one the counter names
+    // L0
+    function int find_l0(pc_t key);
+      foreach (l0[i]) begin
+        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1]) return i;
+      end
+      return -1;
+    endfunction
+
     function l0_result_t read_l0(pc_t key);
       l0_result_t result;
+      int         index;
       result = '0;
-      foreach (l0[i]) begin
-        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1]) begin
-          result.hit  = 1'b1;
-          result.pair = l0[i].pair;
-        end
+      index  = find_l0(key);
+      if (index >= 0) begin
+        result.hit  = 1'b1;
+        result.pair = l0[index].pair;
       end
       return result;
     endfunction
 
-    function void apply_l0(l0_write_t wr);
-      int slot;
-      if (!wr.valid) return;
-      slot = -1;
-      foreach (l0[i]) if (l0[i].valid && l0[i].key[PC_W-1:1] == wr.key[PC_W-1:1]) slot = i;
-      if (slot < 0) begin
-        slot = int'(l0_count);
-        l0_count = l0_count + 1'b1;
+    // Entry a new key replaces: the lowest invalid one, else the lowest one not used
+    function int l0_victim();
+      foreach (l0[i]) if (!l0[i].valid) return i;
+      foreach (l0[i]) if (!l0_used[i]) return i;
+      return 0;
+    endfunction
+
+    // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
+    // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
+    // means that entry did not give the claim. Bits set and cleared in one cycle end clear.
+    function void apply_l0(longint cycle, l0_write_t wr, int claim_index, bit claim_right,
+                           bit claim_used);
+      logic [L0_ENTRIES-1:0] set_confirm;
+      logic [L0_ENTRIES-1:0] clear_confirm;
+      logic [L0_ENTRIES-1:0] set_used;
+      int                    slot;
+      set_confirm   = '0;
+      clear_confirm = '0;
+      set_used      = '0;
+
+      if (claim_index >= 0 && l0_made_cycle == cycle - 1 && l0_made_index == claim_index) begin
+        l0_stale_claims++;
+        claim_index = -1;
       end
-      l0[slot].valid = 1'b1;
-      l0[slot].key   = wr.key;
-      l0[slot].pair  = wr.pair;
-      l0_writes++;
+      if (claim_index >= 0) begin
+        set_confirm[claim_index] = claim_right;
+        set_used[claim_index]    = claim_used;
+      end
+
+      if (wr.valid) begin
+        slot = find_l0(wr.key);
+        if (slot >= 0 && l0_confirm[slot]) begin
+          clear_confirm[slot] = 1'b1;
+          l0_dropped++;
+        end else begin
+          if (slot < 0) slot = l0_victim();
+          l0[slot].valid      = 1'b1;
+          l0[slot].key        = wr.key;
+          l0[slot].pair       = wr.pair;
+          clear_confirm[slot] = 1'b1;
+          set_used[slot]      = 1'b1;
+          l0_made_cycle       = cycle;
+          l0_made_index       = slot;
+          l0_writes++;
+        end
+      end
+
+      l0_confirms += $countones(set_confirm & ~clear_confirm);
+      l0_confirm = (l0_confirm | set_confirm) & ~clear_confirm;
+      if (&(l0_used | set_used)) begin
+        l0_used = set_used;
+        l0_used_clears++;
+      end else begin
+        l0_used |= set_used;
+      end
     endfunction
 
     // Direction tables

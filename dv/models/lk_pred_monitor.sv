@@ -45,9 +45,13 @@ module lk_pred_monitor
     sel_write_t wr;
   } sel_rec_t;
 
+  // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
     longint    cycle;
     l0_write_t wr;
+    int        claim_index;
+    bit        claim_right;
+    bit        claim_used;
   } l0_rec_t;
 
   typedef struct packed {
@@ -110,6 +114,9 @@ module lk_pred_monitor
   logic              l0_enable_p1;
   logic              dual_enable_p1;
   l0_result_t        last_claim;
+  int                claim_index;
+  bit                claim_right;
+  int unsigned       l0_kept_second;
 
   // The last block P2 wrote: its L0 key and full prediction, for the pair predicted from it
   bit                last_valid;
@@ -199,6 +206,9 @@ module lk_pred_monitor
     l0_enable_p1 = 1'b0;
     dual_enable_p1 = 1'b0;
     last_claim = '0;
+    claim_index = -1;
+    claim_right = 1'b0;
+    l0_kept_second = 0;
     last_valid = 1'b0;
     stream_reset();
   end
@@ -476,8 +486,19 @@ module lk_pred_monitor
     want_correct = '0;
     want_sel = '0;
     want_l0 = '0;
-    last_claim = '0;
     c2_known = 1'b1;
+
+    // The L0's claim for the last block of the pair, and the entry that gave it
+    last = second ? 1 : 0;
+    claim = '0;
+    claim_index = -1;
+    if (l0_enable_p1) begin
+      claim_index = model.find_l0(l0_key(i_p2.start[last], i_p2.pred_start));
+      claim = model.read_l0(l0_key(i_p2.start[last], i_p2.pred_start));
+    end
+    if (!dual_enable_p1) claim.pair.blk_valid[1] = 1'b0;
+    last_claim = claim;
+
     if (misselect) begin
       // Correction from B1's own select entry, entry K and the L0 entry of X rewritten
       c2_valid = select_second(
@@ -517,7 +538,6 @@ module lk_pred_monitor
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
-      last = second ? 1 : 0;
       c2_valid = select_second(
           entry[last],
           next[last],
@@ -533,14 +553,14 @@ module lk_pred_monitor
         c2_valid = 1'b0;
         indirect_ends++;
       end
-      // The pair the L0 put into P1 has no second block while dual-block prediction is off
-      claim = l0_enable_p1 ? model.read_l0(l0_key(i_p2.start[last], i_p2.pred_start)) : '0;
-      if (!dual_enable_p1) claim.pair.blk_valid[1] = 1'b0;
-      last_claim = claim;
-      override = !claim.hit || claim.pair.blk_valid != {c2_valid, 1'b1} ||
-          claim.pair.start[0] != next[last] || claim.pair.upd[0] != fp[last].blk.upd ||
-          (c2_valid && claim.pair.upd[1] != entry[last].upd) ||
-          (c2_valid && c2_known && claim.pair.start[1] != c2);
+      // An L0 second block where the select entry gives none stands, unless Z exits through
+      // an indirect call or jump. P2 checks it with the next pair.
+      override = !claim.hit || claim.pair.start[0] != next[last] ||
+          claim.pair.upd[0] != fp[last].blk.upd || (c2_valid && !claim.pair.blk_valid[1]) ||
+          (!c2_valid && claim.pair.blk_valid[1] && exits_indirect(fp[last].blk)) ||
+          (c2_valid && claim.pair.blk_valid[1] && claim.pair.upd[1] != entry[last].upd) ||
+          (c2_valid && claim.pair.blk_valid[1] && c2_known && claim.pair.start[1] != c2);
+      if (!override && !c2_valid && claim.pair.blk_valid[1]) l0_kept_second++;
       if (!override && c2_valid && !c2_known) begin
         // The second-block target was never written: take the design's decision and pair
         override = i_correct.valid;
@@ -570,6 +590,9 @@ module lk_pred_monitor
         };
       end
     end
+
+    // A right claim confirms its entry
+    claim_right = !misselect && claim.hit && !override;
 
     correct_checks++;
     diff = correct_diff(i_correct, want_correct, c2_known);
@@ -876,10 +899,13 @@ module lk_pred_monitor
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
-          model.apply_l0(l0_pending[0].wr);
+          model.apply_l0(l0_pending[0].cycle, l0_pending[0].wr, l0_pending[0].claim_index,
+                         l0_pending[0].claim_right, l0_pending[0].claim_used);
           void'(l0_pending.pop_front());
         end
 
+        claim_index = -1;
+        claim_right = 1'b0;
         if (i_p2_pred[0].valid) begin
           check_pair();
         end else if (i_p2_pred[1].valid || i_correct.valid || i_sel_write.valid ||
@@ -974,7 +1000,15 @@ module lk_pred_monitor
         // This cycle's select writes, the update queue's first so that P2 wins on one entry
         if (i_sel_upd.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_upd});
         if (i_sel_write.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_write});
-        if (i_l0_write.valid) l0_pending.push_back('{cycle: cycle, wr: i_l0_write});
+        // Every written pair whose claim an entry gave marks that entry used
+        if (i_l0_write.valid || claim_index >= 0)
+          l0_pending.push_back('{
+              cycle: cycle,
+              wr: i_l0_write,
+              claim_index: claim_index,
+              claim_right: claim_right,
+              claim_used: 1'b1
+          });
         l0_enable_p1   = i_l0_enable;
         dual_enable_p1 = i_dual_enable;
 
@@ -1076,6 +1110,10 @@ module lk_pred_monitor
     $display(
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
+    $display(
+        "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d second blocks kept where the select entry gave none",
+        model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
+        l0_kept_second);
     $display(
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
