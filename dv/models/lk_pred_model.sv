@@ -377,7 +377,7 @@ package lk_pred_model;
       return result;
     endfunction
 
-    // Entry a new key replaces: the lowest invalid one, else the lowest one not used
+    // Entry a new key replaces: the lowest invalid one, else the lowest one not used, else 0
     function int l0_victim();
       foreach (l0[i]) if (!l0[i].valid) return i;
       foreach (l0[i]) if (!l0_used[i]) return i;
@@ -426,7 +426,7 @@ package lk_pred_model;
 
       l0_confirms += $countones(set_confirm & ~clear_confirm);
       l0_confirm = (l0_confirm | set_confirm) & ~clear_confirm;
-      if (&(l0_used | set_used)) begin
+      if (&l0_used) begin
         l0_used = set_used;
         l0_used_clears++;
       end else begin
