@@ -355,7 +355,7 @@ pair and issues the table reads (RAM addresses) for both blocks, each block on i
 every table. P1 reads the tables, compares tags and forms the near-target lines. P2 computes the
 full predictions FP(B1) and FP(B2), checks the pair, and writes the checked blocks into one FTQ
 entry. A pair may hold B1 alone: the first pair after every restart does, and so does a pair whose
-select entry gives no second block.
+select entry or L0 entry gives no second block.
 
 The second block of a pair is never looked up from the first one's prediction, which is not known
 until P2. Instead the select entry of the block X before the pair predicts it: X's select entry
@@ -450,18 +450,20 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    misselect.
 3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
    FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
-   from it (L0 miss, a different ``blk_valid``, ``start[0]``, ``upd[0]`` against FP(Z).upd, or
-   with a second block ``start[1]`` or ``upd[1]`` against the select entry's update), P2
-   overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the same cycle, the L0 entry keyed by
-   Z is written with it, and the ``override`` event pulses one cycle later. When a fill and an
-   override both write the L0 in one cycle, only the override's write is tried.
+   from it (L0 miss, a second block where C2 does not exist, a different ``start[0]``, ``upd[0]``
+   against FP(Z).upd, or, when both have a second block, a different ``start[1]`` or ``upd[1]``
+   against the select entry's update), P2 overrides: the pair in P1 is squashed, P0 takes (C1, C2)
+   in the same cycle, the L0 entry keyed by Z is written with it, and the ``override`` event pulses
+   one cycle later. When a fill and an override both write the L0 in one cycle, only the
+   override's write is tried. An L0 pair without a second block is not overridden when C2 exists.
+   It goes on with C1 alone, which costs a block and not a cycle, and is then a fill.
 
 Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
-and no override) sets the confirm bit of the entry that gave it. The entry that gave the claim of
-the pair in P2 is the one its lookup hit, unless a write was made to that entry in the lookup cycle
-(the cycle before), in which case no entry gave it. An L0 write from P2 (misselect, fill or
-override) whose key is held by an entry with the confirm bit set is not made, and the bit is cleared
-instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
+and no override) sets the confirm bit of the entry that gave it, except a claim without a second
+block where C2 exists. The entry that gave the claim of the pair in P2 is the one its lookup hit,
+unless a write was made to that entry in the lookup cycle (the cycle before), in which case no
+entry gave it. An L0 write from P2 (misselect, fill or override) whose key is held by an entry with
+the confirm bit set is not made, and the bit is cleared instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
 cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
 so the last pass of a loop does not displace the pair that every other pass takes.
 
