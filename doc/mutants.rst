@@ -201,7 +201,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m12
      - lk_btb
      - data
-     - ``lk_btb.sv:237``
+     - ``lk_btb.sv:238``
      - ``index +1``
      - top_interp
      - killed
@@ -215,7 +215,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m14
      - lk_bp_sel
      - control
-     - ``lk_bp_sel.sv:381``
+     - ``lk_bp_sel.sv:385``
      - ``== to !=``
      - top_sort
      - killed
@@ -236,7 +236,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:234``
+     - ``lk_btb.sv:235``
      - ``drop !``
      - top_interp
      - killed

@@ -29,6 +29,7 @@ module lk_bp_sel
     output p2_correct_t        o_correct,
     output l0_write_t          o_l0_write,
     output logic               o_l0_claim,
+    output logic               o_l0_lone,
     output ras_spec_op_t [1:0] o_ras_op,
     output sel_entry_t   [1:0] o_sel,
     output sel_write_t         o_sel_write,
@@ -268,9 +269,10 @@ module lk_bp_sel
     );
     assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
 
-    assign claim_ok_by_last[k] = i_p2_claim.hit &&
-        (i_p2_claim.pair.blk_valid == {c2_valid[k], 1'b1}) && claim_first_by_last[k] &&
-        (!c2_valid[k] || (c2_match[k] && (i_p2_claim.pair.upd[1] == sel_r[k].upd)));
+    // A claim without a second block goes on alone even where the select entry gives one
+    assign claim_ok_by_last[k] = i_p2_claim.hit && i_p2_claim.pair.blk_valid[0] &&
+        claim_first_by_last[k] && (!i_p2_claim.pair.blk_valid[1] || (c2_valid[k] &&
+        c2_match[k] && (i_p2_claim.pair.upd[1] == sel_r[k].upd)));
   end
 
   // Override after B1 alone or after the pair
@@ -348,8 +350,10 @@ module lk_bp_sel
     o_l0_write.valid = override || misselect || fill;
   end
 
-  // Claim of the pair in P2, taken up by every pair written
+  // Claim of the pair in P2, taken up by every pair written. A claim of one block where the
+  // select entry gives two is never confirmed, even when it goes on.
   assign o_l0_claim = block_valid[0] && i_p2_claim.hit;
+  assign o_l0_lone  = !i_p2_claim.pair.blk_valid[1] && c2_valid[last];
 
   // FTQ write and stack actions
   logic [BLOCKS-1:0] write_valid;
@@ -486,11 +490,10 @@ module lk_bp_sel
 
   a_override_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
-      override == !(i_p2_claim.hit &&
-      (i_p2_claim.pair.blk_valid == next_pair[last].blk_valid) &&
+      override == !(i_p2_claim.hit && i_p2_claim.pair.blk_valid[0] &&
       (i_p2_claim.pair.start[0] == next_pair[last].start[0]) &&
-      (i_p2_claim.pair.upd[0] == next_pair[last].pred_upd) && (!next_pair[last].blk_valid[1] ||
-      ((i_p2_claim.pair.start[1] == next_pair[last].start[1]) &&
+      (i_p2_claim.pair.upd[0] == next_pair[last].pred_upd) && (!i_p2_claim.pair.blk_valid[1] ||
+      (next_pair[last].blk_valid[1] && (i_p2_claim.pair.start[1] == next_pair[last].start[1]) &&
       (i_p2_claim.pair.upd[1] == next_pair[last].sel_upd)))))
   else $error("lk_bp_sel: override disagrees with the claim compare");
 

@@ -16,6 +16,7 @@ module lk_btb
     output l0_result_t        o_l0,
     input  l0_write_t         i_l0_write,
     input  logic              i_l0_claim,
+    input  logic              i_l0_lone,
     input  p2_correct_t       i_correct,
     output btb_result_t [1:0] o_result,
     input  btb_update_t       i_upd,
@@ -329,10 +330,11 @@ module lk_btb
   assign wr_addr  = i_walk.valid ? i_walk.row : upd_set_r;
   assign wr_entry = i_walk.valid ? '0 : upd_entry;
 
-  // L0. A claim taken up with no correction in P2 was right.
+  // L0. A claim taken up with no correction in P2 was right, and confirms its entry unless it
+  // went on alone where the select entry gave a second block.
   logic l0_right;
 
-  assign l0_right = i_l0_claim && !i_correct.valid;
+  assign l0_right = i_l0_claim && !i_correct.valid && !i_l0_lone;
 
   lk_btb_l0 u_l0 (
       .i_clk       (i_clk),

@@ -67,6 +67,7 @@ module tb_pred;
   l0_result_t          l0;
   l0_write_t           l0_write;
   logic                l0_claim;
+  logic                l0_lone;
   btb_result_t   [1:0] btb_result;
   dir_pred_t     [1:0] dir_pred;
   ind_result_t   [1:0] ind_result;
@@ -167,6 +168,7 @@ module tb_pred;
       .o_l0       (l0),
       .i_l0_write (l0_write),
       .i_l0_claim (l0_claim),
+      .i_l0_lone  (l0_lone),
       .i_correct  (p2_correct),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
@@ -219,6 +221,7 @@ module tb_pred;
       .o_correct     (p2_correct),
       .o_l0_write    (l0_write),
       .o_l0_claim    (l0_claim),
+      .o_l0_lone     (l0_lone),
       .o_ras_op      (ras_spec_op),
       .o_sel         (sel_entry),
       .o_sel_write   (sel_write),
