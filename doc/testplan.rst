@@ -603,7 +603,8 @@ of the pair in P2 with the pair P2 puts into P0 in its place.
      - The starts agree but ``upd[0]``, or with two second blocks ``upd[1]``, differs
    * - ``fill``
      - The claim has no second block where P2's pair has one, everything else agreeing (the
-       select entry gained a block since the L0 entry was written)
+       select entry gained a block since the L0 entry was written). Such a claim now goes on
+       alone without an override, so this count stays zero unless that rule breaks
    * - ``other``
      - The claim has a second block where P2's pair has none, everything else agreeing (the
        select entry lost its block, or the block now exits through an indirect transfer)
