@@ -93,7 +93,9 @@ claim against the full prediction, including the history updates. When they diff
 with its own answer, which costs one bubble, and rewrites the L0 entry. An entry whose claim P2 has
 found right is confirmed and turns away the next rewrite, so a loop's last pass or an odd direction
 leaves the pair of the common case in place. New keys take the lowest invalid entry, else the
-lowest entry that no write or claim has used since the used bits were last cleared.
+lowest entry that no write or claim has used since the used bits were last cleared. A claimed pair
+of one block where P2 would give two is let through, because a lone block costs less than a bubble,
+and the fill that follows teaches the L0 the second block.
 
 The second block of a pair cannot wait for the first one's full prediction, which is known only in
 P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block
