@@ -116,6 +116,7 @@ module lk_pred_monitor
   l0_result_t        last_claim;
   int                claim_index;
   bit                claim_right;
+  int unsigned       l0_alone;
 
   // The last block P2 wrote: its L0 key and full prediction, for the pair predicted from it
   bit                last_valid;
@@ -207,6 +208,7 @@ module lk_pred_monitor
     last_claim = '0;
     claim_index = -1;
     claim_right = 1'b0;
+    l0_alone = 0;
     last_valid = 1'b0;
     stream_reset();
   end
@@ -420,6 +422,7 @@ module lk_pred_monitor
     bit           second;
     bit           misselect;
     bit           fill;
+    bit           alone;
     bit           override;
     bit           c2_valid;
     bit           c2_known;
@@ -551,11 +554,15 @@ module lk_pred_monitor
         c2_valid = 1'b0;
         indirect_ends++;
       end
-      override = !claim.hit || claim.pair.blk_valid != {c2_valid, 1'b1} ||
+      // An L0 pair without a second block goes on alone where C2 exists, and the next pair
+      // fills
+      alone = claim.hit && !claim.pair.blk_valid[1] && c2_valid;
+      override = !claim.hit || (claim.pair.blk_valid[1] && !c2_valid) ||
           claim.pair.start[0] != next[last] || claim.pair.upd[0] != fp[last].blk.upd ||
-          (c2_valid && claim.pair.upd[1] != entry[last].upd) ||
-          (c2_valid && c2_known && claim.pair.start[1] != c2);
-      if (!override && c2_valid && !c2_known) begin
+          (c2_valid && claim.pair.blk_valid[1] && claim.pair.upd[1] != entry[last].upd) ||
+          (c2_valid && claim.pair.blk_valid[1] && c2_known && claim.pair.start[1] != c2);
+      if (!override && alone) l0_alone++;
+      if (!override && !alone && c2_valid && !c2_known) begin
         // The second-block target was never written: take the design's decision and pair
         override = i_correct.valid;
         decisions_adopted++;
@@ -585,8 +592,8 @@ module lk_pred_monitor
       end
     end
 
-    // A right claim confirms its entry
-    claim_right = !misselect && claim.hit && !override;
+    // A right claim confirms its entry, unless it went on alone where C2 exists
+    claim_right = !misselect && claim.hit && !override && !alone;
 
     correct_checks++;
     diff = correct_diff(i_correct, want_correct, c2_known);
@@ -1105,8 +1112,9 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
     $display(
-        "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears",
-        model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears);
+        "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
+        model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
+        l0_alone);
     $display(
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
