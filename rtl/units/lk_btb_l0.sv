@@ -109,7 +109,7 @@ module lk_btb_l0
     if (!i_rst_n) begin
       claim_entry_r <= '0;
     end else begin
-      claim_entry_r <= (o_l0.hit ? lookup_match : '0) & ~write_made_mask;
+      claim_entry_r <= ((i_p1.valid && i_enable) ? lookup_match : '0) & ~write_made_mask;
     end
   end
 
