@@ -100,6 +100,9 @@ when the select code just written gives one (a valid code, and for ``SEL_LONG`` 
 block hit the target array). A fill is due only when that block did not exit through an indirect
 call or jump, and no pair has a second block after a block that did. The monitor forms L0 keys
 with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start.
+The model also keeps the L0's confirm and used bits, which decide whether a write is made and where
+it goes. The entry that gave a claim is the one the claim's lookup hit, unless the write of that
+lookup cycle went to it, and only pairs that P2 writes into the FTQ set these bits.
 
 The model takes the writes as the design makes them. The updates at ``u_hist.o_dir_upd``,
 ``o_btb_upd`` and ``o_ind_upd`` count for lookups from the fourth cycle after they start, select
@@ -248,6 +251,9 @@ refill or the install overwrites the flip.
        table update in the three cycles before
    * - Bank conflicts
      - Cycles with ``o_events.bank_conflict`` high after the warm-up
+   * - Overrides by cause, restart cost
+     - After the warm-up, P2 overrides by the cause defined in the test plan, and per restart the
+       cycles to its first FTQ write and whether its pair held one block (``lk_override_mon``)
 
 ``lk_rate_mon`` gives every cycle with no micro-op taken one cause. It follows the blocks as P2
 writes them into the FTQ (``u_ftq.i_p2_pred`` and ``u_ftq.o_wr_idx``) and the FTQ index and

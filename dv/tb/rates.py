@@ -19,7 +19,10 @@ EMPTY_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "backend", "pre
                 "cache_miss", "itlb_miss", "bank_conflict", "align_pair", "block_split", "fetch_fault", "fetch_late")
 IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "override",
                "ftq_full", "updq_stall", "table_update", "other")
+
+# Overrides by cause and restart costs as lk_override_mon prints them, in print order
 OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
+RESTART_COSTS = ("ftq_wait_cycles", "lone_blocks", "lone_next_in_l0")
 
 
 def read_run(out, kernel, status):
@@ -215,6 +218,19 @@ def main():
     print("P2 overrides after warm-up, by cause:")
     print_breakdown(measured, "override_causes", OVERRIDE_CAUSES, misses,
                     missing="override causes: not measured")
+
+    # Restarts and what each costs: cycles to the first FTQ write and lone restart blocks
+    print()
+    print("restarts after warm-up and their cost:")
+    print(f"{'kernel':10} {'restarts':>9} " + " ".join(f"{c:>16}" for c in RESTART_COSTS))
+    for kernel, figures in measured:
+        parsed = breakdown(figures.get("restart_cost", ""), RESTART_COSTS)
+        if parsed is None:
+            print(f"{kernel:10} not measured: no restart_cost line in the log")
+            misses.append(f"{kernel}: restart_cost not measured, no line in the log")
+            continue
+        total, counts = parsed
+        print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in RESTART_COSTS))
 
     print("misses:" if misses else "misses: none")
     for miss in misses:
