@@ -695,11 +695,14 @@ module lk_pred_monitor
     end
 
     // Without a correction the L0's pair moves on to P2 in the next cycle, and a correction
-    // pair reaches P2 one cycle later
-    ahead_valid = c2_valid && c2_known && (i_correct.valid == want_correct.valid);
+    // pair reaches P2 one cycle later. An L0 pair that goes on alone brings no second block,
+    // so there is no pair to follow.
+    ahead_valid = c2_valid && c2_known && !(alone && !override) &&
+        (i_correct.valid == want_correct.valid);
     ahead_due = want_correct.valid ? cycle + 2 : cycle + 1;
-    ahead_start = '{next[last], c2};
-    ahead_sel_upd = entry[last].upd;
+    // A misselect predicts the next pair from B1
+    ahead_start = misselect ? '{next[0], c2} : '{next[last], c2};
+    ahead_sel_upd = misselect ? entry[0].upd : entry[last].upd;
     ahead_top = misselect ? top_after[0] : top_after[last];
 
     // The block the next pair is predicted from
