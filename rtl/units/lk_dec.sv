@@ -1,10 +1,10 @@
 // Eight-wide RV64GC decode with compressed expansion and target check
 //
 // Eight lanes decode a bundle from the align buffer into the output register, which holds it
-// until rename takes it whole. A direct branch or jal at a block exit whose computed target
-// differs from the prediction cuts the bundle after it and raises a decode redirect from a
-// register in the next cycle. A fetch fault also cuts the bundle, and decode then waits for a
-// back-end redirect.
+// until rename takes it whole. Each lane also checks the target of a direct branch or jal at a
+// block exit and keeps the result in the output register. A mismatch ends the bundle at that
+// lane at the output and raises a decode redirect from a register one cycle later. A fetch fault
+// also cuts the bundle, and decode then waits for a back-end redirect.
 module lk_dec
   import lk_pkg::*;
 (
@@ -23,25 +23,24 @@ module lk_dec
 );
 
   // Lanes
-  uop_t    [DEC_WIDTH-1:0] lane_uop;
-  logic    [DEC_WIDTH-1:0] lane_mismatch;
-  pc_t     [DEC_WIDTH-1:0] lane_target;
-  ras_op_e [DEC_WIDTH-1:0] lane_ras_op;
+  uop_t [DEC_WIDTH-1:0] lane_uop;
+  logic [DEC_WIDTH-1:0] lane_mismatch;
 
   for (genvar i = 0; i < DEC_WIDTH; i++) begin : g_lane
     lk_dec_lane u_lane (
         .i_inst    (i_inst[i]),
         .i_sv39    (i_sv39),
         .o_uop     (lane_uop[i]),
-        .o_mismatch(lane_mismatch[i]),
-        .o_target  (lane_target[i]),
-        .o_ras_op  (lane_ras_op[i])
+        .o_mismatch(lane_mismatch[i])
     );
   end
 
   // State
   uop_t          [DEC_WIDTH-1:0] uop_r;
   logic          [DEC_WIDTH-1:0] valid_r;
+  logic          [DEC_WIDTH-1:0] mismatch_r;
+  logic                          fault_r;
+  logic                          fresh_r;
   int_redirect_t                 redirect_r;
   logic                          stop_r;
   logic                          bad_valid_r;
@@ -69,39 +68,74 @@ module lk_dec
   assign bad_next = (i_restart.valid && i_restart.bad) ? i_restart : bad_r;
   assign load_bad = bad_pending && (room || flush);
 
-  // Our own redirect, shown this cycle, makes every input instruction younger than the cut
-  assign take = room && (|i_inst_valid) && !flush && !redirect_r.valid && !stop_r && !bad_pending;
-
-  // Cut after the oldest mismatch or fetch fault
-  logic          [DEC_WIDTH-1:0] keep;
-  logic                          cut;
-  logic                          fault_kept;
-  logic                          found;
-  int_redirect_t                 redirect_next;
+  // Output bundle: lanes up to the first mismatch. A fetch fault is always the last valid lane.
+  logic [DEC_WIDTH-1:0] shown;
+  logic [DEC_WIDTH-1:0] first;
+  logic                 found;
+  logic                 fault_shown;
+  logic                 hold;
 
   always_comb begin
-    cut           = 1'b0;
-    fault_kept    = 1'b0;
-    found         = 1'b0;
-    redirect_next = '0;
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < DEC_WIDTH; i++) begin
+      shown[i] = valid_r[i] && !seen;
+      first[i] = shown[i] && mismatch_r[i];
+      seen = seen || first[i];
+    end
+    found = |first;
+    fault_shown = fault_r && !found;
+  end
+
+  // A fresh bundle that ends in a mismatch or a fault makes every input instruction younger
+  // than its cut, and so does our own redirect shown this cycle
+  assign hold = fresh_r && (found || fault_shown);
+  assign take = room && (|i_inst_valid) && !flush && !redirect_r.valid && !hold && !stop_r &&
+      !bad_pending;
+
+  // Only fetch faults cut the bundle on its way in, because the mismatch is applied at the output
+  logic [DEC_WIDTH-1:0] keep;
+  logic                 fault_kept;
+
+  always_comb begin
+    logic cut;
+    cut = 1'b0;
     for (int i = 0; i < DEC_WIDTH; i++) begin
       keep[i] = i_inst_valid[i] && !cut;
-      if (keep[i] && i_inst[i].exc.valid) begin
-        fault_kept = 1'b1;
-      end
-      if (keep[i] && lane_mismatch[i] && !found) begin
-        found                = 1'b1;
-        redirect_next.ftq    = i_inst[i].ftq;
-        redirect_next.slot   = i_inst[i].slot;
-        redirect_next.ras_op = lane_ras_op[i];
-        redirect_next.target = lane_target[i];
-      end
-      cut = cut || (keep[i] && (lane_mismatch[i] || i_inst[i].exc.valid));
+      cut = cut || (keep[i] && i_inst[i].exc.valid);
     end
-    redirect_next.valid       = take && found;
-    redirect_next.taken       = 1'b1;
-    redirect_next.refetch     = 1'b0;
-    redirect_next.clear_slots = '0;
+    fault_kept = cut;
+  end
+
+  // Redirect from the registered lanes, one cycle after the bundle is shown
+  pc_t                 branch_pc;
+  pc_t                 branch_offset;
+  uop_class_e          branch_cls;
+  logic          [4:0] branch_rd;
+  int_redirect_t       redirect_next;
+
+  always_comb begin
+    redirect_next = '0;
+    branch_pc     = '0;
+    branch_offset = '0;
+    branch_cls    = uop_class_e'('0);
+    branch_rd     = '0;
+    for (int i = 0; i < DEC_WIDTH; i++) begin
+      if (first[i]) begin
+        redirect_next.ftq  = uop_r[i].ftq;
+        redirect_next.slot = uop_r[i].slot;
+        branch_pc          = uop_r[i].pc[PC_W-1:0];
+        branch_offset      = uop_r[i].imm[PC_W-1:0];
+        branch_cls         = uop_r[i].cls;
+        branch_rd          = uop_r[i].rd;
+      end
+    end
+
+    redirect_next.valid = fresh_r && found && !flush;
+    redirect_next.taken = 1'b1;
+    redirect_next.ras_op = (branch_cls == UOP_JAL && (branch_rd == 5'd1 || branch_rd == 5'd5)) ?
+        RAS_PUSH : RAS_NONE;
+    redirect_next.target = branch_pc + branch_offset;
   end
 
   // Faulting micro-op of a bad restart
@@ -118,15 +152,29 @@ module lk_dec
   // Output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-    end else if (load_bad) begin
-      valid_r <= DEC_WIDTH'(1);
-    end else if (flush) begin
-      valid_r <= '0;
-    end else if (take) begin
-      valid_r <= keep;
-    end else if (i_uop_ready) begin
-      valid_r <= '0;
+      valid_r    <= '0;
+      mismatch_r <= '0;
+      fault_r    <= 1'b0;
+      fresh_r    <= 1'b0;
+    end else begin
+      fresh_r <= take;
+      if (load_bad) begin
+        valid_r    <= DEC_WIDTH'(1);
+        mismatch_r <= '0;
+        fault_r    <= 1'b0;
+      end else if (flush) begin
+        valid_r    <= '0;
+        mismatch_r <= '0;
+        fault_r    <= 1'b0;
+      end else if (take) begin
+        valid_r    <= keep;
+        mismatch_r <= lane_mismatch & keep;
+        fault_r    <= fault_kept;
+      end else if (i_uop_ready) begin
+        valid_r    <= '0;
+        mismatch_r <= '0;
+        fault_r    <= 1'b0;
+      end
     end
   end
 
@@ -149,7 +197,7 @@ module lk_dec
       redirect_r  <= redirect_next;
       bad_valid_r <= bad_pending && !load_bad;
       bad_r       <= bad_next;
-      if (load_bad || (take && fault_kept)) begin
+      if (load_bad || (fresh_r && fault_shown && !flush)) begin
         stop_r <= 1'b1;
       end else if (flush) begin
         stop_r <= 1'b0;
@@ -158,7 +206,7 @@ module lk_dec
   end
 
   assign o_uop       = uop_r;
-  assign o_uop_valid = i_rst_n ? valid_r : '0;
+  assign o_uop_valid = i_rst_n ? shown : '0;
   assign o_redirect  = i_rst_n ? redirect_r : '0;
 
 `ifndef SYNTHESIS
@@ -189,6 +237,15 @@ module lk_dec
       redirect_r.valid
   ))
   else $error("decode redirect held for two cycles");
+
+  // A shown mismatch is redirected unless the back end flushes first
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r && found && !flush |=>
+                   redirect_r.valid)
+  else $error("mismatch shown without a decode redirect");
+
+  // Nothing is taken while a cut bundle waits for its redirect
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !take)
+  else $error("bundle taken behind a cut");
 `endif
 
 endmodule

@@ -2,12 +2,10 @@
 module lk_dec_lane
   import lk_pkg::*;
 (
-    input  inst_t   i_inst,
-    input  logic    i_sv39,
-    output uop_t    o_uop,
-    output logic    o_mismatch,
-    output pc_t     o_target,
-    output ras_op_e o_ras_op
+    input  inst_t i_inst,
+    input  logic  i_sv39,
+    output uop_t  o_uop,
+    output logic  o_mismatch
 );
 
   localparam logic [6:0] OP_LOAD = 7'b0000011;
@@ -480,15 +478,17 @@ module lk_dec_lane
                      ((i_inst.pc[PC_W-2:0] ^ offset[PC_W-2:0]) & ~i_inst.pred_next[PC_W-2:0]);
   assign produced_carry = {carry_out, 1'b0};
   assign target_equal = (implied_carry == produced_carry);
-  assign o_target = i_inst.pc + offset;
   assign o_mismatch = i_inst.is_exit && direct && !target_equal;
-  assign o_ras_op = (cls == UOP_JAL && (rd == 5'd1 || rd == 5'd5)) ? RAS_PUSH : RAS_NONE;
 
 `ifndef SYNTHESIS
   // The carry-free compare agrees with the adder
+  pc_t sum;
+  assign sum = i_inst.pc + offset;
+
   always_comb begin
-    assert final ($isunknown({i_inst.pc, offset, i_inst.pred_next}) ||
-                  (target_equal == (o_target == i_inst.pred_next)))
+    assert final ($isunknown(
+        {i_inst.pc, offset, i_inst.pred_next}
+    ) || (target_equal == (sum == i_inst.pred_next)))
     else $error("target compare disagrees with pc + imm");
   end
 `endif
