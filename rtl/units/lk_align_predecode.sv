@@ -2,9 +2,11 @@
 module lk_align_predecode
   import lk_pkg::*;
   import lk_align_pkg::*;
-(
+#(
+    parameter int OFFSET = 0
+) (
     input  logic       [          31:0] i_raw,
-    input  pc_t                         i_pc,
+    input  pc_t                         i_start,
     input  logic       [LINE_LOW_W-1:0] i_last_line,
     output slot_type_e                  o_kind,
     output pc_t                         o_target
@@ -23,6 +25,7 @@ module lk_align_predecode
   logic                        jalr;
   logic                        branch;
   logic       [          20:0] imm;
+  logic       [          21:0] offset;
   logic       [LINE_LOW_W-1:0] line_delta;
   slot_type_e                  cond_kind;
 
@@ -72,7 +75,10 @@ module lk_align_predecode
     end
   end
 
-  assign o_target   = i_pc + {{(PC_W - 21) {imm[20]}}, imm};
+  // The slot's place in the block joins the short immediate first, so the block start goes
+  // through one add rather than two
+  assign offset = {imm[20], imm} + 22'(OFFSET);
+  assign o_target = i_start + {{(PC_W - 22) {offset[21]}}, offset};
 
   // Near class against the line of the last halfword. Branch offsets stay within 65 lines, so
   // the low eight line bits give the delta exactly.

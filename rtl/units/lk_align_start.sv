@@ -116,9 +116,11 @@ module lk_align_start
   end
 
   for (genvar p = 0; p < CANDS; p++) begin : g_predecode
-    lk_align_predecode u_predecode (
+    lk_align_predecode #(
+        .OFFSET(2 * p - 2)
+    ) u_predecode (
         .i_raw      (raw[p]),
-        .i_pc       (addr[p]),
+        .i_start    (i_block.start),
         .i_last_line(last_line[p]),
         .o_kind     (kind[p]),
         .o_target   (target[p])
