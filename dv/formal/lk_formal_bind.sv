@@ -48,6 +48,11 @@ bind lk_itlb lk_itlb_props u_itlb_props (
     .satp_asid      (asid_r),
     .fill_level     (fill_entry.level),
     .fill_g         (fill_entry.g),
+    .install        (install_r),
+    .install_vpn    (install_entry_r.vpn),
+    .install_asid   (install_entry_r.asid),
+    .install_level  (install_entry_r.level),
+    .install_g      (install_entry_r.g),
     .entry_r        (entry_r),
     .unit_covered   (|miss_entry_match || miss_fill_match)
 );

@@ -22,6 +22,11 @@ module lk_itlb_props
     input logic        [      ASID_W-1:0]                             satp_asid,
     input logic        [             1:0]                             fill_level,
     input logic                                                       fill_g,
+    input logic                                                       install,
+    input logic        [       VPN_W-1:0]                             install_vpn,
+    input logic        [      ASID_W-1:0]                             install_asid,
+    input logic        [             1:0]                             install_level,
+    input logic                                                       install_g,
     input logic        [ITLB_ENTRIES-1:0][4+VPN_W+ASID_W+PPN_W+2-1:0] entry_r,
     input logic                                                       unit_covered
 );
@@ -107,14 +112,17 @@ module lk_itlb_props
     return same2 && (level[1] || same1) && (level != 2'd0 || same0);
   endfunction
 
-  // A miss needs no request when a live request, a valid entry or this cycle's fill covers it.
+  // A miss needs no request when a live request, a valid entry, this cycle's fill or the leaf
+  // being installed covers it.
   // The proof cuts the unit's own coverage match free (itlb.sby) and takes it as given, so the
   // entry array leaves the cone. Simulation compares it with our match instead.
   logic covered;
 
   always_comb begin
-    covered = fill && page_covers(fill_level, fill_vpn, i_miss.vpn) &&
-        (fill_g || (fill_asid == cur_asid_r));
+    covered = (fill && page_covers(fill_level, fill_vpn, i_miss.vpn) &&
+               (fill_g || (fill_asid == cur_asid_r))) ||
+        (install && page_covers(install_level, install_vpn, i_miss.vpn) &&
+         (install_g || (install_asid == cur_asid_r)));
     for (int e = 0; e < ITLB_ENTRIES; e++) begin
       if (entry_valid[e] && page_covers(
               entry_level[e], entry_vpn[e], i_miss.vpn

@@ -1,8 +1,8 @@
 // Fully associative ITLB with L2 TLB misses, PMP and PMA checks
 //
 // Thirty-two entries in flops answer three lookup ports in the cycle they are asked. A fetch
-// miss becomes an L2 TLB request with ID 0 or 1, and the response fills an entry or leaves a
-// fault record for its VPN. With translation off the PC is the physical address, and in both
+// miss becomes an L2 TLB request with ID 0 or 1. A leaf response is installed one cycle after it
+// arrives, and a fault response leaves a fault record for its VPN at once. With translation off the PC is the physical address, and in both
 // modes the physical page goes through the PMA table and the PMP entries.
 module lk_itlb
   import lk_pkg::*;
@@ -234,9 +234,33 @@ module lk_itlb
           x: i_l2_resp.x
       };
 
+  // Install register. The leaf is written one cycle after its response, so the overlap search
+  // and the entry write enables start from a register and not from the L2 TLB port. An
+  // sfence.vma in the install cycle removes the leaf if its operands name it, as it would an
+  // entry.
+  logic   install_r;
+  entry_t install_entry_r;
+  logic   install_killed;
+  logic   install;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      install_r <= 1'b0;
+    end else begin
+      install_r <= fill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill) begin
+      install_entry_r <= fill_entry;
+    end
+  end
+
   // Miss intake. The F1 lookup that found the miss may have read the entries before a fill
-  // landed, so the page is checked again against the entries and this cycle's fill. A covered
-  // or outstanding page is taken without a request and the lookup repeats.
+  // landed, so the page is checked again against the entries, this cycle's response and the
+  // leaf being installed. A covered or outstanding page is taken without a request and the
+  // lookup repeats.
   logic [      MISSES-1:0] slot_same;
   logic [ITLB_ENTRIES-1:0] miss_entry_match;
   logic                    miss_fill_match;
@@ -255,8 +279,10 @@ module lk_itlb
           vpn_match(entry_r[e].level, entry_r[e].vpn, i_miss.vpn) &&
           (entry_r[e].g || entry_r[e].asid == asid_r);
     end
-    miss_fill_match = fill && vpn_match(fill_entry.level, fill_entry.vpn, i_miss.vpn) &&
-        (fill_entry.g || fill_entry.asid == asid_r);
+    miss_fill_match = (fill && vpn_match(fill_entry.level, fill_entry.vpn, i_miss.vpn) &&
+                       (fill_entry.g || fill_entry.asid == asid_r)) ||
+        (install_r && vpn_match(install_entry_r.level, install_entry_r.vpn, i_miss.vpn) &&
+         (install_entry_r.g || install_entry_r.asid == asid_r));
     miss_known = |slot_same || |miss_entry_match || miss_fill_match;
     slot_free = !slot_r[0].busy || !slot_r[1].busy;
     free_id = slot_r[0].busy ? 1'b1 : 1'b0;
@@ -285,42 +311,37 @@ module lk_itlb
   assign o_l2_req       = req_r;
   assign o_ev_miss      = o_l2_req_valid && i_l2_req_ready;
 
-  // Fill placement: over an overlapping entry, else first invalid, else round robin
+  // Fill placement: over an overlapping entry, else first invalid, else round robin. The
+  // choice stays one-hot, and the lowest set bit is taken as x & -x, so the search is a carry
+  // chain rather than a 32-deep priority.
   logic [ITLB_ENTRIES-1:0] overlap;
+  logic [ITLB_ENTRIES-1:0] invalid;
+  logic [ITLB_ENTRIES-1:0] fill_select;
   logic [ITLB_ENTRIES-1:0] fill_kill;
-  logic [     ENTRY_W-1:0] fill_index;
   logic                    use_victim;
 
   always_comb begin
-    logic found;
     for (int e = 0; e < ITLB_ENTRIES; e++) begin
       logic [LEVEL_W-1:0] coarse;
-      coarse = (entry_r[e].level > fill_entry.level) ? entry_r[e].level : fill_entry.level;
-      overlap[e] = entry_r[e].valid && vpn_match(coarse, entry_r[e].vpn, fill_entry.vpn) &&
-          (entry_r[e].g || fill_entry.g || entry_r[e].asid == fill_entry.asid);
+      coarse = (entry_r[e].level > install_entry_r.level) ? entry_r[e].level :
+          install_entry_r.level;
+      overlap[e] = entry_r[e].valid && vpn_match(coarse, entry_r[e].vpn, install_entry_r.vpn) &&
+          (entry_r[e].g || install_entry_r.g || entry_r[e].asid == install_entry_r.asid);
+      invalid[e] = !entry_r[e].valid;
     end
 
-    found      = 1'b0;
-    fill_index = victim_r;
-    for (int e = 0; e < ITLB_ENTRIES; e++) begin
-      if (overlap[e] && !found) begin
-        found      = 1'b1;
-        fill_index = ENTRY_W'(e);
-      end
+    use_victim = 1'b0;
+    if (|overlap) begin
+      fill_select = overlap & (~overlap + 1'b1);
+    end else if (|invalid) begin
+      fill_select = invalid & (~invalid + 1'b1);
+    end else begin
+      fill_select = ITLB_ENTRIES'(1) << victim_r;
+      use_victim  = 1'b1;
     end
-    for (int e = 0; e < ITLB_ENTRIES; e++) begin
-      if (!entry_r[e].valid && !found) begin
-        found      = 1'b1;
-        fill_index = ENTRY_W'(e);
-      end
-    end
-    use_victim = !found;
 
     // Other overlapping entries go, so a lookup never hits twice
-    fill_kill  = '0;
-    for (int e = 0; e < ITLB_ENTRIES; e++) begin
-      fill_kill[e] = fill && overlap[e] && fill_index != ENTRY_W'(e);
-    end
+    fill_kill = {ITLB_ENTRIES{install}} & overlap & ~fill_select;
   end
 
   // sfence.vma operands
@@ -340,6 +361,12 @@ module lk_itlb
     end
   end
 
+  assign install_killed = sfence && (!i_redirect.sfence.addr_valid || vpn_match(
+      install_entry_r.level, install_entry_r.vpn, sfence_vpn
+  )) && (!i_redirect.sfence.asid_valid ||
+         (!install_entry_r.g && install_entry_r.asid == i_redirect.sfence.asid));
+  assign install = install_r && !install_killed;
+
   // Entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,11 +378,13 @@ module lk_itlb
           entry_r[e].valid <= 1'b0;
         end
       end
-      if (fill) begin
-        entry_r[fill_index] <= fill_entry;
-        if (use_victim) begin
-          victim_r <= victim_r + 1'b1;
+      for (int e = 0; e < ITLB_ENTRIES; e++) begin
+        if (install && fill_select[e]) begin
+          entry_r[e] <= install_entry_r;
         end
+      end
+      if (install && use_victim) begin
+        victim_r <= victim_r + 1'b1;
       end
     end
   end
@@ -477,6 +506,9 @@ module lk_itlb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill |-> !sfence)
   else $error("fill in an sfence cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) install |-> $onehot(fill_select))
+  else $error("install writes %0d entries", $countones(fill_select));
 `endif
 
 endmodule
