@@ -348,25 +348,43 @@ module lk_ifu
 
   // Observation outputs, read only by the testbench
   logic unused_observation;
-  assign unused_observation      = ^{sel_entry, sel_write};
+  assign unused_observation = ^{sel_entry, sel_write};
 
   // AXI fields
-  assign o_axi_arid              = axi_ar.id;
-  assign o_axi_araddr            = axi_ar.addr;
-  assign o_axi_arlen             = axi_ar.len;
-  assign o_axi_arsize            = axi_ar.size;
-  assign o_axi_arburst           = axi_ar.burst;
-  assign axi_r.id                = i_axi_rid;
-  assign axi_r.data              = i_axi_rdata;
-  assign axi_r.resp              = i_axi_rresp;
-  assign axi_r.last              = i_axi_rlast;
+  assign o_axi_arid         = axi_ar.id;
+  assign o_axi_araddr       = axi_ar.addr;
+  assign o_axi_arlen        = axi_ar.len;
+  assign o_axi_arsize       = axi_ar.size;
+  assign o_axi_arburst      = axi_ar.burst;
+  assign axi_r.id           = i_axi_rid;
+  assign axi_r.data         = i_axi_rdata;
+  assign axi_r.resp         = i_axi_rresp;
+  assign axi_r.last         = i_axi_rlast;
 
-  // Event pulses
+  // Event pulses. The redirect events leave from registers, one cycle after arbitration,
+  // because the back-end redirect valid fans out to thousands of flops and, taken straight to
+  // an output, left no margin for the path through the IFU.
+  logic redirect_be_r;
+  logic redirect_dec_r;
+  logic redirect_align_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      redirect_be_r    <= 1'b0;
+      redirect_dec_r   <= 1'b0;
+      redirect_align_r <= 1'b0;
+    end else begin
+      redirect_be_r    <= ev_redirect_be;
+      redirect_dec_r   <= ev_redirect_dec;
+      redirect_align_r <= ev_redirect_align;
+    end
+  end
+
   assign o_events.misselect      = ev_misselect;
   assign o_events.override       = ev_override;
-  assign o_events.redirect_be    = ev_redirect_be;
-  assign o_events.redirect_dec   = ev_redirect_dec;
-  assign o_events.redirect_align = ev_redirect_align;
+  assign o_events.redirect_be    = redirect_be_r;
+  assign o_events.redirect_dec   = redirect_dec_r;
+  assign o_events.redirect_align = redirect_align_r;
   assign o_events.icache_miss    = ev_icache_miss;
   assign o_events.itlb_miss      = ev_itlb_miss;
   assign o_events.parity         = ev_parity;
