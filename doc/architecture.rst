@@ -196,6 +196,12 @@ end of that cycle, and a read that would have hit it misses and refills the line
 normal path. The check needs no translation, so it only masks the tag compare's result and stays
 off the page-number path.
 
+The ITLB answers its three lookup ports in F1 from 32 entries in flops. A leaf from the L2 TLB is
+written one cycle after its response, from a register. The write looks for an overlapping entry to
+replace, else the lowest invalid one, and takes the lowest set bit of each search as x & -x, so the
+choice stays one-hot and no entry index is encoded and decoded again. Done in the response cycle,
+that search started at the L2 TLB port and did not fit the cycle in the ITLB's own layout.
+
 Align and decode
 ----------------
 
@@ -209,7 +215,11 @@ stack action, redirects to the block's predicted next start with the corrected h
 
 The decoder checks the target of every direct branch or jump at a block's exit and redirects when
 the predicted one is wrong. Its output register holds a bundle of up to eight micro-ops until rename
-takes it.
+takes it. Each lane's check result goes into that register with its micro-op, and the bundle is
+cut after the first mismatch at the output. The redirect is formed from the registered lanes, with
+the target added there, and leaves one cycle later. Checking, cutting and forming the redirect in
+the decode cycle made one path from the instruction buffer to the redirect register, and the
+extra cycle costs only decode redirects.
 
 Redirects
 ---------

@@ -215,19 +215,22 @@ The ITLB sends at most two requests outstanding, with IDs 0 and 1. A request car
 and the current ASID. The response carries the same ID and either ``fault`` or a leaf: ``level``
 (0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB), ``ppn`` and the G, U, X and R bits. The ITLB checks X, and
 U against the privilege. A response may come in any cycle after its request and in any order.
-A miss is taken one cycle before its request appears. No request is sent for a miss whose VPN and
-ASID, in the cycle the miss is taken, an outstanding request already names or a valid ITLB entry
-covers, counting an entry that a response installs in that cycle. At the ports, a leaf response
-in the same cycle as a request therefore does not cover it, and one in any earlier cycle does. A
-page is therefore requested again only after its entry was replaced or flushed, or after a fault
-response or an sfence.vma that dropped the request.
+A leaf is installed one cycle after its response arrives, so lookups find it from the second cycle
+after the response, and an sfence.vma in the install cycle removes it if its operands name it. A
+fault response sets its fault record at once. A miss is taken one cycle before its request
+appears. No request is sent for a miss whose VPN and ASID, in the cycle the miss is taken, an
+outstanding request already names or a valid ITLB entry covers, counting the leaf of a response
+in that cycle or in the cycle before. At the ports, a leaf response in the same cycle as a request
+therefore does not cover it, and one in any earlier cycle does. A page is therefore requested
+again only after its entry was replaced or flushed, or after a fault response or an sfence.vma
+that dropped the request.
 
 Events
 ~~~~~~
 
 Each field of ``o_events`` is high for one cycle per event: ``misselect`` (second block
 misselected), ``override`` (P2 replaced the L0's pair), ``redirect_be``, ``redirect_dec``,
-``redirect_align`` (a redirect from that source won arbitration), ``icache_miss`` (a fetch block
+``redirect_align`` (a redirect from that source won arbitration in the previous cycle), ``icache_miss`` (a fetch block
 missed the cache and started or joined a fill), ``itlb_miss`` (an L2 TLB request was sent),
 ``parity`` (a parity error or multiple hit invalidated a way), ``bank_conflict`` (one cycle
 after an F0 cycle in which at least one half-line of the group presented to the cache could not
@@ -877,8 +880,9 @@ Align and decode
   exit is not redirected by align, the back end resolves it.
 * A jump cut by align as an unpredicted jump is delivered with ``is_exit`` set and ``pred_next`` its
   target.
-* Decode raises its redirect from a register in the cycle after the mismatching bundle enters its
-  output register, and drops its input in that cycle.
+* A bundle with a target mismatch leaves decode cut after the mismatching branch. Decode raises
+  its redirect from a register one cycle after that bundle first appears at its output, and drops
+  its input in both cycles.
 * A lane with a fetch fault ends its bundle, and decode then takes nothing until a back-end
   redirect. The bad-restart micro-op waits until the output register is empty.
 * A micro-op with ``exc.valid`` has class ``UOP_ILLEGAL`` and every register valid flag clear.
