@@ -6,12 +6,12 @@ DESIGN_TOP := lk_ifu
 DESIGN_LIST := rtl/lk_ifu.f
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth pnr gls equiv clean help
+.PHONY: all ci lint lint-verilator lint-slang test elab synth budgets pnr gls equiv clean help
 
 all: ci
 
 help:
-	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | pnr | gls | equiv"
+	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | budgets | pnr | gls | equiv"
 
 ci: lint test elab
 
@@ -43,6 +43,23 @@ test:
 # Full-size synthesis and the layout flow
 synth:
 	$(MAKE) --no-print-directory tools-synth TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST) SDC_FILE=syn/lk_ifu_synth.sdc
+
+# Port budgets of the unit layouts, from static timing of the whole IFU synthesized with its
+# units kept. The table syn/pnr/budgets.tcl is written again and committed.
+BUDGET_DIR = $(BUILD)/budget
+BUDGET_UNITS := u_hist=lk_hist u_btb=lk_btb u_bp_dir=lk_bp_dir u_ras_ind=lk_ras_ind \
+  u_bp_sel=lk_bp_sel u_ftq=lk_ftq u_itlb=lk_itlb u_icache=lk_icache u_align=lk_align u_dec=lk_dec
+BUDGET_PERIOD := 2500
+BUDGET_IFU_INPUT := 1000
+BUDGET_IFU_OUTPUT := 1000
+
+budgets: tools-synth-hier
+	mkdir -p $(BUDGET_DIR)
+	NETLIST=$(EQ_HIER_NETLIST) LIBS="$(SYNTH_LIBS)" SDC=syn/lk_ifu_synth.sdc TOP=$(DESIGN_TOP) \
+	  UNITS="$(foreach unit,$(BUDGET_UNITS),$(firstword $(subst =, ,$(unit))))" \
+	  sta -no_splash -exit syn/budget/ports.tcl > $(BUDGET_DIR)/ports.txt 2> $(BUDGET_DIR)/sta.log
+	python3 syn/budget/budgets.py $(BUDGET_DIR)/ports.txt $(BUDGET_PERIOD) $(BUDGET_IFU_INPUT) \
+	  $(BUDGET_IFU_OUTPUT) syn/pnr/budgets.tcl $(BUDGET_DIR)/budgets.txt $(BUDGET_UNITS)
 
 # Layout unit by unit, because the whole IFU is far past the flow's size
 pnr:

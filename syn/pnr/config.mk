@@ -5,6 +5,7 @@ PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(PNR_HOME)unit.sdc
+export UNIT_BUDGETS = $(PNR_HOME)budgets.tcl
 
 # Every shape the RAM and register-file wrappers can pick; a unit places only
 # those it uses

@@ -3,12 +3,20 @@
 set clock_period 2500
 set clock_port i_clk
 
-# Port budgets by unit: input arrival and output required time as fractions
-# of the period, and the clock latency of the neighbouring flops. A unit
-# registered at its ports keeps the IFU's own 40%. The units with a 30% share
-# pass a same-cycle path from an input to an output (the FTQ read port, the
-# P1 to L0 bypass, the P2 select, the ITLB lookup), so the neighbours get 30%
-# each and the path through the unit 40% of the period.
+# Port budgets come from the whole IFU synthesized with the units kept (make budgets, which
+# writes budgets.tcl beside this file). Along the worst path through each unit port, the slack
+# is shared equally among the units the path crosses. An input is set to arrive at that time,
+# and an output must be valid by it. An output takes the earliest time of its paths, an input
+# the latest, and no input is assumed earlier than a port that drives it. So on every path
+# between two units, the driver's budget up to the border and the receiver's budget after it
+# add up to no more than the period. A port path to or from the IFU's own ports keeps the IFU's
+# 40% there. A port whose worst path crosses a large fan-out that the netlist leaves unbuffered
+# has no trustworthy time and is missing from the table, as is the clock. Such a port falls back
+# to the shares below, and the rule is not established for its paths.
+#
+# Fallback shares by unit: input arrival and output required time as fractions of the period,
+# and the clock latency of the neighbouring flops. The latency is added to every input time
+# and taken off every output time, budgets included.
 #
 # The neighbours' flops sit on a balanced top-level tree, so their clock
 # arrives about as late as the unit's own. Without that latency every input
@@ -43,9 +51,33 @@ lassign [dict get $port_budgets $unit_name] input_share output_share latency
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# Data ports, reset included
+# Fallback: one share for every data port, reset included
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$latency + $input_share * $clock_period}] -clock core_clk $data_inputs
 set_input_delay -min [expr {$latency / 2 + $flop_delay_min}] -clock core_clk $data_inputs
 set_output_delay -max [expr {$output_share * $clock_period - $latency}] -clock core_clk [all_outputs]
 set_output_delay -min [expr {$flop_delay_min - $latency / 2}] -clock core_clk [all_outputs]
+
+# Budgets of the unit's ports from the whole IFU, over the fallback. The layout flow reads a
+# copy of this file elsewhere, so the settings name the table (UNIT_BUDGETS).
+if {[info exists ::env(UNIT_BUDGETS)]} {
+  set budget_file $::env(UNIT_BUDGETS)
+} else {
+  set budget_file [file join [file dirname [info script]] budgets.tcl]
+}
+if {![file exists $budget_file]} {
+  error "port budget table $budget_file not found"
+}
+source $budget_file
+set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+if {[dict exists $port_times $design_name]} {
+  dict for {port timing} [dict get $port_times $design_name] {
+    lassign $timing direction time
+    if {$direction eq "input"} {
+      set_input_delay -max [expr {$latency + $time}] -clock core_clk [get_ports $port]
+    } else {
+      set_output_delay -max [expr {$clock_period - $time - $latency}] -clock core_clk \
+        [get_ports $port]
+    }
+  }
+}
