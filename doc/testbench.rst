@@ -218,6 +218,19 @@ refill or the install overwrites the flip.
        misselect or override, or a table update in the three cycles before. Bank conflicts are not
        measured, because no observation point shows them
 
+Every run ends with a profile of conditional branches that the back end found mispredicted
+(``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
+(default 20) with the most, one line each::
+
+    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 181 executed 642 provider base 67 t1 97 t2 13 t3 3 t4 1
+
+A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
+the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
+blocks the update queue takes, as the queue forms their conditional masks. With ``+PROF_TRACE``
+every such redirect is printed with the provider's counter, the alternate and the tag hits, and
+``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
+no check.
+
 ``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
 target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most
 7 cycles, misselects below 4%, judged per kernel and over the set) and the lost cycles by cause,
