@@ -561,7 +561,8 @@ Index and tag functions
      - ``idx = S[12:1] ^ S[24:13]`` (12 bits), row ``idx[11:2]``, entry ``idx[1:0]``, 16 two-bit
        counters, counter of slot i at bits 2i+1:2i
    * - Tagged direction, table t = 1 to 4
-     - ``idx = S[10:1] ^ S[20:11] ^ snap.fold_idx[t-1]`` (10 bits), ``tag = S[9:1] ^ S[29:21] ^
+     - ``idx = S[10:1] ^ S[20:11] ^ snap.fold_idx[t-1]`` for T1 and ``idx = S[10:1] ^ S[20:11] ^
+       snap.fold_idx[t-1] ^ link`` for T2 to T4 (10 bits), ``tag = S[9:1] ^ S[29:21] ^
        snap.fold_tag[t-1] ^ {snap.fold_tag2[t-1], 1'b0}`` (9 bits), one entry per index
    * - Target array
      - set ``S[10:1] ^ S[20:11]``, tag ``S[22:11] ^ S[34:23]``, four ways
@@ -570,6 +571,15 @@ Index and tag functions
    * - L0
      - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
        from (see Pairs), 64 entries, fully associative
+
+The ``link`` of a lookup names the block before S in the predicted stream, L, as
+``link = {L[1], L[10:2]}`` (``dir_link_of`` in lk_pkg). For the first block of a pair predicted
+from X, L is X (the pair's ``pred_start``), and for the second block L is the first. A restart block
+has no block before it and its ``link`` is 0. Because lookups lag the history by two blocks, a
+block that adds no history bit (it falls through with no conditional) leaves the second and third
+blocks after it with the same snapshot. When those are two passes through one loop body, ``link``
+keeps them apart in T2 to T4. The base table, T1, the select tables and the L0 do not use
+``link``.
 
 Reset and walk values: every target array and indirect entry invalid (a new target-array entry
 starts with a zero second-block target), every base counter 1
@@ -594,9 +604,12 @@ Select writes hold no RAM. They leave the queue in retirement order, one a cycle
 cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
-  mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap`` and the lookup's directions
-  ``pred_taken``. It is issued when some slot i of ``cond`` changes a table by what the lookup saw
-  (``dir``), with outcome o:
+  mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
+  ``pred_taken`` and the lookup's ``link``. The queue finds ``link`` again at retirement: it is 0
+  for the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block that
+  a bad restart takes), and otherwise it is formed from the start of the block that moved
+  into the queue just before this one, a block with ``nslots`` 0 included. The update is issued
+  when some slot i of ``cond`` changes a table by what the lookup saw (``dir``), with outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
@@ -604,12 +617,12 @@ cycle after the block that makes them retires.
   - P[i] > 0, the provider's prediction (``prov_ctr[i] >= 4``) differs from ``alt_taken[i]``, and
     ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
 
-  The update reads the base row and the four tagged entries at the block's indices in its first
-  cycle and writes them in its second. P[i] and A[i] are found again from the rows read. Then, for
-  each slot of ``cond`` from slot 0 up, the provider's counter moves one step toward o (B[i]
-  saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the provider's prediction before
-  the step differs from the alternate's, the provider entry's u moves one step, up when the
-  provider's prediction equals o and down otherwise (saturating at 0 and 3).
+  The update reads the base row and the four tagged entries at the block's indices (with the
+  update's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
+  again from the rows read. Then, for each slot of ``cond`` from slot 0 up, the provider's counter
+  moves one step toward o (B[i] saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the
+  provider's prediction before the step differs from the alternate's, the provider entry's u moves
+  one step, up when the provider's prediction equals o and down otherwise (saturating at 0 and 3).
 
   Then one allocation is made for the lowest slot i of ``cond`` whose ``pred_taken[i]`` differs
   from o, when P[i] < 4. If a table above P[i] holds the block's tag, the lowest such table sets
