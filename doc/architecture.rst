@@ -108,6 +108,14 @@ Those histories are registered with the pair in P1, at most two short fold updat
 only XORs them with the new starts. The speculative history itself stays exact for every block,
 and both blocks of a pair update it in order when P2 writes them.
 
+The lag has a blind spot. A block that falls through with no conditional adds no history bit, so
+the two blocks after the next one see the same snapshot. At the head of a counted loop whose body
+is one block, for example, the first two passes through the body then meet in every tagged entry
+and train it both ways. We therefore XOR a few bits of the block before each lookup into the tagged
+indices. P0 has that start in the pair (the block the pair was predicted from, or the pair's first
+block), and the update queue takes it from the block that retired just before, with a flag per FTQ
+entry marking the restart blocks that looked up with none.
+
 Each slot's direction comes from the longest-history tagged table whose entry holds the block's
 tag and has the slot's valid bit set, or from the base table. The tag compares and the provider
 and alternate choice happen in P1 on the RAM outputs, so P2 reads one taken bit per slot as it

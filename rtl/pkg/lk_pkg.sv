@@ -249,6 +249,8 @@ package lk_pkg;
     logic [PHIST_W-1:0]                     phist;
   } hist_snap_t;
 
+  typedef logic [TAGE_IDX_W-1:0] dir_link_t;
+
   // Select table entry: how the block after the next one is found
   typedef enum logic [2:0] {
     SEL_FALL  = 3'd0,
@@ -278,6 +280,11 @@ package lk_pkg;
     sel_key_t   key;
     sel_entry_t entry;
   } sel_write_t;
+
+  // Tagged-table index term of the block before a lookup
+  function automatic dir_link_t dir_link_of(logic [10:1] prev);
+    return {prev[1], prev[10:2]};
+  endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
   // the low bits of the block's first index fold
@@ -429,6 +436,7 @@ package lk_pkg;
     logic [SLOTS-1:0] taken;
     hist_snap_t       snap;
     logic [SLOTS-1:0] pred_taken;
+    dir_link_t        link;
   } dir_update_t;
 
   typedef struct packed {

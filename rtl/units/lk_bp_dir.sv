@@ -53,9 +53,12 @@ module lk_bp_dir
     return start[12:1] ^ start[24:13];
   endfunction
 
-  function automatic tagged_idx_t tagged_index(input logic [20:1] start, input tagged_idx_t fold);
+  function automatic tagged_idx_t tagged_index(input logic [20:1] start, input tagged_idx_t fold,
+                                               input dir_link_t link);
     tagged_idx_t index;
-    for (int t = 0; t < TAGE_TABLES; t++) index[t] = start[10:1] ^ start[20:11] ^ fold[t];
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      index[t] = start[10:1] ^ start[20:11] ^ fold[t] ^ ((t > 0) ? link : '0);
+    end
     return index;
   endfunction
 
@@ -72,13 +75,14 @@ module lk_bp_dir
   // Inputs outside the index and tag functions
   logic unused_inputs;
   assign unused_inputs = ^{i_p0_snap[0].ptr, i_p0_snap[0].phist, i_p0_snap[1].ptr,
-                           i_p0_snap[1].phist, i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
+                           i_p0_snap[1].phist, i_p0.clear_slots, i_p0.pred_start[PC_W-1:11], i_p0.pred_start[0], i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
                            i_p0.start[0][PC_W-1:30], i_p0.start[0][0], i_p0.start[1][PC_W-1:30],
                            i_p0.start[1][0], i_upd.start[PC_W-1:30], i_upd.start[0],
                            i_upd.snap.ptr, i_upd.snap.phist};
 
   // P0 row addresses and tags
   logic        [   LOOKUPS-1:0]                 lookup_en;
+  dir_link_t   [   LOOKUPS-1:0]                 lookup_link;
   logic        [   LOOKUPS-1:0][BASE_IDX_W-1:0] lookup_idx;
   tagged_idx_t [   LOOKUPS-1:0]                 lookup_tagged_idx;
   tagged_tag_t [   LOOKUPS-1:0]                 lookup_tag;
@@ -89,11 +93,17 @@ module lk_bp_dir
   logic        [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
   tagged_idx_t [   LOOKUPS-1:0]                 tagged_rd_addr;
 
+  // The block before B1 is the one the pair was predicted from, none after a restart
+  assign lookup_link[0] = i_p0.pred_valid ? dir_link_of(i_p0.pred_start[10:1]) : '0;
+  assign lookup_link[1] = dir_link_of(i_p0.start[0][10:1]);
+
   // Each block of the pair indexes on its own snapshot
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
     assign lookup_en[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_idx[k] = base_index(i_p0.start[k][24:1]);
-    assign lookup_tagged_idx[k] = tagged_index(i_p0.start[k][20:1], i_p0_snap[k].fold_idx);
+    assign lookup_tagged_idx[k] = tagged_index(
+        i_p0.start[k][20:1], i_p0_snap[k].fold_idx, lookup_link[k]
+    );
     assign lookup_tag[k] = tagged_tag(
         i_p0.start[k][9:1], i_p0.start[k][29:21], i_p0_snap[k].fold_tag, i_p0_snap[k].fold_tag2
     );
@@ -101,7 +111,7 @@ module lk_bp_dir
 
   // An update borrows copy 0 for its reads, in a cycle without lookups
   assign upd_idx = base_index(i_upd.start[24:1]);
-  assign upd_tagged_idx = tagged_index(i_upd.start[20:1], i_upd.snap.fold_idx);
+  assign upd_tagged_idx = tagged_index(i_upd.start[20:1], i_upd.snap.fold_idx, i_upd.link);
   assign upd_tag = tagged_tag(
       i_upd.start[9:1], i_upd.start[29:21], i_upd.snap.fold_tag, i_upd.snap.fold_tag2
   );

@@ -13,6 +13,7 @@ module lk_hist_updq
 
     // Retired blocks from the FTQ
     input  retire_block_t [1:0] i_retire,
+    input  logic          [1:0] i_first,
     output logic                o_retire_ready,
     output logic                o_retired,
     output ftq_idx_t            o_retired_idx,
@@ -58,6 +59,7 @@ module lk_hist_updq
   logic        [     CNT_W-1:0]            ind_count;
   logic        [ SEL_CNT_W-1:0]            sel_count;
   logic                                    waiting;
+  dir_link_t                               link_r;
   logic                                    crowded;
   ras_commit_t [           1:0]            commit;
   ras_commit_t [           1:0]            each;
@@ -137,6 +139,9 @@ module lk_hist_updq
       dir_in[k].start = i_retire[k].start;
       dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
       dir_in[k].snap = i_retire[k].snap;
+      if (i_first[k]) dir_in[k].link = '0;
+      else if (k == 0) dir_in[k].link = link_r;
+      else dir_in[k].link = dir_link_of(i_retire[0].start[10:1]);
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
       // indirect target alone writes only the indirect table.
@@ -171,6 +176,12 @@ module lk_hist_updq
       // Stack action of the exit
       commit_op[k] = exit_taken[k] ? slot_ras_op(exit_type[k]) : RAS_NONE;
     end
+  end
+
+  // Block before the next retired one, empty blocks included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_r <= '0;
+    else if (accept) link_r <= dir_link_of(i_retire[i_retire[1].valid].start[10:1]);
   end
 
   // Second-block targets and select entries of the block before each one
