@@ -572,14 +572,24 @@ Index and tag functions
      - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
        from (see Pairs), 64 entries, fully associative
 
-The ``link`` of a lookup names the block before S in the predicted stream, L, as
-``link = {L[1], L[10:2]}`` (``dir_link_of`` in lk_pkg). For the first block of a pair predicted
-from X, L is X (the pair's ``pred_start``), and for the second block L is the first. A restart block
-has no block before it and its ``link`` is 0. Because lookups lag the history by two blocks, a
-block that adds no history bit (it falls through with no conditional) leaves the second and third
-blocks after it with the same snapshot. When those are two passes through one loop body, ``link``
-keeps them apart in T2 to T4. The base table, T1, the select tables and the L0 do not use
-``link``.
+The ``link`` of a lookup stands for the history updates that its snapshot lacks. Block n is looked
+up with the history before block n - 2 (see History), so it lacks the updates of blocks n - 2 and
+n - 1. With ``len`` of an update being ``nt_count + taken`` (five bits), the older block's update
+U2 and the newer one's U1::
+
+    link = {len(U2), U1.nt_count} ^ {U1.taken, 9'b0}
+
+(``dir_link_of`` in lk_pkg). A restart block (block 0) lacks no update and its ``link`` is 0.
+Block 1 lacks only block 0's update, so it takes ``len(U2)`` = 0 and U1 = block 0's update. At P0
+the updates are those the pair claims. For the second block of a pair predicted from X, U2 is X's
+claimed update (``pred_upd``) and U1 the first block's (``sel_upd``). For the first block, U1 is
+``pred_upd`` and ``len(U2)`` is the difference of the pair's two snapshot pointers,
+``snap[1].ptr - snap[0].ptr``, in five bits. A pair carries both snapshots with or without a
+second block (``u_hist.o_p0_snap``, and ``u_hist.o_p2_snap`` in P2). For example, a block that
+falls through with no conditional adds no history bit and leaves the second and third blocks after
+it with the same snapshot. When those are two passes through a loop body of one block, the first
+has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
+tables and the L0 do not use ``link``.
 
 Reset and walk values: every target array and indirect entry invalid (a new target-array entry
 starts with a zero second-block target), every base counter 1
@@ -605,11 +615,14 @@ cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
-  ``pred_taken`` and the lookup's ``link``. The queue finds ``link`` again at retirement: it is 0
-  for the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block that
-  a bad restart takes), and otherwise it is formed from the start of the block that moved
-  into the queue just before this one, a block with ``nslots`` 0 included. The update is issued
-  when some slot i of ``cond`` changes a table by what the lookup saw (``dir``), with outcome o:
+  ``pred_taken`` and the lookup's ``link``. The queue forms ``link`` again at retirement from the
+  actual updates of the two blocks that moved into the queue just before this one, blocks with
+  ``nslots`` 0 included. A block's actual update has ``nt_count`` = the executed conditional slots
+  that were not taken and ``taken`` = the block's exit was taken. ``link`` is 0 for a restart block,
+  which is the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block
+  that a bad restart takes). When the block before is a restart block, ``len(U2)`` is 0. The
+  update is issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``),
+  with outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
