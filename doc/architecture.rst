@@ -111,10 +111,11 @@ and both blocks of a pair update it in order when P2 writes them.
 The lag has a blind spot. A block that falls through with no conditional adds no history bit, so
 the two blocks after the next one see the same snapshot. At the head of a counted loop whose body
 is one block, for example, the first two passes through the body then meet in every tagged entry
-and train it both ways. We therefore XOR a few bits of the block before each lookup into the tagged
-indices. P0 has that start in the pair (the block the pair was predicted from, or the pair's first
-block), and the update queue takes it from the block that retired just before, with a flag per FTQ
-entry marking the restart blocks that looked up with none.
+and train it both ways. We therefore XOR a short summary of the two missing updates into the T2 to
+T4 indices: the length of the older one and the newer one itself. P0 has both among the pair's
+claims and snapshot pointers, and the update queue forms them again from the actual updates of the
+two blocks that retired before, with a flag per FTQ entry marking the restart blocks, which lack
+none.
 
 Each slot's direction comes from the longest-history tagged table whose entry holds the block's
 tag and has the slot's valid bit set, or from the base table. The tag compares and the provider

@@ -281,9 +281,10 @@ package lk_pkg;
     sel_entry_t entry;
   } sel_write_t;
 
-  // Tagged-table index term of the block before a lookup
-  function automatic dir_link_t dir_link_of(logic [10:1] prev);
-    return {prev[1], prev[10:2]};
+  // Tagged-table index term for the two blocks a lookup's history lags: the length of the older
+  // one's update and the newer one's update
+  function automatic dir_link_t dir_link_of(logic [SLOT_CNT_W-1:0] older_len, hist_upd_t newer);
+    return {older_len, newer.nt_count} ^ {newer.taken, {(TAGE_IDX_W - 1) {1'b0}}};
   endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and

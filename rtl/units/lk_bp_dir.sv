@@ -74,8 +74,9 @@ module lk_bp_dir
 
   // Inputs outside the index and tag functions
   logic unused_inputs;
-  assign unused_inputs = ^{i_p0_snap[0].ptr, i_p0_snap[0].phist, i_p0_snap[1].ptr,
-                           i_p0_snap[1].phist, i_p0.clear_slots, i_p0.pred_start[PC_W-1:11], i_p0.pred_start[0], i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
+  assign unused_inputs = ^{i_p0_snap[0].ptr[GHIST_PTR_W-1:SLOT_CNT_W], i_p0_snap[0].phist,
+                           i_p0_snap[1].ptr[GHIST_PTR_W-1:SLOT_CNT_W], i_p0_snap[1].phist,
+                           i_p0.clear_slots, i_p0.pred_start, i_p0.sel_key,
                            i_p0.start[0][PC_W-1:30], i_p0.start[0][0], i_p0.start[1][PC_W-1:30],
                            i_p0.start[1][0], i_upd.start[PC_W-1:30], i_upd.start[0],
                            i_upd.snap.ptr, i_upd.snap.phist};
@@ -93,9 +94,14 @@ module lk_bp_dir
   logic        [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
   tagged_idx_t [   LOOKUPS-1:0]                 tagged_rd_addr;
 
-  // The block before B1 is the one the pair was predicted from, none after a restart
-  assign lookup_link[0] = i_p0.pred_valid ? dir_link_of(i_p0.pred_start[10:1]) : '0;
-  assign lookup_link[1] = dir_link_of(i_p0.start[0][10:1]);
+  // The blocks between a snapshot and its lookup. For B1 the older one's length is the step
+  // between the pair's two snapshots, and a restart block has none.
+  assign lookup_link[0] = i_p0.pred_valid ? dir_link_of(
+      i_p0_snap[1].ptr[SLOT_CNT_W-1:0] - i_p0_snap[0].ptr[SLOT_CNT_W-1:0], i_p0.pred_upd
+  ) : '0;
+  assign lookup_link[1] = dir_link_of(
+      SLOT_CNT_W'(i_p0.pred_upd.nt_count + SLOT_CNT_W'(i_p0.pred_upd.taken)), i_p0.sel_upd
+  );
 
   // Each block of the pair indexes on its own snapshot
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0

@@ -59,7 +59,10 @@ module lk_hist_updq
   logic        [     CNT_W-1:0]            ind_count;
   logic        [ SEL_CNT_W-1:0]            sel_count;
   logic                                    waiting;
-  dir_link_t                               link_r;
+  hist_upd_t   [           1:0]            actual_upd;
+  hist_upd_t                               last_upd_r;
+  logic                                    last_first_r;
+  logic        [SLOT_CNT_W-1:0]            older_len_r;
   logic                                    crowded;
   ras_commit_t [           1:0]            commit;
   ras_commit_t [           1:0]            each;
@@ -139,9 +142,8 @@ module lk_hist_updq
       dir_in[k].start = i_retire[k].start;
       dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
       dir_in[k].snap = i_retire[k].snap;
-      if (i_first[k]) dir_in[k].link = '0;
-      else if (k == 0) dir_in[k].link = link_r;
-      else dir_in[k].link = dir_link_of(i_retire[0].start[10:1]);
+      actual_upd[k].nt_count = count_ones(dir_in[k].cond & ~dir_in[k].taken);
+      actual_upd[k].taken = exit_taken[k];
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
       // indirect target alone writes only the indirect table.
@@ -176,12 +178,32 @@ module lk_hist_updq
       // Stack action of the exit
       commit_op[k] = exit_taken[k] ? slot_ras_op(exit_type[k]) : RAS_NONE;
     end
+
+    // The two blocks a lookup's history lags. A restart block lags none and the block after it one.
+    dir_in[0].link = i_first[0] ? '0 : dir_link_of(last_first_r ? '0 : older_len_r, last_upd_r);
+    dir_in[1].link = i_first[1] ? '0 : dir_link_of(
+      i_first[0] ? '0 : SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken)),
+      actual_upd[0]
+    );
   end
 
-  // Block before the next retired one, empty blocks included
+  // The two blocks retired before each one, empty blocks included
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) link_r <= '0;
-    else if (accept) link_r <= dir_link_of(i_retire[i_retire[1].valid].start[10:1]);
+    if (!i_rst_n) begin
+      last_upd_r   <= '0;
+      last_first_r <= 1'b1;
+      older_len_r  <= '0;
+    end else if (accept) begin
+      if (i_retire[1].valid) begin
+        last_upd_r   <= actual_upd[1];
+        last_first_r <= i_first[1];
+        older_len_r  <= SLOT_CNT_W'(actual_upd[0].nt_count + SLOT_CNT_W'(actual_upd[0].taken));
+      end else begin
+        last_upd_r   <= actual_upd[0];
+        last_first_r <= i_first[0];
+        older_len_r  <= SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken));
+      end
+    end
   end
 
   // Second-block targets and select entries of the block before each one
