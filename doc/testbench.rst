@@ -228,7 +228,7 @@ Every run ends with a profile of conditional branches that the back end found mi
 (``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
 (default 20) with the most, one line each::
 
-    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 181 executed 642 provider base 67 t1 97 t2 13 t3 3 t4 1
+    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 166 executed 642 provider base 48 t1 98 t2 17 t3 2 t4 1
 
 A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
 the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
