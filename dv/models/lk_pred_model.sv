@@ -5,6 +5,8 @@ package lk_pred_model;
   localparam int BASE_ENTRIES = BASE_ROWS * BASE_PER_ROW;
   localparam int FOLD_TAG2_W = TAGE_TAG_W - 1;
 
+  typedef logic [TAGE_IDX_W-1:0] link_t;
+
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
   // zeroes both targets of an entry, so a target is unknown only if an entry turns valid
   // without one.
@@ -74,8 +76,16 @@ package lk_pred_model;
     return start[12:1] ^ start[24:13];
   endfunction
 
-  function automatic logic [TAGE_IDX_W-1:0] tage_index(pc_t start, hist_snap_t snap, int t);
-    return start[10:1] ^ start[20:11] ^ snap.fold_idx[t];
+  // Link of a lookup: the block before it in the predicted stream, none for a restart block
+  function automatic link_t dir_link(logic prior_valid, pc_t prior);
+    if (!prior_valid) return '0;
+    return {prior[1], prior[10:2]};
+  endfunction
+
+  // T1 leaves the link out
+  function automatic logic [TAGE_IDX_W-1:0] tage_index(pc_t start, hist_snap_t snap, link_t link,
+                                                        int t);
+    return start[10:1] ^ start[20:11] ^ snap.fold_idx[t] ^ ((t > 0) ? link : '0);
   endfunction
 
   function automatic logic [TAGE_TAG_W-1:0] tage_tag(pc_t start, hist_snap_t snap, int t);
@@ -372,11 +382,11 @@ package lk_pred_model;
     endfunction
 
     // Direction tables
-    function dir_rows_t read_dir(pc_t start, hist_snap_t snap);
+    function dir_rows_t read_dir(pc_t start, hist_snap_t snap, link_t link);
       dir_rows_t rows;
       rows.base = base[base_index(start)];
       for (int t = 0; t < TAGE_TABLES; t++) begin
-        rows.idx[t]     = tage_index(start, snap, t);
+        rows.idx[t]     = tage_index(start, snap, link, t);
         rows.tag[t]     = tage_tag(start, snap, t);
         rows.entry[t]   = tage[t][rows.idx[t]];
         rows.tag_hit[t] = rows.entry[t].tag == rows.tag[t];
@@ -421,12 +431,12 @@ package lk_pred_model;
 
     // Read-modify-write of one direction update: counter and u steps per slot, then one
     // allocation
-    function void apply_dir(dir_update_t upd);
+    function void apply_dir(dir_update_t upd, link_t link);
       dir_rows_t rows;
       int        prov       [SLOTS];
       int        alloc_slot;
       if (!upd.valid) return;
-      rows = read_dir(upd.start, upd.snap);
+      rows = read_dir(upd.start, upd.snap, link);
 
       for (int s = 0; s < SLOTS; s++) begin
         int   p;
@@ -644,8 +654,8 @@ package lk_pred_model;
     endfunction
 
     // Full prediction of one block
-    function pred_expect_t lookup(pc_t start, hist_snap_t snap, logic [1:0] clear_slots,
-                                  logic pred_enable, ras_top_t ras_top);
+    function pred_expect_t lookup(pc_t start, hist_snap_t snap, link_t link,
+                                  logic [1:0] clear_slots, logic pred_enable, ras_top_t ras_top);
       pred_expect_t                 result;
       pred_block_t                  blk;
       logic         [BTB_SET_W-1:0] set;
@@ -675,7 +685,7 @@ package lk_pred_model;
       blk.valid = 1'b1;
       blk.start = start;
       blk.nslots = SLOT_CNT_W'(nslots);
-      blk.dir = predict_dir(read_dir(start, snap));
+      blk.dir = predict_dir(read_dir(start, snap, link));
       blk.btb_hit = (hit_way >= 0);
       blk.btb_way = (hit_way >= 0) ? BTB_WAY_W'(hit_way) : '0;
       blk.ind_hit = ind[ind_idx].valid && ind[ind_idx].tag == ind_tag(start, snap.phist);

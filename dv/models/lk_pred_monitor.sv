@@ -58,6 +58,7 @@ module lk_pred_monitor
   typedef struct {
     longint      cycle;
     dir_update_t dir;
+    link_t       dir_link;
     btb_update_t btb;
     ind_update_t ind;
   } update_rec_t;
@@ -68,6 +69,7 @@ module lk_pred_monitor
     ftq_idx_t   idx;
     pc_t        start;
     hist_snap_t snap;
+    link_t      link;
     dir_pred_t  dir;
   } written_t;
 
@@ -102,6 +104,8 @@ module lk_pred_monitor
   int unsigned       l0_checks;
   int unsigned       l0_mismatches;
   pc_t               recent_start         [         $];
+  link_t             block_link           [          2];
+  link_t             dir_link_found;
   int unsigned       field_mismatches     [string];
 
   // Select and L0 writes waiting until lookups can see them
@@ -454,8 +458,10 @@ module lk_pred_monitor
     end
 
     // B1, and whether B2 was chosen right
-    fp[0] =
-        model.lookup(i_p2.start[0], i_p2_snap[0], i_p2.clear_slots[0], i_pred_enable, i_ras_top);
+    block_link[0] = dir_link(i_p2.pred_valid, i_p2.pred_start);
+    block_link[1] = dir_link(1'b1, i_p2.start[0]);
+    fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], i_p2.clear_slots[0],
+                         i_pred_enable, i_ras_top);
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
     top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
     check_block(0, i_p2_pred[0], fp[0]);
@@ -466,8 +472,8 @@ module lk_pred_monitor
       pair_error("second written", "second block written", $sformatf(
                  " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
     if (second && !misselect) begin
-      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], i_p2.clear_slots[1], i_pred_enable,
-                           top_after[0]);
+      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], block_link[1], i_p2.clear_slots[1],
+                           i_pred_enable, top_after[0]);
       next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
@@ -792,8 +798,10 @@ module lk_pred_monitor
     end
   endfunction
 
-  // An issued direction update: its block's lookup, pred_taken and the issue rule
-  function automatic void check_dir_update(dir_update_t upd);
+  // An issued direction update: its block's lookup, pred_taken and the issue rule. Returns the
+  // lookup's link, which the update's index uses.
+  function automatic link_t check_dir_update(dir_update_t upd);
+    link_t link;
     int    pos;
     string diff;
     // Two blocks can share start and snapshot: the first two blocks after a redirect use the
@@ -822,9 +830,10 @@ module lk_pred_monitor
       $display("[pred_mon] cycle %0d direction update of %h cond %h matches no block written",
                cycle, upd.start, upd.cond);
       $error("[pred_mon] direction update of block %h with no FTQ write", upd.start);
-      return;
+      return '0;
     end
     repeat (pos) void'(written.pop_front());
+    link = written[0].link;
     diff = "";
     if (upd.pred_taken != written[0].dir.taken) diff = {diff, " pred_taken"};
     if (!dir_update_due(upd.cond, upd.taken, written[0].dir)) diff = {diff, " not_due"};
@@ -841,6 +850,7 @@ module lk_pred_monitor
       $error("[pred_mon] direction update of block %h breaks the issue rule", upd.start);
     end
     void'(written.pop_front());
+    return link;
   endfunction
 
   initial
@@ -863,7 +873,7 @@ module lk_pred_monitor
       end else begin
         // Updates the lookups in this cycle's P2 could see
         while (pending.size() > 0 && pending[0].cycle <= cycle - longint'(UPDATE_SEEN_AFTER)) begin
-          model.apply_dir(pending[0].dir);
+          model.apply_dir(pending[0].dir, pending[0].dir_link);
           model.apply_btb(pending[0].btb);
           model.apply_ind(pending[0].ind);
           pending.pop_front();
@@ -918,6 +928,7 @@ module lk_pred_monitor
             rec.idx   = idx;
             rec.start = i_p2_pred[k].start;
             rec.snap  = i_p2_pred[k].snap;
+            rec.link  = block_link[k];
             rec.dir   = i_p2_pred[k].dir;
             written.push_back(rec);
             if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
@@ -992,13 +1003,15 @@ module lk_pred_monitor
           end
         end
 
-        if (i_dir_upd.valid) check_dir_update(i_dir_upd);
+        dir_link_found = '0;
+        if (i_dir_upd.valid) dir_link_found = check_dir_update(i_dir_upd);
 
         // Record this cycle's updates
         if (i_dir_upd.valid || i_btb_upd.valid || i_ind_upd.valid) begin
           update_rec_t rec;
           rec.cycle = cycle;
           rec.dir   = i_dir_upd;
+          rec.dir_link = dir_link_found;
           rec.btb   = i_btb_upd;
           rec.ind   = i_ind_upd;
           pending.push_back(rec);
