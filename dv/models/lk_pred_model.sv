@@ -76,10 +76,15 @@ package lk_pred_model;
     return start[12:1] ^ start[24:13];
   endfunction
 
-  // Link of a lookup: the block before it in the predicted stream, none for a restart block
-  function automatic link_t dir_link(logic prior_valid, pc_t prior);
-    if (!prior_valid) return '0;
-    return {prior[1], prior[10:2]};
+  // History bits one update adds
+  function automatic logic [4:0] upd_len(hist_upd_t upd);
+    return 5'(upd.nt_count + upd.taken);
+  endfunction
+
+  // Link of a lookup: the length of the older of the two updates its snapshot lacks and the
+  // newer update
+  function automatic link_t dir_link(logic [4:0] older_len, hist_upd_t newer);
+    return {older_len, 5'(newer.nt_count)} ^ {newer.taken, 9'b0};
   endfunction
 
   // T1 leaves the link out

@@ -106,6 +106,9 @@ module lk_pred_monitor
   pc_t               recent_start         [         $];
   link_t             block_link           [          2];
   link_t             dir_link_found;
+  int unsigned       dir_link_differs;
+  int unsigned       link_len_checks;
+  hist_upd_t         stream_upd           [         $];
   int unsigned       field_mismatches     [string];
 
   // Select and L0 writes waiting until lookups can see them
@@ -176,6 +179,8 @@ module lk_pred_monitor
     fold_checks = 0;
     fold_mismatches = 0;
     dir_issue_checks = 0;
+    dir_link_differs = 0;
+    link_len_checks = 0;
     dir_issue_errors = 0;
     dir_unmatched = 0;
     dir_later_match = 0;
@@ -458,8 +463,11 @@ module lk_pred_monitor
     end
 
     // B1, and whether B2 was chosen right
-    block_link[0] = dir_link(i_p2.pred_valid, i_p2.pred_start);
-    block_link[1] = dir_link(1'b1, i_p2.start[0]);
+    // Links from the updates the pair claims, none for a restart pair
+    block_link[0] = '0;
+    if (i_p2.pred_valid)
+      block_link[0] = dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), i_p2.pred_upd);
+    block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
     fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], i_p2.clear_slots[0],
                          i_pred_enable, i_ras_top);
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
@@ -673,6 +681,7 @@ module lk_pred_monitor
       raw_hist_t first;
       restart_pending = 1'b0;
       stream_hist.delete();
+      stream_upd.delete();
       stream_base = 0;
       stream_n = 0;
       stream_seeded = 1'b0;
@@ -737,6 +746,26 @@ module lk_pred_monitor
         );
       $error("[pred_mon] block %h does not use the history two blocks back", blk.start);
     end
+    // The snapshot pointers of a pair give the length of the update two blocks before B1
+    if (idx.pos == 1'b0 && i_p2.pred_valid) begin
+      logic [4:0] want_len;
+      logic [4:0] seen_len;
+      want_len = (stream_n >= 2) ? upd_len(stream_upd[stream_upd.size()-2]) : '0;
+      seen_len = 5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr);
+      link_len_checks++;
+      if (seen_len != want_len) begin
+        lag_mismatches++;
+        if (lag_mismatches <= PRINT_MAX)
+          $display(
+              "[pred_mon] cycle %0d block %0d of the stream (%h): snapshot pointers %0d apart, update two blocks back adds %0d",
+              cycle, stream_n, blk.start, seen_len, want_len);
+        $error("[pred_mon] snapshot pointers of the pair of block %h do not give its link",
+               blk.start);
+      end
+    end
+    stream_upd.push_back(blk.upd);
+    while (stream_upd.size() > 2) void'(stream_upd.pop_front());
+
     hist_before[idx] = stream_hist[stream_n-stream_base];
     hist_before_valid[idx] = 1'b1;
     stream_hist.push_back(advance(stream_hist[stream_n-stream_base], blk.upd, blk.next));
@@ -873,7 +902,7 @@ module lk_pred_monitor
       end else begin
         // Updates the lookups in this cycle's P2 could see
         while (pending.size() > 0 && pending[0].cycle <= cycle - longint'(UPDATE_SEEN_AFTER)) begin
-          model.apply_dir(pending[0].dir, pending[0].dir_link);
+          model.apply_dir(pending[0].dir, pending[0].dir.link);
           model.apply_btb(pending[0].btb);
           model.apply_ind(pending[0].ind);
           pending.pop_front();
@@ -1004,7 +1033,10 @@ module lk_pred_monitor
         end
 
         dir_link_found = '0;
-        if (i_dir_upd.valid) dir_link_found = check_dir_update(i_dir_upd);
+        if (i_dir_upd.valid) begin
+          dir_link_found = check_dir_update(i_dir_upd);
+          if (dir_link_found != i_dir_upd.link) dir_link_differs++;
+        end
 
         // Record this cycle's updates
         if (i_dir_upd.valid || i_btb_upd.valid || i_ind_upd.valid) begin
@@ -1092,6 +1124,9 @@ module lk_pred_monitor
     $display(
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
+    $display(
+        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates whose link differs from their lookup's",
+        link_len_checks, dir_link_differs);
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
     if (compares > 0 && lag_checks == 0)
