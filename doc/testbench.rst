@@ -178,6 +178,19 @@ Monitors and stops
 
 A run passes only when the last I line of the trace has been matched.
 
+Every run ends with a profile of conditional branches that the back end found mispredicted
+(``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
+(default 20) with the most, one line each::
+
+    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 166 executed 642 provider base 48 t1 98 t2 17 t3 2 t4 1
+
+A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
+the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
+blocks the update queue takes, as the queue forms their conditional masks. With ``+PROF_TRACE``
+every such redirect is printed with the provider's counter, the alternate and the tag hits, and
+``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
+no check.
+
 Running
 -------
 
@@ -227,19 +240,6 @@ refill or the install overwrites the flip.
        to a full FTQ (to the update queue when ``o_retire_ready`` is low), the last redirect,
        misselect or override, or a table update in the three cycles before. Bank conflicts are not
        measured, because no observation point shows them
-
-Every run ends with a profile of conditional branches that the back end found mispredicted
-(``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
-(default 20) with the most, one line each::
-
-    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 166 executed 642 provider base 48 t1 98 t2 17 t3 2 t4 1
-
-A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
-the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
-blocks the update queue takes, as the queue forms their conditional masks. With ``+PROF_TRACE``
-every such redirect is printed with the provider's counter, the alternate and the tag hits, and
-``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
-no check.
 
 ``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
 target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most
