@@ -12,9 +12,9 @@ dv/tb/lk_tb_pkg.sv
 dv/tb/lk_be_bfm.sv
 dv/tb/lk_ifu_mon.sv
 dv/tb/lk_meet_mon.sv
+dv/tb/lk_branch_prof.sv
 dv/tb/lk_icache_arrays.sv
 dv/tb/lk_parity_inject.sv
 dv/tb/lk_rate_mon.sv
-dv/tb/lk_branch_prof.sv
 dv/tb/tb_ifu.sv
 -f dv/formal/formal.f

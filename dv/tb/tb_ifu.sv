@@ -139,6 +139,21 @@ module tb_ifu;
       .i_p2_pred(u_dut.u_ftq.i_p2_pred)
   );
 
+  // Direction mispredictions per branch, for the end-of-run report
+  lk_branch_prof u_branch_prof (
+      .i_clk           (ports.clk),
+      .i_rst_n         (ports.rst_n),
+      .i_uop           (ports.uop),
+      .i_uop_valid     (ports.uop_valid),
+      .i_uop_ready     (ports.uop_ready),
+      .i_redirect_valid(ports.redirect_valid),
+      .i_redirect      (ports.redirect),
+      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx        (u_dut.u_ftq.o_wr_idx),
+      .i_retire        (u_dut.u_hist.i_retire),
+      .i_retire_ready  (u_dut.u_hist.o_retire_ready)
+  );
+
   // Reset, then an optional second reset in mid-traffic, with the images loaded again because
   // the golden path starts over
   int reset_at;
@@ -261,21 +276,6 @@ module tb_ifu;
       .i_dir_upd           (u_dut.u_hist.o_dir_upd),
       .i_btb_upd           (u_dut.u_hist.o_btb_upd),
       .i_ind_upd           (u_dut.u_hist.o_ind_upd)
-  );
-
-  // Direction mispredictions per branch, for the end-of-run report
-  lk_branch_prof u_branch_prof (
-      .i_clk           (ports.clk),
-      .i_rst_n         (ports.rst_n),
-      .i_uop           (ports.uop),
-      .i_uop_valid     (ports.uop_valid),
-      .i_uop_ready     (ports.uop_ready),
-      .i_redirect_valid(ports.redirect_valid),
-      .i_redirect      (ports.redirect),
-      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
-      .i_wr_idx        (u_dut.u_ftq.o_wr_idx),
-      .i_retire        (u_dut.u_hist.i_retire),
-      .i_retire_ready  (u_dut.u_hist.o_retire_ready)
   );
 
   final begin
