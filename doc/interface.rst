@@ -575,7 +575,8 @@ Index and tag functions
      - ``idx = S[12:1] ^ S[24:13]`` (12 bits), row ``idx[11:2]``, entry ``idx[1:0]``, 16 two-bit
        counters, counter of slot i at bits 2i+1:2i
    * - Tagged direction, table t = 1 to 4
-     - ``idx = S[10:1] ^ S[20:11] ^ snap.fold_idx[t-1]`` (10 bits), ``tag = S[9:1] ^ S[29:21] ^
+     - ``idx = S[10:1] ^ S[20:11] ^ snap.fold_idx[t-1]`` for T1 and ``idx = S[10:1] ^ S[20:11] ^
+       snap.fold_idx[t-1] ^ link`` for T2 to T4 (10 bits), ``tag = S[9:1] ^ S[29:21] ^
        snap.fold_tag[t-1] ^ {snap.fold_tag2[t-1], 1'b0}`` (9 bits), one entry per index
    * - Target array
      - set ``S[10:1] ^ S[20:11]``, tag ``S[22:11] ^ S[34:23]``, four ways
@@ -584,6 +585,25 @@ Index and tag functions
    * - L0
      - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
        from (see Pairs), 64 entries, fully associative
+
+The ``link`` of a lookup stands for the history updates that its snapshot lacks. Block n is looked
+up with the history before block n - 2 (see History), so it lacks the updates of blocks n - 2 and
+n - 1. With ``len`` of an update being ``nt_count + taken`` (five bits), the older block's update
+U2 and the newer one's U1::
+
+    link = {len(U2), U1.nt_count} ^ {U1.taken, 9'b0}
+
+(``dir_link_of`` in lk_pkg). A restart block (block 0) lacks no update and its ``link`` is 0.
+Block 1 lacks only block 0's update, so it takes ``len(U2)`` = 0 and U1 = block 0's update. At P0
+the updates are those the pair claims. For the second block of a pair predicted from X, U2 is X's
+claimed update (``pred_upd``) and U1 the first block's (``sel_upd``). For the first block, U1 is
+``pred_upd`` and ``len(U2)`` is the difference of the pair's two snapshot pointers,
+``snap[1].ptr - snap[0].ptr``, in five bits. A pair carries both snapshots with or without a
+second block (``u_hist.o_p0_snap``, and ``u_hist.o_p2_snap`` in P2). For example, a block that
+falls through with no conditional adds no history bit and leaves the second and third blocks after
+it with the same snapshot. When those are two passes through a loop body of one block, the first
+has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
+tables and the L0 do not use ``link``.
 
 Reset and walk values: every target array and indirect entry invalid (a new target-array entry
 starts with a zero second-block target), every base counter 1
@@ -608,9 +628,15 @@ Select writes hold no RAM. They leave the queue in retirement order, one a cycle
 cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
-  mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap`` and the lookup's directions
-  ``pred_taken``. It is issued when some slot i of ``cond`` changes a table by what the lookup saw
-  (``dir``), with outcome o:
+  mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
+  ``pred_taken`` and the lookup's ``link``. The queue forms ``link`` again at retirement from the
+  actual updates of the two blocks that moved into the queue just before this one, blocks with
+  ``nslots`` 0 included. A block's actual update has ``nt_count`` = the executed conditional slots
+  that were not taken and ``taken`` = the block's exit was taken. ``link`` is 0 for a restart block,
+  which is the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block
+  that a bad restart takes). When the block before is a restart block, ``len(U2)`` is 0. The
+  update is issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``),
+  with outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
@@ -618,12 +644,12 @@ cycle after the block that makes them retires.
   - P[i] > 0, the provider's prediction (``prov_ctr[i] >= 4``) differs from ``alt_taken[i]``, and
     ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
 
-  The update reads the base row and the four tagged entries at the block's indices in its first
-  cycle and writes them in its second. P[i] and A[i] are found again from the rows read. Then, for
-  each slot of ``cond`` from slot 0 up, the provider's counter moves one step toward o (B[i]
-  saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the provider's prediction before
-  the step differs from the alternate's, the provider entry's u moves one step, up when the
-  provider's prediction equals o and down otherwise (saturating at 0 and 3).
+  The update reads the base row and the four tagged entries at the block's indices (with the
+  update's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
+  again from the rows read. Then, for each slot of ``cond`` from slot 0 up, the provider's counter
+  moves one step toward o (B[i] saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the
+  provider's prediction before the step differs from the alternate's, the provider entry's u moves
+  one step, up when the provider's prediction equals o and down otherwise (saturating at 0 and 3).
 
   Then one allocation is made for the lowest slot i of ``cond`` whose ``pred_taken[i]`` differs
   from o, when P[i] < 4. If a table above P[i] holds the block's tag, the lowest such table sets

@@ -114,7 +114,11 @@ so the model knows every target it predicts. Should one still be unknown, a deci
 on it is taken from the design, and the report counts these.
 
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
-``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The folds of
+``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The model
+forms each lookup's ``link`` from the updates the pair claims and its snapshot pointers, and checks
+the pointer gap against the update of the block two before the first. It applies a direction update
+with the update's own ``link``, which the queue forms from actual outcomes, and counts the updates
+whose ``link`` differs from their lookup's. The folds of
 each tagged table in the first block after every back-end redirect and after reset are recomputed
 from the committed global history. Every other block's snapshot is checked against the two-block
 lag. For this the monitor rebuilds the history of the predicted stream, from the committed history
@@ -191,6 +195,19 @@ Monitors and stops
      - Reaching it before the E line fails the run
 
 A run passes only when the last I line of the trace has been matched.
+
+Every run ends with a profile of conditional branches that the back end found mispredicted
+(``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
+(default 20) with the most, one line each::
+
+    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 166 executed 642 provider base 48 t1 98 t2 17 t3 2 t4 1
+
+A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
+the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
+blocks the update queue takes, as the queue forms their conditional masks. With ``+PROF_TRACE``
+every such redirect is printed with the provider's counter, the alternate and the tag hits, and
+``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
+no check.
 
 Running
 -------

@@ -37,6 +37,9 @@ $(BUILD)/sw/%_long.elf: sw/%.c $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) -DLK_LONG $(SW_LDFLAGS) -o $@ $(SW_COMMON) $< -lgcc
 
+# The rate runs read the marker address from the ELF, so make must keep it
+.PRECIOUS: $(BUILD)/sw/%_long.elf
+
 $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf dv/scripts/golden.py
 	$(SW_GOLDEN) hex $< $@
 

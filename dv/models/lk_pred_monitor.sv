@@ -66,6 +66,7 @@ module lk_pred_monitor
   typedef struct {
     longint      cycle;
     dir_update_t dir;
+    link_t       dir_link;
     btb_update_t btb;
     ind_update_t ind;
   } update_rec_t;
@@ -76,6 +77,7 @@ module lk_pred_monitor
     ftq_idx_t   idx;
     pc_t        start;
     hist_snap_t snap;
+    link_t      link;
     dir_pred_t  dir;
   } written_t;
 
@@ -110,6 +112,11 @@ module lk_pred_monitor
   int unsigned       l0_checks;
   int unsigned       l0_mismatches;
   pc_t               recent_start         [         $];
+  link_t             block_link           [          2];
+  link_t             dir_link_found;
+  int unsigned       dir_link_differs;
+  int unsigned       link_len_checks;
+  hist_upd_t         stream_upd           [         $];
   int unsigned       field_mismatches     [string];
 
   // Select and L0 writes waiting until lookups can see them
@@ -210,6 +217,8 @@ module lk_pred_monitor
     fold_checks = 0;
     fold_mismatches = 0;
     dir_issue_checks = 0;
+    dir_link_differs = 0;
+    link_len_checks = 0;
     dir_issue_errors = 0;
     dir_unmatched = 0;
     dir_later_match = 0;
@@ -512,8 +521,13 @@ module lk_pred_monitor
     end
 
     // B1, and whether B2 was chosen right
-    fp[0] =
-        model.lookup(i_p2.start[0], i_p2_snap[0], i_p2.clear_slots[0], i_pred_enable, i_ras_top);
+    // Links from the updates the pair claims, none for a restart pair
+    block_link[0] = '0;
+    if (i_p2.pred_valid)
+      block_link[0] = dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), i_p2.pred_upd);
+    block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
+    fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], i_p2.clear_slots[0],
+                         i_pred_enable, i_ras_top);
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
     top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
     check_block(0, i_p2_pred[0], fp[0]);
@@ -524,8 +538,8 @@ module lk_pred_monitor
       pair_error("second written", "second block written", $sformatf(
                  " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
     if (second && !misselect) begin
-      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], i_p2.clear_slots[1], i_pred_enable,
-                           top_after[0]);
+      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], block_link[1], i_p2.clear_slots[1],
+                           i_pred_enable, top_after[0]);
       next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
@@ -776,6 +790,7 @@ module lk_pred_monitor
       raw_hist_t first;
       restart_pending = 1'b0;
       stream_hist.delete();
+      stream_upd.delete();
       stream_base = 0;
       stream_n = 0;
       stream_seeded = 1'b0;
@@ -840,6 +855,26 @@ module lk_pred_monitor
         );
       $error("[pred_mon] block %h does not use the history two blocks back", blk.start);
     end
+    // The snapshot pointers of a pair give the length of the update two blocks before B1
+    if (idx.pos == 1'b0 && i_p2.pred_valid) begin
+      logic [4:0] want_len;
+      logic [4:0] seen_len;
+      want_len = (stream_n >= 2) ? upd_len(stream_upd[stream_upd.size()-2]) : '0;
+      seen_len = 5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr);
+      link_len_checks++;
+      if (seen_len != want_len) begin
+        lag_mismatches++;
+        if (lag_mismatches <= PRINT_MAX)
+          $display(
+              "[pred_mon] cycle %0d block %0d of the stream (%h): snapshot pointers %0d apart, update two blocks back adds %0d",
+              cycle, stream_n, blk.start, seen_len, want_len);
+        $error("[pred_mon] snapshot pointers of the pair of block %h do not give its link",
+               blk.start);
+      end
+    end
+    stream_upd.push_back(blk.upd);
+    while (stream_upd.size() > 2) void'(stream_upd.pop_front());
+
     hist_before[idx] = stream_hist[stream_n-stream_base];
     hist_before_valid[idx] = 1'b1;
     stream_hist.push_back(advance(stream_hist[stream_n-stream_base], blk.upd, blk.next));
@@ -1008,8 +1043,10 @@ module lk_pred_monitor
     end
   endfunction
 
-  // An issued direction update: its block's lookup, pred_taken and the issue rule
-  function automatic void check_dir_update(dir_update_t upd);
+  // An issued direction update: its block's lookup, pred_taken and the issue rule. Returns the
+  // lookup's link, which the update's index uses.
+  function automatic link_t check_dir_update(dir_update_t upd);
+    link_t link;
     int    pos;
     string diff;
     // Two blocks can share start and snapshot: the first two blocks after a redirect use the
@@ -1038,9 +1075,10 @@ module lk_pred_monitor
       $display("[pred_mon] cycle %0d direction update of %h cond %h matches no block written",
                cycle, upd.start, upd.cond);
       $error("[pred_mon] direction update of block %h with no FTQ write", upd.start);
-      return;
+      return '0;
     end
     repeat (pos) void'(written.pop_front());
+    link = written[0].link;
     diff = "";
     if (upd.pred_taken != written[0].dir.taken) diff = {diff, " pred_taken"};
     if (!dir_update_due(upd.cond, upd.taken, written[0].dir)) diff = {diff, " not_due"};
@@ -1057,6 +1095,7 @@ module lk_pred_monitor
       $error("[pred_mon] direction update of block %h breaks the issue rule", upd.start);
     end
     void'(written.pop_front());
+    return link;
   endfunction
 
   initial
@@ -1083,7 +1122,7 @@ module lk_pred_monitor
       end else begin
         // Updates the lookups in this cycle's P2 could see
         while (pending.size() > 0 && pending[0].cycle <= cycle - longint'(UPDATE_SEEN_AFTER)) begin
-          model.apply_dir(pending[0].dir);
+          model.apply_dir(pending[0].dir, pending[0].dir.link);
           model.apply_btb(pending[0].btb);
           model.apply_ind(pending[0].ind);
           pending.pop_front();
@@ -1143,6 +1182,7 @@ module lk_pred_monitor
             rec.idx   = idx;
             rec.start = i_p2_pred[k].start;
             rec.snap  = i_p2_pred[k].snap;
+            rec.link  = block_link[k];
             rec.dir   = i_p2_pred[k].dir;
             written.push_back(rec);
             if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
@@ -1232,13 +1272,18 @@ module lk_pred_monitor
           end
         end
 
-        if (i_dir_upd.valid) check_dir_update(i_dir_upd);
+        dir_link_found = '0;
+        if (i_dir_upd.valid) begin
+          dir_link_found = check_dir_update(i_dir_upd);
+          if (dir_link_found != i_dir_upd.link) dir_link_differs++;
+        end
 
         // Record this cycle's updates
         if (i_dir_upd.valid || i_btb_upd.valid || i_ind_upd.valid) begin
           update_rec_t rec;
           rec.cycle = cycle;
           rec.dir   = i_dir_upd;
+          rec.dir_link = dir_link_found;
           rec.btb   = i_btb_upd;
           rec.ind   = i_ind_upd;
           pending.push_back(rec);
@@ -1324,6 +1369,9 @@ module lk_pred_monitor
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
     $display(
+        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates whose link differs from their lookup's",
+        link_len_checks, dir_link_differs);
+    $display(
         "[pred_mon] %0d pairs in P2 followed from the L0's pair or a correction, %0d differed, %0d misselected",
         ahead_checks, ahead_wrong, ahead_misselects);
     $display(
@@ -1331,8 +1379,6 @@ module lk_pred_monitor
         drop_seen, drop_not_in_p2, drop_unknown, drop_would, drop_confirmed[0], drop_confirmed[1],
         drop_cancelled, drop_errors);
     mismatched += drop_errors + ahead_wrong;
-
-
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
     if (compares > 0 && lag_checks == 0)

@@ -249,6 +249,8 @@ package lk_pkg;
     logic [PHIST_W-1:0]                     phist;
   } hist_snap_t;
 
+  typedef logic [TAGE_IDX_W-1:0] dir_link_t;
+
   // Select table entry: how the block after the next one is found
   typedef enum logic [2:0] {
     SEL_FALL  = 3'd0,
@@ -278,6 +280,12 @@ package lk_pkg;
     sel_key_t   key;
     sel_entry_t entry;
   } sel_write_t;
+
+  // Tagged-table index term for the two blocks a lookup's history lags: the length of the older
+  // one's update and the newer one's update
+  function automatic dir_link_t dir_link_of(logic [SLOT_CNT_W-1:0] older_len, hist_upd_t newer);
+    return {older_len, newer.nt_count} ^ {newer.taken, {(TAGE_IDX_W - 1) {1'b0}}};
+  endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
   // the low bits of the block's first index fold
@@ -429,6 +437,7 @@ package lk_pkg;
     logic [SLOTS-1:0] taken;
     hist_snap_t       snap;
     logic [SLOTS-1:0] pred_taken;
+    dir_link_t        link;
   } dir_update_t;
 
   typedef struct packed {
