@@ -265,9 +265,9 @@ Requests that meet
    * - Redirect in the same cycle as the refill return of a squashed line
      - The fill completes and installs the line (unless a fence.i dropped it). The redirected
        fetch may hit it from the next cycle
-   * - Table write and lookup of the same row
-     - Cannot meet: an update holds the tables for two cycles (read, then write) in which no lookup
-       is issued. A lookup issued after the write sees the new contents
+   * - Update and lookup of the same row
+     - A lookup issued in the cycle an update starts sees the row without the update. A lookup
+       issued in any later cycle sees the new contents, also while they wait in the write buffer
    * - fence.i and the last beat of a fill in one cycle
      - The fill counts as dropped: it installs nothing and forwards nothing
    * - sfence.vma and an L2 TLB response in one cycle
@@ -581,14 +581,21 @@ Updates
 
 Retired blocks enter the update queue in order, up to two a cycle. A block writes a table only when
 its actual outcome differs from what its lookup saw. The queue keeps the writes of each table
-(direction, target array, indirect) in retirement order, 16 of each at most. Writes go out in update
-windows. A window holds every predictor RAM for two cycles (read the rows, write them back), in which
-no lookup is issued, and it takes the oldest waiting write of every table at once. One window can
-therefore carry the direction write of one block and the target-array write of another. A new window
-can start in the cycle after the last one ends. Lookups win over updates unless some table has more
-than 8 writes waiting, and the first lookup after a redirect always wins. Retired blocks are taken
-(``u_hist.o_retire_ready``) while every queue has room for what two blocks can add, that is while
-at most 14 direction, 12 target-array, 14 indirect and 2 select writes are waiting.
+(direction, target array, indirect) in retirement order, 16 of each at most. An update reads the
+rows of its tables in the cycle it starts and computes their new contents in the next. It starts in
+a cycle in which no second block is looked up, because it reads through the RAM copy that the second
+block of a pair uses, and it takes the oldest waiting write of every table whose write buffer has
+room. One update can therefore carry the direction write of one block and the target-array write of
+another, and updates can start in consecutive cycles. A lookup is held only while some table has more
+than 8 writes waiting. The first lookup after a redirect is never held.
+
+An update that starts in cycle t is seen by every lookup issued after t and by every update that
+starts after t. A lookup issued in cycle t or earlier does not see it, even one issued in t itself.
+The new contents wait in a write buffer of each RAM, which every read compares against, and reach
+the RAM in a later cycle in which no read uses it. The time at which they reach the RAM therefore
+cannot be seen. Retired blocks are taken (``u_hist.o_retire_ready``) while every queue has room for
+what two blocks can add, that is while at most 14 direction, 12 target-array, 14 indirect and 2
+select writes are waiting.
 
 Select writes hold no RAM. They leave the queue in retirement order, one a cycle, starting in the
 cycle after the block that makes them retires.
@@ -786,7 +793,8 @@ specification.
    * - ``u_hist.o_redirect``
      - The redirect that won arbitration
    * - ``u_hist.o_dir_upd``, ``u_hist.o_btb_upd``, ``u_hist.o_ind_upd``
-     - The table updates, in the cycle they start (read in that cycle, write in the next)
+     - The table updates, in the cycle they start (read in that cycle). Lookups issued in later
+       cycles see them
    * - ``u_btb.i_l0_write``
      - L0 writes
    * - ``u_hist.o_p2_snap[k]``
