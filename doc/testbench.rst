@@ -89,9 +89,11 @@ call or jump, and no pair has a second block after a block that did. The monitor
 with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start.
 
 The model takes the writes as the design makes them. The updates at ``u_hist.o_dir_upd``,
-``o_btb_upd`` and ``o_ind_upd`` count for lookups from the fourth cycle after they start, select
-writes from P2 and from the update queue (``u_hist.o_sel_upd``) from the third, and L0 writes from
-the second, so an L0 write is seen by the L0 read of the next cycle. The L0's claim is read with
+``o_btb_upd`` and ``o_ind_upd`` count for lookups from the cycle after they start, which reach P2
+in the third cycle after the start. Select writes from P2 and from the update queue
+(``u_hist.o_sel_upd``) count from the third cycle as well, and L0 writes from the second, so an L0
+write is seen by the L0 read of the next cycle. No update may start in a cycle in which a second
+block is looked up, since both read the same RAM copy. The L0's claim is read with
 the fectl bits of the cycle in which the pair was in P1, and while fectl bit 2 is set the claimed
 pair has no second block. A new target-array entry starts with zero long and second-block targets,
 so the model knows every target it predicts. Should one still be unknown, a decision that depends

@@ -28,9 +28,10 @@ module lk_pred_monitor
     input logic        [GHIST_BUF-1:0] i_commit_ghist
 );
 
-  // An update read at t writes at t+1 and is seen by lookups from t+2. A block in P2 at c was
-  // looked up at c-2, so it sees updates that started at c-4 or earlier.
-  localparam int UPDATE_SEEN_AFTER = 4;
+  // An update that starts at t is seen by lookups issued from t+1 on, through the write buffer
+  // until it reaches the RAM. A block in P2 at c was looked up at c-2, so it sees updates that
+  // started at c-3 or earlier.
+  localparam int UPDATE_SEEN_AFTER = 3;
 
   // A select write at t is seen by lookups issued from t+1, which reach P2 at t+3. An L0 write
   // at t is seen by the L0 read in P1 from t+1, which P2 checks at t+2.
@@ -97,6 +98,7 @@ module lk_pred_monitor
   int unsigned       field_checks;
   int unsigned       next_unknown;
   int unsigned       busy_lookups;
+  int unsigned       shared_lookups;
   int unsigned       same_row;
   int unsigned       update_cycles;
   int unsigned       l0_checks;
@@ -162,6 +164,7 @@ module lk_pred_monitor
     field_checks = 0;
     next_unknown = 0;
     busy_lookups = 0;
+    shared_lookups = 0;
     same_row = 0;
     update_cycles = 0;
     l0_checks = 0;
@@ -880,6 +883,18 @@ module lk_pred_monitor
           void'(l0_pending.pop_front());
         end
 
+        // Bit j of the history is the cycle c-1-j. An update reads through the second block's
+        // RAM copy, so none may start in the cycle a second block was looked up.
+        if (i_p2.valid && update_history[1]) begin
+          if (i_p2.blk_valid[1]) begin
+            busy_lookups++;
+            $error("[pred_mon] pair %h %h looked up a second block while an update started",
+                   i_p2.start[0], i_p2.start[1]);
+          end else begin
+            shared_lookups++;
+          end
+        end
+
         if (i_p2_pred[0].valid) begin
           check_pair();
         end else if (i_p2_pred[1].valid || i_correct.valid || i_sel_write.valid ||
@@ -898,12 +913,6 @@ module lk_pred_monitor
           if (i_p2_pred[k].valid) begin
             written_t rec;
             ftq_idx_t idx;
-            // Bit j of the history is the cycle c-1-j: the read at c-2 or the write at c-2
-            if (update_history[1] || update_history[2]) begin
-              busy_lookups++;
-              $error("[pred_mon] block %h looked up while an update held the tables",
-                     i_p2_pred[k].start);
-            end
             foreach (recent_start[i]) begin
               if (recent_start[i] == i_p2_pred[k].start) same_row++;
             end
@@ -1020,11 +1029,15 @@ module lk_pred_monitor
   function automatic void report(output int unsigned compared, output int unsigned mismatched);
     string line;
     compared = compares;
-    mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches;
+    mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
+        busy_lookups;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
              update_cycles, same_row);
+    $display(
+        "[pred_mon] %0d single-block lookups in the cycle an update started, %0d second blocks looked up then",
+        shared_lookups, busy_lookups);
     if (mismatches > 0) begin
       line = "";
       foreach (field_mismatches[name])
