@@ -2,5 +2,6 @@
 -f rtl/common.f
 dv/tests/ram/lk_ram_1p_check.sv
 dv/tests/ram/lk_ram_2copy_check.sv
+dv/tests/ram/lk_ram_2copy_wbuf_check.sv
 dv/tests/ram/lk_rf_1r1w_check.sv
 dv/tests/ram/tb_lk_ram.sv

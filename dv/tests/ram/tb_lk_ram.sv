@@ -5,7 +5,8 @@ module tb_lk_ram;
   localparam int CASES_1P = 10;
   localparam int CASES_2COPY = 4;
   localparam int CASES_RF = 5;
-  localparam int CASES = CASES_1P + CASES_2COPY + CASES_RF;
+  localparam int CASES_WBUF = 3;
+  localparam int CASES = CASES_1P + CASES_2COPY + CASES_RF + CASES_WBUF;
   localparam int CLOCK_HALF_PERIOD = 5;
   localparam int WATCHDOG_CYCLES = 20000;
 
@@ -215,6 +216,42 @@ module tb_lk_ram;
       .o_done(done[18]),
       .o_errors(errors[18]),
       .o_checks(checks[18])
+  );
+
+  // Buffered two-copy cases: flops, a base row and a folded tagged row as the direction tables
+  // have them, and a target-array way with two entries
+  lk_ram_2copy_wbuf_check #(
+      .DEPTH(16),
+      .WIDTH(8),
+      .ENTRIES(4)
+  ) u_wbuf_flops_16x8 (
+      .i_clk(clk),
+      .o_done(done[19]),
+      .o_errors(errors[19]),
+      .o_checks(checks[19])
+  );
+
+  lk_ram_2copy_wbuf_check #(
+      .DEPTH(512),
+      .WIDTH(150),
+      .ENTRIES(4),
+      .MACRO_CHARGE_BITS(16384)
+  ) u_wbuf_wide_512x150 (
+      .i_clk(clk),
+      .o_done(done[20]),
+      .o_errors(errors[20]),
+      .o_checks(checks[20])
+  );
+
+  lk_ram_2copy_wbuf_check #(
+      .DEPTH(1024),
+      .WIDTH(80),
+      .ENTRIES(2)
+  ) u_wbuf_both_1024x80 (
+      .i_clk(clk),
+      .o_done(done[21]),
+      .o_errors(errors[21]),
+      .o_checks(checks[21])
   );
 
   // Shapes the wide cases must reach: a different pick would test another tiling
