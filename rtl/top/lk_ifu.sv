@@ -103,6 +103,9 @@ module lk_ifu
   dir_update_t                    dir_upd;
   btb_update_t                    btb_upd;
   ind_update_t                    ind_upd;
+  logic                           dir_upd_room;
+  logic                           btb_upd_room;
+  logic                           ind_upd_room;
   walk_t                          walk;
 
   // Fetch path
@@ -169,6 +172,9 @@ module lk_ifu
       .o_dir_upd          (dir_upd),
       .o_btb_upd          (btb_upd),
       .o_ind_upd          (ind_upd),
+      .i_dir_room         (dir_upd_room),
+      .i_btb_room         (btb_upd_room),
+      .i_ind_room         (ind_upd_room),
       .o_sel_upd          (sel_upd),
       .o_walk             (walk),
       .o_ras_recover      (ras_recover),
@@ -188,6 +194,7 @@ module lk_ifu
       .i_l0_write (l0_write),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
+      .o_upd_room (btb_upd_room),
       .i_walk     (walk)
   );
 
@@ -197,8 +204,9 @@ module lk_ifu
       .i_p0     (p0),
       .i_p0_snap(p0_snap),
       .o_dir    (dir_pred),
-      .i_upd    (dir_upd),
-      .i_walk   (walk)
+      .i_upd     (dir_upd),
+      .o_upd_room(dir_upd_room),
+      .i_walk    (walk)
   );
 
   lk_ras_ind u_ras_ind (
@@ -211,8 +219,9 @@ module lk_ifu
       .i_spec_op(ras_spec_op),
       .i_recover(ras_recover),
       .i_commit (ras_commit),
-      .i_ind_upd(ind_upd),
-      .i_walk   (walk)
+      .i_ind_upd     (ind_upd),
+      .o_ind_upd_room(ind_upd_room),
+      .i_walk        (walk)
   );
 
   lk_bp_sel u_bp_sel (

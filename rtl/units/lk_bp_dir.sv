@@ -3,9 +3,9 @@
 // Each table has one RAM copy per lookup. P0 presents the row addresses and registers the lookup
 // tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
 // alternate per slot, and the block's direction record is registered onto o_dir for P2. An update
-// reads its base row and tagged entries on copy 0 in one cycle and writes the new contents to both
-// copies in the next. A tagged RAM row holds the two entries of an even and odd index, so the
-// write-back carries the other entry as read.
+// reads its base row and tagged entries through copy 1 in a cycle without a second lookup and puts
+// the rows that change into the RAMs' write buffers in the next cycle. A tagged RAM row holds the
+// two entries of an even and odd index, so the write-back carries the other entry as read.
 module lk_bp_dir
   import lk_pkg::*;
 (
@@ -15,6 +15,7 @@ module lk_bp_dir
     input  hist_snap_t  [1:0] i_p0_snap,
     output dir_pred_t   [1:0] o_dir,
     input  dir_update_t       i_upd,
+    output logic              o_upd_room,
     input  walk_t             i_walk
 );
 
@@ -24,6 +25,8 @@ module lk_bp_dir
   localparam int ENTRY_W = 2 * SLOTS;
   localparam int ROW_W = BASE_PER_ROW * ENTRY_W;
   localparam logic [1:0] CTR_RESET = 2'b01;
+  localparam int WBUF_ENTRIES = 4;
+  localparam int WBUF_CNT_W = $clog2(WBUF_ENTRIES) + 1;
 
   typedef logic [SLOTS-1:0][1:0] entry_t;
   typedef entry_t [BASE_PER_ROW-1:0] row_t;
@@ -99,19 +102,16 @@ module lk_bp_dir
     );
   end
 
-  // An update borrows copy 0 for its reads, in a cycle without lookups
+  // An update borrows copy 1 for its reads, in a cycle without a second lookup
   assign upd_idx = base_index(i_upd.start[24:1]);
   assign upd_tagged_idx = tagged_index(i_upd.start[20:1], i_upd.snap.fold_idx);
   assign upd_tag = tagged_tag(
       i_upd.start[9:1], i_upd.start[29:21], i_upd.snap.fold_tag, i_upd.snap.fold_tag2
   );
-  assign rd_en[0] = lookup_en[0] || i_upd.valid;
-  assign rd_en[1] = lookup_en[1];
-  assign rd_addr[0] = i_upd.valid ? upd_idx[BASE_IDX_W-1:ENTRY_SEL_W]
-                                  : lookup_idx[0][BASE_IDX_W-1:ENTRY_SEL_W];
+  assign rd_en = lookup_en;
+  assign rd_addr[0] = lookup_idx[0][BASE_IDX_W-1:ENTRY_SEL_W];
   assign rd_addr[1] = lookup_idx[1][BASE_IDX_W-1:ENTRY_SEL_W];
-  assign tagged_rd_addr[0] = i_upd.valid ? upd_tagged_idx : lookup_tagged_idx[0];
-  assign tagged_rd_addr[1] = lookup_tagged_idx[1];
+  assign tagged_rd_addr = lookup_tagged_idx;
 
   // P0 to P1 registers
   logic        [LOOKUPS-1:0]                                     p1_valid_r;
@@ -170,25 +170,40 @@ module lk_bp_dir
   end
 
   // Base table
-  logic                             wr_en;
-  logic [BASE_ROW_W-1:0]            wr_addr;
-  row_t                             wr_row;
-  logic [   LOOKUPS-1:0][ROW_W-1:0] rd_data;
-  row_t [   LOOKUPS-1:0]            rd_row;
-  row_t                             upd_row;
-  row_t                             walk_row;
+  logic                                   wr_en;
+  row_t                                   walk_row;
+  logic [    LOOKUPS-1:0][     ROW_W-1:0] rd_data;
+  row_t [    LOOKUPS-1:0]                 rd_row;
+  row_t                                   upd_row;
+  row_t                                   upd_rd_row;
+  logic [      ROW_W-1:0]                 upd_rd_data;
+  logic [ WBUF_CNT_W-1:0]                 base_count;
+  logic [TAGE_TABLES-1:0][WBUF_CNT_W-1:0] tagged_count;
 
-  lk_ram_2copy #(
-      .DEPTH(BASE_ROWS),
-      .WIDTH(ROW_W)
+  assign walk_row   = {(ROW_W / 2) {CTR_RESET}};
+  assign upd_rd_row = row_t'(upd_rd_data);
+  assign wr_en      = upd_wr_r && (upd_row != upd_rd_row);
+
+  lk_ram_2copy_wbuf #(
+      .DEPTH  (BASE_ROWS),
+      .WIDTH  (ROW_W),
+      .ENTRIES(WBUF_ENTRIES)
   ) u_base (
-      .i_clk    (i_clk),
-      .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
-      .i_rd_addr(rd_addr),
-      .i_wr_en  (wr_en && i_rst_n),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_row),
-      .o_rd_data(rd_data)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+      .i_rd_addr  (rd_addr),
+      .o_rd_data  (rd_data),
+      .i_upd_en   (i_upd.valid && i_rst_n),
+      .i_upd_addr (upd_idx[BASE_IDX_W-1:ENTRY_SEL_W]),
+      .o_upd_data (upd_rd_data),
+      .i_wr_en    (wr_en && i_rst_n),
+      .i_wr_addr  (upd_row_r),
+      .i_wr_data  (upd_row),
+      .i_fill_en  (i_walk.valid && i_rst_n),
+      .i_fill_addr(i_walk.row),
+      .i_fill_data(walk_row),
+      .o_count    (base_count)
   );
 
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_rd_row
@@ -199,13 +214,14 @@ module lk_bp_dir
   tagged_t     [TAGE_TABLES-1:0]                                       tagged_upd;
   tagged_t     [TAGE_TABLES-1:0][LOOKUPS-1:0]                          tagged_rd;
   tagged_row_t [TAGE_TABLES-1:0][LOOKUPS-1:0]                          tagged_rd_row;
+  tagged_row_t [TAGE_TABLES-1:0]                                       tagged_upd_row;
   logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][$bits(tagged_row_t)-1:0] tagged_rd_data;
   logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][   TAGGED_ROW_IDX_W-1:0] tagged_addr;
 
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_tagged
-    logic        [TAGGED_ROW_IDX_W-1:0] wr_row_t;
-    tagged_row_t                        wr_data_t;
-    tagged_row_t                        upd_row_t;
+    tagged_row_t                           upd_row_t;
+    logic                                  wr_en_t;
+    logic        [$bits(tagged_row_t)-1:0] upd_rd_data_t;
 
     for (genvar k = 0; k < LOOKUPS; k++) begin : g_copy
       assign tagged_addr[t][k]   = tagged_rd_addr[k][t][TAGE_IDX_W-1:TAGGED_HALF_W];
@@ -215,27 +231,43 @@ module lk_bp_dir
 
     // The update's own entry comes from the half its index names
     always_comb begin
-      upd_row_t = tagged_rd_row[t][0];
+      upd_row_t = tagged_upd_row[t];
       upd_row_t[upd_tagged_idx_r[t][TAGGED_HALF_W-1:0]] = tagged_upd[t];
     end
 
-    assign wr_row_t  = i_walk.valid ? i_walk.row[TAGGED_ROW_IDX_W-1:0]
-                                    : upd_tagged_idx_r[t][TAGE_IDX_W-1:TAGGED_HALF_W];
-    assign wr_data_t = i_walk.valid ? '0 : upd_row_t;
+    assign tagged_upd_row[t] = tagged_row_t'(upd_rd_data_t);
+    assign wr_en_t = upd_wr_r && (upd_row_t != tagged_upd_row[t]);
 
-    lk_ram_2copy #(
+    lk_ram_2copy_wbuf #(
         .DEPTH(TAGGED_ROWS),
         .WIDTH($bits(tagged_row_t)),
-        .MACRO_CHARGE_BITS(TAGGED_MACRO_CHARGE_BITS)
+        .MACRO_CHARGE_BITS(TAGGED_MACRO_CHARGE_BITS),
+        .ENTRIES(WBUF_ENTRIES)
     ) u_table (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
-        .i_rd_addr(tagged_addr[t]),
-        .i_wr_en  (wr_en && i_rst_n),
-        .i_wr_addr(wr_row_t),
-        .i_wr_data(wr_data_t),
-        .o_rd_data(tagged_rd_data[t])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+        .i_rd_addr  (tagged_addr[t]),
+        .o_rd_data  (tagged_rd_data[t]),
+        .i_upd_en   (i_upd.valid && i_rst_n),
+        .i_upd_addr (upd_tagged_idx[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
+        .o_upd_data (upd_rd_data_t),
+        .i_wr_en    (wr_en_t && i_rst_n),
+        .i_wr_addr  (upd_tagged_idx_r[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
+        .i_wr_data  (upd_row_t),
+        .i_fill_en  (i_walk.valid && i_rst_n),
+        .i_fill_addr(i_walk.row[TAGGED_ROW_IDX_W-1:0]),
+        .i_fill_data('0),
+        .o_count    (tagged_count[t])
     );
+  end
+
+  // Room for the write-back of an update issued now, after the one still to come from the last
+  always_comb begin
+    o_upd_room = (int'(base_count) + int'(upd_wr_r)) < WBUF_ENTRIES;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      if ((int'(tagged_count[t]) + int'(upd_wr_r)) >= WBUF_ENTRIES) o_upd_room = 1'b0;
+    end
   end
 
   // New contents from the rows read by the update
@@ -251,7 +283,7 @@ module lk_bp_dir
 
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_upd_fields
     tagged_t upd_rd;
-    assign upd_rd                   = tagged_rd_row[t][0][upd_tagged_idx_r[t][TAGGED_HALF_W-1:0]];
+    assign upd_rd                   = tagged_upd_row[t][upd_tagged_idx_r[t][TAGGED_HALF_W-1:0]];
     assign upd_rd_tag[t]            = upd_rd.tag;
     assign upd_rd_valid[t]          = upd_rd.slot_valid;
     assign upd_rd_ctr[t]            = upd_rd.ctr;
@@ -269,7 +301,7 @@ module lk_bp_dir
       .i_taken     (upd_taken_r),
       .i_pred_taken(upd_pred_taken_r),
       .i_lookup_tag(upd_tag_r),
-      .i_base      (rd_row[0][upd_sel_r]),
+      .i_base      (upd_rd_row[upd_sel_r]),
       .i_tag       (upd_rd_tag),
       .i_slot_valid(upd_rd_valid),
       .i_ctr       (upd_rd_ctr),
@@ -282,14 +314,9 @@ module lk_bp_dir
   );
 
   always_comb begin
-    upd_row = rd_row[0];
+    upd_row = upd_rd_row;
     upd_row[upd_sel_r] = upd_new_base;
   end
-
-  assign walk_row = {(ROW_W / 2) {CTR_RESET}};
-  assign wr_en    = i_walk.valid || upd_wr_r;
-  assign wr_addr  = i_walk.valid ? i_walk.row : upd_row_r;
-  assign wr_row   = i_walk.valid ? walk_row : upd_row;
 
   // P1 provider and alternate select into the P2 register
   dir_pred_t [LOOKUPS-1:0]                             p1_dir;
@@ -338,15 +365,15 @@ module lk_bp_dir
   logic unused_p1;
   assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};
 
-`ifndef SYNTHESIS
-  a_no_lookup_in_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_upd.valid || upd_wr_r) |-> !i_p0.valid)
-  else $error("lk_bp_dir: lookup during an update");
 
-  a_no_update_back_to_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> !i_upd.valid)
-  else $error("lk_bp_dir: update in the write cycle of the previous one");
+`ifndef SYNTHESIS
+  a_no_second_lookup_in_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])
+  else $error("lk_bp_dir: second lookup in the read cycle of an update");
+
+  a_update_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> o_upd_room)
+  else $error("lk_bp_dir: update issued without write buffer room");
 
   a_walk_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

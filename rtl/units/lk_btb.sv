@@ -3,8 +3,9 @@
 // The main array is 1,024 sets of four ways, each way two RAM copies so both blocks of a pair are
 // looked up every cycle. P0 presents the set address, P1 compares tags, picks the lowest hitting
 // way and forms the block's fall-through and candidate lines, and the result is registered for P2.
-// Updates read the set and write the merged or newly allocated entry back in the next cycle. The
-// L0 sits in its own submodule and answers in P1 for the block that ends the pair.
+// Updates read the set through copy 1 in a cycle without a second lookup and put the merged or
+// newly allocated entry into its way's write buffer in the next cycle. The L0 sits in its own
+// submodule and answers in P1 for the block that ends the pair.
 module lk_btb
   import lk_pkg::*;
 (
@@ -17,6 +18,7 @@ module lk_btb
     input  l0_write_t         i_l0_write,
     output btb_result_t [1:0] o_result,
     input  btb_update_t       i_upd,
+    output logic              o_upd_room,
     input  walk_t             i_walk
 );
 
@@ -24,6 +26,8 @@ module lk_btb
   localparam int LINES = 5;
   localparam int LONG_W = PC_W - 1;
   localparam logic [PAGE_OFF_W-LINE_OFF_W-1:0] LAST_LINE_OF_PAGE = '1;
+  localparam int WBUF_ENTRIES = 2;
+  localparam int WBUF_CNT_W = $clog2(WBUF_ENTRIES) + 1;
 
   typedef logic [BTB_SET_W-1:0] set_t;
   typedef logic [BTB_TAG_W-1:0] tag_t;
@@ -65,11 +69,8 @@ module lk_btb
     assign lookup_set[k] = btb_set(i_p0.start[k][20:1]);
   end
 
-  // An update borrows copy 0 of every way for its set read, in a cycle without lookups
-  assign rd_en[0]   = lookup_en[0] || i_upd.valid;
-  assign rd_en[1]   = lookup_en[1];
-  assign rd_addr[0] = i_upd.valid ? btb_set(i_upd.start[20:1]) : lookup_set[0];
-  assign rd_addr[1] = lookup_set[1];
+  assign rd_en   = lookup_en;
+  assign rd_addr = lookup_set;
 
   // P0 to P1 registers
   logic [LOOKUPS-1:0] p1_valid_r;
@@ -132,24 +133,43 @@ module lk_btb
   end
 
   // Ways
-  logic   [BTB_WAYS-1:0]                           wr_en;
-  set_t                                            wr_addr;
-  entry_t                                          wr_entry;
-  logic   [BTB_WAYS-1:0][LOOKUPS-1:0][ENTRY_W-1:0] rd_data;
+  logic   [BTB_WAYS-1:0]                              wr_en;
+  entry_t                                             upd_entry;
+  entry_t [BTB_WAYS-1:0]                              upd_old;
+  logic   [BTB_WAYS-1:0][   LOOKUPS-1:0][ENTRY_W-1:0] rd_data;
+  logic   [BTB_WAYS-1:0][   ENTRY_W-1:0]              upd_rd_data;
+  logic   [BTB_WAYS-1:0][WBUF_CNT_W-1:0]              way_count;
 
   for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
-    lk_ram_2copy #(
-        .DEPTH(BTB_SETS),
-        .WIDTH(ENTRY_W)
+    lk_ram_2copy_wbuf #(
+        .DEPTH  (BTB_SETS),
+        .WIDTH  (ENTRY_W),
+        .ENTRIES(WBUF_ENTRIES)
     ) u_way (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en & {LOOKUPS{i_rst_n}}),
-        .i_rd_addr(rd_addr),
-        .i_wr_en  (wr_en[w] && i_rst_n),
-        .i_wr_addr(wr_addr),
-        .i_wr_data(wr_entry),
-        .o_rd_data(rd_data[w])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+        .i_rd_addr  (rd_addr),
+        .o_rd_data  (rd_data[w]),
+        .i_upd_en   (i_upd.valid && i_rst_n),
+        .i_upd_addr (btb_set(i_upd.start[20:1])),
+        .o_upd_data (upd_rd_data[w]),
+        .i_wr_en    (wr_en[w] && i_rst_n),
+        .i_wr_addr  (upd_set_r),
+        .i_wr_data  (upd_entry),
+        .i_fill_en  (i_walk.valid && i_rst_n),
+        .i_fill_addr(i_walk.row[BTB_SET_W-1:0]),
+        .i_fill_data('0),
+        .o_count    (way_count[w])
     );
+  end
+
+  // Room for the write-back of an update issued now, after the one still to come from the last
+  always_comb begin
+    o_upd_room = 1'b1;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      if ((int'(way_count[w]) + int'(upd_wr_r)) >= WBUF_ENTRIES) o_upd_room = 1'b0;
+    end
   end
 
   // P1 tag compare and way select. Updates keep a tag in one way of its set, so at most one way
@@ -243,26 +263,24 @@ module lk_btb
   // data passes one compare, a four-way priority and one AND-OR before the write enables.
   // A second-target update merges by the same rule but never allocates, so it is dropped when
   // no way holds its tag.
-  entry_t [ BTB_WAYS-1:0] upd_old;
-  logic   [ BTB_WAYS-1:0] upd_way_valid;
-  logic   [ BTB_WAYS-1:0] upd_tag_match;
-  logic   [ BTB_WAYS-1:0] upd_named;
-  logic   [ BTB_WAYS-1:0] upd_match_first;
-  logic   [ BTB_WAYS-1:0] upd_merge_sel;
-  logic   [  ENTRY_W-1:0] upd_merge_bits;
-  logic   [ BTB_WAYS-1:0] upd_free_first;
-  logic   [ BTB_WAYS-1:0] upd_victim;
-  logic   [ BTB_WAYS-1:0] upd_alloc;
-  logic   [ BTB_WAYS-1:0] upd_sel;
-  logic                   upd_still;
-  logic                   upd_merge;
-  logic                   upd_any_free;
-  logic                   upd_write;
-  logic   [BTB_WAY_W-1:0] victim_r;
-  entry_t                 upd_entry;
+  logic [ BTB_WAYS-1:0] upd_way_valid;
+  logic [ BTB_WAYS-1:0] upd_tag_match;
+  logic [ BTB_WAYS-1:0] upd_named;
+  logic [ BTB_WAYS-1:0] upd_match_first;
+  logic [ BTB_WAYS-1:0] upd_merge_sel;
+  logic [  ENTRY_W-1:0] upd_merge_bits;
+  logic [ BTB_WAYS-1:0] upd_free_first;
+  logic [ BTB_WAYS-1:0] upd_victim;
+  logic [ BTB_WAYS-1:0] upd_alloc;
+  logic [ BTB_WAYS-1:0] upd_sel;
+  logic                 upd_still;
+  logic                 upd_merge;
+  logic                 upd_any_free;
+  logic                 upd_write;
+  logic [BTB_WAY_W-1:0] victim_r;
 
   for (genvar w = 0; w < BTB_WAYS; w++) begin : g_upd_way
-    assign upd_old[w]       = entry_t'(rd_data[w][0]);
+    assign upd_old[w]       = entry_t'(upd_rd_data[w]);
     assign upd_way_valid[w] = upd_old[w].valid;
     assign upd_tag_match[w] = upd_old[w].valid && (upd_old[w].tag == upd_tag_r);
     assign upd_named[w]     = upd_way_r == BTB_WAY_W'(w);
@@ -318,11 +336,8 @@ module lk_btb
     end
   end
 
-  // Write port: walk or update write-back
-  assign wr_en    = {BTB_WAYS{i_walk.valid}} | ({BTB_WAYS{upd_write}} & upd_sel);
-
-  assign wr_addr  = i_walk.valid ? i_walk.row : upd_set_r;
-  assign wr_entry = i_walk.valid ? '0 : upd_entry;
+  // Update write-back into one way's buffer
+  assign wr_en = {BTB_WAYS{upd_write}} & upd_sel;
 
   // L0
   lk_btb_l0 u_l0 (
@@ -336,14 +351,13 @@ module lk_btb
   );
 
 `ifndef SYNTHESIS
-  a_no_lookup_in_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_upd.valid || upd_wr_r) |-> !i_p0.valid)
-  else $error("lk_btb: lookup during an update");
+  a_no_second_lookup_in_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])
+  else $error("lk_btb: second lookup in the read cycle of an update");
 
-  a_no_update_back_to_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> !i_upd.valid)
-  else $error("lk_btb: update in the write cycle of the previous one");
+  a_update_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> o_upd_room)
+  else $error("lk_btb: update issued without write buffer room");
 
   a_walk_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

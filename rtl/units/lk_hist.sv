@@ -52,6 +52,9 @@ module lk_hist
     output dir_update_t        o_dir_upd,
     output btb_update_t        o_btb_upd,
     output ind_update_t        o_ind_upd,
+    input  logic               i_dir_room,
+    input  logic               i_btb_room,
+    input  logic               i_ind_room,
     output sel_write_t         o_sel_upd,
     output walk_t              o_walk,
     output ras_recover_t       o_ras_recover,
@@ -130,10 +133,9 @@ module lk_hist
   hist_upd_t                       p1_pred_upd;
   logic                            window_full;
   logic                            p2_write;
-  logic                            upd_issue;
-  logic                            upd_busy;
+  logic                            upd_hold;
   logic                            upd_block;
-  logic                            lookup_wants;
+  logic                            pair_lookup;
   logic                            retired;
   ftq_idx_t                        retired_idx;
   logic                            bad_write_r;
@@ -366,7 +368,7 @@ module lk_hist
   // Only the restart lookup may go while the FTQ or history window is short, so
   // that a redirect always finds its entry and cannot wait on retirement. The
   // select tables hold lookups while their write buffer drains.
-  assign stall = walk_r || i_ftq_stall || window_full || upd_issue || upd_busy || i_sel_hold;
+  assign stall = walk_r || i_ftq_stall || window_full || upd_hold || i_sel_hold;
   assign issue = candidate.valid && !winner.valid && (from_restart || !stall);
 
   always_comb begin
@@ -468,9 +470,9 @@ module lk_hist
       .o_window_full  (window_full)
   );
 
-  // Update queue: no update may hold the tables over the restart lookup
-  assign upd_block    = walk_r || winner.valid || o_restart.valid || restart_p0_r;
-  assign lookup_wants = (p1_r.valid || p2_r.valid || hold_r.valid) && !i_ftq_stall && !window_full;
+  // Update queue: an update reads through the second block's RAM copy
+  assign upd_block   = walk_r;
+  assign pair_lookup = o_p0.valid && o_p0.blk_valid[1];
 
   lk_hist_updq u_updq (
       .i_clk         (i_clk),
@@ -481,9 +483,11 @@ module lk_hist
       .o_retired_idx (retired_idx),
       .o_ras_commit  (o_ras_commit),
       .i_block       (upd_block),
-      .i_lookup_wants(lookup_wants),
-      .o_issue       (upd_issue),
-      .o_busy        (upd_busy),
+      .i_pair_lookup (pair_lookup),
+      .i_dir_room    (i_dir_room),
+      .i_btb_room    (i_btb_room),
+      .i_ind_room    (i_ind_room),
+      .o_hold        (upd_hold),
       .o_dir_upd     (o_dir_upd),
       .o_btb_upd     (o_btb_upd),
       .o_ind_upd     (o_ind_upd),
@@ -495,9 +499,9 @@ module lk_hist
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !o_p0.valid)
   else $error("lk_hist: lookup during the reset walk");
 
-  a_no_lookup_under_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd_issue || upd_busy) |-> !o_p0.valid)
-  else $error("lk_hist: lookup while an update holds the tables");
+  a_update_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_hold && o_p0.valid |-> from_restart)
+  else $error("lk_hist: lookup while the update queue holds lookups");
 
   a_sel_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,9 +1,10 @@
 // Retire update queue. Retired blocks arrive in order, up to two a cycle, and each
 // table write they need waits in that table's queue: direction, target array and
-// indirect. An update window holds the tables for two cycles (read, then write)
-// and takes the oldest write of every table at once, so writes of different
-// blocks to different tables share a window. Select writes need no window and
-// leave one a cycle.
+// indirect. An update reads the tables through the second block's RAM copy in a
+// cycle without a second lookup, taking the oldest write of every table whose
+// write buffer has room, so writes of different blocks to different tables share
+// an update. Lookups are held only while a queue is more than half full. Select
+// writes leave one a cycle.
 module lk_hist_updq
   import lk_pkg::*;
   import lk_hist_pkg::*;
@@ -20,9 +21,11 @@ module lk_hist_updq
 
     // Arbitration against lookups
     input  logic i_block,
-    input  logic i_lookup_wants,
-    output logic o_issue,
-    output logic o_busy,
+    input  logic i_pair_lookup,
+    input  logic i_dir_room,
+    input  logic i_btb_room,
+    input  logic i_ind_room,
+    output logic o_hold,
 
     // Table updates
     output dir_update_t o_dir_upd,
@@ -36,7 +39,6 @@ module lk_hist_updq
   localparam int SEL_CNT_W = $clog2(SEL_DEPTH) + 1;
   localparam int SEL_DATA_W = $bits(sel_write_t);
 
-  logic                                    busy_r;
   ras_commit_t [           1:0]            commit_r;
 
   logic                                    accept;
@@ -57,7 +59,10 @@ module lk_hist_updq
   logic        [     CNT_W-1:0]            btb_count;
   logic        [     CNT_W-1:0]            ind_count;
   logic        [ SEL_CNT_W-1:0]            sel_count;
-  logic                                    waiting;
+  logic                                    issue;
+  logic                                    dir_go;
+  logic                                    btb_go;
+  logic                                    ind_go;
   logic                                    crowded;
   ras_commit_t [           1:0]            commit;
   ras_commit_t [           1:0]            each;
@@ -196,17 +201,16 @@ module lk_hist_updq
     end
   end
 
-  // Lookups win unless a queue is more than half full. A window takes every queue's head.
-  assign waiting = (dir_count != '0) || (btb_count != '0) || (ind_count != '0);
+  // An update takes the head of every queue whose table has write buffer room, in a cycle without
+  // a second lookup because it reads the second block's RAM copy. Lookups are held while a queue
+  // is more than half full, which also leaves read-free cycles for the buffers.
+  assign dir_go = (dir_count != '0) && i_dir_room;
+  assign btb_go = (btb_count != '0) && i_btb_room;
+  assign ind_go = (ind_count != '0) && i_ind_room;
   assign crowded = (int'(dir_count) > UPDQ_DEPTH / 2) || (int'(btb_count) > UPDQ_DEPTH / 2) ||
       (int'(ind_count) > UPDQ_DEPTH / 2);
-  assign o_issue = waiting && !busy_r && !i_block && (!i_lookup_wants || crowded);
-  assign o_busy = busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) busy_r <= 1'b0;
-    else busy_r <= o_issue;
-  end
+  assign issue = (dir_go || btb_go || ind_go) && !i_block && !i_pair_lookup;
+  assign o_hold = crowded;
 
   lk_hist_updq_fifo #(
       .DEPTH (UPDQ_DEPTH),
@@ -217,7 +221,7 @@ module lk_hist_updq
       .i_rst_n(i_rst_n),
       .i_push (dir_push),
       .i_data (dir_in),
-      .i_pop  (o_issue && (dir_count != '0)),
+      .i_pop  (issue && dir_go),
       .o_head (dir_head),
       .o_count(dir_count)
   );
@@ -231,7 +235,7 @@ module lk_hist_updq
       .i_rst_n(i_rst_n),
       .i_push (btb_push),
       .i_data ({btb_in[1], second_in[1], btb_in[0], second_in[0]}),
-      .i_pop  (o_issue && (btb_count != '0)),
+      .i_pop  (issue && btb_go),
       .o_head (btb_head),
       .o_count(btb_count)
   );
@@ -245,7 +249,7 @@ module lk_hist_updq
       .i_rst_n(i_rst_n),
       .i_push (ind_push),
       .i_data (ind_in),
-      .i_pop  (o_issue && (ind_count != '0)),
+      .i_pop  (issue && ind_go),
       .o_head (ind_head),
       .o_count(ind_count)
   );
@@ -267,11 +271,11 @@ module lk_hist_updq
   // Update ports
   always_comb begin
     o_dir_upd       = dir_head;
-    o_dir_upd.valid = o_issue && (dir_count != '0);
+    o_dir_upd.valid = issue && dir_go;
     o_btb_upd       = btb_head;
-    o_btb_upd.valid = o_issue && (btb_count != '0);
+    o_btb_upd.valid = issue && btb_go;
     o_ind_upd       = ind_head;
-    o_ind_upd.valid = o_issue && (ind_count != '0);
+    o_ind_upd.valid = issue && ind_go;
     o_sel_upd       = sel_write_t'(sel_head);
     o_sel_upd.valid = sel_count != '0;
   end
@@ -298,10 +302,29 @@ module lk_hist_updq
 
   assign unused_retire = ^{i_retire[0].pred_dir.tag_hit, i_retire[1].pred_dir.tag_hit};
 
+
+
 `ifndef SYNTHESIS
-  a_issue_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |=> !o_issue)
-  else $error("lk_hist_updq: updates issued in consecutive cycles");
+  a_issue_beside_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pair_lookup |-> !issue)
+  else $error("lk_hist_updq: update started beside a second lookup");
+
+  a_issue_unblocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_block)
+  else $error("lk_hist_updq: update issued during the reset walk");
+
+  a_pop_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dir_upd.valid |-> i_dir_room) and (o_btb_upd.valid |-> i_btb_room) and
+      (o_ind_upd.valid |-> i_ind_room))
+  else $error("lk_hist_updq: update issued to a table without write buffer room");
+
+  c_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hold);
+
+  c_update_without_room :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dir_count != '0) && !i_dir_room && !i_pair_lookup);
 
   a_pair_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire[1].valid |-> i_retire[0].valid)

@@ -12,6 +12,7 @@ module lk_ras_ind
     input  ras_recover_t       i_recover,
     input  ras_commit_t  [1:0] i_commit,
     input  ind_update_t        i_ind_upd,
+    output logic               o_ind_upd_room,
     input  walk_t              i_walk
 );
 
@@ -25,13 +26,14 @@ module lk_ras_ind
   );
 
   lk_ras_ind_table u_table (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_p0     (i_p0),
-      .i_p0_snap(i_p0_snap),
-      .o_ind    (o_ind),
-      .i_ind_upd(i_ind_upd),
-      .i_walk   (i_walk)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_p0      (i_p0),
+      .i_p0_snap (i_p0_snap),
+      .o_ind     (o_ind),
+      .i_ind_upd (i_ind_upd),
+      .o_upd_room(o_ind_upd_room),
+      .i_walk    (i_walk)
   );
 
 endmodule

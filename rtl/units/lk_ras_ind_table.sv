@@ -1,7 +1,8 @@
 // Path-indexed indirect target table, two copies for two lookups a cycle.
 // The index and tag are formed in P0, the row is read in P1 and the tag
-// compare is registered into P2. An update is taken in one cycle and written to
-// both copies in the next; the reset walk writes rows directly.
+// compare is registered into P2. An update needs no read: it is taken in one
+// cycle and goes into the write buffer in the next. The reset walk writes rows
+// directly.
 module lk_ras_ind_table
   import lk_pkg::*;
 (
@@ -11,11 +12,14 @@ module lk_ras_ind_table
     input  hist_snap_t  [1:0] i_p0_snap,
     output ind_result_t [1:0] o_ind,
     input  ind_update_t       i_ind_upd,
+    output logic              o_upd_room,
     input  walk_t             i_walk
 );
 
   localparam int BLOCKS = 2;
   localparam int TARGET_W = PC_W - 1;
+  localparam int WBUF_ENTRIES = 2;
+  localparam int WBUF_CNT_W = $clog2(WBUF_ENTRIES) + 1;
 
   typedef logic [IND_IDX_W-1:0] ind_idx_t;
   typedef logic [IND_TAG_W-1:0] ind_tag_t;
@@ -42,9 +46,6 @@ module lk_ras_ind_table
   ind_idx_t   upd_idx_r;
   ind_entry_t upd_entry_r;
   logic       walk_write;
-  logic       wr_en;
-  ind_idx_t   wr_addr;
-  ind_entry_t wr_entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,9 +65,6 @@ module lk_ras_ind_table
   end
 
   assign walk_write = i_walk.valid && (i_walk.row < WALK_ROW_W'(IND_ROWS));
-  assign wr_en = walk_write || upd_pending_r;
-  assign wr_addr = walk_write ? ind_idx_t'(i_walk.row) : upd_idx_r;
-  assign wr_entry = walk_write ? '0 : upd_entry_r;
 
   // P0 index and tag
   logic     [BLOCKS-1:0]              rd_en;
@@ -75,23 +73,38 @@ module lk_ras_ind_table
   logic     [BLOCKS-1:0][ENTRY_W-1:0] rd_data;
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_p0
-    assign rd_en[k]   = i_p0.valid && i_p0.blk_valid[k] && !wr_en;
+    assign rd_en[k]   = i_p0.valid && i_p0.blk_valid[k];
     assign rd_addr[k] = ind_index(i_p0.start[k][18:1], i_p0_snap[k].phist[17:0]);
     assign p0_tag[k]  = ind_tag(i_p0.start[k][28:19], i_p0_snap[k].phist[31:22]);
   end
 
-  lk_ram_2copy #(
-      .DEPTH(IND_ROWS),
-      .WIDTH(ENTRY_W)
+  logic [WBUF_CNT_W-1:0] wbuf_count;
+  logic [   ENTRY_W-1:0] unused_data;
+
+  lk_ram_2copy_wbuf #(
+      .DEPTH  (IND_ROWS),
+      .WIDTH  (ENTRY_W),
+      .ENTRIES(WBUF_ENTRIES)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_rd_en  (rd_en & {BLOCKS{i_rst_n}}),
-      .i_rd_addr(rd_addr),
-      .i_wr_en  (wr_en && i_rst_n),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_entry),
-      .o_rd_data(rd_data)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (rd_en & {BLOCKS{i_rst_n}}),
+      .i_rd_addr  (rd_addr),
+      .o_rd_data  (rd_data),
+      .i_upd_en   (1'b0),
+      .i_upd_addr ('0),
+      .o_upd_data (unused_data),
+      .i_wr_en    (upd_pending_r && i_rst_n),
+      .i_wr_addr  (upd_idx_r),
+      .i_wr_data  (upd_entry_r),
+      .i_fill_en  (walk_write && i_rst_n),
+      .i_fill_addr(ind_idx_t'(i_walk.row)),
+      .i_fill_data('0),
+      .o_count    (wbuf_count)
   );
+
+  // Room for the write of an update taken now, after the one still to come from the last
+  assign o_upd_room = (int'(wbuf_count) + int'(upd_pending_r)) < WBUF_ENTRIES;
 
   // P1 tag compare, registered into P2
   logic        [BLOCKS-1:0] p1_read_r;
@@ -126,7 +139,7 @@ module lk_ras_ind_table
   assign o_ind = p2_result_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd, i_p0_snap[0].ptr, i_p0_snap[0].fold_idx,
+  assign unused_inputs = ^{unused_data, i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd, i_p0_snap[0].ptr, i_p0_snap[0].fold_idx,
                            i_p0_snap[0].fold_tag, i_p0_snap[0].fold_tag2, i_p0_snap[0].phist[21:18],
                            i_p0_snap[1].ptr, i_p0_snap[1].fold_idx, i_p0_snap[1].fold_tag,
                            i_p0_snap[1].fold_tag2, i_p0_snap[1].phist[21:18], i_p0.start[0][PC_W-1:29],
@@ -135,9 +148,9 @@ module lk_ras_ind_table
                            i_ind_upd.target[0]};
 
 `ifndef SYNTHESIS
-  a_no_lookup_on_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ind_upd.valid || upd_pending_r) |-> !i_p0.valid)
-  else $error("lk_ras_ind_table: lookup issued while an update holds the table");
+  a_update_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ind_upd.valid |-> o_upd_room)
+  else $error("lk_ras_ind_table: update issued without write buffer room");
 
   a_walk_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk.valid |-> !i_ind_upd.valid && !upd_pending_r && !i_p0.valid)

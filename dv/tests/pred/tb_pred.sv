@@ -98,6 +98,9 @@ module tb_pred;
   dir_update_t         dir_upd;
   btb_update_t         btb_upd;
   ind_update_t         ind_upd;
+  logic                dir_upd_room;
+  logic                btb_upd_room;
+  logic                ind_upd_room;
   walk_t               walk;
 
   // Events
@@ -148,6 +151,9 @@ module tb_pred;
       .o_dir_upd          (dir_upd),
       .o_btb_upd          (btb_upd),
       .o_ind_upd          (ind_upd),
+      .i_dir_room         (dir_upd_room),
+      .i_btb_room         (btb_upd_room),
+      .i_ind_room         (ind_upd_room),
       .o_sel_upd          (sel_upd),
       .o_walk             (walk),
       .o_ras_recover      (ras_recover),
@@ -167,6 +173,7 @@ module tb_pred;
       .i_l0_write (l0_write),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
+      .o_upd_room (btb_upd_room),
       .i_walk     (walk)
   );
 
@@ -176,8 +183,9 @@ module tb_pred;
       .i_p0     (p0),
       .i_p0_snap(p0_snap),
       .o_dir    (dir_pred),
-      .i_upd    (dir_upd),
-      .i_walk   (walk)
+      .i_upd     (dir_upd),
+      .o_upd_room(dir_upd_room),
+      .i_walk    (walk)
   );
 
   lk_ras_ind u_ras_ind (
@@ -190,8 +198,9 @@ module tb_pred;
       .i_spec_op(ras_spec_op),
       .i_recover(ras_recover),
       .i_commit (ras_commit),
-      .i_ind_upd(ind_upd),
-      .i_walk   (walk)
+      .i_ind_upd     (ind_upd),
+      .o_ind_upd_room(ind_upd_room),
+      .i_walk        (walk)
   );
 
   lk_bp_sel u_bp_sel (
