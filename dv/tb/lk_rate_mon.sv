@@ -17,9 +17,8 @@ module lk_rate_mon
     input p2_correct_t                 i_correct,
     input logic                        i_ftq_stall,
     input logic                        i_retire_ready,
-    input dir_update_t                 i_dir_upd,
-    input btb_update_t                 i_btb_upd,
-    input ind_update_t                 i_ind_upd
+    // The update queue holding lookups
+    input logic                        i_update_hold
 );
 
   typedef enum int {
@@ -56,6 +55,7 @@ module lk_rate_mon
   longint       idle_other;
   cause_e       predict_cause;
   logic   [2:0] update_recent;
+  longint       update_hold_cycles;
 
   initial begin
     prog_name = "unknown";
@@ -72,6 +72,7 @@ module lk_rate_mon
     idle_updq = 0;
     idle_update = 0;
     idle_other = 0;
+    update_hold_cycles = 0;
     foreach (empty_by[c]) begin
       empty_by[c] = 0;
       idle_by[c]  = 0;
@@ -107,6 +108,7 @@ module lk_rate_mon
           if (i_p2.valid && i_p2.blk_valid[1]) second_blocks++;
         end
         if (i_events.misselect) misselects++;
+        if (i_update_hold) update_hold_cycles++;
 
         if (!accepted) begin
           empty_cycles++;
@@ -138,7 +140,7 @@ module lk_rate_mon
       if (i_redirect.valid) predict_cause <= redirect_cause(i_redirect.src);
       else if (i_correct.valid)
         predict_cause <= i_correct.misselect ? CAUSE_MISSELECT : CAUSE_OVERRIDE;
-      update_recent <= {update_recent[1:0], i_dir_upd.valid || i_btb_upd.valid || i_ind_upd.valid};
+      update_recent <= {update_recent[1:0], i_update_hold};
     end
   end
 
@@ -157,6 +159,7 @@ module lk_rate_mon
         prog_name, idle_cycles, cycles, idle_by[CAUSE_BE], idle_by[CAUSE_DEC],
         idle_by[CAUSE_ALIGN], idle_by[CAUSE_MISSELECT], idle_by[CAUSE_OVERRIDE], idle_ftq_full,
         idle_updq, idle_update, idle_other);
+    $display("tb_ifu: RATE %s update_hold %0d cycles of %0d", prog_name, update_hold_cycles, cycles);
     $display(
         "tb_ifu: RATE %s bank_conflict not measured: no observation point shows the cache bank arbitration",
         prog_name);

@@ -258,9 +258,7 @@ module tb_ifu;
       .i_correct           (u_dut.u_bp_sel.o_correct),
       .i_ftq_stall         (u_dut.u_ftq.o_stall),
       .i_retire_ready      (u_dut.u_hist.o_retire_ready),
-      .i_dir_upd           (u_dut.u_hist.o_dir_upd),
-      .i_btb_upd           (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd           (u_dut.u_hist.o_ind_upd)
+      .i_update_hold       (u_dut.u_hist.upd_hold)
   );
 
   final begin
