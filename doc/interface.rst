@@ -587,7 +587,7 @@ a cycle in which no second block is looked up, because it reads through the RAM 
 block of a pair uses, and it takes the oldest waiting write of every table whose write buffer has
 room. One update can therefore carry the direction write of one block and the target-array write of
 another, and updates can start in consecutive cycles. A lookup is held only while some table has more
-than 8 writes waiting. The first lookup after a redirect is never held.
+than 12 writes waiting. The first lookup after a redirect is never held.
 
 An update that starts in cycle t is seen by every lookup issued after t and by every update that
 starts after t. A lookup issued in cycle t or earlier does not see it, even one issued in t itself.
