@@ -3,8 +3,8 @@
 // indirect. An update reads the tables through the second block's RAM copy in a
 // cycle without a second lookup, taking the oldest write of every table whose
 // write buffer has room, so writes of different blocks to different tables share
-// an update. Lookups are held only while a queue is more than half full. Select
-// writes leave one a cycle.
+// an update. Lookups are held only while a queue is nearly full. Select writes
+// leave one a cycle.
 module lk_hist_updq
   import lk_pkg::*;
   import lk_hist_pkg::*;
@@ -35,6 +35,7 @@ module lk_hist_updq
 );
 
   localparam int CNT_W = $clog2(UPDQ_DEPTH) + 1;
+  localparam int HOLD_ABOVE = 12;
   localparam int SEL_DEPTH = 4;
   localparam int SEL_CNT_W = $clog2(SEL_DEPTH) + 1;
   localparam int SEL_DATA_W = $bits(sel_write_t);
@@ -203,12 +204,13 @@ module lk_hist_updq
 
   // An update takes the head of every queue whose table has write buffer room, in a cycle without
   // a second lookup because it reads the second block's RAM copy. Lookups are held while a queue
-  // is more than half full, which also leaves read-free cycles for the buffers.
+  // has more than HOLD_ABOVE writes, which also leaves read-free cycles for the buffers. Holding
+  // at half full cost more lookups than the retire stalls it avoids.
   assign dir_go = (dir_count != '0) && i_dir_room;
   assign btb_go = (btb_count != '0) && i_btb_room;
   assign ind_go = (ind_count != '0) && i_ind_room;
-  assign crowded = (int'(dir_count) > UPDQ_DEPTH / 2) || (int'(btb_count) > UPDQ_DEPTH / 2) ||
-      (int'(ind_count) > UPDQ_DEPTH / 2);
+  assign crowded = (int'(dir_count) > HOLD_ABOVE) || (int'(btb_count) > HOLD_ABOVE) ||
+      (int'(ind_count) > HOLD_ABOVE);
   assign issue = (dir_go || btb_go || ind_go) && !i_block && !i_pair_lookup;
   assign o_hold = crowded;
 
