@@ -72,8 +72,8 @@ module lk_pred_monitor
     dir_pred_t  dir;
   } written_t;
 
-  // Updates lose to lookups while the update queue is at most half full, so a block can retire
-  // and wait there for hundreds of blocks (straight-line code does this)
+  // Updates wait for cycles without a second-block lookup, so a retired block can sit in the
+  // update queue for many blocks while pairs stream past
   localparam int WRITTEN_KEEP = 16384;
 
   pred_tables        model;
