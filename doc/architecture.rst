@@ -127,6 +127,20 @@ The select tables sit in one-port RAM, two copies, with a small write buffer tha
 entry and drains into a bank in a cycle without a lookup on it. Lookups compare against the buffer,
 so a write is seen from the next lookup on, and P0 is held while the buffer is nearly full.
 
+The target array, direction and indirect RAMs take their retire updates the same way. An update
+reads its rows through copy 1, which only the second block of a pair uses, so it goes in any cycle
+without a second lookup: a single-block lookup, a full FTQ, the dead cycles of a redirect or a P2
+correction. In the next cycle the rows that change go into a write buffer in front of each RAM
+(``lk_ram_2copy_wbuf``), four rows for each direction RAM and two for each target way and the
+indirect table. The buffer writes each copy on its own, in a cycle in which that copy is not read,
+and every read (both lookups and the update's own) compares its registered row address against the
+buffer and takes the buffered row over the RAM's. A lookup therefore sees an update from the cycle
+after the update's read, whether or not the row has reached the RAM. An update goes only while every
+buffer it writes has room for it and for the write-back of the update before it. When reads and
+drains cannot keep up (a long run of pairs) the queues fill, and once some queue holds more than 12
+writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
+hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
+
 History and recovery
 --------------------
 

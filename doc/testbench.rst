@@ -217,8 +217,9 @@ refill or the install overwrites the flip.
      - After warm-up, cycles with no micro-op taken, charged to the last back-end, decode or align
        redirect or cache miss since one was taken, and cycles in which P2 wrote no block, charged
        to a full FTQ (to the update queue when ``o_retire_ready`` is low), the last redirect,
-       misselect or override, or a table update in the three cycles before. Bank conflicts are not
-       measured, because no observation point shows them
+       misselect or override, or the update queue holding lookups (``u_hist.upd_hold``) in the
+       three cycles before (table_update). The hold cycles are also printed (update_hold). Bank
+       conflicts are not measured, because no observation point shows them
 
 ``make rates`` runs every kernel with ``STALL=0 RESOLVE=14`` and prints each figure against its
 target (fetch rate at least 6.5 on loops and straight and 4.0 on average, redirect latency at most

@@ -21,7 +21,11 @@ Unit tests
    * - ``ram_seed1``, ``ram_seed2``
      - ``lk_ram_1p`` and ``lk_ram_2copy`` in flop-built, single-macro, padded and tiled shapes
        under random reads, writes and idle cycles, against an associative-array model. Read data
-       must stay on the output until the next read.
+       must stay on the output until the next read. ``lk_ram_2copy_wbuf`` in three shapes (flops,
+       a folded tagged row on 256 x 256 macros, and a two-entry buffer) under stretches of pair
+       lookups and quieter stretches, with update reads and writes while the buffer has room and
+       the reset walk's fill: every lookup and update read must return the last row written to
+       its address in or before its cycle, and the buffer must fill at least once.
    * - ``ram_random_init``
      - The same from a random start state of ``lk_ram_1p``
    * - ``axi_mem_bfm``, ``l2tlb_bfm``

@@ -63,10 +63,13 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 - 32-entry FTQ of pairs with prefetch up to four lines ahead, restart held when no entry is free,
   two blocks retired a cycle, and the youngest retired block kept for interrupts with no
   instruction in flight. What retire and redirects read sits in register files.
-- Retire update queue taking two blocks a cycle, one queue per table so that one update window
-  carries writes of different blocks, read-modify-write only for blocks that change a table, and
-  second-block target and select replacement writes. The first lookup after a redirect always
-  wins the RAMs.
+- Retire update queue taking two blocks a cycle, one queue per table so that one update carries
+  writes of different blocks, read-modify-write only for blocks that change a table, and
+  second-block target and select replacement writes. Updates read through the second RAM copy in
+  any cycle without a second lookup and write back through a merging write buffer in front of
+  every target, direction and indirect RAM, which all reads compare against. Lookups are held
+  only while a queue has more than 12 writes waiting, and the first lookup after a redirect is
+  never held.
 - 64 KiB four-way VIPT instruction cache in eight half-line banks (32 macros of 64 x 256), eight
   fill buffers on AXI4 with one ID each, hit under miss, synonyms, fence.i drop rules and AXI
   error faults. Parity over every 32 data bits and every tag, kept in the tag rows and checked
@@ -83,14 +86,16 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops | >= 6.5 | 3.02 | `make rates` |
-| Fetch rate, straight | >= 6.5 | 7.75 | `make rates` |
-| Fetch rate, average over the eight kernels | >= 4.0 | 2.53 | `make rates` |
-| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.69 / 3.49 / 0.90 / 0.77 / 0.33 / 1.31 | `make rates` |
-| Misselects, share of second blocks after warm-up, over the set | < 4% | 10.11% (loops 9.41, straight 0.42, interp 0.16, recurse 4.29, ptrchase 7.41, sort 29.36, selfmod 2.82, vm_sv39 18.83) | `make rates` |
+| Fetch rate, loops | >= 6.5 | 3.45 | `make rates` |
+| Fetch rate, straight | >= 6.5 | 7.84 | `make rates` |
+| Fetch rate, average over the eight kernels | >= 4.0 | 2.65 | `make rates` |
+| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.35 / 4.01 / 0.95 / 0.83 / 0.33 / 1.47 | `make rates` |
+| Misselects, share of second blocks after warm-up, over the set | < 4% | 9.32% (loops 9.20, straight 0.49, interp 0.00, recurse 3.91, ptrchase 6.67, sort 24.67, selfmod 2.82, vm_sv39 18.39) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
+| Predictor cycles lost to table updates after warm-up (table_update) | | loops 272 of 13,131, recurse 648 of 8,023, vm_sv39 391 of 26,392, ptrchase 8, sort 22, straight, interp and selfmod 0 | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run | `make test` |
 | Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, every top-level run but the two listed below | `make test` |
+| Unit synthesis of the units with update write buffers, slow corner | 2,500 ps | lk_bp_dir met with 27 ps to spare (7 ps before the buffers), lk_ras_ind met with 18 ps (return stack path), lk_btb missed by 165 ps (183 ps before) on the L0 path from i_p1 to o_l0, and lk_hist by 372 ps (367 ps before) on the restart path from i_ftq_rd to o_p0_snap, both port-to-port paths that the change did not touch and that the layout runs below meet under their port budgets | `make tools-synth TOP=<unit> FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit_synth.sdc` |
 | Cells, registers, area | | 575,545 cells, 64,208 registers, 287,562 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps | met with 3 ps to spare (latest path from the instruction buffer to the decoder's redirect register) | `make synth` |
 | RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 4 of 256 x 64, 32 of 512 x 8, 78 register files of 32 x 46 | `make synth` |
@@ -137,11 +142,11 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
 
 ## Known issues
 
-- Fetch rate misses its targets on loops (3.02 against 6.5) and on average (2.53 against 4.0),
-  and misselects are 10.11% of second blocks over the set against 4% (loops 9.41%, recurse 4.29%,
-  ptrchase 7.41%, sort 29.36%, vm_sv39 18.83%). `make rates` prints where the cycles go. On loops,
-  of 14,985 cycles after warm-up, 6,428 predict no block: 2,329 go to overrides, 1,182 to update
-  windows, 838 to a full FTQ and 744 to misselects. The aligner now bounds each block by its
+- Fetch rate misses its targets on loops (3.45 against 6.5) and on average (2.65 against 4.0),
+  and misselects are 9.32% of second blocks over the set against 4% (loops 9.20%, ptrchase 6.67%,
+  sort 24.67%, vm_sv39 18.39%). `make rates` prints where the cycles go. On loops, of 13,131
+  cycles after warm-up, 5,106 predict no block: 1,716 go to overrides, 1,076 to a full FTQ, 660
+  to misselects and 272 to lookups held by the update queue. The aligner now bounds each block by its
   predicted exit, so both blocks of a pair enter the buffer in one cycle when they fit the 16
   write lanes. Blocks of about nine instructions still often go one at a time, and after a
   redirect the restart block waits about three cycles for its FTQ entry. The misselect share rose
@@ -157,6 +162,24 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   Taking only P2's select writes gave 9.80% against 9.90% with no fetch rate lower, but it needs a
   rule and model change and leaves the update queue's select writes unused, so it was not kept. A
   key from the path history gave 8.71% but lowered selfmod's fetch rate (0.32 to 0.30).
+- Updates still cost lookups on recurse: 648 of 8,023 cycles after warm-up (was 1,759 of 9,238
+  with update windows), on vm_sv39 391 of 26,392 and on loops 272 of 13,131. An update reads
+  through the RAM copy of the second block, so it needs a cycle without a pair lookup, and
+  recurse looks up pairs in about three cycles of five. Its queues then pass 12 writes and hold
+  lookups for 972 cycles. Keeping rows that updates read in the write buffer, so that a later
+  update of the same rows needs no RAM read, let only 2% of recurse's updates go beside a pair
+  with six rows a RAM, and was not kept.
+- interp's fetch rate fell from 2.69 to 2.35 with the update write buffers. Its dispatch jump
+  (0x80000224) is mispredicted 667 times instead of 500, and the indirect table takes 668 updates
+  instead of 493. The result did not move when indirect updates were held back to cycles without
+  any lookup, when each update held P0 for a cycle, or when updates were kept out of the redirect
+  cycles, so the cause lies elsewhere and was not found. The model matches every lookup.
+- The mutant rows m12 and m18 (lk_btb.sv), m23 (lk_ras_ind_table.sv) and m28 (lk_bp_dir.sv) name
+  lines that the write-buffer change moved or removed, so they no longer apply. `make mutants` was
+  not run on the present design.
+- The whole-design rows above (`make synth`, `make pnr`, `make equiv`, `make gls`) were measured
+  before the update write buffers. Only unit synthesis of the four changed units was run since.
+  The buffers add about 3,300 registers to lk_bp_dir and 2,000 to lk_btb.
 - `make synth` meets 2,500 ps with 3 ps to spare on its estimate of the layout, and the flow says
   layouts part from the estimate by up to 3%. The latest path runs from the instruction buffer to
   the decoder's redirect register.
