@@ -365,7 +365,6 @@ module lk_bp_dir
   logic unused_p1;
   assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};
 
-
 `ifndef SYNTHESIS
   a_no_second_lookup_in_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])

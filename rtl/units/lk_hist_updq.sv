@@ -205,7 +205,7 @@ module lk_hist_updq
   // An update takes the head of every queue whose table has write buffer room, in a cycle without
   // a second lookup because it reads the second block's RAM copy. Lookups are held while a queue
   // has more than HOLD_ABOVE writes, which also leaves read-free cycles for the buffers. Holding
-  // at half full cost more lookups than the retire stalls it avoids.
+  // from half full on cost more lookups on recurse and vm_sv39.
   assign dir_go = (dir_count != '0) && i_dir_room;
   assign btb_go = (btb_count != '0) && i_btb_room;
   assign ind_go = (ind_count != '0) && i_ind_room;
@@ -303,8 +303,6 @@ module lk_hist_updq
   assign o_retired_idx = i_retire[1].valid ? i_retire[1].ftq : i_retire[0].ftq;
 
   assign unused_retire = ^{i_retire[0].pred_dir.tag_hit, i_retire[1].pred_dir.tag_hit};
-
-
 
 `ifndef SYNTHESIS
   a_issue_beside_pair :
