@@ -174,9 +174,11 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   instead of 493. The result did not move when indirect updates were held back to cycles without
   any lookup, when each update held P0 for a cycle, or when updates were kept out of the redirect
   cycles, so the cause lies elsewhere and was not found. The model matches every lookup.
-- The mutant rows m12 and m18 (lk_btb.sv), m23 (lk_ras_ind_table.sv) and m28 (lk_bp_dir.sv) name
-  lines that the write-buffer change moved or removed, so they no longer apply. `make mutants` was
-  not run on the present design.
+- The mutant rows m18 (lk_btb.sv, whose old text now occurs four times), m23
+  (lk_ras_ind_table.sv) and m28 (lk_bp_dir.sv) name lines that the write-buffer change moved or
+  removed, so `make mutants` reports them as line gone and fails until they are replaced by
+  `draw.sh --add`. m12 moved but its text occurs once, so it still applies. `make mutants` was not
+  run on the present design.
 - The whole-design rows above (`make synth`, `make pnr`, `make equiv`, `make gls`) were measured
   before the update write buffers. Only unit synthesis of the four changed units was run since.
   The buffers add about 3,300 registers to lk_bp_dir and 2,000 to lk_btb.
