@@ -105,9 +105,11 @@ it goes. The entry that gave a claim is the one the claim's lookup hit, unless t
 lookup cycle went to it, and only pairs that P2 writes into the FTQ set these bits.
 
 The model takes the writes as the design makes them. The updates at ``u_hist.o_dir_upd``,
-``o_btb_upd`` and ``o_ind_upd`` count for lookups from the fourth cycle after they start, select
-writes from P2 and from the update queue (``u_hist.o_sel_upd``) from the third, and L0 writes from
-the second, so an L0 write is seen by the L0 read of the next cycle. The L0's claim is read with
+``o_btb_upd`` and ``o_ind_upd`` count for lookups from the cycle after they start, which reach P2
+in the third cycle after the start. Select writes from P2 and from the update queue
+(``u_hist.o_sel_upd``) count from the third cycle as well, and L0 writes from the second, so an L0
+write is seen by the L0 read of the next cycle. No update may start in a cycle in which a second
+block is looked up, since both read the same RAM copy. The L0's claim is read with
 the fectl bits of the cycle in which the pair was in P1, and while fectl bit 2 is set the claimed
 pair has no second block. A new target-array entry starts with zero long and second-block targets,
 so the model knows every target it predicts. Should one still be unknown, a decision that depends
@@ -264,8 +266,9 @@ refill or the install overwrites the flip.
      - After the warm-up, by cause (below)
    * - Cycles with no block predicted
      - After the warm-up, cycles in which P2 wrote no block, charged to a full FTQ (to the update
-       queue when ``o_retire_ready`` is low), the last redirect, misselect or override, or a
-       table update in the three cycles before
+       queue when ``o_retire_ready`` is low), the last redirect, misselect or override, or the
+       update queue holding lookups (``u_hist.upd_hold``) in the three cycles before
+       (``table_update``). The hold cycles are also printed (``update_hold``)
    * - Bank conflicts
      - Cycles with ``o_events.bank_conflict`` high after the warm-up
    * - Overrides by cause, restart cost

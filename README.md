@@ -63,10 +63,13 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 - 32-entry FTQ of pairs with prefetch up to four lines ahead, restart held when no entry is free,
   two blocks retired a cycle, and the youngest retired block kept for interrupts with no
   instruction in flight. What retire and redirects read sits in register files.
-- Retire update queue taking two blocks a cycle, one queue per table so that one update window
-  carries writes of different blocks, read-modify-write only for blocks that change a table, and
-  second-block target and select replacement writes. The first lookup after a redirect always
-  wins the RAMs.
+- Retire update queue taking two blocks a cycle, one queue per table so that one update carries
+  writes of different blocks, read-modify-write only for blocks that change a table, and
+  second-block target and select replacement writes. Updates read through the second RAM copy in
+  any cycle without a second lookup and write back through a merging write buffer in front of
+  every target, direction and indirect RAM, which all reads compare against. Lookups are held
+  only while a queue has more than 12 writes waiting, and the first lookup after a redirect is
+  never held.
 - 64 KiB four-way VIPT instruction cache in eight half-line banks (32 macros of 64 x 256), eight
   fill buffers on AXI4 with one ID each, hit under miss, synonyms, fence.i drop rules and AXI
   error faults. Parity over every 32 data bits and every tag, kept in the tag rows and checked
@@ -89,6 +92,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Fetch rate, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 3.95 / 2.62 / 4.44 / 1.33 / 0.87 / 0.32 / 3.87 | `make rates` |
 | Misselects, share of second blocks after warm-up, over the set | < 4% | 9.43% (loops 10.62, loops_bits 10.82, straight 1.34, interp 0.05, recurse 6.57, ptrchase 16.40, sort 25.28, selfmod 2.82, vm_sv39 36.54) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
+| Predictor cycles lost to table updates after warm-up (table_update) | | loops 272 of 13,131, recurse 648 of 8,023, vm_sv39 391 of 26,392, ptrchase 8, sort 22, straight, interp and selfmod 0 | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run | `make test` |
 | Kernels and directed programs matching the golden path to the end | all | 9 of 9 kernels in their short builds (`make test`) and long builds (`make rates`), every top-level run but the two listed below | `make test` |
 | Cells, registers, area | | 575,545 cells, 64,208 registers, 287,562 um^2 | `make synth` |
