@@ -174,6 +174,7 @@ module lk_pred_monitor
   longint            ahead_due;
   pc_t               ahead_start          [         2];
   hist_upd_t         ahead_sel_upd;
+  hist_upd_t         ahead_pred_upd;
   ras_top_t          ahead_top;
 
   // A dropped pair that would have misselected, followed up to the restart block's write
@@ -717,6 +718,7 @@ module lk_pred_monitor
     // A misselect predicts the next pair from B1
     ahead_start = misselect ? '{next[0], c2} : '{next[last], c2};
     ahead_sel_upd = misselect ? entry[0].upd : entry[last].upd;
+    ahead_pred_upd = misselect ? fp[0].blk.upd : fp[last].blk.upd;
     ahead_top = misselect ? top_after[0] : top_after[last];
 
     // The block the next pair is predicted from
@@ -900,7 +902,10 @@ module lk_pred_monitor
   // Misselect of the followed pair by the model, judged only when it knows B1's next start
   function automatic bit would_misselect(hist_snap_t snap, output bit known);
     pred_expect_t fp;
-    fp = model.lookup(ahead_start[0], snap, 2'd0, i_pred_enable, ahead_top);
+    link_t        link;
+    // Called while the pair is in P2, whose snapshot pointers give the older block's length
+    link = dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), ahead_pred_upd);
+    fp = model.lookup(ahead_start[0], snap, link, 2'd0, i_pred_enable, ahead_top);
     known = fp.next_known;
     return ahead_start[1] != fp.blk.next || ahead_sel_upd != fp.blk.upd;
   endfunction
