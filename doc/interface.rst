@@ -394,9 +394,15 @@ Select tables
 ~~~~~~~~~~~~~
 
 There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
-X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0]``
-(``sel_key_of`` in lk_pkg). An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a
-five-bit halfword offset and a history update. Every entry is invalid after reset and the walk.
+X's own lookup snapshot and the start ``prev`` of the block before X: table ``X[4:2]``, row
+``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^ snap.phist[8:0] ^ prev[9:1]`` (``sel_key_of`` in
+lk_pkg). ``prev`` is the pair's ``pred_start`` for B1, B1 for B2, and zero for a restart block.
+The row thus mixes the nine newest global history bits and the low path history bits of the
+snapshot with the block X was reached from, which the snapshot, two blocks behind, does not yet
+hold. An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a five-bit halfword offset
+and a history update. An entry whose valid bit is clear gives no second block, but its other
+fields keep the code it was last written with, which the next P2 write compares against (see
+Select writes). Every entry is zero after reset and the walk.
 
 Given a valid entry E of X, the next start C1 = FP(X).next and the speculative return stack after
 the stack actions of every block up to and including X, the selected block C2 is:
@@ -427,9 +433,9 @@ The code of a block Y's full prediction, used when an entry is written, is ``SEL
 through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
 halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset),
 ``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct call, a direct jump and a
-long conditional. ``E.upd`` is Y's history update, and the entry is valid. When Y exits through an
-indirect call or jump, the code is *no second block*: the entry is written invalid, with every
-field zero. A dispatch through a register has no single target that one entry could name, so a
+long conditional. ``E.upd`` is Y's history update, and the code's valid bit is set. When Y exits
+through an indirect call or jump, the code is *no second block*: every field zero, the valid bit
+included. A dispatch through a register has no single target that one entry could name, so a
 pair ends with such a block.
 
 Misselect and override
@@ -440,10 +446,10 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
 1. *Misselect.* B2 is present and its start differs from FP(B1).next, or the pair's claimed update
    of B1 differs from FP(B1)'s. B1 alone goes into the FTQ and the pair in P1 is squashed. P0 takes
    in the same cycle the pair (FP(B1).next, C2 selected by B1's select entry). Entry K is written
-   with the code of FP(B1), and the L0 entry keyed by X with (B1, FP(B1).next, X's claimed
-   update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when the code just written
-   gives a second block after X: it is valid, and it is not ``SEL_LONG`` while X missed the target
-   array. The ``misselect`` event pulses one cycle later.
+   from the code of FP(B1) (see Select writes), and the L0 entry keyed by X with (B1,
+   FP(B1).next, X's claimed update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when
+   the entry just written gives a second block after X: it is valid, and it is not ``SEL_LONG``
+   while X missed the target array. The ``misselect`` event pulses one cycle later.
 2. *Fill.* B2 is absent, the pair was predicted from X, FP(X) does not exit through an indirect
    call or jump, and bit 2 of the front-end control register is clear. Entry K and the L0 entry
    keyed by X are written as for a misselect. The blocks go on as in case 3. A fill is not a
@@ -454,7 +460,26 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    with a second block ``start[1]`` or ``upd[1]`` against the select entry's update), P2
    overrides: the pair in P1 is squashed, P0 takes (C1, C2) in the same cycle, the L0 entry keyed by
    Z is written with it, and the ``override`` event pulses one cycle later. When a fill and an
-   override both write the L0 in one cycle, only the override's write is made.
+   override both write the L0 in one cycle, only one write is made: the fill's when its L0 pair has
+   ``blk_valid[1]`` set, else the override's.
+
+Select writes
+~~~~~~~~~~~~~
+
+A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
+FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
+gave none). The entry written at K is N with its valid bit set when N is valid and E holds the same
+code, line bit, offset and history update as N, whatever E's own valid bit. Otherwise it is N with
+its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
+and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+
+For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
+one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
+alone, and its fill writes the usual code, again with the valid bit clear because it differs from
+the stored one. The pass after that finds the same code and sets the valid bit. A fill that sets
+the valid bit also wins the L0 write over an override in its cycle, so that X's L0 entry gives the
+second block as the select entry does. The select writes of the update queue (see Updates) are not
+compared and write ``alt.repl`` as it is.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -652,8 +677,11 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``, which is
-  invalid when FP'(B) exits through an indirect call or jump. When that code is ``SEL_LONG``, A's
+  them), A's select entry ``sel_key_of(A.start, A.snap, prev)`` is written with ``alt.repl``, which
+  is invalid when FP'(B) exits through an indirect call or jump. Here ``prev`` is the start of the
+  block that retired before A, passing over blocks with ``nslots`` 0 as for A itself, and zero for
+  the first block after reset. For a restart block this is not the ``prev`` its lookup used, so the
+  write can land on another entry. When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
