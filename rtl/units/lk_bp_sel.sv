@@ -41,13 +41,23 @@ module lk_bp_sel
   localparam int EXT_LINES = 4;
 
   // P0 reads, P1 data
-  logic       [BLOCKS-1:0] rd_valid;
-  sel_key_t   [BLOCKS-1:0] rd_key;
-  sel_entry_t [BLOCKS-1:0] rd_entry;
+  logic       [BLOCKS-1:0]      rd_valid;
+  sel_key_t   [BLOCKS-1:0]      rd_key;
+  sel_entry_t [BLOCKS-1:0]      rd_entry;
+
+  // Start of the block before each block: the pair's own for B1, B1 for B2
+  logic       [BLOCKS-1:0][9:1] rd_prev;
+
+  assign rd_prev = {i_p0.start[0][9:1], i_p0.pred_start[9:1]};
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign rd_valid[k] = i_p0.valid && i_p0.blk_valid[k];
-    assign rd_key[k]   = sel_key_of(i_p0.start[k][22:2], i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0]);
+    assign rd_key[k] = sel_key_of(
+        i_p0.start[k][22:2],
+        i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0],
+        i_p0_snap[k].phist[SEL_IDX_W-1:0],
+        rd_prev[k]
+    );
   end
 
   lk_bp_sel_table u_table (
@@ -248,11 +258,14 @@ module lk_bp_sel
 
   // Next pair after each block as the last one, and its check against the L0
   // claim. The misselect check picks one at the very end.
-  p2_correct_t [BLOCKS-1:0] next_pair;
-  logic        [BLOCKS-1:0] claim_ok_by_last;
-  logic        [BLOCKS-1:0] claim_first_by_last;
+  p2_correct_t [BLOCKS-1:0]      next_pair;
+  logic        [BLOCKS-1:0]      claim_ok_by_last;
+  logic        [BLOCKS-1:0]      claim_first_by_last;
+
+  logic        [BLOCKS-1:0][9:1] p2_prev;
 
   assign claim_first_by_last = {claim_match[1][0], claim_match[0][1]};
+  assign p2_prev = {i_p2.start[0][9:1], i_p2.pred_start[9:1]};
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_next_pair
     assign next_pair[k].valid = 1'b1;
@@ -263,7 +276,10 @@ module lk_bp_sel
     assign next_pair[k].pred_start = i_p2.start[k];
     assign next_pair[k].pred_upd = upd[k];
     assign next_pair[k].sel_key = sel_key_of(
-        i_p2.start[k][22:2], i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0]
+        i_p2.start[k][22:2],
+        i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0],
+        i_p2_snap[k].phist[SEL_IDX_W-1:0],
+        p2_prev[k]
     );
     assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
 
@@ -293,10 +309,24 @@ module lk_bp_sel
   end
 
   // Select write of a misselect or fill: the code of FP(B1) into the entry
-  // that chose B2
+  // that chose B2. A code gives a second block only once a second pass has
+  // found it, so the written valid bit needs X's entry, as X's lookup read it,
+  // to hold the same code already.
+  sel_entry_t from_entry_r;
+  logic       sel_same;
+  sel_entry_t sel_new;
+
+  assign sel_same = (from_entry_r.code == code[0].code) && (from_entry_r.line == code[0].line) &&
+      (from_entry_r.offset == code[0].offset) && (from_entry_r.upd == code[0].upd);
+
+  always_comb begin
+    sel_new = code[0];
+    if (!sel_same) sel_new.valid = 1'b0;
+  end
+
   assign o_sel_write.valid = misselect || fill;
   assign o_sel_write.key   = i_p2.sel_key;
-  assign o_sel_write.entry = code[0];
+  assign o_sel_write.entry = sel_new;
 
   // L0 write: the override's pair keyed by Z, else the pair (B1, FP(B1)) keyed
   // by the block the pair came from. A block's key holds the select key of the
@@ -319,16 +349,18 @@ module lk_bp_sel
       from_key_r      <= '0;
       from_indirect_r <= 1'b0;
       from_hit_r      <= 1'b0;
+      from_entry_r    <= '0;
     end else if (block_valid[0]) begin
       from_key_r      <= override_write[pair_ok].key;
       from_indirect_r <= !code[pair_ok].valid;
       from_hit_r      <= i_btb[pair_ok].hit;
+      from_entry_r    <= sel_r[pair_ok];
     end
   end
 
   // The pair stored for X has a second block when the entry just written gives
   // one after X
-  assign from_second = code[0].valid && ((code[0].code != SEL_LONG) || from_hit_r);
+  assign from_second = sel_new.valid && ((sel_new.code != SEL_LONG) || from_hit_r);
 
   assign pair_write.valid = 1'b1;
   assign pair_write.key = from_key_r;
@@ -340,8 +372,10 @@ module lk_bp_sel
 
   // Only a fill needs the override compare to pick the contents; otherwise the
   // misselect check picks them, and the valid bit alone waits for the compare.
+  // A fill that confirms X's code keeps the L0 write, so that X's L0 pair has
+  // the second block its select entry now gives.
   always_comb begin
-    if (fill) o_l0_write = override_first ? override_write[0] : pair_write;
+    if (fill) o_l0_write = (override_first && !from_second) ? override_write[0] : pair_write;
     else if (misselect) o_l0_write = pair_write;
     else o_l0_write = pair_ok ? override_write[1] : override_write[0];
     o_l0_write.valid = override || misselect || fill;
@@ -397,6 +431,7 @@ module lk_bp_sel
 
   logic unused_sel;
   assign unused_sel = ^{
+    from_entry_r.valid,
     ras_after,
     code[1],
     exit_hot[1],
@@ -452,7 +487,7 @@ module lk_bp_sel
 
   a_sel_write_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
-      (o_sel_write.entry.valid ? (o_sel_write.entry.upd == upd[0]) :
+      (code[0].valid ? (o_sel_write.entry.upd == upd[0]) :
       ((o_sel_write.entry == '0) && exit_valid[0] &&
       (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
   else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
