@@ -431,9 +431,9 @@ that target.
 
 The code of a block Y's full prediction, used when an entry is written, is ``SEL_FALL`` when Y falls
 through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
-halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset),
-``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct call, a direct jump and a
-long conditional. ``E.upd`` is Y's history update, and the code's valid bit is set. When Y exits
+halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset, both
+zero for every other code), ``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a
+direct call, a direct jump and a long conditional. ``E.upd`` is Y's history update, and the code's valid bit is set. When Y exits
 through an indirect call or jump, the code is *no second block*: every field zero, the valid bit
 included. A dispatch through a register has no single target that one entry could name, so a
 pair ends with such a block.
@@ -479,7 +479,7 @@ alone, and its fill writes the usual code, again with the valid bit clear becaus
 the stored one. The pass after that finds the same code and sets the valid bit. A fill that sets
 the valid bit also wins the L0 write over an override in its cycle, so that X's L0 entry gives the
 second block as the select entry does. The select writes of the update queue (see Updates) are not
-compared and write ``alt.repl`` as it is.
+compared. They always write their code with the valid bit clear, so a P2 fill must confirm it.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -677,15 +677,16 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap, prev)`` is written with ``alt.repl``, which
-  is invalid when FP'(B) exits through an indirect call or jump. Here ``prev`` is the start of the
-  block that retired before A, passing over blocks with ``nslots`` 0 as for A itself, and zero for
-  the first block after reset. For a restart block this is not the ``prev`` its lookup used, so the
-  write can land on another entry. When that code is ``SEL_LONG``, A's
+  them), A's select entry ``sel_key_of(A.start, A.snap, prev)`` is written with ``alt.repl`` with
+  its valid bit clear (every field zero when FP'(B) exits through an indirect call or jump). Here
+  ``prev`` is the start of the block that retired before A, passing over blocks with ``nslots`` 0
+  as for A itself, and zero for the first block after reset. For a restart block this is not the
+  ``prev`` its lookup used, so the write can land on another entry. When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
-  branch that changed its mind, the next pair through B then needs no misselect.
+  branch that changed its mind, the next pair predicted from A then holds B alone instead of
+  misselecting, and its fill sets the valid bit when FP(B) gives the code written.
 
 The select writes of the update queue appear on ``u_hist.o_sel_upd`` in the cycle they are made and
 are seen by every lookup issued after it.
