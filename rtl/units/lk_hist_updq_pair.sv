@@ -109,7 +109,9 @@ module lk_hist_updq_pair
 
       o_sel[k].valid = replace[k];
       o_sel[k].key = earlier[k].sel_key;
+      // A replacement gives no second block until a P2 fill finds the same code
       o_sel[k].entry = i_retire[k].alt.repl;
+      o_sel[k].entry.valid = 1'b0;
     end
 
     // A loop block retiring twice in a cycle asks twice for one write, so the later one is kept
