@@ -137,8 +137,16 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
-  function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap);
-    return sel_key_of(start[22:2], snap.fold_idx[0][SEL_IDX_W-1:0]);
+  // Select key of a block reached from the block at prior, none for a restart block
+  function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap, logic prior_valid = 1'b0,
+                                             pc_t prior = '0);
+    sel_key_t key;
+    pc_t      from;
+    from         = prior_valid ? prior : '0;
+    key.table_id = start[4:2];
+    key.row      = start[13:5] ^ start[22:14] ^ snap.fold_idx[0][SEL_IDX_W-1:0] ^
+        snap.phist[SEL_IDX_W-1:0] ^ from[SEL_IDX_W:1];
+    return key;
   endfunction
 
   // Stack top after one block's action. Two pops in a row still leave top[0] known.
@@ -218,6 +226,28 @@ package lk_pred_model;
 
   function automatic bit is_near_code(sel_code_e code);
     return code inside {SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2};
+  endfunction
+
+  // Code, line, offset and update of two entries, whatever their valid bits. Line and offset
+  // only mean something for the near codes.
+  function automatic bit sel_code_same(sel_entry_t seen, sel_entry_t want);
+    if (seen.code != want.code || seen.upd != want.upd) return 1'b0;
+    if (is_near_code(want.code) && (seen.line != want.line || seen.offset != want.offset))
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A stored entry keeps its code while invalid, so the code counts either way
+  function automatic bit sel_stored_same(sel_entry_t seen, sel_entry_t want);
+    return seen.valid == want.valid && sel_code_same(seen, want);
+  endfunction
+
+  // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read);
+    sel_entry_t entry;
+    entry       = code;
+    entry.valid = code.valid && sel_code_same(read, code);
+    return entry;
   endfunction
 
   // Line and offset only mean something for the near codes

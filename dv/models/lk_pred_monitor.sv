@@ -115,6 +115,10 @@ module lk_pred_monitor
   bit                last_valid;
   pc_t               last_key;
   pred_block_t       last_blk;
+  sel_key_t          last_sel_key;
+  int unsigned       fills_confirmed;
+  int unsigned       fill_l0_kept;
+  sel_entry_t        last_sel_entry;
 
   // Pairs in P2
   int unsigned       pairs;
@@ -191,6 +195,8 @@ module lk_pred_monitor
     indirect_ends = 0;
     fills_after_indirect = 0;
     l0_long_cut = 0;
+    fills_confirmed = 0;
+    fill_l0_kept = 0;
     lag_checks = 0;
     lag_mismatches = 0;
     lag_unseeded = 0;
@@ -407,6 +413,7 @@ module lk_pred_monitor
   function automatic void check_pair();
     pred_expect_t fp           [2];
     sel_entry_t   entry        [2];
+    sel_key_t     key          [2];
     pc_t          next         [2];
     ras_top_t     top_after    [2];
     bit           second;
@@ -429,19 +436,23 @@ module lk_pred_monitor
       pair_error("pred_start", "pair's pred_start", $sformatf(
                  " %h, last block written %h", i_p2.pred_start, last_blk.start));
     if (!i_p2.valid || !i_p2.blk_valid[0]) pair_error("pair", "pair in P2", " not valid");
+    if (i_p2.pred_valid && last_valid && i_p2.sel_key != last_sel_key)
+      pair_error("sel_key", "pair's select key", $sformatf(
+                 " %0d/%0d, model %0d/%0d", i_p2.sel_key.table_id, i_p2.sel_key.row,
+                 last_sel_key.table_id, last_sel_key.row));
 
-    // Select entries as read in P1
+    // Select entries as read in P1, B1 reached from the pair's pred_start and B2 from B1
+    key[0] = block_sel_key(i_p2.start[0], i_p2_snap[0], i_p2.pred_valid, i_p2.pred_start);
+    key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1], 1'b1, i_p2.start[0]);
     for (int k = 0; k < 2; k++) begin
-      sel_key_t key;
-      key = block_sel_key(i_p2.start[k], i_p2_snap[k]);
-      entry[k] = model.read_sel(key);
+      entry[k] = model.read_sel(key[k]);
       if (k == 0 || second) begin
         sel_checks++;
-        if (!sel_entry_same(i_sel[k], entry[k]))
+        if (!sel_stored_same(i_sel[k], entry[k]))
           pair_error($sformatf("o_sel[%0d]", k), $sformatf(
                      "select entry %0d/%0d of block %0d (%s, model %s)",
-                     key.table_id,
-                     key.row,
+                     key[k].table_id,
+                     key[k].row,
                      k,
                      show_sel(
                          i_sel[k]
@@ -499,10 +510,14 @@ module lk_pred_monitor
           start: '{c2, next[0]},
           pred_start: i_p2.start[0],
           pred_upd: fp[0].blk.upd,
-          sel_key: block_sel_key(i_p2.start[0], i_p2_snap[0]),
+          sel_key: key[0],
           sel_upd: entry[0].upd
       };
-      want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
+      want_sel = '{
+          valid: 1'b1,
+          key: i_p2.sel_key,
+          entry: sel_written(block_sel_code(fp[0].blk), last_sel_entry)
+      };
       want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
     end else begin
       fill = !second && i_p2.pred_valid && i_dual_enable;
@@ -512,8 +527,13 @@ module lk_pred_monitor
       end
       if (fill) begin
         fills++;
-        want_sel = '{valid: 1'b1, key: i_p2.sel_key, entry: block_sel_code(fp[0].blk)};
-        want_l0  = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+        want_sel = '{
+            valid: 1'b1,
+            key: i_p2.sel_key,
+            entry: sel_written(block_sel_code(fp[0].blk), last_sel_entry)
+        };
+        want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+        if (want_sel.entry.valid) fills_confirmed++;
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
@@ -556,18 +576,23 @@ module lk_pred_monitor
             start: '{c2, next[last]},
             pred_start: i_p2.start[last],
             pred_upd: fp[last].blk.upd,
-            sel_key: block_sel_key(i_p2.start[last], i_p2_snap[last]),
+            sel_key: key[last],
             sel_upd: entry[last].upd
         };
-        want_l0 = '{
-            valid: 1'b1,
-            key: l0_key(i_p2.start[last], i_p2.pred_start),
-            pair: '{
-                blk_valid: {c2_valid, 1'b1},
-                start: '{c2, next[last]},
-                upd: '{entry[last].upd, fp[last].blk.upd}
-            }
-        };
+        // A fill whose L0 pair has a second block keeps the L0 write
+        if (fill && want_l0.pair.blk_valid[1]) begin
+          fill_l0_kept++;
+        end else begin
+          want_l0 = '{
+              valid: 1'b1,
+              key: l0_key(i_p2.start[last], i_p2.pred_start),
+              pair: '{
+                  blk_valid: {c2_valid, 1'b1},
+                  start: '{c2, next[last]},
+                  upd: '{entry[last].upd, fp[last].blk.upd}
+              }
+          };
+        end
       end
     end
 
@@ -578,7 +603,7 @@ module lk_pred_monitor
     diff = "";
     if (i_sel_write.valid != want_sel.valid) diff = " valid";
     else if (want_sel.valid && i_sel_write.key != want_sel.key) diff = " key";
-    else if (want_sel.valid && !sel_entry_same(i_sel_write.entry, want_sel.entry))
+    else if (want_sel.valid && !sel_stored_same(i_sel_write.entry, want_sel.entry))
       diff = $sformatf(
           " entry %s, model %s", show_sel(i_sel_write.entry), show_sel(want_sel.entry)
       );
@@ -601,6 +626,8 @@ module lk_pred_monitor
     last_valid = 1'b1;
     last_key = l0_key(i_p2.start[last], i_p2.pred_start);
     last_blk = fp[last].blk;
+    last_sel_key = key[last];
+    last_sel_entry = entry[last];
   endfunction
 
   // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
@@ -1073,6 +1100,9 @@ module lk_pred_monitor
     $display(
         "[pred_mon] %0d pairs ended after an indirect exit, %0d fills left out after one, %0d L0 pairs cut after a SEL_LONG code of a block that missed the target array",
         indirect_ends, fills_after_indirect, l0_long_cut);
+    $display(
+        "[pred_mon] %0d fills wrote a valid select entry, %0d of them kept the L0 write over an override",
+        fills_confirmed, fill_l0_kept);
     $display(
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
