@@ -229,12 +229,10 @@ package lk_pred_model;
   endfunction
 
   // Code, line, offset and update of two entries, whatever their valid bits. Line and offset
-  // only mean something for the near codes.
+  // are zero in every code but the near ones.
   function automatic bit sel_code_same(sel_entry_t seen, sel_entry_t want);
-    if (seen.code != want.code || seen.upd != want.upd) return 1'b0;
-    if (is_near_code(want.code) && (seen.line != want.line || seen.offset != want.offset))
-      return 1'b0;
-    return 1'b1;
+    return seen.code == want.code && seen.upd == want.upd && seen.line == want.line &&
+        seen.offset == want.offset;
   endfunction
 
   // A stored entry keeps its code while invalid, so the code counts either way
@@ -243,21 +241,12 @@ package lk_pred_model;
   endfunction
 
   // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
+  // (an update-queue replacement writes its code invalid, so this confirms it)
   function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read);
     sel_entry_t entry;
     entry       = code;
     entry.valid = code.valid && sel_code_same(read, code);
     return entry;
-  endfunction
-
-  // Line and offset only mean something for the near codes
-  function automatic bit sel_entry_same(sel_entry_t seen, sel_entry_t want);
-    if (seen.valid != want.valid) return 1'b0;
-    if (!want.valid) return 1'b1;
-    if (seen.code != want.code || seen.upd != want.upd) return 1'b0;
-    if (is_near_code(want.code) && (seen.line != want.line || seen.offset != want.offset))
-      return 1'b0;
-    return 1'b1;
   endfunction
 
   // Block selected after C1 by a select entry of X. Returns whether there is one.

@@ -117,6 +117,8 @@ module lk_pred_monitor
   pred_block_t       last_blk;
   sel_key_t          last_sel_key;
   int unsigned       fills_confirmed;
+  int unsigned       sel_upd_checks;
+  int unsigned       sel_upd_errors;
   int unsigned       fill_l0_kept;
   sel_entry_t        last_sel_entry;
 
@@ -196,6 +198,8 @@ module lk_pred_monitor
     fills_after_indirect = 0;
     l0_long_cut = 0;
     fills_confirmed = 0;
+    sel_upd_checks = 0;
+    sel_upd_errors = 0;
     fill_l0_kept = 0;
     lag_checks = 0;
     lag_mismatches = 0;
@@ -320,7 +324,7 @@ module lk_pred_monitor
       if (seen.alt.cut_upd != exp.alt.cut_upd) diff = {diff, " alt.cut_upd"};
       if (want.cut_next_known && seen.alt.cut_next != exp.alt.cut_next)
         diff = {diff, " alt.cut_next"};
-      if (!sel_entry_same(seen.alt.repl, exp.alt.repl)) diff = {diff, " alt.repl"};
+      if (!sel_stored_same(seen.alt.repl, exp.alt.repl)) diff = {diff, " alt.repl"};
       if (want.repl_next_known && seen.alt.repl_next != exp.alt.repl_next)
         diff = {diff, " alt.repl_next"};
       alt_checks++;
@@ -999,7 +1003,15 @@ module lk_pred_monitor
         end
 
         // This cycle's select writes, the update queue's first so that P2 wins on one entry
-        if (i_sel_upd.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_upd});
+        if (i_sel_upd.valid) begin
+          sel_upd_checks++;
+          if (i_sel_upd.entry.valid) begin
+            sel_upd_errors++;
+            $error("[pred_mon] update-queue select write %0d/%0d %s is valid", i_sel_upd.key.table_id,
+                   i_sel_upd.key.row, show_sel(i_sel_upd.entry));
+          end
+          sel_pending.push_back('{cycle: cycle, wr: i_sel_upd});
+        end
         if (i_sel_write.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_write});
         if (i_l0_write.valid) l0_pending.push_back('{cycle: cycle, wr: i_l0_write});
         l0_enable_p1   = i_l0_enable;
@@ -1047,7 +1059,8 @@ module lk_pred_monitor
   function automatic void report(output int unsigned compared, output int unsigned mismatched);
     string line;
     compared = compares;
-    mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches;
+    mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
+        sel_upd_errors;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1101,8 +1114,8 @@ module lk_pred_monitor
         "[pred_mon] %0d pairs ended after an indirect exit, %0d fills left out after one, %0d L0 pairs cut after a SEL_LONG code of a block that missed the target array",
         indirect_ends, fills_after_indirect, l0_long_cut);
     $display(
-        "[pred_mon] %0d fills wrote a valid select entry, %0d of them kept the L0 write over an override",
-        fills_confirmed, fill_l0_kept);
+        "[pred_mon] %0d fills wrote a valid select entry, %0d of them kept the L0 write over an override; %0d update-queue select writes, %0d of them valid",
+        fills_confirmed, fill_l0_kept, sel_upd_checks, sel_upd_errors);
     $display(
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);

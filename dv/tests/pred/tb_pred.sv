@@ -772,7 +772,7 @@ module tb_pred;
     sel_writes++;
     pick = -1;
     foreach (sel_queue[i]) begin
-      if (sel_queue[i].wr.key == wr.key && lk_pred_model::sel_entry_same(
+      if (sel_queue[i].wr.key == wr.key && lk_pred_model::sel_stored_same(
               wr.entry, sel_queue[i].wr.entry
           )) begin
         pick = i;
@@ -828,6 +828,7 @@ module tb_pred;
       wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap, prior != null,
                                             (prior != null) ? prior.start : '0);
       wr.entry = b.lookup.alt.repl;
+      wr.entry.valid = 1'b0;
       sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
       sel_expected++;
       if (!exit_write && b.lookup.alt.repl.code == SEL_LONG && a.lookup.btb_hit &&
