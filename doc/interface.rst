@@ -394,12 +394,9 @@ Select tables
 ~~~~~~~~~~~~~
 
 There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
-X's own lookup snapshot and the start ``prev`` of the block before X: table ``X[4:2]``, row
-``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^ snap.phist[8:0] ^ prev[9:1]`` (``sel_key_of`` in
-lk_pkg). ``prev`` is the pair's ``pred_start`` for B1, B1 for B2, and zero for a restart block.
-The row thus mixes the nine newest global history bits and the low path history bits of the
-snapshot with the block X was reached from, which the snapshot, two blocks behind, does not yet
-hold. An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a five-bit halfword offset
+X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^
+snap.phist[8:0]`` (``sel_key_of`` in lk_pkg). The row thus mixes the nine newest global history
+bits of the snapshot with the low bits of its path history. An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a five-bit halfword offset
 and a history update. An entry whose valid bit is clear gives no second block, but its other
 fields keep the code it was last written with, which the next P2 write compares against (see
 Select writes). Every entry is zero after reset and the walk.
@@ -677,11 +674,8 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap, prev)`` is written with ``alt.repl`` with
-  its valid bit clear (every field zero when FP'(B) exits through an indirect call or jump). Here
-  ``prev`` is the start of the block that retired before A, passing over blocks with ``nslots`` 0
-  as for A itself, and zero for the first block after reset. For a restart block this is not the
-  ``prev`` its lookup used, so the write can land on another entry. When that code is ``SEL_LONG``, A's
+  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl`` with its
+  valid bit clear (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
