@@ -279,14 +279,14 @@ package lk_pkg;
     sel_entry_t entry;
   } sel_write_t;
 
-  // Select entry of a block: table by start bits 4:2, row by start bits 22:5,
+  // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
   // the low global and path history bits of the block's snapshot (fold_idx[0]
-  // and phist) and the start of the block before it (zero for a restart block)
+  // and phist)
   function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold,
-                                          logic [SEL_IDX_W-1:0] path, logic [9:1] prev);
+                                          logic [SEL_IDX_W-1:0] path);
     sel_key_t key;
     key.table_id = start[4:2];
-    key.row      = start[13:5] ^ start[22:14] ^ fold ^ path ^ prev;
+    key.row      = start[13:5] ^ start[22:14] ^ fold ^ path;
     return key;
   endfunction
 

@@ -41,22 +41,16 @@ module lk_bp_sel
   localparam int EXT_LINES = 4;
 
   // P0 reads, P1 data
-  logic       [BLOCKS-1:0]      rd_valid;
-  sel_key_t   [BLOCKS-1:0]      rd_key;
-  sel_entry_t [BLOCKS-1:0]      rd_entry;
-
-  // Start of the block before each block: the pair's own for B1, B1 for B2
-  logic       [BLOCKS-1:0][9:1] rd_prev;
-
-  assign rd_prev = {i_p0.start[0][9:1], i_p0.pred_start[9:1]};
+  logic       [BLOCKS-1:0] rd_valid;
+  sel_key_t   [BLOCKS-1:0] rd_key;
+  sel_entry_t [BLOCKS-1:0] rd_entry;
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign rd_valid[k] = i_p0.valid && i_p0.blk_valid[k];
     assign rd_key[k] = sel_key_of(
         i_p0.start[k][22:2],
         i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0],
-        i_p0_snap[k].phist[SEL_IDX_W-1:0],
-        rd_prev[k]
+        i_p0_snap[k].phist[SEL_IDX_W-1:0]
     );
   end
 
@@ -258,14 +252,11 @@ module lk_bp_sel
 
   // Next pair after each block as the last one, and its check against the L0
   // claim. The misselect check picks one at the very end.
-  p2_correct_t [BLOCKS-1:0]      next_pair;
-  logic        [BLOCKS-1:0]      claim_ok_by_last;
-  logic        [BLOCKS-1:0]      claim_first_by_last;
-
-  logic        [BLOCKS-1:0][9:1] p2_prev;
+  p2_correct_t [BLOCKS-1:0] next_pair;
+  logic        [BLOCKS-1:0] claim_ok_by_last;
+  logic        [BLOCKS-1:0] claim_first_by_last;
 
   assign claim_first_by_last = {claim_match[1][0], claim_match[0][1]};
-  assign p2_prev = {i_p2.start[0][9:1], i_p2.pred_start[9:1]};
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_next_pair
     assign next_pair[k].valid = 1'b1;
@@ -278,8 +269,7 @@ module lk_bp_sel
     assign next_pair[k].sel_key = sel_key_of(
         i_p2.start[k][22:2],
         i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0],
-        i_p2_snap[k].phist[SEL_IDX_W-1:0],
-        p2_prev[k]
+        i_p2_snap[k].phist[SEL_IDX_W-1:0]
     );
     assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
 

@@ -124,7 +124,6 @@ module lk_hist
   pc_t                             l0_from;
   logic           [ SEL_IDX_W-1:0] l0_from_fold;
   logic           [ SEL_IDX_W-1:0] l0_from_path;
-  logic           [           9:1] l0_from_prev;
 
   // History and updates
   hist_state_t                     restart_state;
@@ -322,7 +321,6 @@ module lk_hist
       p1_state_r[0].snap.fold_idx[0][SEL_IDX_W-1:0];
   assign l0_from_path = p1_r.blk_valid[1] ? p1_state_r[1].snap.phist[SEL_IDX_W-1:0] :
       p1_state_r[0].snap.phist[SEL_IDX_W-1:0];
-  assign l0_from_prev = p1_r.blk_valid[1] ? p1_r.start[0][9:1] : p1_r.pred_start[9:1];
 
   // A correction follows B1 alone when P2 writes B1 alone (a misselect, or a
   // pair that held only B1)
@@ -359,7 +357,7 @@ module lk_hist
       candidate.pred_valid = 1'b1;
       candidate.pred_start = l0_from;
       candidate.pred_upd   = i_l0.pair.upd[0];
-      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path, l0_from_prev);
+      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path);
       candidate.sel_upd    = i_l0.pair.upd[1];
       candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
       from_l0              = 1'b1;

@@ -48,23 +48,14 @@ module lk_hist_updq_pair
       own[k].btb_hit = i_retire[k].btb_hit;
       own[k].btb_way = i_retire[k].btb_way;
       own[k].second_target = i_retire[k].pred_second_target;
+      own[k].sel_key = sel_key_of(
+        i_retire[k].start[22:2],
+        i_retire[k].snap.fold_idx[0][SEL_IDX_W-1:0],
+        i_retire[k].snap.phist[SEL_IDX_W-1:0]
+      );
     end
-
-    // A block's select key names the block that retired before it
     earlier[0] = last_r;
-    own[0].sel_key = sel_key_of(
-      i_retire[0].start[22:2],
-      i_retire[0].snap.fold_idx[0][SEL_IDX_W-1:0],
-      i_retire[0].snap.phist[SEL_IDX_W-1:0],
-      earlier[0].start[9:1]
-    );
     earlier[1] = empty[0] ? last_r : own[0];
-    own[1].sel_key = sel_key_of(
-      i_retire[1].start[22:2],
-      i_retire[1].snap.fold_idx[0][SEL_IDX_W-1:0],
-      i_retire[1].snap.phist[SEL_IDX_W-1:0],
-      earlier[1].start[9:1]
-    );
   end
 
   always_ff @(posedge i_clk) begin
