@@ -80,8 +80,8 @@ that is written into the FTQ is compared with the model:
 
 P2 makes no correction, select write or L0 write in a cycle without an FTQ write.
 
-The model forms each select key with its own function, from the block, its snapshot and the block
-it was reached from, and checks that a pair carries the key of the block it was predicted from. A
+The model forms each select key with its own function, from the block and its snapshot, and checks
+that a pair carries the key of the block it was predicted from. A
 select entry keeps its code while invalid, so the entry read and the select write are compared on
 the code, line, offset and update whatever the valid bit. The valid bit of a P2 select write is
 expected set only when the entry as that block's lookup read it held the same code.
@@ -118,11 +118,10 @@ follows each retired block to the cycle the update queue takes it (``u_ftq.o_ret
 the previous such block, and a block with ``nslots`` 0 is passed over. For each pair we expect
 A's second-block target write when B's actual exit is a taken direct call, direct jump or long
 conditional whose target differs from A's ``pred_second_target``, and A's select replacement
-(``alt.repl``, and ``alt.repl_next`` as second-block target for a ``SEL_LONG`` code) when B's
-alternate outcome happened, under A's select key with the block retired before A as the block A was
-reached from. A wrong indirect target must write the indirect table alone, and a
-target-array write that such a block makes for another reason must carry the actual target as its
-long target. For example, an indirect call at slot 2 whose lookup missed the target array
+(``alt.repl`` with its valid bit clear, and ``alt.repl_next`` as second-block target for a
+``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
+indirect table alone, and a target-array write that such a block makes for another reason must
+carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
 
 Parity injection

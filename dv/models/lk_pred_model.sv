@@ -137,15 +137,12 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
-  // Select key of a block reached from the block at prior, none for a restart block
-  function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap, logic prior_valid = 1'b0,
-                                             pc_t prior = '0);
+  // Select key: the row mixes the newest global history bits with the low path history bits
+  function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap);
     sel_key_t key;
-    pc_t      from;
-    from         = prior_valid ? prior : '0;
     key.table_id = start[4:2];
-    key.row      = start[13:5] ^ start[22:14] ^ snap.fold_idx[0][SEL_IDX_W-1:0] ^
-        snap.phist[SEL_IDX_W-1:0] ^ from[SEL_IDX_W:1];
+    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[0][SEL_IDX_W-1:0] ^
+        snap.phist[SEL_IDX_W-1:0];
     return key;
   endfunction
 

@@ -445,9 +445,9 @@ module lk_pred_monitor
                  " %0d/%0d, model %0d/%0d", i_p2.sel_key.table_id, i_p2.sel_key.row,
                  last_sel_key.table_id, last_sel_key.row));
 
-    // Select entries as read in P1, B1 reached from the pair's pred_start and B2 from B1
-    key[0] = block_sel_key(i_p2.start[0], i_p2_snap[0], i_p2.pred_valid, i_p2.pred_start);
-    key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1], 1'b1, i_p2.start[0]);
+    // Select entries as read in P1
+    key[0] = block_sel_key(i_p2.start[0], i_p2_snap[0]);
+    key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1]);
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
       if (k == 0 || second) begin

@@ -333,7 +333,6 @@ module tb_pred;
   int                               handover_empty;
   int                               handover_empty_slots;
   blk_rec                           pair_prev;
-  blk_rec                           pair_prior;
   int                               second_expected;
   int                               second_writes;
   int                               second_checks;
@@ -434,7 +433,6 @@ module tb_pred;
     sel_queue.delete();
     handover_queue.delete();
     pair_prev = null;
-    pair_prior = null;
     drv_any   = 1'b0;
     gold.reset(ENTRY_PC);
   endfunction
@@ -696,8 +694,7 @@ module tb_pred;
               h.blk.cut_exec
           );
       end
-      expect_pair_writes(pair_prior, pair_prev, h.blk, h.e);
-      pair_prior = pair_prev;
+      expect_pair_writes(pair_prev, h.blk, h.e);
       pair_prev = h.blk;
     end
   endfunction
@@ -815,8 +812,7 @@ module tb_pred;
   // Writes for A that retiring B asks for: B's own next start as A's second-block target, and on
   // B's alternate outcome A's select replacement, with its next start as the second-block target
   // unless B's exit already asked for one
-  function automatic void expect_pair_writes(blk_rec prior, blk_rec a, blk_rec b,
-                                             upd_expect_t e);
+  function automatic void expect_pair_writes(blk_rec a, blk_rec b, upd_expect_t e);
     bit exit_write;
     if (a == null || !a.lookup_valid || !b.lookup_valid) return;
     exit_write = e.exit_valid && is_direct_long(e.exit_type) && a.lookup.btb_hit &&
@@ -825,8 +821,7 @@ module tb_pred;
     if (alt_happened(b)) begin
       sel_write_t wr;
       wr.valid = 1'b1;
-      wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap, prior != null,
-                                            (prior != null) ? prior.start : '0);
+      wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap);
       wr.entry = b.lookup.alt.repl;
       wr.entry.valid = 1'b0;
       sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
