@@ -127,6 +127,18 @@ The select tables sit in one-port RAM, two copies, with a small write buffer tha
 entry and drains into a bank in a cycle without a lookup on it. Lookups compare against the buffer,
 so a write is seen from the next lookup on, and P0 is held while the buffer is nearly full.
 
+The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
+it cannot tell which way the blocks just before X went. We therefore XOR the low bits of the
+block before X (the pair's predecessor for B1, B1 for B2) into the row, together with the
+snapshot's path history. A first block whose successor changes often, for example through a
+data-dependent branch, misselects whatever its entry holds. There we would rather fetch one block
+than guess, so a P2 write only sets an entry's valid bit when the entry already held the
+same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
+B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
+code then keeps its L0 write, so that the next pass finds the pair in the L0. The replacement
+selector that the retire queue writes is treated as such a changed code: it goes in with the valid
+bit clear, because most of these guesses did not hold on the next pass through the block.
+
 History and recovery
 --------------------
 
@@ -145,7 +157,7 @@ in the entry the history that follows the block's last conditional taking the ot
 common redirect restores a precomputed value. The entries are read one at a time and live in
 register files behind the RAM wrapper. When that branch mispredicted and its counter turns, the
 retire queue writes the replacement selector into the select entry of the block before it, so the
-next pair through the block needs no misselect. The return stack
+next pair through the block holds that block alone instead of misselecting. The return stack
 restores k's checkpoint and then applies the redirected instruction's own push or pop, which
 rebuilds the stack exactly as the committed path leaves it.
 

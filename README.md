@@ -83,11 +83,11 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops | >= 6.5 | 3.02 | `make rates` |
-| Fetch rate, straight | >= 6.5 | 7.75 | `make rates` |
-| Fetch rate, average over the eight kernels | >= 4.0 | 2.53 | `make rates` |
-| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.69 / 3.49 / 0.90 / 0.77 / 0.33 / 1.31 | `make rates` |
-| Misselects, share of second blocks after warm-up, over the set | < 4% | 10.11% (loops 9.41, straight 0.42, interp 0.16, recurse 4.29, ptrchase 7.41, sort 29.36, selfmod 2.82, vm_sv39 18.83) | `make rates` |
+| Fetch rate, loops | >= 6.5 | 2.85 | `make rates` |
+| Fetch rate, straight | >= 6.5 | 7.63 | `make rates` |
+| Fetch rate, average over the eight kernels | >= 4.0 | 2.50 | `make rates` |
+| Fetch rate, interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 2.69 / 3.45 / 0.89 / 0.78 / 0.31 / 1.36 | `make rates` |
+| Misselects, share of second blocks after warm-up, over the set | < 4% | 4.27% (loops 4.54, straight 0.30, interp 0.12, recurse 1.38, ptrchase 4.57, sort 14.55, selfmod 0.00, vm_sv39 10.78) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run | `make test` |
 | Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, every top-level run but the two listed below | `make test` |
@@ -137,26 +137,32 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
 
 ## Known issues
 
-- Fetch rate misses its targets on loops (3.02 against 6.5) and on average (2.53 against 4.0),
-  and misselects are 10.11% of second blocks over the set against 4% (loops 9.41%, recurse 4.29%,
-  ptrchase 7.41%, sort 29.36%, vm_sv39 18.83%). `make rates` prints where the cycles go. On loops,
-  of 14,985 cycles after warm-up, 6,428 predict no block: 2,329 go to overrides, 1,182 to update
-  windows, 838 to a full FTQ and 744 to misselects. The aligner now bounds each block by its
+- Fetch rate misses its targets on loops (2.85 against 6.5) and on average (2.50 against 4.0),
+  and misselects are 4.27% of second blocks over the set against 4% (loops 4.54%, ptrchase 4.57%,
+  sort 14.55%, vm_sv39 10.78%). `make rates` prints where the cycles go. On loops, of 15,863
+  cycles after warm-up, 6,629 predict no block: 2,912 go to overrides, 1,311 to update windows,
+  630 to a full FTQ and 366 to misselects. The aligner now bounds each block by its
   predicted exit, so both blocks of a pair enter the buffer in one cycle when they fit the 16
   write lanes. Blocks of about nine instructions still often go one at a time, and after a
   redirect the restart block waits about three cycles for its FTQ entry. The misselect share rose
   with that change (recurse from 3.73% to 4.29%) because fewer pairs carry a second block, not
   because misselects grew (228 to 235 on recurse).
-- Misselects follow mostly from the select key. On loops (before the aligner change), 228 of 728
-  misselects come from an entry last written by another block start and 197 from the same block
-  after another first block: the key holds nine history bits from two blocks back. After a
-  replacement-selector write, the next pair through the block still misselects in 55 of 75 cases
-  on loops. Of these, 22 share the key with another first block, 15 are a block whose branch goes
-  both ways under one snapshot, and 11 meet a select write that landed the cycle after its block
-  retired while the direction write it anticipates waited about 90 cycles for an update window.
-  Taking only P2's select writes gave 9.80% against 9.90% with no fetch rate lower, but it needs a
-  rule and model change and leaves the update queue's select writes unused, so it was not kept. A
-  key from the path history gave 8.71% but lowered selfmod's fetch rate (0.32 to 0.30).
+- Misselects fell from 10.11% to 4.27% when the select key took the snapshot's path history and
+  an entry began to give a second block only for a code that a second pass confirms (update-queue
+  replacements included). The fetch rate fell with them, from 2.53 to 2.50 on average (loops 3.02
+  to 2.85, straight 7.75 to 7.63, recurse 3.49 to 3.45, selfmod 0.33 to 0.31, while vm_sv39 rose
+  from 1.31 to 1.36). A pass that waits for confirmation holds B1 alone and mostly misses the L0
+  as well, so it costs an override where a misselect cost a refetch. On loops, overrides rose from
+  2,329 to 2,912 cycles while misselects fell from 744 to 366, and back-end redirects rose from
+  405 to 434, which we have not explained. Sort (14.55%) and vm_sv39 (10.78%) keep most of the
+  misselects that remain. Other variants, measured by `make rates` with the model check let
+  through on a local copy: adding the start of the block before X to the key gave 4.09%, but it
+  added an XOR level on the P0 path to the select RAM address (slack -50 ps against +100 ps in the
+  unit synthesis of lk_bp_sel), so it was dropped. With that start in the key, the 25-bit fold
+  instead of the 10-bit one gave 7.45%, and no global history at all 4.43%. Before replacements
+  waited for confirmation, a hysteresis bit that keeps a confident code over one misselect gave
+  5.66% against 4.80% without it, and making no select write when a fill meets an override gave
+  3.85%, but entries of straight-line code were then never confirmed and straight fell to 7.02.
 - `make synth` meets 2,500 ps with 3 ps to spare on its estimate of the layout, and the flow says
   layouts part from the estimate by up to 3%. The latest path runs from the instruction buffer to
   the decoder's redirect register.
