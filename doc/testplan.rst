@@ -362,7 +362,10 @@ Corner cases
        no run checks that the L0 or prefetch bit has an effect
    * - A replacement-selector write, then a pair through that block without a misselect
      - ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Covered
+     - Not reached. A replacement is written with its valid bit clear, so the next pair through
+       the block holds one block, and ``top_pair_sel_repl`` fails (listed in
+       ``dv/tests/known_failures.txt``). No cover counts a fill that confirms a replacement's
+       code
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits`` (``misselect_same_start``)
      - Covered

@@ -90,7 +90,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Misselects, share of second blocks after warm-up, over the set | < 4% | 4.27% (loops 4.54, straight 0.30, interp 0.12, recurse 1.38, ptrchase 4.57, sort 14.55, selfmod 0.00, vm_sv39 10.78) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run | `make test` |
-| Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, every top-level run but the two listed below | `make test` |
+| Kernels and directed programs matching the golden path to the end | all | 8 of 8 kernels, every top-level run but the three listed below | `make test` |
 | Cells, registers, area | | 575,545 cells, 64,208 registers, 287,562 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps | met with 3 ps to spare (latest path from the instruction buffer to the decoder's redirect register) | `make synth` |
 | RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 4 of 256 x 64, 32 of 512 x 8, 78 register files of 32 x 46 | `make synth` |
@@ -176,6 +176,15 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   accesses reach the RTL that runs beside the netlist, and only 4 of 19 control output bits are
   unknown before the first clock edge, so the start-from-X check is weak. lk_itlb meets setup in
   layout only with low-threshold cells.
+- ``top_pair_sel_repl`` fails and is listed in ``dv/tests/known_failures.txt``. It requires a
+  pair with a second block right after an update-queue select write, but such a write now leaves
+  the entry without a second block until a fill confirms the code.
+- Unit synthesis of lk_bp_sel (`make tools-synth TOP=lk_bp_sel FILELIST=rtl/lk_ifu.f
+  SDC_FILE=syn/pnr/unit_synth.sdc`) misses 2,500 ps by 477 ps on its layout estimate, on the
+  port-to-port paths from `i_btb` to `o_correct` and `o_l0_write`, whose budgets the unit
+  constraints set. The same run on the design before the select changes misses by 472 ps on the
+  same paths. The select key's P0 path to the select RAM keeps 37 ps (to the table's read-kill
+  register) and 93 ps (to the RAM address), against 100 ps before.
 - A misselect in the same cycle as a back-end or align redirect cannot occur: the specification
   lets the redirect win and drops the pair in P2. ``top_pair_misselect_be`` and
   ``top_pair_misselect_align`` require such a misselect and fail, and are listed in
