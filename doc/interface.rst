@@ -397,9 +397,12 @@ Select tables
 ~~~~~~~~~~~~~
 
 There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
-X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0]``
-(``sel_key_of`` in lk_pkg). An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a
-five-bit halfword offset and a history update. Every entry is invalid after reset and the walk.
+X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^
+snap.phist[8:0]`` (``sel_key_of`` in lk_pkg). The row thus mixes the nine newest global history
+bits of the snapshot with the low bits of its path history. An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a five-bit halfword offset
+and a history update. An entry whose valid bit is clear gives no second block, but its other
+fields keep the code it was last written with, which the next P2 write compares against (see
+Select writes). Every entry is zero after reset and the walk.
 
 Given a valid entry E of X, the next start C1 = FP(X).next and the speculative return stack after
 the stack actions of every block up to and including X, the selected block C2 is:
@@ -428,11 +431,11 @@ that target.
 
 The code of a block Y's full prediction, used when an entry is written, is ``SEL_FALL`` when Y falls
 through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
-halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset),
-``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a direct call, a direct jump and a
-long conditional. ``E.upd`` is Y's history update, and the entry is valid. When Y exits through an
-indirect call or jump, the code is *no second block*: the entry is written invalid, with every
-field zero. A dispatch through a register has no single target that one entry could name, so a
+halfword lies in the line after Y's start line, ``E.offset`` the target's halfword offset, both
+zero for every other code), ``SEL_RAS`` for a return or pop-then-push, and ``SEL_LONG`` for a
+direct call, a direct jump and a long conditional. ``E.upd`` is Y's history update, and the code's valid bit is set. When Y exits
+through an indirect call or jump, the code is *no second block*: every field zero, the valid bit
+included. A dispatch through a register has no single target that one entry could name, so a
 pair ends with such a block.
 
 Misselect and override
@@ -443,10 +446,10 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
 1. *Misselect.* B2 is present and its start differs from FP(B1).next, or the pair's claimed update
    of B1 differs from FP(B1)'s. B1 alone goes into the FTQ and the pair in P1 is squashed. P0 takes
    in the same cycle the pair (FP(B1).next, C2 selected by B1's select entry). Entry K is written
-   with the code of FP(B1), and the L0 entry keyed by X with (B1, FP(B1).next, X's claimed
-   update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when the code just written
-   gives a second block after X: it is valid, and it is not ``SEL_LONG`` while X missed the target
-   array. The ``misselect`` event pulses one cycle later.
+   from the code of FP(B1) (see Select writes), and the L0 entry keyed by X with (B1,
+   FP(B1).next, X's claimed update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when
+   the entry just written gives a second block after X: it is valid, and it is not ``SEL_LONG``
+   while X missed the target array. The ``misselect`` event pulses one cycle later.
 2. *Fill.* B2 is absent, the pair was predicted from X, FP(X) does not exit through an indirect
    call or jump, and bit 2 of the front-end control register is clear. Entry K and the L0 entry
    keyed by X are written as for a misselect. The blocks go on as in case 3. A fill is not a
@@ -457,8 +460,9 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    against FP(Z).upd, or, when both have a second block, a different ``start[1]`` or ``upd[1]``
    against the select entry's update), P2 overrides: the pair in P1 is squashed, P0 takes (C1, C2)
    in the same cycle, the L0 entry keyed by Z is written with it, and the ``override`` event pulses
-   one cycle later. When a fill and an override both write the L0 in one cycle, only the
-   override's write is tried. An L0 pair without a second block is not overridden when C2 exists.
+   one cycle later. When a fill and an override both write the L0 in one cycle, only one write
+   is tried: the fill's when its L0 pair has ``blk_valid[1]`` set, else the override's. The other
+   write changes no entry and no bit. An L0 pair without a second block is not overridden when C2 exists.
    It goes on with C1 alone, which costs a block and not a cycle, and is then a fill.
 
 Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
@@ -468,7 +472,27 @@ unless a write was made to that entry in the lookup cycle (the cycle before), in
 entry gave it. An L0 write from P2 (misselect, fill or override) whose key is held by an entry with
 the confirm bit set is not made, and the bit is cleared instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
 cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
-so the last pass of a loop does not displace the pair that every other pass takes.
+so the last pass of a loop does not displace the pair that every other pass takes. Only pairs
+that P2 writes into the FTQ set or clear confirm and used bits, so a pair that a winning redirect
+drops in P2 changes none.
+
+Select writes
+~~~~~~~~~~~~~
+
+A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
+FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
+gave none). The entry written at K is N with its valid bit set when N is valid and E holds the same
+code, line bit, offset and history update as N, whatever E's own valid bit. Otherwise it is N with
+its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
+and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+
+For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
+one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
+alone, and its fill writes the usual code, again with the valid bit clear because it differs from
+the stored one. The pass after that finds the same code and sets the valid bit. A fill that sets
+the valid bit also wins the L0 write over an override in its cycle, so that X's L0 entry gives the
+second block as the select entry does. The select writes of the update queue (see Updates) are not
+compared. They always write their code with the valid bit clear, so a P2 fill must confirm it.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -703,12 +727,13 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl``, which is
-  invalid when FP'(B) exits through an indirect call or jump. When that code is ``SEL_LONG``, A's
+  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl`` with its
+  valid bit clear (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
-  branch that changed its mind, the next pair through B then needs no misselect.
+  branch that changed its mind, the next pair predicted from A then holds B alone instead of
+  misselecting, and its fill sets the valid bit when FP(B) gives the code written.
 
 The select writes of the update queue appear on ``u_hist.o_sel_upd`` in the cycle they are made and
 are seen by every lookup issued after it.

@@ -93,6 +93,12 @@ alone at the redirect target in the entry after the named block. Its history mus
 check against the committed path (back end) or the trace back to the named block (align). Each
 such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
 
+The model forms each select key with its own function, from the block and its snapshot, and checks
+that a pair carries the key of the block it was predicted from. A
+select entry keeps its code while invalid, so the entry read and the select write are compared on
+the code, line, offset and update whatever the valid bit. The valid bit of a P2 select write is
+expected set only when the entry as that block's lookup read it held the same code.
+
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
 writes the L0 entry under that block's key, and the pair written there has a second block only
@@ -134,10 +140,10 @@ follows each retired block to the cycle the update queue takes it (``u_ftq.o_ret
 the previous such block, and a block with ``nslots`` 0 is passed over. For each pair we expect
 A's second-block target write when B's actual exit is a taken direct call, direct jump or long
 conditional whose target differs from A's ``pred_second_target``, and A's select replacement
-(``alt.repl``, and ``alt.repl_next`` as second-block target for a ``SEL_LONG`` code) when B's
-alternate outcome happened. A wrong indirect target must write the indirect table alone, and a
-target-array write that such a block makes for another reason must carry the actual target as its
-long target. For example, an indirect call at slot 2 whose lookup missed the target array
+(``alt.repl`` with its valid bit clear, and ``alt.repl_next`` as second-block target for a
+``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
+indirect table alone, and a target-array write that such a block makes for another reason must
+carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
 
 Parity injection

@@ -152,8 +152,13 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
+  // Select key: the row mixes the newest global history bits with the low path history bits
   function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap);
-    return sel_key_of(start[22:2], snap.fold_idx[0][SEL_IDX_W-1:0]);
+    sel_key_t key;
+    key.table_id = start[4:2];
+    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[0][SEL_IDX_W-1:0] ^
+        snap.phist[SEL_IDX_W-1:0];
+    return key;
   endfunction
 
   // Stack top after one block's action. Two pops in a row still leave top[0] known.
@@ -235,14 +240,25 @@ package lk_pred_model;
     return code inside {SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2};
   endfunction
 
-  // Line and offset only mean something for the near codes
-  function automatic bit sel_entry_same(sel_entry_t seen, sel_entry_t want);
-    if (seen.valid != want.valid) return 1'b0;
-    if (!want.valid) return 1'b1;
-    if (seen.code != want.code || seen.upd != want.upd) return 1'b0;
-    if (is_near_code(want.code) && (seen.line != want.line || seen.offset != want.offset))
-      return 1'b0;
-    return 1'b1;
+  // Code, line, offset and update of two entries, whatever their valid bits. Line and offset
+  // are zero in every code but the near ones.
+  function automatic bit sel_code_same(sel_entry_t seen, sel_entry_t want);
+    return seen.code == want.code && seen.upd == want.upd && seen.line == want.line &&
+        seen.offset == want.offset;
+  endfunction
+
+  // A stored entry keeps its code while invalid, so the code counts either way
+  function automatic bit sel_stored_same(sel_entry_t seen, sel_entry_t want);
+    return seen.valid == want.valid && sel_code_same(seen, want);
+  endfunction
+
+  // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
+  // (an update-queue replacement writes its code invalid, so this confirms it)
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read);
+    sel_entry_t entry;
+    entry       = code;
+    entry.valid = code.valid && sel_code_same(read, code);
+    return entry;
   endfunction
 
   // Block selected after C1 by a select entry of X. Returns whether there is one.

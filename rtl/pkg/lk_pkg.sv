@@ -288,11 +288,13 @@ package lk_pkg;
   endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
-  // the low bits of the block's first index fold
-  function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold);
+  // the low global and path history bits of the block's snapshot (fold_idx[0]
+  // and phist)
+  function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold,
+                                          logic [SEL_IDX_W-1:0] path);
     sel_key_t key;
     key.table_id = start[4:2];
-    key.row      = start[13:5] ^ start[22:14] ^ fold;
+    key.row      = start[13:5] ^ start[22:14] ^ fold ^ path;
     return key;
   endfunction
 

@@ -48,8 +48,11 @@ module lk_hist_updq_pair
       own[k].btb_hit = i_retire[k].btb_hit;
       own[k].btb_way = i_retire[k].btb_way;
       own[k].second_target = i_retire[k].pred_second_target;
-      own[k].sel_key =
-          sel_key_of(i_retire[k].start[22:2], i_retire[k].snap.fold_idx[0][SEL_IDX_W-1:0]);
+      own[k].sel_key = sel_key_of(
+        i_retire[k].start[22:2],
+        i_retire[k].snap.fold_idx[0][SEL_IDX_W-1:0],
+        i_retire[k].snap.phist[SEL_IDX_W-1:0]
+      );
     end
     earlier[0] = last_r;
     earlier[1] = empty[0] ? last_r : own[0];
@@ -97,7 +100,9 @@ module lk_hist_updq_pair
 
       o_sel[k].valid = replace[k];
       o_sel[k].key = earlier[k].sel_key;
+      // A replacement gives no second block until a P2 fill finds the same code
       o_sel[k].entry = i_retire[k].alt.repl;
+      o_sel[k].entry.valid = 1'b0;
     end
 
     // A loop block retiring twice in a cycle asks twice for one write, so the later one is kept

@@ -184,6 +184,15 @@ at the slow corner only with low-threshold cells on about 28% of its cells.
   accesses reach the RTL that runs beside the netlist, and only 4 of 19 control output bits are
   unknown before the first clock edge, so the start-from-X check is weak. lk_itlb meets setup in
   layout only with low-threshold cells.
+- ``top_pair_sel_repl`` fails and is listed in ``dv/tests/known_failures.txt``. It requires a
+  pair with a second block right after an update-queue select write, but such a write now leaves
+  the entry without a second block until a fill confirms the code.
+- Unit synthesis of lk_bp_sel (`make tools-synth TOP=lk_bp_sel FILELIST=rtl/lk_ifu.f
+  SDC_FILE=syn/pnr/unit_synth.sdc`) misses 2,500 ps by 477 ps on its layout estimate, on the
+  port-to-port paths from `i_btb` to `o_correct` and `o_l0_write`, whose budgets the unit
+  constraints set. The same run on the design before the select changes misses by 472 ps on the
+  same paths. The select key's P0 path to the select RAM keeps 37 ps (to the table's read-kill
+  register) and 93 ps (to the RAM address), against 100 ps before.
 - A misselect in the same cycle as a back-end or align redirect cannot occur: the specification
   lets the redirect win and drops the pair in P2. ``top_pair_misselect_be`` and
   ``top_pair_misselect_align`` require such a misselect and fail, and are listed in
