@@ -161,3 +161,84 @@ Second review
        P1 registers, so the second block is picked with the exit's select signals.
      - ``make synth`` of the dual-block design meets 2,500 ps with 3 ps to spare, and unit
        synthesis of lk_bp_sel meets it as well
+
+Review of the predictor and timing changes
+------------------------------------------
+
+The update write buffers, the direction link of the tagged tables, the L0 confirm and used bits,
+the select key with path history and confirmed select codes, and the timing changes in decode
+and the ITLB were reviewed from the requirements and the specification alone, before they were
+merged, by a reviewer who had no part in them. The review worked cases by hand and ran nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A bundle with a wrong direct target is first shown at decode's output in the cycle a
+       back-end redirect or an align redirect wins, and decode's own redirect now leaves one cycle
+       later. The specification did not say which of them stands.
+     - medium
+     - Two rows in "Requests that meet": the back-end redirect cancels decode's, and decode's
+       redirect still wins in the next cycle after an align redirect. The decoder already did
+       both.
+     - ``top_redirect_meet_dec`` and ``top_redirect_meet`` check the stream against the golden
+       path. No run counts these two exact meetings (listed)
+   * - 20
+     - A fill that confirms a select code and an override both write the L0 in one cycle. The
+       select change let the fill's write win and the L0 change tried only the override's write
+       against the confirm bit, so the merged rules gave two outcomes.
+     - medium
+     - One write is tried, the fill's when its L0 pair has a second block, else the override's.
+       The other changes no entry and no bit.
+     - ``pred_cluster_*`` and every top-level run compare each L0 write with the model
+   * - 21
+     - A pair with a right L0 claim is dropped in P2 by a winning redirect. Whether its claim sets
+       a confirm or used bit was not stated.
+     - low
+     - Only pairs that P2 writes into the FTQ set or clear confirm and used bits.
+     - ``top_pair_dropped_misselect_be`` and the ``pred_cluster_*`` runs with redirects against
+       pairs in P2
+   * - 22
+     - After reset, or after an indirect exit, a select entry is all zero, and the first fill of a
+       falling-through block writes the same all-zero code, so the compare could set the valid
+       bit on the first pass.
+     - low
+     - None yet. The compare takes the stored code whatever its valid bit, so an all-zero entry
+       matches a fall-through code with update zero and that entry gives a second block from the
+       first fill. The cost is one possible misselect, with no effect on the committed stream.
+     - Listed as a known issue. No run counts it
+   * - 23
+     - A misaligned superpage leaf was called a page fault without saying whether it acts as a
+       leaf or as a fault response for the request rule and the fault timing.
+     - low
+     - It is handled as a fault response, with its record set in the response cycle, and it
+       covers no miss.
+     - No run sends a misaligned leaf yet (listed)
+   * - 24
+     - With all 32 ITLB entries valid, the entry a new leaf replaces was not specified, so a model
+       could not predict which page is requested again.
+     - low
+     - Lowest invalid entry, else the entry of a five-bit victim counter that advances each time
+       it is used (reset 0).
+     - ``itlb_seed1`` and ``itlb_seed2`` bring in more pages than entries, but no run checks which
+       entry is replaced (listed)
+   * - 25
+     - The depths of the update write buffers and the room rule were only in the design notes, so
+       an update path that waits for held lookups would pass every check.
+     - low
+     - The depths (4 rows for the base and each tagged table, 2 for each target way and the
+       indirect table) and the room rule are in the specification.
+     - ``make rates`` (``table_update`` and ``update_hold``) and the RAM assertions. No checker
+       requires an update in every cycle the rule allows (listed)
+   * - 26
+     - The design note said the select row takes the low bits of the block before, which the
+       specification and the model had dropped.
+     - low
+     - The note now gives the specification's key and why the term was left out.
+     - ``pred_cluster_*``, where the model checks the key of every lookup

@@ -263,6 +263,13 @@ Requests that meet
    * - Back-end, decode and align redirects in one cycle
      - Back end wins, then decode, then align. The losers are dropped: they name younger
        instructions, which the winner discards
+   * - A back-end redirect in the cycle a bundle with a wrong direct target is first shown at
+       decode's output
+     - The back end wins and decode raises no redirect for that bundle in the next cycle
+   * - An align redirect in the cycle a bundle with a wrong direct target is first shown at
+       decode's output
+     - The align redirect wins in its cycle, and decode's redirect, which names an older block,
+       wins in the next cycle
    * - Redirect and retire in one cycle
      - Both are taken, retire first
    * - Redirect in the same cycle as the refill return of a squashed line
@@ -651,7 +658,10 @@ An update that starts in cycle t is seen by every lookup issued after t and by e
 starts after t. A lookup issued in cycle t or earlier does not see it, even one issued in t itself.
 The new contents wait in a write buffer of each RAM, which every read compares against, and reach
 the RAM in a later cycle in which no read uses it. The time at which they reach the RAM therefore
-cannot be seen. Retired blocks are taken (``u_hist.o_retire_ready``) while every queue has room for
+cannot be seen. A buffer holds 4 rows for the base table and for each tagged table, 2 for each
+target-array way and 2 for the indirect table. A table's buffer has room for an update when the
+rows it holds, plus the row that the update started in the cycle before will write back, are
+fewer than that depth. Retired blocks are taken (``u_hist.o_retire_ready``) while every queue has room for
 what two blocks can add, that is while at most 14 direction, 12 target-array, 14 indirect and 2
 select writes are waiting.
 
@@ -936,7 +946,10 @@ Fetch
 * A lookup with valid low returns no hit. A miss whose page is already outstanding is accepted
   without a new request. A request carries the ASID at the time the miss was accepted.
 * A fill that overlaps an existing ITLB entry replaces it and removes every other overlapping entry.
-  A misaligned superpage leaf is a page fault. Fault records are kept per request ID, tagged with
+  Otherwise it takes the lowest-numbered invalid entry, and with every entry valid the entry named
+  by a five-bit victim counter, which advances by one each time it is used (reset 0).
+  A misaligned superpage leaf is a page fault. It is handled as a fault response, with its record
+  set in the response cycle, and it covers no miss as a leaf would. Fault records are kept per request ID, tagged with
   the ASID, and cleared by any redirect or by a fill of the same page.
 
 Align and decode
