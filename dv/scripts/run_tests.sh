@@ -23,7 +23,7 @@ export -f run_one
 while read -r mark args; do
   [ "$mark" = "!" ] || continue
   echo "preparing: make $args"
-  eval make --no-print-directory "$args" >"$out/prepare.log" 2>&1 || { tail -n 20 "$out/prepare.log"; echo "preparation failed"; exit 1; }
+  eval make --no-print-directory -j "$jobs" "$args" >"$out/prepare.log" 2>&1 || { tail -n 20 "$out/prepare.log"; echo "preparation failed"; exit 1; }
 done < "$list"
 
 # Tests
