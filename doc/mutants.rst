@@ -124,21 +124,21 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m01
      - lk_dec
      - control
-     - ``lk_dec.sv:145``
+     - ``lk_dec.sv:193``
      - ``1'b0 to 1'b1``
      - top_straight
      - killed
    * - m02
      - lk_icache
      - control
-     - ``lk_icache_queue.sv:419``
+     - ``lk_icache_queue.sv:421``
      - ``index +1``
      - top_selfmod
      - killed
    * - m03
      - lk_dec
      - control
-     - ``lk_dec_lane.sv:386``
+     - ``lk_dec_lane.sv:384``
      - ``flip literal bit 0``
      - dec_seed1
      - killed
@@ -166,7 +166,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m07
      - lk_icache
      - data
-     - ``lk_icache_queue.sv:385``
+     - ``lk_icache_queue.sv:387``
      - ``index +1``
      - top_selfmod
      - killed
@@ -201,7 +201,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m12
      - lk_btb
      - data
-     - ``lk_btb.sv:238``
+     - ``lk_btb.sv:258``
      - ``index +1``
      - top_interp
      - killed
@@ -215,7 +215,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m14
      - lk_bp_sel
      - control
-     - ``lk_bp_sel.sv:385``
+     - ``lk_bp_sel.sv:409``
      - ``== to !=``
      - top_sort
      - killed
@@ -229,56 +229,49 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m17
      - lk_itlb
      - control
-     - ``lk_itlb.sv:284``
+     - ``lk_itlb.sv:310``
      - ``&& to ||``
      - top_vm_sv39_lat
      - killed
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:235``
+     - ``lk_btb.sv:255``
      - ``drop !``
      - top_interp
      - killed
    * - m20
      - lk_align
      - data
-     - ``lk_align_predecode.sv:69``
+     - ``lk_align_predecode.sv:72``
      - ``1'b0 to 1'b1``
      - align_seed1
      - killed
    * - m21
      - lk_align
      - data
-     - ``lk_align_predecode.sv:57``
+     - ``lk_align_predecode.sv:60``
      - ``index +1``
      - align_seed1
      - killed
    * - m22
      - lk_align
      - data
-     - ``lk_align_predecode.sv:35``
+     - ``lk_align_predecode.sv:38``
      - ``shift part-select``
      - top_straight
-     - killed
-   * - m23
-     - lk_ras_ind
-     - control
-     - ``lk_ras_ind_table.sv:69``
-     - ``swap ?: operands``
-     - top_interp
      - killed
    * - m25
      - lk_align
      - control
-     - ``lk_align_start.sv:152``
+     - ``lk_align_start.sv:154``
      - ``swap ?: operands``
      - top_straight
      - killed
    * - m26
      - lk_itlb
      - data
-     - ``lk_itlb.sv:336``
+     - ``lk_itlb.sv:357``
      - ``index +1``
      - itlb_seed1
      - killed
@@ -288,13 +281,6 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
      - ``lk_ras_ind_stack.sv:215``
      - ``+ to -``
      - top_recurse
-     - killed
-   * - m28
-     - lk_bp_dir
-     - control
-     - ``lk_bp_dir.sv:108``
-     - ``|| to &&``
-     - top_loops
      - killed
    * - m31
      - lk_align
@@ -306,7 +292,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m32
      - lk_align
      - data
-     - ``lk_align_predecode.sv:62``
+     - ``lk_align_predecode.sv:65``
      - ``index +1``
      - align_seed1
      - killed
@@ -320,7 +306,7 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
    * - m34
      - lk_hist
      - data
-     - ``lk_hist_updq.sv:137``
+     - ``lk_hist_updq.sv:148``
      - ``index +1``
      - top_ptrchase
      - killed
@@ -331,7 +317,20 @@ under the test it names now, so 28 rows are killed, one is waived and one is equ
      - ``flip literal bit 0``
      - dec_seed1
      - killed
-
+   * - m36
+     - lk_dec
+     - control
+     - ``lk_dec_lane.sv:282``
+     - ``!= to ==``
+     - top_straight
+     - killed
+   * - m37
+     - lk_dec
+     - control
+     - ``lk_dec_lane.sv:219``
+     - ``== to !=``
+     - dec_seed1
+     - killed
 The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
 table, so the table again holds 15 control and 15 data rows.
@@ -386,7 +385,10 @@ is the reset of the history registers, not the reset of the recovery pointers an
 the row was drawn on. The runner would have taken that other branch, so the row was followed by
 hand into ``lk_hist_rec.sv``. The reset branch of m18 (the P2 result registers of ``lk_btb.sv``)
 moved five lines down, to line 229, and because the same text stands four times in that file its
-line column was changed to match. The other rows whose lines moved inside their own file (m06,
+line column was changed to match. It has since moved to line 255 with the update write buffers,
+and its column follows it again. Rows m36 and m37 were drawn with ``draw.sh --add 2`` to replace
+m23 and m28. m37 survived its top-level run (top_straight), its test column names the decode
+testbench, and a run of the decode rows (``run.sh lk_dec``) killed all seven. The other rows whose lines moved inside their own file (m06,
 m09, m11, m12, m14, m17, m26, m28) were found by the runner. The text of each stood once in its
 file when it was drawn and stands once there now.
 
@@ -429,6 +431,16 @@ Rows that left the table
      - data
      - ``lk_bp_dir.sv:136``
      - Line gone. The base counter step was rewritten with the tagged tables.
+   * - m23
+     - lk_ras_ind
+     - control
+     - ``lk_ras_ind_table.sv:69``
+     - Line gone. The indirect table's write data now goes through the update write buffer.
+   * - m28
+     - lk_bp_dir
+     - control
+     - ``lk_bp_dir.sv:108``
+     - Line gone. Updates no longer borrow copy 0 for their reads, so the read enable changed.
 
 Ten rows survived the first run of the first draw, when each row's test was the top-level run of
 its unit. Their test column names the unit or cluster test that catches them: the decode and ITLB
