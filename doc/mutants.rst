@@ -101,14 +101,11 @@ default), and ``MUTANT_TREE=head`` copies the committed tree instead of the work
 Results
 -------
 
-``make mutants`` with ``MUTANT_JOBS=3``, on the working tree over the RTL of commit ``cae28ab``
-with no local RTL edits, killed 26 of the 30 rows in 455 s. Every row's test passed on an
-unchanged copy. Nothing failed to build and no line was gone. Row m06 survived and stays waived
-with its reason in ``dv/mutants/waivers.tsv``, row m33 survived and was proved equivalent, and
-rows m32 and m35 survived their top-level run (top_straight). The test column of m32 and m35 now
-names the unit testbench that catches them, and a second run of the align and decode rows
-(``MUTANT_UNITS="lk_align lk_dec"``) killed both. The table below gives the result of each row
-under the test it names now, so 28 rows are killed, one is waived and one is equivalent.
+``make mutants``, run by ``.ci/run`` on a clean clone of commit ``4898ec1``, killed 28 of the 30
+rows in 619 s. Every row's test passed on an unchanged copy. Nothing failed to build and no line
+was gone. Row m06 survived and stays waived with its reason in ``dv/mutants/waivers.tsv``, and row
+m33 survived and was proved equivalent again. The table below gives the result of each row under
+the test it names.
 
 .. list-table::
    :header-rows: 1

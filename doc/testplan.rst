@@ -679,50 +679,55 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100% (40/40)
-     - 100% (66/66)
+     - 100% (42/42)
+     - 100% (58/58)
    * - lk_bp_sel
-     - 100% (162/162)
-     - 97.9% (137/140)
+     - 100% (163/163)
+     - 97.9% (139/142)
    * - lk_btb
-     - 100% (33/33)
-     - 100% (50/50)
+     - 100% (36/36)
+     - 100% (54/54)
    * - lk_ras_ind
      - 100% (48/48)
-     - 100% (48/48)
+     - 100% (44/44)
    * - lk_hist
-     - 100% (79/79)
-     - 97.9% (137/140)
+     - 100% (85/85)
+     - 98.0% (147/150)
    * - lk_ftq
      - 100% (82/82)
      - 96.8% (120/124)
    * - lk_itlb
-     - 100% (55/55)
+     - 98.3% (57/58)
      - 98.4% (63/64)
    * - lk_icache
-     - 99.0% (95/96)
-     - 98.8% (160/162)
+     - 99.0% (96/97)
+     - 98.8% (162/164)
    * - lk_align
      - 100% (119/119)
      - 100% (116/116)
    * - lk_dec
-     - 100% (119/119)
+     - 100% (122/122)
      - 100% (54/54)
    * - ``rtl/common``
-     - 100% (4/4)
-     - 100% (14/14)
+     - 100% (30/30)
+     - 97.9% (47/48)
+   * - ``rtl/top``
+     - 100% (1/1)
+     - 100% (2/2)
    * - Total
-     - 99.9% (836/837)
-     - 98.7% (965/978)
+     - 99.8% (881/883)
+     - 98.6% (1006/1020)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The points never hit are the ``case`` default of ``lk_icache_fill`` and one arm of its buffer
 state, one arm of the fetch queue in ``lk_icache_queue``, replacement through the victim counter in
-``lk_itlb``, three arms of the truncated-block functions in ``lk_ftq_redirect`` and one of the
-prefetch pointer in ``lk_ftq_probe``, three arms of the per-table queue counts in ``lk_hist_updq``,
-one arm of the exit logic in ``lk_bp_sel_fp``, and two arms of the select write buffer and its
-cover point for a deep hold in ``lk_bp_sel_table``.
+``lk_itlb`` and one arm of its install, three arms of the truncated-block functions in
+``lk_ftq_redirect`` and one of the prefetch pointer in ``lk_ftq_probe``, three arms of the
+per-table queue counts in ``lk_hist_updq``, one arm of the exit logic in ``lk_bp_sel_fp``, two
+arms of the select write buffer and its cover point for a deep hold in ``lk_bp_sel_table``, and one
+arm of the read bypass in ``lk_ram_2copy_wbuf``. These figures come from ``.ci/run`` on a clean
+clone of commit ``4898ec1``.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 

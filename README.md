@@ -109,10 +109,10 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | lk_itlb on the present RTL with derived port budgets, the other nine rows on earlier RTL (table below) | `make pnr` |
 | Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | not run on the present design; the last run was on the design before the predictor and timing changes (see the known issues) | `make gls` |
 | Equivalence of the synthesized netlists | proved | not run on the present design; lk_itlb's routed netlist is proved (see the known issues) | `make equiv` |
-| Line points covered | >= 90% | not yet measured on the present design | `make coverage` |
-| Branch points covered | >= 90% | not yet measured on the present design | `make coverage` |
-| Mutants killed | 30, at most two waived | not yet measured on the present design | `make mutants` |
-| Formal proofs | all | not yet run on the present design | `make formal` |
+| Line points covered | >= 90% | 99.8% (881 of 883) | `make coverage` |
+| Branch points covered | >= 90% | 98.6% (1,006 of 1,020) | `make coverage` |
+| Mutants killed | 30, at most two waived | 28 killed, 1 waived, 1 proved equivalent | `make mutants` |
+| Formal proofs | all | fill-buffer ownership and progress, ITLB miss tracking and FTQ ordering of pairs, all proved unbounded by k-induction | `make formal` |
 
 The rate figures come from the long build of each kernel, with RESOLVE=14 and a back end that
 never stalls. Each kernel repeats its work in passes, and the figures count from a marker called
