@@ -281,6 +281,12 @@ module lk_pred_monitor
     stream_reset();
   end
 
+  // Link of the first block of the pair now in P2, predicted from a block whose update is given:
+  // the older missing update's length is the step between the pair's snapshots
+  function automatic link_t first_block_link(hist_upd_t pred_upd);
+    return dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), pred_upd);
+  endfunction
+
   function automatic string show(pred_block_t blk);
     string text;
     text = $sformatf(
@@ -543,7 +549,7 @@ module lk_pred_monitor
     // Links from the updates the pair claims, none for a restart pair
     block_link[0] = '0;
     if (i_p2.pred_valid)
-      block_link[0] = dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), i_p2.pred_upd);
+      block_link[0] = first_block_link(i_p2.pred_upd);
     block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
     fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], i_p2.clear_slots[0],
                          i_pred_enable, i_ras_top);
@@ -936,10 +942,9 @@ module lk_pred_monitor
   // Misselect of the followed pair by the model, judged only when it knows B1's next start
   function automatic bit would_misselect(hist_snap_t snap, output bit known);
     pred_expect_t fp;
-    link_t        link;
-    // Called while the pair is in P2, whose snapshot pointers give the older block's length
-    link = dir_link(5'(i_p2_snap[1].ptr - i_p2_snap[0].ptr), ahead_pred_upd);
-    fp = model.lookup(ahead_start[0], snap, link, 2'd0, i_pred_enable, ahead_top);
+    // Called while the pair is in P2, so its snapshot pointers are on i_p2_snap
+    fp = model.lookup(ahead_start[0], snap, first_block_link(ahead_pred_upd), 2'd0, i_pred_enable,
+                      ahead_top);
     known = fp.next_known;
     return ahead_start[1] != fp.blk.next || ahead_sel_upd != fp.blk.upd;
   endfunction

@@ -44,15 +44,7 @@ module lk_rf_1r1w_check #(
   logic [ADDR_WIDTH-1:0] hot[HOT_ADDRS];
 
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    logic [31:0] chunk = '0;
-    for (int index = 0; index < WIDTH; index++) begin
-      if (index % 32 == 0) begin
-        chunk = $urandom();
-      end
-      word[index] = chunk[index%32];
-    end
-    return word;
+    return WIDTH'(lk_ram_check_pkg::random_bits(WIDTH));
   endfunction
 
   function automatic logic [ADDR_WIDTH-1:0] random_addr();
