@@ -198,7 +198,7 @@ the test it names.
    * - m12
      - lk_btb
      - data
-     - ``lk_btb.sv:258``
+     - ``lk_btb.sv:255``
      - ``index +1``
      - top_interp
      - killed
@@ -233,7 +233,7 @@ the test it names.
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:255``
+     - ``lk_btb.sv:252``
      - ``drop !``
      - top_interp
      - killed
@@ -382,7 +382,7 @@ is the reset of the history registers, not the reset of the recovery pointers an
 the row was drawn on. The runner would have taken that other branch, so the row was followed by
 hand into ``lk_hist_rec.sv``. The reset branch of m18 (the P2 result registers of ``lk_btb.sv``)
 moved five lines down, to line 229, and because the same text stands four times in that file its
-line column was changed to match. It has since moved to line 255 with the update write buffers,
+line column was changed to match. It has since moved to line 252 with the update write buffers,
 and its column follows it again. Rows m36 and m37 were drawn with ``draw.sh --add 2`` to replace
 m23 and m28. m37 survived its top-level run (top_straight), its test column names the decode
 testbench, and a run of the decode rows (``run.sh lk_dec``) killed all seven. The other rows whose lines moved inside their own file (m06,

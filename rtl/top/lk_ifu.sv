@@ -196,7 +196,7 @@ module lk_ifu
       .i_l0_write (l0_write),
       .i_l0_claim (l0_claim),
       .i_l0_lone  (l0_lone),
-      .i_correct  (p2_correct),
+      .i_corrected(p2_correct.valid),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
       .o_upd_room (btb_upd_room),
@@ -204,26 +204,26 @@ module lk_ifu
   );
 
   lk_bp_dir u_bp_dir (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_p0     (p0),
-      .i_p0_snap(p0_snap),
-      .o_dir    (dir_pred),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_p0      (p0),
+      .i_p0_snap (p0_snap),
+      .o_dir     (dir_pred),
       .i_upd     (dir_upd),
       .o_upd_room(dir_upd_room),
       .i_walk    (walk)
   );
 
   lk_ras_ind u_ras_ind (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_p0     (p0),
-      .i_p0_snap(p0_snap),
-      .o_ind    (ind_result),
-      .o_ras_top(ras_top),
-      .i_spec_op(ras_spec_op),
-      .i_recover(ras_recover),
-      .i_commit (ras_commit),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_p0          (p0),
+      .i_p0_snap     (p0_snap),
+      .o_ind         (ind_result),
+      .o_ras_top     (ras_top),
+      .i_spec_op     (ras_spec_op),
+      .i_recover     (ras_recover),
+      .i_commit      (ras_commit),
       .i_ind_upd     (ind_upd),
       .o_ind_upd_room(ind_upd_room),
       .i_walk        (walk)

@@ -18,7 +18,7 @@ module lk_btb
     input  l0_write_t         i_l0_write,
     input  logic              i_l0_claim,
     input  logic              i_l0_lone,
-    input  p2_correct_t       i_correct,
+    input  logic              i_corrected,
     output btb_result_t [1:0] o_result,
     input  btb_update_t       i_upd,
     output logic              o_upd_room,
@@ -59,10 +59,7 @@ module lk_btb
   logic unused_inputs;
   assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
                            i_upd.long_target[0], i_upd.second_target[0],
-                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
-                           i_correct.misselect, i_correct.blk_valid, i_correct.start,
-                           i_correct.pred_start, i_correct.pred_upd, i_correct.sel_key,
-                           i_correct.sel_upd};
+                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd};
 
   // P0 set addresses
   logic [LOOKUPS-1:0] lookup_en;
@@ -349,7 +346,7 @@ module lk_btb
   // went on alone where the select entry gave a second block.
   logic l0_right;
 
-  assign l0_right = i_l0_claim && !i_correct.valid && !i_l0_lone;
+  assign l0_right = i_l0_claim && !i_corrected && !i_l0_lone;
 
   lk_btb_l0 u_l0 (
       .i_clk       (i_clk),

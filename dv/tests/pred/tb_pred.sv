@@ -175,7 +175,7 @@ module tb_pred;
       .i_l0_write (l0_write),
       .i_l0_claim (l0_claim),
       .i_l0_lone  (l0_lone),
-      .i_correct  (p2_correct),
+      .i_corrected(p2_correct.valid),
       .o_result   (btb_result),
       .i_upd      (btb_upd),
       .o_upd_room (btb_upd_room),
