@@ -55,7 +55,7 @@ Units
      - Eight select tables of 512 entries in RAM, two copies
    * - lk_ras_ind
      - Return stack with exact recovery, path-indexed indirect targets
-     - 32-entry stack, 64 nodes, 512 indirect entries in RAM, two copies
+     - 32-entry stack, 64 nodes, 512 indirect entries (256 sets of two) in RAM, two copies
    * - lk_ftq
      - Predicted pairs until retire, fetch and prefetch pointers
      - 32 entries of pairs: what fetch reads in flops, the rest in register files
@@ -121,6 +121,19 @@ T4 indices: the length of the older one and the newer one itself. P0 has both am
 claims and snapshot pointers, and the update queue forms them again from the actual updates of the
 two blocks that retired before, with a flag per FTQ entry marking the restart blocks, which lack
 none.
+
+The indirect table needs more of the path than two bits a target. An interpreter's dispatch jump
+is decided by the last few handlers it ran, which sit at nearby addresses whose bits 2:1 often
+agree, and the lag hides the handler just left when each handler ends in its own dispatch. We
+therefore keep a third history, ``ipath``, which takes an eight-bit hash of every taken target and
+shifts by one bit per target, so a target stays visible for about 20 transfers. P0 joins the hash of
+the block before the looked-up one (the pair's ``pred_start``, or its first block), which restores
+the lagging target, and the block's own start stands in for the newest one. P0 has
+``pred_start`` beside the starts it already uses, so the set index becomes an XOR of seven terms
+instead of four, with no add. The table is two-way, 256 sets, because one way per index let two of the thirty or so
+live dispatch contexts of interp meet in a set often enough to thrash. An update reads its set
+through copy 1 like every other table update, so replacement can pick the way that holds the tag or
+the other way of the one written last.
 
 Each slot's direction comes from the longest-history tagged table whose entry holds the block's
 tag and has the slot's valid bit set, or from the base table. The tag compares and the provider

@@ -311,7 +311,19 @@ Path history is 32 bits. Every taken control transfer shifts in two bits of its 
 
     phist = {phist[29:0], T[2:1]}
 
-Both histories are reset to zero.
+The indirect path history ``ipath`` is 20 bits and also moves on every taken control transfer. It
+shifts left by one and takes the eight-bit target hash ``th(T)`` into its low bits::
+
+    th(T) = T[8:1] ^ T[16:9]
+    ipath = {ipath[18:0], 1'b0} ^ {12'b0, th(T)}
+
+so one target reaches back over the last 20 transfers, its oldest bits first to leave. Like the
+path history, ``ipath`` follows the executed stream alone: a block that falls through leaves it as
+it is, and traps, interrupts, mret and sret add nothing. It is part of every history snapshot
+(``hist_snap_t.ipath``), and a redirect restores it with the others to its value after the named
+instruction.
+
+The three histories are reset to zero.
 
 The folded history of a tagged table with history length L and folded width W is the XOR of the
 W-bit chunks of the newest L history bits, ``fold = h[W-1:0] ^ h[2W-1:W] ^ ...``, the last chunk
@@ -612,7 +624,9 @@ Index and tag functions
    * - Target array
      - set ``S[10:1] ^ S[20:11]``, tag ``S[22:11] ^ S[34:23]``, four ways
    * - Indirect
-     - ``idx = S[9:1] ^ S[18:10] ^ phist[8:0] ^ phist[17:9]``, tag ``S[28:19] ^ phist[31:22]``
+     - set ``S[8:1] ^ S[16:9] ^ path[7:0] ^ path[15:8] ^ {3'b0, path[20:16]}`` (8 bits), tag
+       ``S[26:17] ^ path[9:0] ^ path[19:10] ^ {9'b0, path[20]}`` (10 bits), two ways, with
+       ``path`` the indirect lookup path below
    * - L0
      - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
        from (see Pairs), 64 entries, fully associative
@@ -636,7 +650,24 @@ it with the same snapshot. When those are two passes through a loop body of one 
 has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
 tables and the L0 do not use ``link``.
 
-Reset and walk values: every target array and indirect entry invalid (a new target-array entry
+The indirect lookup path of block n joins the start P of block n - 1 to the snapshot's ``ipath``,
+as if block n - 2 had exited to P, which the two-block lag leaves out::
+
+    path = {snap.ipath, 1'b0} ^ {13'b0, ipl}    (21 bits)
+
+``ipl`` (``ind_link_of`` in lk_pkg) is ``th(P)`` for every block but a restart block (block 0),
+whose ``ipl`` is 0. Block 1 after a restart takes ``th`` of block 0's start. At P0, P is the
+pair's ``pred_start`` for the first block (``ipl`` is 0 when ``pred_valid`` is clear) and the first
+block's start for the second. Block n's own exit target is its start S, which the set and tag take
+directly. For example, the dispatch block of interp starts at S = 0x8000_0226 and follows the block
+at P = 0x8000_024e, whose ``th`` is 0x26. With a snapshot ``ipath`` of 0x000b0, ``path`` is 0x146,
+the set is 0x12 ^ 0x46 ^ 0x01 = 0x55 and the tag is 0x000 ^ 0x146 ^ 0x000 = 0x146.
+
+The indirect table holds 512 entries as 256 sets of two ways. An entry holds a valid bit, the tag
+and target bits 63:1, and each set has a victim bit that names a way. A lookup hits when a valid way
+of its set holds its tag and then gives that way's target (way 0 if both did).
+
+Reset and walk values: every target array and indirect entry invalid, every indirect victim bit 0 (a new target-array entry
 starts with a zero second-block target), every base counter 1
 (weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
 return stack entries zero.
@@ -708,7 +739,14 @@ cycle after the block that makes them retires.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
-  the entry at the lookup's index is written with its tag and the actual target. A wrong indirect
+  an indirect update (``ind_update_t``) carries the block's start, the lookup's snapshot ``ipath``,
+  its ``ipl`` and the actual target. The queue forms ``ipl`` again at retirement as ``th`` of the
+  start of the block that moved into the queue just before this one, blocks with ``nslots`` 0
+  included, or 0 for a restart block (as for the direction ``link``). The update reads its set in
+  its first cycle and writes one way in its second: the way that holds its tag, else the lowest
+  invalid way, else the way the victim bit names. That way takes the valid bit, the tag and the
+  actual target, and the victim bit then names the other way. A set thus never holds one tag in two
+  ways. A wrong indirect
   target writes only the indirect table. The target array's long target of an indirect exit, which
   a lookup that misses the indirect table falls back on, is written only when the block writes the
   target array for another reason (a new or changed slot type); that write carries the actual
