@@ -42,8 +42,8 @@ package lk_hist_pkg;
     logic       taken;
     logic       after;
     logic       refetch;
-    ras_op_e    ras_op;
-    logic [1:0] target_bits;
+    ras_op_e      ras_op;
+    hist_target_t target_bits;
   } hist_redirect_t;
 
   // One pending table update, built when a retired block enters the queue
@@ -107,12 +107,19 @@ package lk_hist_pkg;
     return value[GHIST_BUF-length+1+:MAX_UPD_BITS];
   endfunction
 
+  // Indirect path history after one taken target
+  function automatic logic [IPATH_W-1:0] ipath_step(logic [IPATH_W-2:0] kept,
+                                                    logic [IND_HASH_W-1:0] hash);
+    return {kept, 1'b0} ^ IPATH_W'(hash);
+  endfunction
+
   // State after one block's update. The short tables take their leaving bits
   // from the state's newest bits, the long ones from the buffer. The buffer may
   // still lack the newest two blocks of the state, which the long tables never
   // reach (their leaving bits lie at least 48 behind the pointer).
   function automatic hist_state_t hist_step(hist_state_t state, hist_upd_t upd,
-                                            logic [1:0] target_bits, logic [GHIST_BUF-1:0] history);
+                                            hist_target_t target_bits,
+                                            logic [GHIST_BUF-1:0] history);
     hist_state_t next;
     logic [UPD_LEN_W-1:0] length;
     logic [MAX_UPD_BITS-1:0] window;
@@ -154,7 +161,10 @@ package lk_hist_pkg;
       next.snap.fold_tag2[t] = fold[TAG2_FOLD_W-1:0];
     end
     next.recent = (state.recent << length) | RECENT_W'(upd.taken);
-    if (upd.taken) next.snap.phist = {state.snap.phist[PHIST_W-3:0], target_bits};
+    if (upd.taken) begin
+      next.snap.phist = {state.snap.phist[PHIST_W-3:0], target_bits.path};
+      next.snap.ipath = ipath_step(state.snap.ipath[IPATH_W-2:0], target_bits.hash);
+    end
     next.snap.ptr = state.snap.ptr + GHIST_PTR_W'(length);
     return next;
   endfunction
@@ -163,7 +173,8 @@ package lk_hist_pkg;
   // every length is formed from the state alone, the length picks one, and the
   // taken bit then only flips the newest bit.
   function automatic hist_state_t hist_step_late(
-      hist_state_t state, hist_upd_t upd, logic [1:0] target_bits, logic [GHIST_BUF-1:0] history);
+      hist_state_t state, hist_upd_t upd, hist_target_t target_bits,
+      logic [GHIST_BUF-1:0] history);
     hist_state_t options[MAX_UPD_BITS+1];
     hist_state_t next;
     hist_upd_t zeros;
@@ -173,7 +184,7 @@ package lk_hist_pkg;
           (upd.nt_count == SLOT_CNT_W'(n));
       zeros.nt_count = SLOT_CNT_W'(n);
       zeros.taken = 1'b0;
-      options[n] = hist_step(state, zeros, 2'b00, history);
+      options[n] = hist_step(state, zeros, '0, history);
     end
     next = '0;
     for (int n = 0; n <= MAX_UPD_BITS; n++) begin
@@ -186,7 +197,8 @@ package lk_hist_pkg;
         next.snap.fold_tag2[t][0] = !next.snap.fold_tag2[t][0];
       end
       next.recent[0]  = 1'b1;
-      next.snap.phist = {state.snap.phist[PHIST_W-3:0], target_bits};
+      next.snap.phist = {state.snap.phist[PHIST_W-3:0], target_bits.path};
+      next.snap.ipath = ipath_step(state.snap.ipath[IPATH_W-2:0], target_bits.hash);
     end
     return next;
   endfunction

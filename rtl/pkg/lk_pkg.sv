@@ -75,9 +75,12 @@ package lk_pkg;
   localparam int RAS_PTR_W = 5;
   localparam int RAS_NODES = 64;
   localparam int RAS_NODE_W = 6;
-  localparam int IND_ROWS = 512;
-  localparam int IND_IDX_W = 9;
+  localparam int IND_SETS = 256;
+  localparam int IND_SET_W = 8;
+  localparam int IND_WAYS = 2;
   localparam int IND_TAG_W = 10;
+  localparam int IND_HASH_W = 8;
+  localparam int IPATH_W = 20;
 
   // Translation and protection
   localparam int ITLB_ENTRIES = 32;
@@ -247,7 +250,32 @@ package lk_pkg;
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] fold_tag;
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-2:0] fold_tag2;
     logic [PHIST_W-1:0]                     phist;
+    logic [IPATH_W-1:0]                     ipath;
   } hist_snap_t;
+
+  // What one taken target adds to the path histories
+  typedef struct packed {
+    logic [IND_HASH_W-1:0] hash;
+    logic [1:0]            path;
+  } hist_target_t;
+
+  typedef logic [IND_HASH_W-1:0] ind_link_t;
+
+  function automatic ind_link_t ind_hash_of(logic [16:1] target);
+    return target[8:1] ^ target[16:9];
+  endfunction
+
+  function automatic hist_target_t hist_target_of(logic [16:1] target);
+    hist_target_t bits;
+    bits.hash = ind_hash_of(target);
+    bits.path = target[2:1];
+    return bits;
+  endfunction
+
+  // Indirect-table term for the block before the looked-up one, zero for a restart block
+  function automatic ind_link_t ind_link_of(logic valid, logic [16:1] prior_start);
+    return valid ? ind_hash_of(prior_start) : '0;
+  endfunction
 
   typedef logic [TAGE_IDX_W-1:0] dir_link_t;
 
@@ -460,7 +488,8 @@ package lk_pkg;
   typedef struct packed {
     logic               valid;
     pc_t                start;
-    logic [PHIST_W-1:0] phist;
+    logic [IPATH_W-1:0] ipath;
+    ind_link_t          link;
     pc_t                target;
   } ind_update_t;
 

@@ -24,9 +24,9 @@ module lk_hist_ghist
     // Pair in P1: its second state and the claims behind it
     input  hist_state_t       i_p1_base,
     input  hist_upd_t         i_p1_pred_upd,
-    input  logic        [1:0] i_p1_pred_bits,
+    input  hist_target_t      i_p1_pred_bits,
     input  hist_upd_t         i_p1_sel_upd,
-    input  logic        [1:0] i_p1_sel_bits,
+    input  hist_target_t      i_p1_sel_bits,
     output hist_state_t       o_p1_first,
     output hist_state_t       o_p1_second,
 
@@ -55,14 +55,15 @@ module lk_hist_ghist
   // Recovery
   rec_entry_t                    rec;
   logic                          alt_ok;
-  logic        [            1:0] exit_bits;
+  hist_target_t                  exit_bits;
   logic                          alt_use;
   logic        [      SLOTS-1:0] below_mask;
   logic                          is_after;
   logic                          applies;
   logic                          taken_bit;
   logic                          named_cond;
-  logic        [            1:0] rec_target_bits;
+  hist_target_t                  rec_target_bits;
+  logic        [ IND_HASH_W-1:0] cut_hash;
   hist_upd_t                     rec_upd;
   hist_state_t                   general;
   hist_state_t                   restored;
@@ -76,13 +77,13 @@ module lk_hist_ghist
   logic        [GHIST_PTR_W-1:0] p2_ptr;
   rec_entry_t  [            1:0] p2_entry;
   logic        [            1:0] p2_alt_ok;
-  logic        [            1:0] p2_exit_bits    [2];
+  hist_target_t                  p2_exit_bits    [2];
   logic                          wr_en;
   logic        [FTQ_ENTRY_W-1:0] wr_entry;
   logic        [            1:0] wr_pos;
   rec_entry_t  [            1:0] wr_data;
   logic        [            1:0] wr_alt_ok;
-  logic        [            1:0] wr_exit_bits    [2];
+  hist_target_t                  wr_exit_bits    [2];
   logic        [GHIST_PTR_W-1:0] retired_ptr;
 
   // Window
@@ -129,10 +130,13 @@ module lk_hist_ghist
 
   // A back-end branch at the block's last conditional, resolved the other way,
   // takes the state precomputed at P2 and skips the count over the FTQ slots
+  assign cut_hash = rec.cut.snap.ipath[IND_HASH_W-1:0] ^
+      {rec.prior.snap.ipath[IND_HASH_W-2:0], 1'b0};
   assign alt_use = i_recover.valid && alt_ok && (i_recover.src == SRC_BE) &&
       (i_recover.kind == RD_BRANCH) && (i_recover.slot == rec.alt_slot) &&
       (i_recover.taken == rec.alt_taken) &&
-      (!i_recover.taken || (i_recover.target_bits == rec.cut.snap.phist[1:0]));
+      (!i_recover.taken || ((i_recover.target_bits.path == rec.cut.snap.phist[1:0]) &&
+      (i_recover.target_bits.hash == cut_hash)));
 
   assign general = hist_step_late(rec.prior, rec_upd, rec_target_bits, buffer_r);
   assign restored = alt_use ? rec.cut : general;
@@ -169,11 +173,11 @@ module lk_hist_ghist
     for (int k = 0; k < 2; k++) begin
       p2_entry[k].prior = i_p2_before[k];
       p2_entry[k].cut = hist_step(i_p2_before[k], i_p2_pred[k].alt.cut_upd,
-                                  i_p2_pred[k].alt.cut_next[2:1], buffer_r);
+                                  hist_target_of(i_p2_pred[k].alt.cut_next[16:1]), buffer_r);
       p2_entry[k].alt_slot = i_p2_pred[k].alt.slot;
       p2_entry[k].alt_taken = i_p2_pred[k].alt.taken;
       p2_alt_ok[k] = i_p2_pred[k].alt.valid;
-      p2_exit_bits[k] = i_p2_pred[k].next[2:1];
+      p2_exit_bits[k] = hist_target_of(i_p2_pred[k].next[16:1]);
     end
   end
 
@@ -275,7 +279,7 @@ module lk_hist_ghist
   a_second_follows_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[1].valid) |->
       (i_p2_before[1] == hist_step(
-      i_p2_before[0], i_p2_pred[0].upd, i_p2_pred[0].next[2:1], buffer_r
+      i_p2_before[0], i_p2_pred[0].upd, hist_target_of(i_p2_pred[0].next[16:1]), buffer_r
   )))
   else $error("lk_hist_ghist: second block's state does not follow the first block's update");
 

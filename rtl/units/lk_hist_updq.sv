@@ -65,6 +65,7 @@ module lk_hist_updq
   hist_upd_t                               last_upd_r;
   logic                                    last_first_r;
   logic        [SLOT_CNT_W-1:0]            older_len_r;
+  logic        [          16:1]            last_start_r;
   logic                                    issue;
   logic                                    dir_go;
   logic                                    btb_go;
@@ -178,7 +179,7 @@ module lk_hist_updq
       // Indirect: an indirect exit that went elsewhere than predicted
       ind_in[k].valid = ind_wrong[k];
       ind_in[k].start = i_retire[k].start;
-      ind_in[k].phist = i_retire[k].snap.phist;
+      ind_in[k].ipath = i_retire[k].snap.ipath;
       ind_in[k].target = i_retire[k].next;
 
       // Stack action of the exit
@@ -191,6 +192,16 @@ module lk_hist_updq
       i_first[0] ? '0 : SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken)),
       actual_upd[0]
     );
+
+    // The block retired before each one, as the indirect lookup joined it
+    ind_in[0].link = ind_link_of(!i_first[0], last_start_r[16:1]);
+    ind_in[1].link = ind_link_of(!i_first[1], i_retire[0].start[16:1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_start_r <= '0;
+    else if (accept) last_start_r <= i_retire[1].valid ? i_retire[1].start[16:1] :
+        i_retire[0].start[16:1];
   end
 
   // The two blocks retired before each one, empty blocks included
