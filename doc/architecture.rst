@@ -188,10 +188,11 @@ exits taken. It is therefore a function of the executed instruction stream alone
 testbench recompute it from the committed path without knowing where blocks were cut. For this to
 hold, the prediction must have known every conditional in the block, so the aligner redirects when
 it finds one the prediction did not know. Path history takes two bits of the target of every taken
-transfer.
+transfer, and the indirect path history an eight-bit hash of it.
 
-Each in-flight block has a recovery entry with the history pointer, folded histories, path history
-and return-stack checkpoint before it. On a redirect at slot s of block k, lk_hist restores k's
+Each in-flight block has a recovery entry with the history pointer, folded histories, both path
+histories and return-stack checkpoint before it. Beside the entry we keep the two path bits and the
+hash of the block's predicted exit target, which a redirect after a trap needs. On a redirect at slot s of block k, lk_hist restores k's
 entry and advances it by the conditionals before s and the resolved outcome at s. P2 also stores
 in the entry the history that follows the block's last conditional taking the other direction
 (the bad-branch recovery entry of "Multiple Branch and Block Prediction", section 3.3), so the most
