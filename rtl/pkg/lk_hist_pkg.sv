@@ -42,8 +42,8 @@ package lk_hist_pkg;
     logic       taken;
     logic       after;
     logic       refetch;
-    ras_op_e      ras_op;
-    hist_target_t target_bits;
+    ras_op_e    ras_op;
+    path_bits_t target_bits;
   } hist_redirect_t;
 
   // One pending table update, built when a retired block enters the queue
@@ -118,8 +118,7 @@ package lk_hist_pkg;
   // still lack the newest two blocks of the state, which the long tables never
   // reach (their leaving bits lie at least 48 behind the pointer).
   function automatic hist_state_t hist_step(hist_state_t state, hist_upd_t upd,
-                                            hist_target_t target_bits,
-                                            logic [GHIST_BUF-1:0] history);
+                                            path_bits_t target_bits, logic [GHIST_BUF-1:0] history);
     hist_state_t next;
     logic [UPD_LEN_W-1:0] length;
     logic [MAX_UPD_BITS-1:0] window;
@@ -173,8 +172,7 @@ package lk_hist_pkg;
   // every length is formed from the state alone, the length picks one, and the
   // taken bit then only flips the newest bit.
   function automatic hist_state_t hist_step_late(
-      hist_state_t state, hist_upd_t upd, hist_target_t target_bits,
-      logic [GHIST_BUF-1:0] history);
+      hist_state_t state, hist_upd_t upd, path_bits_t target_bits, logic [GHIST_BUF-1:0] history);
     hist_state_t options[MAX_UPD_BITS+1];
     hist_state_t next;
     hist_upd_t zeros;

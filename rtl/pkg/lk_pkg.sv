@@ -257,7 +257,7 @@ package lk_pkg;
   typedef struct packed {
     logic [IND_HASH_W-1:0] hash;
     logic [1:0]            path;
-  } hist_target_t;
+  } path_bits_t;
 
   typedef logic [IND_HASH_W-1:0] ind_link_t;
 
@@ -265,8 +265,8 @@ package lk_pkg;
     return target[8:1] ^ target[16:9];
   endfunction
 
-  function automatic hist_target_t hist_target_of(logic [16:1] target);
-    hist_target_t bits;
+  function automatic path_bits_t path_bits_of(logic [16:1] target);
+    path_bits_t bits;
     bits.hash = ind_hash_of(target);
     bits.path = target[2:1];
     return bits;

@@ -306,7 +306,7 @@ module lk_hist
       recover_r.after       <= winner.after;
       recover_r.refetch     <= winner.refetch;
       recover_r.ras_op      <= winner.ras_op;
-      recover_r.target_bits <= hist_target_of(winner.target[16:1]);
+      recover_r.target_bits <= path_bits_of(winner.target[16:1]);
     end
   end
 
@@ -457,9 +457,9 @@ module lk_hist
       .o_restart_state(restart_state),
       .i_p1_base      (p1_state_r[1]),
       .i_p1_pred_upd  (p1_pred_upd),
-      .i_p1_pred_bits (hist_target_of(p1_r.start[0][16:1])),
+      .i_p1_pred_bits (path_bits_of(p1_r.start[0][16:1])),
       .i_p1_sel_upd   (p1_r.sel_upd),
-      .i_p1_sel_bits  (hist_target_of(p1_r.start[1][16:1])),
+      .i_p1_sel_bits  (path_bits_of(p1_r.start[1][16:1])),
       .o_p1_first     (p1_before[0]),
       .o_p1_second    (p1_before[1]),
       .i_p2_valid     (p2_write),

@@ -22,13 +22,13 @@ module lk_hist_ghist
     output hist_state_t    o_restart_state,
 
     // Pair in P1: its second state and the claims behind it
-    input  hist_state_t       i_p1_base,
-    input  hist_upd_t         i_p1_pred_upd,
-    input  hist_target_t      i_p1_pred_bits,
-    input  hist_upd_t         i_p1_sel_upd,
-    input  hist_target_t      i_p1_sel_bits,
-    output hist_state_t       o_p1_first,
-    output hist_state_t       o_p1_second,
+    input  hist_state_t i_p1_base,
+    input  hist_upd_t   i_p1_pred_upd,
+    input  path_bits_t  i_p1_pred_bits,
+    input  hist_upd_t   i_p1_sel_upd,
+    input  path_bits_t  i_p1_sel_bits,
+    output hist_state_t o_p1_first,
+    output hist_state_t o_p1_second,
 
     // P2 write, with the exact states before both blocks
     input logic              i_p2_valid,
@@ -55,14 +55,14 @@ module lk_hist_ghist
   // Recovery
   rec_entry_t                    rec;
   logic                          alt_ok;
-  hist_target_t                  exit_bits;
+  path_bits_t                    exit_bits;
   logic                          alt_use;
   logic        [      SLOTS-1:0] below_mask;
   logic                          is_after;
   logic                          applies;
   logic                          taken_bit;
   logic                          named_cond;
-  hist_target_t                  rec_target_bits;
+  path_bits_t                    rec_target_bits;
   logic        [ IND_HASH_W-1:0] cut_hash;
   hist_upd_t                     rec_upd;
   hist_state_t                   general;
@@ -77,13 +77,14 @@ module lk_hist_ghist
   logic        [GHIST_PTR_W-1:0] p2_ptr;
   rec_entry_t  [            1:0] p2_entry;
   logic        [            1:0] p2_alt_ok;
-  hist_target_t                  p2_exit_bits    [2];
+  path_bits_t                    p2_exit_bits    [2];
+  path_bits_t                    p2_cut_bits     [2];
   logic                          wr_en;
   logic        [FTQ_ENTRY_W-1:0] wr_entry;
   logic        [            1:0] wr_pos;
   rec_entry_t  [            1:0] wr_data;
   logic        [            1:0] wr_alt_ok;
-  hist_target_t                  wr_exit_bits    [2];
+  path_bits_t                    wr_exit_bits    [2];
   logic        [GHIST_PTR_W-1:0] retired_ptr;
 
   // Window
@@ -172,12 +173,13 @@ module lk_hist_ghist
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       p2_entry[k].prior = i_p2_before[k];
-      p2_entry[k].cut = hist_step(i_p2_before[k], i_p2_pred[k].alt.cut_upd,
-                                  hist_target_of(i_p2_pred[k].alt.cut_next[16:1]), buffer_r);
+      p2_cut_bits[k] = path_bits_of(i_p2_pred[k].alt.cut_next[16:1]);
+      p2_entry[k].cut =
+          hist_step(i_p2_before[k], i_p2_pred[k].alt.cut_upd, p2_cut_bits[k], buffer_r);
       p2_entry[k].alt_slot = i_p2_pred[k].alt.slot;
       p2_entry[k].alt_taken = i_p2_pred[k].alt.taken;
       p2_alt_ok[k] = i_p2_pred[k].alt.valid;
-      p2_exit_bits[k] = hist_target_of(i_p2_pred[k].next[16:1]);
+      p2_exit_bits[k] = path_bits_of(i_p2_pred[k].next[16:1]);
     end
   end
 
@@ -279,7 +281,7 @@ module lk_hist_ghist
   a_second_follows_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[1].valid) |->
       (i_p2_before[1] == hist_step(
-      i_p2_before[0], i_p2_pred[0].upd, hist_target_of(i_p2_pred[0].next[16:1]), buffer_r
+      i_p2_before[0], i_p2_pred[0].upd, path_bits_of(i_p2_pred[0].next[16:1]), buffer_r
   )))
   else $error("lk_hist_ghist: second block's state does not follow the first block's update");
 

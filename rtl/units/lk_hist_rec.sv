@@ -21,15 +21,15 @@ module lk_hist_rec
     input logic       [            1:0] i_wr_pos,
     input rec_entry_t [            1:0] i_wr_data,
     input logic       [            1:0] i_wr_alt_ok,
-    input hist_target_t                 i_wr_exit_bits[2],
+    input path_bits_t                   i_wr_exit_bits[2],
 
     // Block named by the recovery in progress
-    input  logic           i_named_valid,
-    input  ftq_idx_t       i_named_idx,
-    input  logic           i_named_bits_valid,
-    input  hist_target_t   i_named_bits,
-    output logic           o_named_alt_ok,
-    output hist_target_t   o_named_exit_bits,
+    input  logic       i_named_valid,
+    input  ftq_idx_t   i_named_idx,
+    input  logic       i_named_bits_valid,
+    input  path_bits_t i_named_bits,
+    output logic       o_named_alt_ok,
+    output path_bits_t o_named_exit_bits,
 
     // Pointer before a retired block
     input  ftq_idx_t                   i_retired_idx,
@@ -39,7 +39,7 @@ module lk_hist_rec
   localparam int ENTRY_W = $bits(rec_entry_t);
 
   logic       [GHIST_PTR_W-1:0] ptr_r     [FTQ_ENTRIES][2];
-  hist_target_t                 bits_r    [FTQ_ENTRIES][2];
+  path_bits_t                   bits_r    [FTQ_ENTRIES][2];
   logic                         alt_ok_r  [FTQ_ENTRIES][2];
   logic                         rd_pos_r;
 

@@ -200,8 +200,8 @@ module lk_hist_updq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_start_r <= '0;
-    else if (accept) last_start_r <= i_retire[1].valid ? i_retire[1].start[16:1] :
-        i_retire[0].start[16:1];
+    else if (accept)
+      last_start_r <= i_retire[1].valid ? i_retire[1].start[16:1] : i_retire[0].start[16:1];
   end
 
   // The two blocks retired before each one, empty blocks included

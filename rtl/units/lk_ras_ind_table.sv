@@ -54,17 +54,17 @@ module lk_ras_ind_table
   endfunction
 
   // Update: set read in the first cycle, one way written in the second
-  ind_path_t           upd_path;
-  logic                upd_pending_r;
-  ind_set_t            upd_set_r;
-  ind_tag_t            upd_tag_r;
-  logic     [TARGET_W-1:0] upd_target_r;
-  ind_row_t            upd_row;
-  ind_row_t            wr_row;
-  logic     [IND_WAYS-1:0] upd_same;
-  logic     [IND_WAYS-1:0] upd_free;
-  logic                upd_way;
-  logic                walk_write;
+  ind_path_t                upd_path;
+  logic                     upd_pending_r;
+  ind_set_t                 upd_set_r;
+  ind_tag_t                 upd_tag_r;
+  logic      [TARGET_W-1:0] upd_target_r;
+  ind_row_t                 upd_row;
+  ind_row_t                 wr_row;
+  logic      [IND_WAYS-1:0] upd_same;
+  logic      [IND_WAYS-1:0] upd_free;
+  logic                     upd_way;
+  logic                     walk_write;
 
   assign upd_path = ind_path(i_ind_upd.ipath, i_ind_upd.link);
 
