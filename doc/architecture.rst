@@ -192,7 +192,9 @@ transfer, and the indirect path history an eight-bit hash of it.
 
 Each in-flight block has a recovery entry with the history pointer, folded histories, both path
 histories and return-stack checkpoint before it. Beside the entry we keep the two path bits and the
-hash of the block's predicted exit target, which a redirect after a trap needs. On a redirect at slot s of block k, lk_hist restores k's
+hash of the block's current exit target, which a redirect after a trap needs. P2 writes them
+from the predicted exit, and every redirect that cuts the block at a taken transfer rewrites them
+from its own target. On a redirect at slot s of block k, lk_hist restores k's
 entry and advances it by the conditionals before s and the resolved outcome at s. P2 also stores
 in the entry the history that follows the block's last conditional taking the other direction
 (the bad-branch recovery entry of "Multiple Branch and Block Prediction", section 3.3), so the most
