@@ -53,6 +53,7 @@ module lk_be_bfm
     longint   accepted;
     action_e  act;
     bit       window;
+    bit       dispatch_window;
   } rob_t;
 
   typedef struct {
@@ -65,6 +66,7 @@ module lk_be_bfm
     be_redirect_t rd;
     expect_t      e;
     bit           window;
+    bit           dispatch_window;
   } pending_t;
 
   // Settings
@@ -111,6 +113,12 @@ module lk_be_bfm
   logic [63:0] fectl_pc[$];
   logic [63:0] fectl_value[$];
   longint fectl_writes;
+  bit dispatch_window_known;
+  logic [63:0] dispatch_window_pc;
+  logic [63:0] dispatch_pc[$];
+  int dispatch_min;
+  int follow_every;
+  int follow_gap;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -192,6 +200,12 @@ module lk_be_bfm
   longint loop_trips_mispredicted;
   longint loop_seen_at[logic [63:0]];
   longint loop_missed_at[logic [63:0]];
+  bit dispatch_window_open;
+  longint dispatch_seen;
+  longint dispatch_mispredicted;
+  longint branch_redirects;
+  longint follow_at;
+  longint follows;
   bit fault_seen;
   longint fault_cycle;
   bit done;
@@ -336,6 +350,19 @@ module lk_be_bfm
     read_fectl_writes();
     require_loop_exits = $test$plusargs("REQUIRE_LOOP_EXITS");
 
+    // Measured window of an indirect dispatch
+    dispatch_window_known = $value$plusargs("DISPATCH_WINDOW=%h", dispatch_window_pc);
+    read_hex_list("DISPATCH_PCS", dispatch_pc);
+    dispatch_min = 1;
+    void'($value$plusargs("DISPATCH_MIN=%d", dispatch_min));
+
+    // An interrupt FOLLOW_GAP cycles after every FOLLOW_EVERY-th branch redirect
+    follow_every = 0;
+    follow_gap   = 1;
+    void'($value$plusargs("FOLLOW_EVERY=%d", follow_every));
+    void'($value$plusargs("FOLLOW_GAP=%d", follow_gap));
+    if (follow_gap < 1) follow_gap = 1;
+
     if (resolve < 1) resolve = 1;
     rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
 
@@ -354,7 +381,7 @@ module lk_be_bfm
     handler_installed = 0;
     if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
       handler_addr = DEFAULT_HANDLER;
-      if (irq_every > 0) begin
+      if (irq_every > 0 || follow_every > 0) begin
         foreach (DEFAULT_HANDLER_WORDS[i])
         write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
         handler_installed = 1;
@@ -388,6 +415,11 @@ module lk_be_bfm
     loop_exits_seen = 0;
     loop_exits_mispredicted = 0;
     loop_trips_mispredicted = 0;
+    dispatch_window_open = 0;
+    dispatch_seen = 0;
+    dispatch_mispredicted = 0;
+    branch_redirects = 0;
+    follows = 0;
     fectl_writes = 0;
     done = 0;
   end
@@ -442,6 +474,11 @@ module lk_be_bfm
     return 0;
   endfunction
 
+  function automatic bit is_dispatch(logic [63:0] pc);
+    foreach (dispatch_pc[i]) if (dispatch_pc[i] == pc) return 1;
+    return 0;
+  endfunction
+
   // Image and handler as at the start, for a reset in mid-traffic after code was patched
   task automatic load_image();
     foreach (mem[i]) mem[i] = '0;
@@ -484,6 +521,11 @@ module lk_be_bfm
       loop_seen_at[loop_exit_pc[i]]   = 0;
       loop_missed_at[loop_exit_pc[i]] = 0;
     end
+    dispatch_window_open = 0;
+    dispatch_seen = 0;
+    dispatch_mispredicted = 0;
+    branch_redirects = 0;
+    follow_at = -1;
     hist_armed = 1;
     hist_rd_cycle = 0;
     hist_start = boot_pc;
@@ -588,6 +630,12 @@ module lk_be_bfm
           loop_missed_at[pend.e.pc]++;
         end
       end
+      if (pend.act == ACT_BRANCH && pend.dispatch_window && is_dispatch(pend.e.pc))
+        dispatch_mispredicted++;
+      if (pend.act == ACT_BRANCH && follow_every > 0 && !in_handler) begin
+        branch_redirects++;
+        if (branch_redirects % follow_every == 0) follow_at = cycle + follow_gap;
+      end
       if (pend.act != ACT_TRAP) begin
         cand_valid = 1;
         cand_ftq   = pend.rd.ftq;
@@ -637,6 +685,7 @@ module lk_be_bfm
            rate_min
            ));
     if (loop_exit_pc.size() != 0) check_loop_exits();
+    if (dispatch_pc.size() != 0) check_dispatch();
     if (fectl_pc.size() != 0 && fectl_writes == 0) fail("no fectl write was made at a marker");
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
@@ -658,9 +707,9 @@ module lk_be_bfm
     $display("tb_ifu: RATE %s redirect_latency %s (%0d redirects on hits, %0d with a miss)",
              prog_name, latency, lat_clean_count, lat_miss_count);
     $display(
-        "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d",
+        "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
-        sfence_widened);
+        sfence_widened, follows);
     done = 1;
     $finish;
   endtask
@@ -683,6 +732,27 @@ module lk_be_bfm
       fail($sformatf(
            "%0d back-end branch redirects named a loop-exit branch in the measured window",
            loop_exits_mispredicted + loop_trips_mispredicted
+           ));
+  endtask
+
+  // Dispatches retired after the window label, and back-end redirects that named one
+  task automatic check_dispatch();
+    $display(
+        "tb_ifu: DISPATCH %s window %s: %0d dispatches retired, %0d mispredicted, %0d required",
+        prog_name, dispatch_window_open ? "open" : "never opened", dispatch_seen,
+        dispatch_mispredicted, dispatch_min);
+    if (!dispatch_window_known || !dispatch_window_open)
+      fail("the dispatch window was never opened");
+    if (dispatch_seen < dispatch_min)
+      fail($sformatf(
+           "%0d dispatches retired in the measured window, fewer than %0d",
+           dispatch_seen,
+           dispatch_min
+           ));
+    if (dispatch_mispredicted != 0)
+      fail($sformatf(
+           "%0d back-end redirects named the dispatch jump in the measured window",
+           dispatch_mispredicted
            ));
   endtask
 
@@ -773,12 +843,14 @@ module lk_be_bfm
 
     void'(exp_q.pop_front());
     if (loop_window_known && !e.handler && e.pc == loop_window_pc) loop_window_open = 1;
+    if (dispatch_window_known && !e.handler && e.pc == dispatch_window_pc) dispatch_window_open = 1;
     r.e = e;
     r.ftq = u.ftq;
     r.slot = u.slot;
     r.accepted = cycle;
     r.act = act;
     r.window = loop_window_open;
+    r.dispatch_window = dispatch_window_open;
     rob.push_back(r);
     if (e.handler) handler_matched++;
     else begin
@@ -830,6 +902,7 @@ module lk_be_bfm
       pend.rd = rd;
       pend.e = e;
       pend.window = loop_window_open;
+      pend.dispatch_window = dispatch_window_open;
       pend.csr_sent = 0;
       pend.csr_due = cycle + resolve;
       pend.due = cycle + resolve + (act == ACT_CSR ? 1 : 0);
@@ -851,6 +924,7 @@ module lk_be_bfm
       loop_exits_seen++;
       loop_seen_at[r.e.pc]++;
     end
+    if (r.dispatch_window && !r.e.handler && is_dispatch(r.e.pc)) dispatch_seen++;
     if (r.act != ACT_TRAP) model.commit(r.e.pc, r.e.enc, r.e.next_pc);
     if (r.act == ACT_FENCE_I && !r.e.handler && trace.patch_of.exists(r.e.index)) begin
       string patches[$];
@@ -976,6 +1050,14 @@ module lk_be_bfm
       rd_q <= pend.rd;
       rd_src_q <= SRC_PENDING;
       rd_wait_q <= rd_arm_q ? rd_wait_q + 1 : 0;
+    end else if (follow_at == next && !pend.valid && !in_handler) begin
+      try_interrupt(irq_sent, irq_rd);
+      if (irq_sent) begin
+        irq_q <= 1'b1;
+        rd_q <= irq_rd;
+        rd_src_q <= SRC_IRQ;
+        follows++;
+      end
     end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler) begin
       try_interrupt(irq_sent, irq_rd);
       if (irq_sent) begin

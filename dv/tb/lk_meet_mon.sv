@@ -1,8 +1,8 @@
 // Meeting counters of the directed runs, from the top ports and the observation points
 
 // Each directed run names the meetings it was written for with +REQUIRE_<NAME> (the counter
-// name in upper case). o_met drops while a required counter is zero, and the back end refuses
-// to pass then. No counter name is the start of another, because $test$plusargs matches
+// name in upper case), or with +REQUIRE_<NAME>=N for at least N. o_met drops while a required
+// counter is below its minimum, and the back end refuses to pass then. No counter name is the start of another, because $test$plusargs matches
 // prefixes.
 module lk_meet_mon
   import lk_pkg::*;
@@ -65,6 +65,8 @@ module lk_meet_mon
       "jump_to_call",
       "call_to_jump",
       "restart_alone",
+      "restart_pair",
+      "redirect_follows",
       "pairs",
       "pair_call_ret",
       "misselects",
@@ -106,6 +108,7 @@ module lk_meet_mon
 
   int unsigned count[string];
   bit required[string];
+  int unsigned minimum[string];
   int unsigned errors;
   longint cycle;
 
@@ -147,6 +150,7 @@ module lk_meet_mon
   longint sel_upd_cycle[sel_key_t];
   bit misselect_last;
   bit restart_pending;
+  bit redirect_last;
 
   // fectl as written at the ports, live for every block looked up after the next redirect
   bit dual_off;
@@ -177,6 +181,8 @@ module lk_meet_mon
     foreach (names[i]) begin
       count[names[i]] = 0;
       required[names[i]] = $test$plusargs({"REQUIRE_", names[i].toupper()});
+      minimum[names[i]] = 1;
+      void'($value$plusargs({"REQUIRE_", names[i].toupper(), "=%d"}, minimum[names[i]]));
       foreach (names[j]) begin
         if (i != j && names[j].len() > names[i].len() && names[j].substr(
                 0, names[i].len() - 1
@@ -416,6 +422,10 @@ module lk_meet_mon
     end
     if (i_win_redirect.valid) restart_pending = 1;
 
+    // A redirect that wins in the cycle after another one
+    if (i_win_redirect.valid && redirect_last) bump("redirect_follows");
+    redirect_last = i_win_redirect.valid;
+
     // Predictor and dual-block bits of fectl. A write before the first block after reset,
     // or a redirect after the write, makes them hold for every later block.
     if (ports.csr_valid && ports.csr.addr == CSR_FECTL) begin
@@ -583,6 +593,7 @@ module lk_meet_mon
     last_valid = 0;
     misselect_last = 0;
     restart_pending = 1;
+    redirect_last = 0;
     dual_off = 0;
     pred_off = 0;
     dual_off_live = 0;
@@ -611,7 +622,7 @@ module lk_meet_mon
       watch_spared();
       watch_predictor();
       o_met = 1'b1;
-      foreach (required[name]) if (required[name] && count[name] == 0) o_met = 1'b0;
+      foreach (required[name]) if (required[name] && count[name] < minimum[name]) o_met = 1'b0;
     end
   end
 
@@ -621,13 +632,26 @@ module lk_meet_mon
     foreach (names[i]) begin
       if (count[names[i]] != 0 || required[names[i]])
         line = {
-          line, $sformatf(" %s %0d%s", names[i], count[names[i]], required[names[i]] ? "*" : "")
+          line,
+          $sformatf(
+              " %s %0d%s",
+              names[i],
+              count[names[i]],
+              required[names[i]] ? $sformatf(
+                  "*%0d", minimum[names[i]]
+              ) : ""
+          )
         };
     end
-    $display("%s (* required)", line);
+    $display("%s (*N required at least N times)", line);
     foreach (names[i]) begin
-      if (required[names[i]] && count[names[i]] == 0)
-        $display("tb_ifu: FAIL meeting %s required but never reached", names[i]);
+      if (required[names[i]] && count[names[i]] < minimum[names[i]])
+        $display(
+            "tb_ifu: FAIL meeting %s reached %0d times, fewer than the %0d required",
+            names[i],
+            count[names[i]],
+            minimum[names[i]]
+        );
     end
   end
 

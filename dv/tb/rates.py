@@ -9,6 +9,8 @@ FETCH_SINGLE_KERNELS = ("loops", "straight")
 FETCH_AVERAGE = 4.0
 REDIRECT_LATENCY = 7
 MISSELECT_PCT = 4.0
+DISPATCH_PCT = 5.0
+DISPATCH_KERNELS = ("interp",)
 
 RE_RATE = re.compile(r"^tb_ifu: RATE (\S+) (\S+) (.*)$")
 RE_MISSELECT = re.compile(r"\((\d+) misselects, (\d+) second blocks")
@@ -89,6 +91,27 @@ def print_breakdown(measured, key, causes, misses, missing=None):
         if sum(counts[cause] for cause in causes) != total:
             misses.append(f"{kernel}: {key} causes add up to {sum(counts[c] for c in causes)}, "
                           f"not to the total {total}")
+
+
+def print_dispatch(measured, misses):
+    """Indirect jumps and returns after warm-up, and the dispatch jump's misprediction share."""
+    print()
+    print("indirect jumps and returns after warm-up (mispredicted of executed); dispatch, the indirect")
+    print(f"jump executed most often, target < {DISPATCH_PCT}% on {', '.join(DISPATCH_KERNELS)}:")
+    for kernel, figures in measured:
+        counts = figures.get("indirect_mispredicts")
+        dispatch = figures.get("dispatch_mispredict_pct")
+        print(f"{kernel:10} {counts if counts is not None else 'not measured: no indirect_mispredicts line'}")
+        if dispatch is None:
+            dispatch = "not measured: no dispatch_mispredict_pct line in the log"
+        value = number(dispatch)
+        print(f"{'':10} dispatch {dispatch}")
+        if kernel not in DISPATCH_KERNELS:
+            continue
+        if value is None:
+            misses.append(f"{kernel}: dispatch misprediction share {dispatch}")
+        elif value >= DISPATCH_PCT:
+            misses.append(f"{kernel}: dispatch misprediction share {value:.2f}% not below {DISPATCH_PCT}%")
 
 
 def main():
@@ -231,6 +254,8 @@ def main():
             continue
         total, counts = parsed
         print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in RESTART_COSTS))
+
+    print_dispatch(measured, misses)
 
     print("misses:" if misses else "misses: none")
     for miss in misses:

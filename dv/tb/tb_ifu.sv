@@ -145,10 +145,11 @@ module tb_ifu;
       .i_p2_pred(u_dut.u_ftq.i_p2_pred)
   );
 
-  // Direction mispredictions per branch, for the end-of-run report
+  // Mispredictions per branch, for the end-of-run report
   lk_branch_prof u_branch_prof (
       .i_clk           (ports.clk),
       .i_rst_n         (ports.rst_n),
+      .i_measure       (u_be.rate_start_cycle >= 0),
       .i_uop           (ports.uop),
       .i_uop_valid     (ports.uop_valid),
       .i_uop_ready     (ports.uop_ready),

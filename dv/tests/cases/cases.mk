@@ -9,7 +9,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_traps top_counted_loops top_pair_dropped_misselect_be \
-  top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare
+  top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
+  top_dispatch_pairs
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -282,3 +283,10 @@ run-top_sfence_spare:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_spare.S SEED=95 \
 	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40602000 +SFENCE_RS2=6 +REQUIRE_SPARED_BY_VA \
 	  +REQUIRE_SPARED_BY_ASID +REQUIRE_SPARED_BY_BOTH"
+
+# One jr over a fixed program of twelve handlers and a wrap handler: after warm-up no back-end
+# redirect may name the jump, and the 16 measured passes retire 400 dispatches
+run-top_dispatch_pairs: $(BUILD)/sw/dispatch_pairs.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/dispatch_pairs.S SEED=96 \
+	  RUN_ARGS="+DISPATCH_WINDOW=$(call CASE_SYMBOL,dispatch_pairs,dispatch_window) \
+	  +DISPATCH_PCS=$(call CASE_SYMBOL,dispatch_pairs,dispatch_jump) +DISPATCH_MIN=384"
