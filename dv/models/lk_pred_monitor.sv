@@ -27,6 +27,7 @@ module lk_pred_monitor
     // Global history of the committed path up to the last back-end redirect, newest bit 0
     input  logic        [GHIST_BUF-1:0] i_commit_ghist,
     input  logic                        i_ftq_stall,
+    input  restart_t                    i_restart,
     // A pair that would have misselected, dropped by a back-end or align redirect without trace
     output logic                        o_dropped_be,
     output logic                        o_dropped_align
@@ -160,6 +161,23 @@ module lk_pred_monitor
   int unsigned       fills_after_indirect;
   int unsigned       l0_long_cut;
 
+  // The last restart and its restart select entry as read in the restart cycle. Select writes
+  // made in that cycle or later are applied before its pair reaches P2, so the entry they
+  // overwrote is kept.
+  bit                restart_seen;
+  longint            restart_cycle;
+  pc_t               restart_pc;
+  sel_key_t          restart_key;
+  bit                restart_entry_kept;
+  sel_entry_t        restart_entry;
+  logic        [1:0] dual_enable_back;
+  int unsigned       restart_pairs;
+  int unsigned       restart_seconds;
+  int unsigned       restart_misselects;
+  int unsigned       restart_fills;
+  int unsigned       restart_unseen;
+  int unsigned       restart_errors;
+
   // Two-block lag of the lookup history over the predicted stream since the last restart
   raw_hist_t         stream_hist          [         $];
   int                stream_base;
@@ -278,8 +296,80 @@ module lk_pred_monitor
     claim_right = 1'b0;
     l0_alone = 0;
     last_valid = 1'b0;
+    restart_seen = 1'b0;
+    restart_entry_kept = 1'b0;
+    dual_enable_back = '0;
+    restart_pairs = 0;
+    restart_seconds = 0;
+    restart_misselects = 0;
+    restart_fills = 0;
+    restart_unseen = 0;
+    restart_errors = 0;
     stream_reset();
   end
+
+  // Restart select key: the target's own key with every history bit zero
+  function automatic sel_key_t restart_key_of(pc_t start);
+    return block_sel_key(start, hist_snap_t'('0));
+  endfunction
+
+  // Restart pair as P0 takes it from the restart select entry: B2 only from the fall-through
+  // and near codes, formed from the target alone
+  function automatic bit restart_second(sel_entry_t entry, pc_t start, logic dual_enable,
+                                        output pc_t c2);
+    bit known;
+    c2 = '0;
+    if (!(entry.code inside {SEL_FALL, SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2})) return 1'b0;
+    return select_second(entry, start, dual_enable, 1'b0, '0, 1'b1, '0, c2, known);
+  endfunction
+
+  // A restart pair in P2: three cycles after its restart, with the pair its restart select
+  // entry gives. Returns that entry.
+  function automatic sel_entry_t check_restart_pair();
+    sel_entry_t entry;
+    sel_key_t   key;
+    pc_t        c2;
+    bit         second;
+    string      diff;
+    restart_pairs++;
+    key   = restart_key_of(i_p2.start[0]);
+    entry = model.read_sel(key);
+    diff  = "";
+    if (!restart_seen) begin
+      restart_unseen++;
+    end else begin
+      if (cycle != restart_cycle + 3)
+        diff = {diff, $sformatf(" written %0d cycles after the restart", cycle - restart_cycle)};
+      if (i_p2.start[0] != restart_pc)
+        diff = {diff, $sformatf(" start %h, restart at %h", i_p2.start[0], restart_pc)};
+      if (restart_entry_kept && key == restart_key) entry = restart_entry;
+    end
+    second = restart_second(entry, i_p2.start[0], dual_enable_back[1], c2);
+    if (second) restart_seconds++;
+    if (i_p2.blk_valid[1] != second)
+      diff = {diff, $sformatf(" second block %0b, model %0b", i_p2.blk_valid[1], second)};
+    else if (second && i_p2.start[1] != c2)
+      diff = {diff, $sformatf(" second start %h, model %h", i_p2.start[1], c2)};
+    if (i_p2.sel_upd != (second ? entry.upd : hist_upd_t'('0))) diff = {diff, " sel_upd"};
+    if (i_p2.sel_key != key) diff = {diff, " sel_key"};
+    if (i_p2.pred_start != '0 || i_p2.pred_upd != '0) diff = {diff, " pred_start/pred_upd"};
+    if (update_history[1]) diff = {diff, " an update started in its P0 cycle"};
+    if (diff != "") begin
+      restart_errors++;
+      pair_error("restart pair", $sformatf(
+                 "restart pair (restart entry %0d/%0d %s)", key.table_id, key.row, show_sel(entry)),
+                 diff);
+    end
+    return entry;
+  endfunction
+
+  // A select write the restart read did not see
+  function automatic void keep_restart_entry(sel_write_t wr, longint made);
+    if (!wr.valid || !restart_seen || restart_entry_kept) return;
+    if (made < restart_cycle || wr.key != restart_key) return;
+    restart_entry = model.read_sel(restart_key);
+    restart_entry_kept = 1'b1;
+  endfunction
 
   // Link of the first block of the pair now in P2, predicted from a block whose update is given:
   // the older missing update's length is the step between the pair's snapshots
@@ -510,8 +600,13 @@ module lk_pred_monitor
     string        diff;
     bit           judged;
     bit           known;
+    bit           restart;
+    sel_entry_t   chose;
 
     pairs++;
+    restart = !i_p2.pred_valid;
+    // The entry that chose B2 or gave none: X's own, or the restart select entry
+    chose = restart ? check_restart_pair() : last_sel_entry;
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -613,12 +708,14 @@ module lk_pred_monitor
       want_sel = '{
           valid: 1'b1,
           key: i_p2.sel_key,
-          entry: sel_written(block_sel_code(fp[0].blk), last_sel_entry)
+          entry: sel_written(block_sel_code(fp[0].blk), chose)
       };
-      want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+      // A restart pair has no X, so no L0 write
+      if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+      else restart_misselects++;
     end else begin
-      fill = !second && i_p2.pred_valid && i_dual_enable;
-      if (fill && last_valid && exits_indirect(last_blk)) begin
+      fill = !second && i_dual_enable;
+      if (fill && !restart && last_valid && exits_indirect(last_blk)) begin
         fill = 1'b0;
         fills_after_indirect++;
       end
@@ -627,9 +724,10 @@ module lk_pred_monitor
         want_sel = '{
             valid: 1'b1,
             key: i_p2.sel_key,
-            entry: sel_written(block_sel_code(fp[0].blk), last_sel_entry)
+            entry: sel_written(block_sel_code(fp[0].blk), chose)
         };
-        want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+        if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
+        else restart_fills++;
         if (want_sel.entry.valid) fills_confirmed++;
       end
 
@@ -985,8 +1083,6 @@ module lk_pred_monitor
         drop_error(
             $sformatf(
             "first block written %h, not the redirect target %h", i_p2_pred[0].start, drop_target));
-      if (i_p2_pred[1].valid)
-        drop_error($sformatf("second block %h written with the restart block", i_p2_pred[1].start));
       if (i_wr_idx.entry != drop_named.entry + 1'b1)
         drop_error(
             $sformatf(
@@ -1155,6 +1251,9 @@ module lk_pred_monitor
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
         last_valid   = 1'b0;
+        restart_seen = 1'b0;
+        restart_entry_kept = 1'b0;
+        dual_enable_back = '0;
         ahead_valid  = 1'b0;
         drop_watch   = 1'b0;
         o_dropped_be <= 1'b0;
@@ -1175,6 +1274,7 @@ module lk_pred_monitor
         // Select and L0 writes the pair in P2 could see
         while (sel_pending.size() > 0 &&
                sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
+          keep_restart_entry(sel_pending[0].wr, sel_pending[0].cycle);
           model.apply_sel(sel_pending[0].wr);
           void'(sel_pending.pop_front());
         end
@@ -1313,6 +1413,14 @@ module lk_pred_monitor
           });
         l0_enable_p1   = i_l0_enable;
         dual_enable_p1 = i_dual_enable;
+        dual_enable_back = {dual_enable_back[0], i_dual_enable};
+        if (i_restart.valid && !i_restart.bad) begin
+          restart_seen = 1'b1;
+          restart_cycle = cycle;
+          restart_pc = i_restart.pc;
+          restart_key = restart_key_of(i_restart.pc);
+          restart_entry_kept = 1'b0;
+        end
 
         // Redirects after this cycle's write, which is younger than any block they name
         if (i_redirect.valid) begin
@@ -1430,6 +1538,10 @@ module lk_pred_monitor
         "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
         model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
         l0_alone);
+    $display(
+        "[pred_mon] %0d restart pairs checked (%0d with a second block, %0d misselects, %0d fills, %0d with no restart seen), %0d errors",
+        restart_pairs, restart_seconds, restart_misselects, restart_fills, restart_unseen,
+        restart_errors);
     $display(
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);

@@ -409,15 +409,10 @@ module lk_meet_mon
     ftq_idx_t idx;
     bit misselect;
 
-    // The first pair after a restart holds the restart block alone
+    // The first pair after a restart, with the restart block alone or with a second block
     if (restart_pending && i_p2_pred[0].valid) begin
-      bump("restart_alone");
-      if (i_p2_pred[1].valid)
-        error($sformatf(
-              "the first pair after a restart holds a second block: %h, %h",
-              i_p2_pred[0].start,
-              i_p2_pred[1].start
-              ));
+      if (i_p2_pred[1].valid) bump("restart_pair");
+      else bump("restart_alone");
       restart_pending = 0;
     end
     if (i_win_redirect.valid) restart_pending = 1;

@@ -263,6 +263,7 @@ module tb_ifu;
       .i_sel_upd      (u_dut.u_hist.o_sel_upd),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (u_dut.u_ftq.o_stall),
+      .i_restart      (u_dut.u_hist.o_restart),
       .o_dropped_be   (dropped_be),
       .o_dropped_align(dropped_align)
   );

@@ -289,6 +289,7 @@ module tb_pred;
       .i_sel_upd      (u_hist.o_sel_upd),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (u_ftq.o_stall),
+      .i_restart      (restart),
       .o_dropped_be   (),
       .o_dropped_align()
   );
