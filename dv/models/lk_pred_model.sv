@@ -5,6 +5,9 @@ package lk_pred_model;
   localparam int BASE_ENTRIES = BASE_ROWS * BASE_PER_ROW;
   localparam int FOLD_TAG2_W = TAGE_TAG_W - 1;
 
+  // Indirect lookup path: the path history and the bit it would shift out
+  localparam int IND_PATH_W = IPATH_W + 1;
+
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
@@ -105,12 +108,35 @@ package lk_pred_model;
     return start[22:11] ^ start[34:23];
   endfunction
 
-  function automatic logic [IND_IDX_W-1:0] ind_index(pc_t start, logic [PHIST_W-1:0] phist);
-    return start[9:1] ^ start[18:10] ^ phist[8:0] ^ phist[17:9];
+  // Eight-bit hash of a taken target, as the indirect path history takes it
+  function automatic logic [IND_HASH_W-1:0] target_hash(pc_t target);
+    return target[8:1] ^ target[16:9];
   endfunction
 
-  function automatic logic [IND_TAG_W-1:0] ind_tag(pc_t start, logic [PHIST_W-1:0] phist);
-    return start[28:19] ^ phist[31:22];
+  function automatic logic [IPATH_W-1:0] ipath_after(logic [IPATH_W-1:0] ipath, pc_t target);
+    return {ipath[IPATH_W-2:0], 1'b0} ^ IPATH_W'(target_hash(target));
+  endfunction
+
+  // Lookup path: the snapshot's ipath with the hash of the block before joined in
+  function automatic logic [IND_PATH_W-1:0] ind_path(logic [IPATH_W-1:0] ipath,
+                                                         logic [IND_HASH_W-1:0] ipl);
+    return {ipath, 1'b0} ^ IND_PATH_W'(ipl);
+  endfunction
+
+  function automatic logic [IND_SET_W-1:0] ind_set(pc_t start, logic [IND_PATH_W-1:0] path);
+    return start[8:1] ^ start[16:9] ^ path[7:0] ^ path[15:8] ^ {3'b0, path[20:16]};
+  endfunction
+
+  function automatic logic [IND_TAG_W-1:0] ind_tag(pc_t start, logic [IND_PATH_W-1:0] path);
+    return start[26:17] ^ path[9:0] ^ path[19:10] ^ {9'b0, path[20]};
+  endfunction
+
+  // Way of a set that holds a tag, way 0 first, or -1
+  function automatic int ind_way_of(ind_entry_t ways[IND_WAYS], logic [IND_TAG_W-1:0] tag);
+    for (int way = 0; way < IND_WAYS; way++) begin
+      if (ways[way].valid && ways[way].tag == tag) return way;
+    end
+    return -1;
   endfunction
 
   // Folded history: the newest `length` bits cut into `width`-bit chunks from bit 0 up and
@@ -291,7 +317,8 @@ package lk_pred_model;
     logic        [    SLOTS-1:0][1:0] base           [BASE_ENTRIES];
     tage_entry_t                      tage           [ TAGE_TABLES] [TAGE_ROWS];
     btb_entry_t                       btb            [    BTB_SETS] [ BTB_WAYS];
-    ind_entry_t                       ind            [    IND_ROWS];
+    ind_entry_t                       ind            [IND_SETS] [IND_WAYS];
+    logic                             ind_victim     [IND_SETS];
     logic        [BTB_WAY_W-1:0]      alloc_count;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
@@ -365,7 +392,10 @@ package lk_pred_model;
       for (int set = 0; set < BTB_SETS; set++) begin
         for (int way = 0; way < BTB_WAYS; way++) btb[set][way] = '0;
       end
-      for (int i = 0; i < IND_ROWS; i++) ind[i] = '0;
+      for (int set = 0; set < IND_SETS; set++) begin
+        for (int way = 0; way < IND_WAYS; way++) ind[set][way] = '0;
+        ind_victim[set] = 1'b0;
+      end
       alloc_count = '0;
       for (int t = 0; t < SEL_TABLES; t++) begin
         for (int i = 0; i < SEL_ROWS; i++) sel[t][i] = '0;
@@ -688,13 +718,26 @@ package lk_pred_model;
       return count;
     endfunction
 
+    // The way holding the tag, else the lowest invalid way, else the victim, which then names
+    // the other way
     function void apply_ind(ind_update_t upd);
-      logic [IND_IDX_W-1:0] idx;
+      logic [IND_PATH_W-1:0] path;
+      logic [ IND_SET_W-1:0] set;
+      logic [    IND_TAG_W-1:0] tag;
+      int                       way;
       if (!upd.valid) return;
-      idx             = ind_index(upd.start, upd.phist);
-      ind[idx].valid  = 1'b1;
-      ind[idx].tag    = ind_tag(upd.start, upd.phist);
-      ind[idx].target = upd.target;
+      path = ind_path(upd.ipath, upd.link);
+      set  = ind_set(upd.start, path);
+      tag  = ind_tag(upd.start, path);
+      way  = ind_way_of(ind[set], tag);
+      if (way < 0) begin
+        for (int w = IND_WAYS - 1; w >= 0; w--) if (!ind[set][w].valid) way = w;
+      end
+      if (way < 0) way = int'(ind_victim[set]);
+      ind[set][way].valid  = 1'b1;
+      ind[set][way].tag    = tag;
+      ind[set][way].target = upd.target;
+      ind_victim[set]      = (way == 0);
       ind_updates++;
     endfunction
 
@@ -739,12 +782,16 @@ package lk_pred_model;
 
     // Full prediction of one block
     function pred_expect_t lookup(pc_t start, hist_snap_t snap, link_t link,
-                                  logic [1:0] clear_slots, logic pred_enable, ras_top_t ras_top);
+                                  logic [IND_HASH_W-1:0] ipl, logic [1:0] clear_slots,
+                                  logic pred_enable, ras_top_t ras_top);
       pred_expect_t                 result;
       pred_block_t                  blk;
       logic         [BTB_SET_W-1:0] set;
       logic         [BTB_TAG_W-1:0] tag;
-      logic         [IND_IDX_W-1:0] ind_idx;
+      logic         [IND_SET_W-1:0] ind_idx;
+      logic         [IND_PATH_W-1:0] path;
+      int                           ind_hit_way;
+      pc_t                          ind_target;
       btb_entry_t                   entry;
       int                           hit_way;
       int unsigned                  nslots;
@@ -763,7 +810,10 @@ package lk_pred_model;
         if (btb[set][w].valid && btb[set][w].tag == tag) hit_way = w;
       end
       entry = (hit_way >= 0) ? btb[set][hit_way] : '0;
-      ind_idx = ind_index(start, snap.phist);
+      path = ind_path(snap.ipath, ipl);
+      ind_idx = ind_set(start, path);
+      ind_hit_way = ind_way_of(ind[ind_idx], ind_tag(start, path));
+      ind_target = (ind_hit_way >= 0) ? ind[ind_idx][ind_hit_way].target : '0;
 
       blk = '0;
       blk.valid = 1'b1;
@@ -772,7 +822,7 @@ package lk_pred_model;
       blk.dir = predict_dir(read_dir(start, snap, link));
       blk.btb_hit = (hit_way >= 0);
       blk.btb_way = (hit_way >= 0) ? BTB_WAY_W'(hit_way) : '0;
-      blk.ind_hit = ind[ind_idx].valid && ind[ind_idx].tag == ind_tag(start, snap.phist);
+      blk.ind_hit = ind_hit_way >= 0;
       blk.snap = snap;
       blk.second_target = entry.second_target;
 
@@ -793,7 +843,7 @@ package lk_pred_model;
           1'b0,
           entry,
           blk.ind_hit,
-          ind[ind_idx].target,
+          ind_target,
           ras_top
       );
       if (fp.exit_slot >= 0) begin
@@ -828,7 +878,7 @@ package lk_pred_model;
               types[last_cond],
               entry,
               blk.ind_hit,
-              ind[ind_idx].target,
+              ind_target,
               ras_top,
               known
           );
@@ -845,7 +895,7 @@ package lk_pred_model;
             blk.alt.taken,
             entry,
             blk.ind_hit,
-            ind[ind_idx].target,
+            ind_target,
             ras_top
         );
         blk.alt.repl = sel_code_of(

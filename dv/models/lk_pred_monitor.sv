@@ -61,8 +61,9 @@ module lk_pred_monitor
   } l0_rec_t;
 
   typedef struct packed {
-    logic [GHIST_BUF-1:0] ghist;
-    logic [PHIST_W-1:0]   phist;
+    logic [GHIST_BUF-1:0]  ghist;
+    logic [PHIST_W-1:0]    phist;
+    logic [IPATH_W-1:0] ipath;
   } raw_hist_t;
 
   typedef struct {
@@ -82,6 +83,12 @@ module lk_pred_monitor
     link_t      link;
     dir_pred_t  dir;
   } written_t;
+
+  // Indirect links the lookups used, by start and ipath, for the indirect updates
+  typedef logic [PC_W+IPATH_W-1:0] ind_key_t;
+  logic        [IND_HASH_W-1:0] ind_links      [ind_key_t][$];
+  int unsigned                  ind_upd_checks;
+  int unsigned                  ind_upd_errors;
 
   // Updates wait for cycles without a second-block lookup, so a retired block can sit in the
   // update queue for many blocks while pairs stream past
@@ -201,6 +208,7 @@ module lk_pred_monitor
   pc_t               ahead_start          [         2];
   hist_upd_t         ahead_sel_upd;
   hist_upd_t         ahead_pred_upd;
+  pc_t               ahead_pred_start;
   ras_top_t          ahead_top;
 
   // A dropped pair that would have misselected, followed up to the restart block's write
@@ -296,6 +304,8 @@ module lk_pred_monitor
     claim_right = 1'b0;
     l0_alone = 0;
     last_valid = 1'b0;
+    ind_upd_checks = 0;
+    ind_upd_errors = 0;
     restart_seen = 1'b0;
     restart_entry_kept = 1'b0;
     dual_enable_back = '0;
@@ -369,6 +379,40 @@ module lk_pred_monitor
     if (made < restart_cycle || wr.key != restart_key) return;
     restart_entry = model.read_sel(restart_key);
     restart_entry_kept = 1'b1;
+  endfunction
+
+  // Indirect link of the blocks of the pair in P2: the hash of the block before each, none for
+  // a restart block
+  function automatic logic [IND_HASH_W-1:0] block_ipl(int k);
+    if (k == 1) return target_hash(i_p2.start[0]);
+    return i_p2.pred_valid ? target_hash(i_p2.pred_start) : '0;
+  endfunction
+
+  function automatic void note_ind_link(pc_t start, logic [IPATH_W-1:0] ipath,
+                                       logic [IND_HASH_W-1:0] link);
+    ind_key_t key;
+    key = {start, ipath};
+    foreach (ind_links[key][i]) if (ind_links[key][i] == link) return;
+    ind_links[key].push_back(link);
+  endfunction
+
+  // An indirect update must carry the ipath and link of a lookup of its block
+  function automatic void check_ind_update(ind_update_t upd);
+    ind_key_t key;
+    bit       found;
+    key   = {upd.start, upd.ipath};
+    found = 1'b0;
+    if (ind_links.exists(key)) begin
+      foreach (ind_links[key][i]) if (ind_links[key][i] == upd.link) found = 1'b1;
+    end
+    ind_upd_checks++;
+    if (!found) begin
+      ind_upd_errors++;
+      if (ind_upd_errors <= print_max)
+        $display("[pred_mon] cycle %0d indirect update of %h, ipath %h link %h, matches no lookup",
+                 cycle, upd.start, upd.ipath, upd.link);
+      $error("[pred_mon] indirect update of block %h with a path no lookup used", upd.start);
+    end
   endfunction
 
   // Link of the first block of the pair now in P2, predicted from a block whose update is given:
@@ -646,8 +690,8 @@ module lk_pred_monitor
     if (i_p2.pred_valid)
       block_link[0] = first_block_link(i_p2.pred_upd);
     block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
-    fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], i_p2.clear_slots[0],
-                         i_pred_enable, i_ras_top);
+    fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], block_ipl(0),
+                         i_p2.clear_slots[0], i_pred_enable, i_ras_top);
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
     top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
     check_block(0, i_p2_pred[0], fp[0]);
@@ -658,8 +702,8 @@ module lk_pred_monitor
       pair_error("second written", "second block written", $sformatf(
                  " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
     if (second && !misselect) begin
-      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], block_link[1], i_p2.clear_slots[1],
-                           i_pred_enable, top_after[0]);
+      fp[1] = model.lookup(i_p2.start[1], i_p2_snap[1], block_link[1], block_ipl(1),
+                           i_p2.clear_slots[1], i_pred_enable, top_after[0]);
       next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
@@ -855,6 +899,7 @@ module lk_pred_monitor
     ahead_start = misselect ? '{next[0], c2} : '{next[last], c2};
     ahead_sel_upd = misselect ? entry[0].upd : entry[last].upd;
     ahead_pred_upd = misselect ? fp[0].blk.upd : fp[last].blk.upd;
+    ahead_pred_start = misselect ? i_p2.start[0] : i_p2.start[last];
     ahead_top = misselect ? top_after[0] : top_after[last];
 
     // The block the next pair is predicted from
@@ -889,12 +934,13 @@ module lk_pred_monitor
       snap.fold_tag2[t] = FOLD_TAG2_W'(fold_history(h.ghist, TAGE_HIST_LEN[t], FOLD_TAG2_W));
     end
     snap.phist = h.phist;
+    snap.ipath = h.ipath;
     return snap;
   endfunction
 
   function automatic bit same_history(hist_snap_t a, hist_snap_t b);
     return a.fold_idx == b.fold_idx && a.fold_tag == b.fold_tag && a.fold_tag2 == b.fold_tag2 &&
-        a.phist == b.phist;
+        a.phist == b.phist && a.ipath == b.ipath;
   endfunction
 
   function automatic raw_hist_t advance(raw_hist_t h, hist_upd_t upd, pc_t next);
@@ -904,6 +950,7 @@ module lk_pred_monitor
     if (upd.taken) begin
       result.ghist = {result.ghist[GHIST_BUF-2:0], 1'b1};
       result.phist = {result.phist[PHIST_W-3:0], next[2:1]};
+      result.ipath = ipath_after(result.ipath, next);
     end
     return result;
   endfunction
@@ -937,6 +984,7 @@ module lk_pred_monitor
       if (restart_be) begin
         first.ghist   = i_commit_ghist;
         first.phist   = blk.snap.phist;
+        first.ipath   = blk.snap.ipath;
         stream_seeded = 1'b1;
       end else if (hist_before_valid[restart_named]) begin
         lag_restores++;
@@ -946,6 +994,7 @@ module lk_pred_monitor
             first.ghist = first.ghist << zeros;
             if (taken == 1) first.ghist = {first.ghist[GHIST_BUF-2:0], 1'b1};
             first.phist = blk.snap.phist;
+            first.ipath = blk.snap.ipath;
             if (same_history(snap_of(first), blk.snap)) stream_seeded = 1'b1;
           end
         end
@@ -1041,8 +1090,8 @@ module lk_pred_monitor
   function automatic bit would_misselect(hist_snap_t snap, output bit known);
     pred_expect_t fp;
     // Called while the pair is in P2, so its snapshot pointers are on i_p2_snap
-    fp = model.lookup(ahead_start[0], snap, first_block_link(ahead_pred_upd), 2'd0, i_pred_enable,
-                      ahead_top);
+    fp = model.lookup(ahead_start[0], snap, first_block_link(ahead_pred_upd),
+                      target_hash(ahead_pred_start), 2'd0, i_pred_enable, ahead_top);
     known = fp.next_known;
     return ahead_start[1] != fp.blk.next || ahead_sel_upd != fp.blk.upd;
   endfunction
@@ -1247,6 +1296,7 @@ module lk_pred_monitor
         pending.delete();
         recent_start.delete();
         written.delete();
+        ind_links.delete();
         sel_pending.delete();
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
@@ -1335,6 +1385,7 @@ module lk_pred_monitor
             rec.link  = block_link[k];
             rec.dir   = i_p2_pred[k].dir;
             written.push_back(rec);
+            note_ind_link(i_p2_pred[k].start, i_p2_pred[k].snap.ipath, block_ipl(k));
             if (written.size() > WRITTEN_KEEP) void'(written.pop_front());
           end
         end
@@ -1438,6 +1489,8 @@ module lk_pred_monitor
           end
         end
 
+        if (i_ind_upd.valid) check_ind_update(i_ind_upd);
+
         dir_link_found = '0;
         if (i_dir_upd.valid) begin
           dir_link_found = check_dir_update(i_dir_upd);
@@ -1472,7 +1525,7 @@ module lk_pred_monitor
     string line;
     compared = compares;
     mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
-        busy_lookups + sel_upd_errors;
+        busy_lookups + sel_upd_errors + ind_upd_errors;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1538,6 +1591,8 @@ module lk_pred_monitor
         "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
         model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
         l0_alone);
+    $display("[pred_mon] %0d indirect updates checked against the path of a lookup, %0d errors",
+             ind_upd_checks, ind_upd_errors);
     $display(
         "[pred_mon] %0d restart pairs checked (%0d with a second block, %0d misselects, %0d fills, %0d with no restart seen), %0d errors",
         restart_pairs, restart_seconds, restart_misselects, restart_fills, restart_unseen,

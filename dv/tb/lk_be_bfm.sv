@@ -115,6 +115,7 @@ module lk_be_bfm
   longint fectl_writes;
   bit dispatch_window_known;
   logic [63:0] dispatch_window_pc;
+  int dispatch_window_at;
   logic [63:0] dispatch_pc[$];
   int dispatch_min;
   int follow_every;
@@ -201,6 +202,7 @@ module lk_be_bfm
   longint loop_seen_at[logic [63:0]];
   longint loop_missed_at[logic [63:0]];
   bit dispatch_window_open;
+  int dispatch_window_passes;
   longint dispatch_seen;
   longint dispatch_mispredicted;
   longint branch_redirects;
@@ -353,6 +355,9 @@ module lk_be_bfm
     // Measured window of an indirect dispatch
     dispatch_window_known = $value$plusargs("DISPATCH_WINDOW=%h", dispatch_window_pc);
     read_hex_list("DISPATCH_PCS", dispatch_pc);
+    // The window opens at this pass through the window label
+    dispatch_window_at = 1;
+    void'($value$plusargs("DISPATCH_WINDOW_AT=%d", dispatch_window_at));
     dispatch_min = 1;
     void'($value$plusargs("DISPATCH_MIN=%d", dispatch_min));
 
@@ -416,6 +421,7 @@ module lk_be_bfm
     loop_exits_mispredicted = 0;
     loop_trips_mispredicted = 0;
     dispatch_window_open = 0;
+    dispatch_window_passes = 0;
     dispatch_seen = 0;
     dispatch_mispredicted = 0;
     branch_redirects = 0;
@@ -522,6 +528,7 @@ module lk_be_bfm
       loop_missed_at[loop_exit_pc[i]] = 0;
     end
     dispatch_window_open = 0;
+    dispatch_window_passes = 0;
     dispatch_seen = 0;
     dispatch_mispredicted = 0;
     branch_redirects = 0;
@@ -565,6 +572,8 @@ module lk_be_bfm
       what = {what, $sformatf(" start %h expected %h;", i_p2_pred.start, hist_start[PC_W-1:0])};
     if (i_p2_pred.snap.phist != snap.phist)
       what = {what, $sformatf(" phist %h expected %h;", i_p2_pred.snap.phist, snap.phist)};
+    if (i_p2_pred.snap.ipath != snap.ipath)
+      what = {what, $sformatf(" ipath %h expected %h;", i_p2_pred.snap.ipath, snap.ipath)};
     for (int t = 0; t < TAGE_TABLES; t++) begin
       if (i_p2_pred.snap.fold_idx[t] != snap.fold(TAGE_HIST_LEN[t], FOLD_IDX_W))
         what = {
@@ -651,6 +660,7 @@ module lk_be_bfm
     if (i_refill_last_taken) rlast_redirect_count++;
     snap.ghist = model.ghist;
     snap.phist = model.phist;
+    snap.ipath = model.ipath;
     snap.ras = model.ras;
     snap.top = model.top;
     hist_armed = 1;
@@ -843,7 +853,10 @@ module lk_be_bfm
 
     void'(exp_q.pop_front());
     if (loop_window_known && !e.handler && e.pc == loop_window_pc) loop_window_open = 1;
-    if (dispatch_window_known && !e.handler && e.pc == dispatch_window_pc) dispatch_window_open = 1;
+    if (dispatch_window_known && !e.handler && e.pc == dispatch_window_pc) begin
+      dispatch_window_passes++;
+      if (dispatch_window_passes >= dispatch_window_at) dispatch_window_open = 1;
+    end
     r.e = e;
     r.ftq = u.ftq;
     r.slot = u.slot;

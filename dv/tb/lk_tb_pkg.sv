@@ -268,6 +268,8 @@ package lk_tb_pkg;
   class lk_commit_model;
     bit [HIST_BITS-1:0] ghist;
     bit [PHIST_W-1:0] phist;
+    // Indirect path history: shifted by one with the eight-bit hash of every taken target
+    bit [19:0] ipath;
     bit [PC_W-1:0] ras[RAS_DEPTH];
     int unsigned top;
 
@@ -278,6 +280,7 @@ package lk_tb_pkg;
     function automatic void clear();
       ghist = '0;
       phist = '0;
+      ipath = '0;
       top   = 0;
       foreach (ras[i]) ras[i] = '0;
     endfunction
@@ -297,7 +300,10 @@ package lk_tb_pkg;
       fall  = pc + 64'(inst_len(enc));
       taken = c.cond ? next_pc != fall : 1'b1;
       shift(taken);
-      if (taken) phist = {phist[PHIST_W-3:0], next_pc[2:1]};
+      if (taken) begin
+        phist = {phist[PHIST_W-3:0], next_pc[2:1]};
+        ipath = {ipath[18:0], 1'b0} ^ {12'b0, next_pc[8:1] ^ next_pc[16:9]};
+      end
       op = ras_action(c);
       case (op)
         RAS_PUSH: begin

@@ -284,9 +284,9 @@ run-top_sfence_spare:
 	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40602000 +SFENCE_RS2=6 +REQUIRE_SPARED_BY_VA \
 	  +REQUIRE_SPARED_BY_ASID +REQUIRE_SPARED_BY_BOTH"
 
-# One jr over a fixed program of twelve handlers and a wrap handler: after warm-up no back-end
-# redirect may name the jump, and the 16 measured passes retire 400 dispatches
+# One jr over a fixed program of twelve handlers and a wrap handler: after the 24 warm-up passes
+# no back-end redirect may name the jump, and the 16 measured passes retire 400 dispatches
 run-top_dispatch_pairs: $(BUILD)/sw/dispatch_pairs.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/dispatch_pairs.S SEED=96 \
-	  RUN_ARGS="+DISPATCH_WINDOW=$(call CASE_SYMBOL,dispatch_pairs,dispatch_window) \
+	  RUN_ARGS="+DISPATCH_WINDOW=$(call CASE_SYMBOL,dispatch_pairs,dispatch_window) +DISPATCH_WINDOW_AT=24 \
 	  +DISPATCH_PCS=$(call CASE_SYMBOL,dispatch_pairs,dispatch_jump) +DISPATCH_MIN=384"

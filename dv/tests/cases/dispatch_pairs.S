@@ -1,7 +1,8 @@
-// One jr dispatches a fixed program over twelve handlers and a wrap handler, WARM passes and
-// then MEASURE passes from dispatch_window. The program runs 0 to 11, then the odd handlers and
-// the even ones, so every handler has two successors and the two handlers before each dispatch
-// decide its target.
+// One jr dispatches a fixed program over twelve handlers and a wrap handler for WARM and then
+// MEASURE passes. The program runs 0 to 11, then the odd handlers and the even ones, so every
+// handler has two successors and the two handlers before each dispatch decide its target. The
+// measured window opens at the WARM-th pass through dispatch_window, so that the path into the
+// measured passes is the one every pass takes.
 
 #define WARM 24
 #define MEASURE 16
@@ -39,12 +40,7 @@ main:
   li s1, 0
   li t2, 0
 
-  li s0, WARM
-  jal ra, passes
-
-  .globl dispatch_window
-dispatch_window:
-  li s0, MEASURE
+  li s0, WARM + MEASURE
   jal ra, passes
 
   li t0, (WARM + MEASURE) * SUM_PER_PASS
@@ -74,6 +70,8 @@ dispatch_jump:
   // End of the program: count the pass and start over
   .balign 32
 handler_wrap:
+  .globl dispatch_window
+dispatch_window:
   addi s0, s0, -1
   la a0, program
   bnez s0, dispatch

@@ -925,8 +925,8 @@ module tb_pred;
           $display("  dir %0b cond %h taken %h", dir_upd.valid, dir_upd.cond, dir_upd.taken);
           $display("  target %0b hit %0b/%0d known %h long %0b/%0d %h", btb.valid, btb.hit,
                    btb.way, btb.known, btb.long_valid, btb.long_slot, btb.long_target);
-          $display("  indirect %0b target %h phist %h", ind_upd.valid, ind_upd.target,
-                   ind_upd.phist);
+          $display("  indirect %0b target %h ipath %h link %h", ind_upd.valid, ind_upd.target,
+                   ind_upd.ipath, ind_upd.link);
         end
       end
       case (t)

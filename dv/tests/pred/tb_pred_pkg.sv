@@ -32,6 +32,7 @@ package tb_pred_pkg;
   typedef struct {
     logic [HIST_BITS-1:0] ghist;
     logic [PHIST_W-1:0]   phist;
+    logic [IPATH_W-1:0]   ipath;
     pc_t                  ras[RAS_DEPTH];
     int                   ptr;
   } hstate_t;
@@ -55,6 +56,7 @@ package tb_pred_pkg;
   function automatic void hs_reset(ref hstate_t s);
     s.ghist = '0;
     s.phist = '0;
+    s.ipath = '0;
     s.ptr   = 0;
     foreach (s.ras[i]) s.ras[i] = '0;
   endfunction
@@ -66,6 +68,7 @@ package tb_pred_pkg;
     if (taken) begin
       s.ghist = {s.ghist[HIST_BITS-2:0], 1'b1};
       s.phist = {s.phist[PHIST_W-3:0], target[2:1]};
+      s.ipath = {s.ipath[IPATH_W-2:0], 1'b0} ^ IPATH_W'(target[8:1] ^ target[16:9]);
     end else if (cond) begin
       s.ghist = {s.ghist[HIST_BITS-2:0], 1'b0};
     end
@@ -96,6 +99,7 @@ package tb_pred_pkg;
       snap.fold_tag2[t] = (TAGE_TAG_W - 1)'(fold(s.ghist, TAGE_HIST_LEN[t], TAGE_TAG_W - 1));
     end
     snap.phist = s.phist;
+    snap.ipath = s.ipath;
     return snap;
   endfunction
 
@@ -836,7 +840,7 @@ package tb_pred_pkg;
     if (ind.valid) begin
       if (ind.start != e.start) diff = {diff, " ind.start"};
       if (ind.target != e.exit_target) diff = {diff, " ind.target"};
-      if (ind.phist != e.blk.lookup.snap.phist) diff = {diff, " ind.phist"};
+      if (ind.ipath != e.blk.lookup.snap.ipath) diff = {diff, " ind.ipath"};
     end
     return diff;
   endfunction
