@@ -63,7 +63,7 @@ module lk_pred_monitor
   typedef struct packed {
     logic [GHIST_BUF-1:0]  ghist;
     logic [PHIST_W-1:0]    phist;
-    logic [IPATH_W-1:0] ipath;
+    logic [IPATH_W-1:0]    ipath;
   } raw_hist_t;
 
   typedef struct {
@@ -392,7 +392,9 @@ module lk_pred_monitor
                                        logic [IND_HASH_W-1:0] link);
     ind_key_t key;
     key = {start, ipath};
-    foreach (ind_links[key][i]) if (ind_links[key][i] == link) return;
+    if (ind_links.exists(key)) begin
+      foreach (ind_links[key][i]) if (ind_links[key][i] == link) return;
+    end
     ind_links[key].push_back(link);
   endfunction
 
