@@ -10,7 +10,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_traps top_counted_loops top_pair_dropped_misselect_be \
   top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
-  top_dispatch_pairs
+  top_dispatch_pairs top_restart_pairs top_redirect_follows top_interp_follows
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -290,3 +290,19 @@ run-top_dispatch_pairs: $(BUILD)/sw/dispatch_pairs.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/dispatch_pairs.S SEED=96 \
 	  RUN_ARGS="+DISPATCH_WINDOW=$(call CASE_SYMBOL,dispatch_pairs,dispatch_window) +DISPATCH_WINDOW_AT=24 \
 	  +DISPATCH_PCS=$(call CASE_SYMBOL,dispatch_pairs,dispatch_jump) +DISPATCH_MIN=384"
+
+# Restarts at the same few targets: at least 150 restart pairs with a second block, each checked
+# against the golden path and the reference model
+run-top_restart_pairs:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_pairs.S SEED=97 \
+	  RUN_ARGS="+REQUIRE_RESTART_PAIR=150"
+
+# An interrupt in the cycle after every second branch redirect, so the first restart pair is
+# dropped: at least 100 redirects in the cycle after a redirect
+run-top_redirect_follows:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_pairs.S SEED=98 \
+	  RUN_ARGS="+FOLLOW_EVERY=2 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100 +REQUIRE_RESTART_PAIR=20"
+
+run-top_interp_follows:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=99 \
+	  RUN_ARGS="+FOLLOW_EVERY=3 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100"
