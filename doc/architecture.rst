@@ -152,8 +152,8 @@ buffer and takes the buffered row over the RAM's. A lookup therefore sees an upd
 after the update's read, whether or not the row has reached the RAM. An update goes only while every
 buffer it writes has room for it and for the write-back of the update before it. When reads and
 drains cannot keep up (a long run of pairs) the queues fill, and once some queue holds more than 12
-writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
-hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
+writes the queue holds P0 until it is back to 12. The restart pair ignores the hold, and no update
+starts in the cycle it enters P0. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
 The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
 it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
@@ -269,3 +269,41 @@ the blocks up to the named one, cuts that block at the named instruction, discar
 block and starts prediction and fetch at the target in a new FTQ entry. The fetch side starts in the
 cycle the redirect arrives. When retirement has left no free FTQ entry, the squash still happens at
 once and the restart waits for an entry.
+
+The restart runs as below, counted from the cycle R in which the redirect wins arbitration and an
+FTQ entry is free. A held restart runs the same way from the cycle its entry frees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - R
+     - Squash the predictor and the fetch queue, start F0 at the target, read the named block's
+       recovery entry and the restart select entry
+   * - R + 1
+     - Recover history and stack, form the second block from the restart select entry, P0 of the
+       restart pair
+   * - R + 2
+     - P1 of the restart pair, L0 lookup with its last block
+   * - R + 3
+     - P2 writes the restart pair into the FTQ, P0 of the pair after it
+   * - R + 4
+     - Fetch takes the restart pair's second block, if any
+
+The restart block is fetched from the redirect itself, so fetch never waits for its prediction,
+but the block after it must come through the predictor. We would like the restart pair to hold a
+second block, but the obvious candidate, the named block's precomputed alternate start, belongs
+to the whole named block and not to the part of it that is refetched, so such a pair misselects by
+construction. We therefore keep a select entry per restart target instead. It is read in cycle R
+with the target's own start and no history, in time for P0 in R + 1, and only P2 writes it, from
+what the restart block's own prediction turned out to be, confirmed on a second restart there.
+The near codes and the fall-through are formed from the target alone, so they go into R + 1 as
+ready candidates. The long and return-stack codes would need the named block's target-array entry
+or the recovered stack, which are not there in time, so they give no second block. In fetch, the
+restart entry's second block is taken after the FTQ write, as a group of one block.
+
+The restart pair still needs three cycles to its FTQ write. P0 in R would need every history
+snapshot field in flops beside the recovery entries, and a write in R + 2 would need the
+recovered return stack one cycle earlier than its recovery gives it, so those were not done.

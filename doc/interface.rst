@@ -288,6 +288,11 @@ Requests that meet
        then starts a fresh fill
    * - CSR write and the redirect after it
      - The redirect sees the write, also in the same cycle
+   * - A redirect in the cycle after a redirect (the cycle in which the first restart pair would
+       enter P0)
+     - The first restart pair is dropped and enters neither P0 nor the FTQ. The second redirect
+       restarts fetch, reads its own restart select entry in its cycle, and its restart pair enters
+       P0 in the next cycle. Each redirect recovers history and stack from its own named block
    * - A redirect and a misselect or override in one cycle
      - The redirect wins. The pair in P2 is dropped: nothing of it enters the FTQ and P2 writes
        neither the select tables nor the L0
@@ -322,7 +327,8 @@ two blocks. Number the blocks of the predicted stream from the last restart bloc
 (a restart follows every redirect and reset, not a misselect or override). Block n is looked up with
 the history before block n - 2, and blocks 0 and 1 with the history before block 0. For example,
 in the stream R, X1, X2, Y1, Y2 after a restart at R, both R and X1 use the history before R, X2
-uses the history before R as well, Y1 the history before X1 and Y2 the history before X2.
+uses the history before R as well, Y1 the history before X1 and Y2 the history before X2. When the
+restart pair holds a second block, that block is X1.
 ``pred_block_t.snap`` carries the values used, for each block of a pair its own.
 
 Return stack
@@ -364,8 +370,8 @@ The predictor looks up a pair of blocks, B1 and B2, each cycle in three stages. 
 pair and issues the table reads (RAM addresses) for both blocks, each block on its own copy of
 every table. P1 reads the tables, compares tags and forms the near-target lines. P2 computes the
 full predictions FP(B1) and FP(B2), checks the pair, and writes the checked blocks into one FTQ
-entry. A pair may hold B1 alone: the first pair after every restart does, and so does a pair whose
-select entry or L0 entry gives no second block.
+entry. A pair may hold B1 alone: a pair whose select entry or L0 entry gives no second block does,
+and so does a restart pair whose restart select entry gives none.
 
 The second block of a pair is never looked up from the first one's prediction, which is not known
 until P2. Instead the select entry of the block X before the pair predicts it: X's select entry
@@ -375,11 +381,12 @@ that choice one stage later, when FP(B1) is known.
 Pairs
 ~~~~~
 
-Each pair in P0 comes from one source, in this priority order: a restart (the restart block alone),
+Each pair in P0 comes from one source, in this priority order: a restart (the restart pair, below),
 a P2 correction (misselect or override, below), the L0 hit of the last block of the pair in P1, or a
 lookup held by a stall. A pair predicted from a block X (every source but a restart) carries X's
 start and claimed history update, X's select key and the history update of B1 with which B2 was
-chosen (``p0_lookup_t``).
+chosen (``p0_lookup_t``). A restart pair is predicted from no block: ``pred_valid`` is clear and
+``pred_start`` and ``pred_upd`` are zero.
 
 The L0 is looked up with the last block X of the pair in P1. An entry holds the pair that follows
 X: ``start[0]`` = FP(X).next, ``start[1]`` when ``blk_valid[1]`` is set, ``upd[0]`` = X's history
@@ -399,6 +406,40 @@ A, B, B', ... (B and B' are the same start), and pairs alternate between (A, B),
 only meet for code 256 MiB apart. When P2 writes the L0 entry "keyed by" a block, it uses the key
 that block had in the pair P2 wrote it in. For the block X a pair in P2 was predicted from, that is
 the last block P2 wrote before the pair.
+
+Restart pair
+~~~~~~~~~~~~
+
+A restart at target R (``o_restart`` with ``bad`` clear) reads the *restart select entry* of R in
+its own cycle. That is the select entry at the restart key ``sel_key_of(R, 0, 0)``: table R[4:2],
+row R[13:5] ^ R[22:14], the key that R's own lookup would have with every history bit zero. The read
+counts as a select lookup issued in the restart cycle, on the copy that B1 uses, so it sees every
+select write made before that cycle and none made in it.
+
+In the cycle after the restart, P0 takes the restart pair, unless a redirect arrives in that cycle.
+Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
+entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
+``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid, when
+its code is ``SEL_LONG`` or ``SEL_RAS``, or when bit 2 of the front-end control register is set. A
+restart has no block X whose target-array entry could hold a second-block target, and the return
+stack is still being recovered, so those two codes give no second block here. The pair carries the
+restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is present (zero
+otherwise).
+
+Only P2 writes restart select entries, from restart pairs (see Misselect and override), so E_R
+holds the code of the full prediction of R itself and gives a second block only once a second
+restart at R has found the same code. The second block is never taken from the named block's
+recovery entry or select entry, whose codes describe the whole named block rather than R. That
+keeps closed the hazard of a restart pair made of the rest of a block and the block's precomputed
+alternate start, which would misselect by construction. A restart key can still equal the key of
+an ordinary lookup (another block whose row bits and history give the same row). The pair then
+misselects or overrides like any other.
+
+For example, a loop whose exit branch the back end resolves against the prediction restarts at the
+instruction after the branch, R. The first such restart has no second block, and P2 writes R's
+code (say ``SEL_FALL``, R falls through into the next 32 bytes) with its valid bit clear. The second
+restart at R again has no second block and sets the valid bit. From the third on, the restart pair
+holds R and R + 2 nslots(R).
 
 Select tables
 ~~~~~~~~~~~~~
@@ -448,7 +489,10 @@ pair ends with such a block.
 Misselect and override
 ~~~~~~~~~~~~~~~~~~~~~~
 
-For the pair (B1, B2) in P2, predicted from X with select key K:
+P2 checks the pair (B1, B2), predicted from X with select key K, in three cases below. A restart
+pair has no X and its K is the restart key. For a restart pair, a misselect or fill writes entry K
+and makes no L0 write, and a fill needs only B2 absent and bit 2 of the front-end control register
+clear. An override after a restart pair writes the L0 as for any pair.
 
 1. *Misselect.* B2 is present and its start differs from FP(B1).next, or the pair's claimed update
    of B1 differs from FP(B1)'s. B1 alone goes into the FTQ and the pair in P1 is squashed. P0 takes
@@ -488,8 +532,9 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none). The entry written at K is N with its valid bit set when N is valid and E holds the same
-code, line bit, offset and history update as N, whatever E's own valid bit. Otherwise it is N with
+gave none). For a restart pair, E is the restart select entry as the restart read it. The entry
+written at K is N with its valid bit set when N is valid and E holds the same code, line bit,
+offset and history update as N, whatever E's own valid bit. Otherwise it is N with
 its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
 and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
 
@@ -627,7 +672,9 @@ U2 and the newer one's U1::
 (``dir_link_of`` in lk_pkg). A restart block (block 0) lacks no update and its ``link`` is 0.
 Block 1 lacks only block 0's update, so it takes ``len(U2)`` = 0 and U1 = block 0's update. At P0
 the updates are those the pair claims. For the second block of a pair predicted from X, U2 is X's
-claimed update (``pred_upd``) and U1 the first block's (``sel_upd``). For the first block, U1 is
+claimed update (``pred_upd``) and U1 the first block's (``sel_upd``). For the second block of a
+restart pair, ``len(U2)`` is 0 and U1 is ``sel_upd``, the update that the restart select entry
+claims for the restart block. For the first block, U1 is
 ``pred_upd`` and ``len(U2)`` is the difference of the pair's two snapshot pointers,
 ``snap[1].ptr - snap[0].ptr``, in five bits. A pair carries both snapshots with or without a
 second block (``u_hist.o_p0_snap``, and ``u_hist.o_p2_snap`` in P2). For example, a block that
@@ -649,10 +696,11 @@ its actual outcome differs from what its lookup saw. The queue keeps the writes 
 (direction, target array, indirect) in retirement order, 16 of each at most. An update reads the
 rows of its tables in the cycle it starts and computes their new contents in the next. It starts in
 a cycle in which no second block is looked up, because it reads through the RAM copy that the second
-block of a pair uses, and it takes the oldest waiting write of every table whose write buffer has
+block of a pair uses, and never in the cycle in which a restart pair enters P0, with or without a
+second block. It takes the oldest waiting write of every table whose write buffer has
 room. One update can therefore carry the direction write of one block and the target-array write of
 another, and updates can start in consecutive cycles. A lookup is held only while some table has more
-than 12 writes waiting. The first lookup after a redirect is never held.
+than 12 writes waiting. The restart pair is never held.
 
 An update that starts in cycle t is seen by every lookup issued after t and by every update that
 starts after t. A lookup issued in cycle t or earlier does not see it, even one issued in t itself.
@@ -863,7 +911,7 @@ specification.
      - What it shows
    * - ``u_ftq.i_p2_pred[k]``
      - Every predicted block as it is written into the FTQ, with the history snapshot its lookup
-       used. For the first block after a redirect the snapshot is the restored history.
+       used. For both blocks of a restart pair the snapshot is the restored history.
    * - ``u_ftq.o_wr_idx``
      - The FTQ index that block is written to
    * - ``u_ras_ind.o_ras_top``
@@ -915,8 +963,10 @@ Redirect and restart
 * A back-end redirect during the reset walk names no live block. It replaces the boot address and
   privilege and is otherwise ignored.
 * A retire that names a block older than one already retired is ignored.
-* The restart block's P0 is in the cycle after ``o_restart``, and its FTQ write three cycles after
-  ``o_restart``.
+* A restart reads its restart select entry in the ``o_restart`` cycle. The restart pair's P0 is in
+  the cycle after ``o_restart``, and its FTQ write three cycles after ``o_restart``. A held restart
+  (no free FTQ entry at the redirect) follows the same timing from the cycle in which
+  ``o_restart`` is raised.
 * The ``override`` event pulses one cycle after the P2 correction it counts.
 
 Fetch
@@ -924,7 +974,10 @@ Fetch
 
 * A restart flushes the fetch queue. A bad restart fetches nothing. ``o_fetch_ready`` and
   ``o_probe_ready`` are low in a redirect or restart cycle.
-* A pair moves to align whole. Block 1 never goes out ahead of block 0 or alone.
+* A pair moves to align whole, and block 1 never goes out ahead of block 0. The restart entry is
+  the one exception. Fetch takes its block 0 from the restart itself, and when P2 writes the entry
+  with two blocks, block 1 follows alone, as a group of one block that names position 1, after the
+  restart block and before the next entry.
 * A miss that finds its line's buffer in the two install cycles re-reads the cache instead of
   joining. A miss that finds no free buffer re-reads until one frees.
 * Replacement is tree pseudo-LRU with invalid ways first (lowest invalid way). It is updated by
