@@ -431,6 +431,19 @@ package lk_pkg;
     hist_upd_t  sel_upd;
   } p2_correct_t;
 
+  // Second block of a restart pair, given by the restart select entry one
+  // cycle after the restart
+  typedef struct packed {
+    logic      valid;
+    pc_t       start;
+    hist_upd_t upd;
+  } restart_second_t;
+
+  // Restart select entry of a restart target: its own key with no history
+  function automatic sel_key_t restart_key_of(logic [22:2] start);
+    return sel_key_of(start, '0, '0);
+  endfunction
+
   // Table update operations from the retire update queue
   typedef struct packed {
     logic             valid;
@@ -470,12 +483,14 @@ package lk_pkg;
     logic [WALK_ROW_W-1:0] row;
   } walk_t;
 
-  // FTQ pair handed to the fetch pipeline
+  // FTQ pair handed to the fetch pipeline. The second block of a restart
+  // entry goes alone, as block 0 of the request with first_pos set.
   typedef struct packed {
     logic                   valid;
     logic [FTQ_ENTRY_W-1:0] entry;
     logic [1:0]             blk_valid;
     pc_t [1:0]              start;
+    logic                   first_pos;
   } fetch_req_t;
 
   // Prediction of one block as align and decode read it from the FTQ

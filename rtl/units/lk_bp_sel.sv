@@ -3,7 +3,9 @@
 // with the extra candidate lines into P2. In P2 both blocks are fully predicted,
 // B2 is checked against FP(B1) (misselect), the select entry of the block the
 // pair came from is written on a misselect or fill, and the next pair (C1, C2)
-// is checked against what the L0 put into P1 (override).
+// is checked against what the L0 put into P1 (override). A restart reads the
+// restart select entry of its target on B1's copy, and the restart pair's
+// second block is formed from it in the next cycle.
 module lk_bp_sel
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -12,6 +14,8 @@ module lk_bp_sel
     input  logic               i_rst_n,
     input  p0_lookup_t         i_p0,
     input  hist_snap_t   [1:0] i_p0_snap,
+    input  restart_t           i_restart,
+    output restart_second_t    o_restart_second,
     input  p0_lookup_t         i_p1,
     input  p0_lookup_t         i_p2,
     input  hist_snap_t   [1:0] i_p2_snap,
@@ -47,14 +51,24 @@ module lk_bp_sel
   sel_key_t   [BLOCKS-1:0] rd_key;
   sel_entry_t [BLOCKS-1:0] rd_entry;
 
+  logic     [BLOCKS-1:0] lookup_valid;
+  sel_key_t [BLOCKS-1:0] lookup_key;
+  logic                  restart_go;
+
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
-    assign rd_valid[k] = i_p0.valid && i_p0.blk_valid[k];
-    assign rd_key[k] = sel_key_of(
+    assign lookup_valid[k] = i_p0.valid && i_p0.blk_valid[k];
+    assign lookup_key[k] = sel_key_of(
         i_p0.start[k][22:2],
         i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0],
         i_p0_snap[k].phist[SEL_IDX_W-1:0]
     );
   end
+
+  // No lookup goes in a restart cycle, so the restart read takes B1's copy
+  assign restart_go = i_restart.valid && !i_restart.bad;
+  assign rd_valid = {lookup_valid[1], lookup_valid[0] || restart_go};
+  assign rd_key[0] = restart_go ? restart_key_of(i_restart.pc[22:2]) : lookup_key[0];
+  assign rd_key[1] = lookup_key[1];
 
   lk_bp_sel_table u_table (
       .i_clk     (i_clk),
@@ -109,6 +123,62 @@ module lk_bp_sel
   end
 
   assign o_sel = sel_r;
+
+  // Restart pair: the second block from the restart select entry, with the
+  // fall-through and near codes only
+  logic                   restart_read_r;
+  pc_t                    restart_pc_r;
+  sel_entry_t             restart_entry_r;
+  sel_entry_t             restart_entry;
+  logic                   restart_code_ok;
+  logic                   restart_fall;
+  logic signed [     2:0] restart_delta;
+  pc_t                    restart_c2;
+  logic                   unused_restart_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_read_r <= 1'b0;
+    end else begin
+      restart_read_r <= restart_go;
+    end
+    if (restart_go) restart_pc_r <= i_restart.pc;
+    if (restart_read_r) restart_entry_r <= rd_entry[0];
+  end
+
+  assign restart_entry = rd_entry[0];
+  assign restart_fall = restart_entry.code == SEL_FALL;
+
+  always_comb begin
+    restart_code_ok = 1'b1;
+    restart_delta   = 3'sd0;
+    unique case (restart_entry.code)
+      SEL_PREV:  restart_delta = -3'sd1;
+      SEL_SAME:  restart_delta = 3'sd0;
+      SEL_NEXT:  restart_delta = 3'sd1;
+      SEL_NEXT2: restart_delta = 3'sd2;
+      SEL_FALL:  restart_delta = 3'sd0;
+      default:   restart_code_ok = 1'b0;
+    endcase
+    restart_delta = restart_delta + $signed({2'b00, restart_entry.line});
+  end
+
+  lk_bp_sel_c2 u_restart_c2 (
+      .i_next        (restart_pc_r),
+      .i_is_fall     (restart_fall),
+      .i_delta       (restart_delta),
+      .i_offset      (restart_entry.offset),
+      .i_claim       ('0),
+      .i_claim_hi_inc('0),
+      .i_claim_hi_dec('0),
+      .o_c2          (restart_c2),
+      .o_match       (unused_restart_match)
+  );
+
+  assign o_restart_second.valid = restart_read_r && restart_entry.valid && restart_code_ok &&
+      i_dual_enable;
+  assign o_restart_second.start = restart_c2;
+  assign o_restart_second.upd = restart_entry.upd;
 
   // P2: full predictions. Block 1 sees the stack after block 0's action.
   logic       [BLOCKS-1:0]                             block_valid;
@@ -248,8 +318,8 @@ module lk_bp_sel
 
   assign misselect = block_valid[1] && !claim_match[0][0];
   assign pair_ok = block_valid[1] && claim_match[0][0];
-  assign fill = block_valid[0] && !i_p2.blk_valid[1] && i_p2.pred_valid && i_dual_enable &&
-      !from_indirect_r;
+  assign fill = block_valid[0] && !i_p2.blk_valid[1] && i_dual_enable &&
+      (!i_p2.pred_valid || !from_indirect_r);
   assign last = pair_ok;
 
   // Next pair after each block as the last one, and its check against the L0
@@ -306,11 +376,14 @@ module lk_bp_sel
   // found it, so the written valid bit needs X's entry, as X's lookup read it,
   // to hold the same code already.
   sel_entry_t from_entry_r;
+  sel_entry_t chose_entry;
   logic       sel_same;
   sel_entry_t sel_new;
 
-  assign sel_same = (from_entry_r.code == code[0].code) && (from_entry_r.line == code[0].line) &&
-      (from_entry_r.offset == code[0].offset) && (from_entry_r.upd == code[0].upd);
+  // A restart pair was chosen by the restart select entry
+  assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
+  assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
+      (chose_entry.offset == code[0].offset) && (chose_entry.upd == code[0].upd);
 
   always_comb begin
     sel_new = code[0];
@@ -366,12 +439,17 @@ module lk_bp_sel
   // Only a fill needs the override compare to pick the contents; otherwise the
   // misselect check picks them, and the valid bit alone waits for the compare.
   // A fill that confirms X's code keeps the L0 write, so that X's L0 pair has
-  // the second block its select entry now gives.
+  // the second block its select entry now gives. A restart pair has no X to
+  // key a pair write.
   always_comb begin
-    if (fill) o_l0_write = (override_first && !from_second) ? override_write[0] : pair_write;
-    else if (misselect) o_l0_write = pair_write;
-    else o_l0_write = pair_ok ? override_write[1] : override_write[0];
-    o_l0_write.valid = override || misselect || fill;
+    if (fill && i_p2.pred_valid) begin
+      o_l0_write = (override_first && !from_second) ? override_write[0] : pair_write;
+    end else if (misselect && i_p2.pred_valid) begin
+      o_l0_write = pair_write;
+    end else begin
+      o_l0_write = pair_ok ? override_write[1] : override_write[0];
+    end
+    o_l0_write.valid = override || (i_p2.pred_valid && (misselect || fill));
   end
 
   // Claim of the pair in P2, taken up by every pair written. A claim of one block where the
@@ -429,7 +507,10 @@ module lk_bp_sel
 
   logic unused_sel;
   assign unused_sel = ^{
-    from_entry_r.valid,
+    chose_entry.valid,
+    i_restart.ftq,
+    i_restart.bad_pc,
+    i_restart.bad_cause,
     ras_after,
     code[1],
     exit_hot[1],
@@ -452,8 +533,13 @@ module lk_bp_sel
   else $error("lk_bp_sel: blk_valid %b in P2", i_p2.blk_valid);
 
   a_second_predicted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid ||
+      (i_p2.sel_key == restart_key_of(i_p2.start[0][22:2])))
   else $error("lk_bp_sel: second block without the block it was predicted from");
+
+  a_restart_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_go |-> !i_p0.valid)
+  else $error("lk_bp_sel: lookup in a restart cycle");
 
   a_correct_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(misselect && override))
@@ -492,7 +578,7 @@ module lk_bp_sel
 
   a_l0_write_in_p2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
-      (correct || fill))
+      (override || (i_p2.pred_valid && (misselect || fill))))
   else $error("lk_bp_sel: L0 write without a correction or fill");
 
   a_override_event :

@@ -86,6 +86,8 @@ module lk_ftq
 
   // Fetch and prefetch
   logic                             fetch_take;
+  logic                             fetch_second;
+  logic                             fetch_skip;
   ftq_bptr_t                        probe_idx;
   logic                             unused_inputs;
   logic                             unused_views;
@@ -102,10 +104,13 @@ module lk_ftq
       .i_named_written (written_r[i_redirect.ftq.entry][i_redirect.ftq.pos]),
       .i_restart_valid (i_restart.valid),
       .i_restart_bad   (i_restart.bad),
+      .i_p2_second     (i_p2_pred[1].valid),
       .i_head          (head_r),
       .i_fetch_take    (fetch_take),
       .o_wr            (wr_r),
       .o_fetch         (fetch_r),
+      .o_fetch_second  (fetch_second),
+      .o_fetch_skip    (fetch_skip),
       .o_count         (count),
       .o_redirect_live (redirect_live),
       .o_wr_base       (wr_base),
@@ -273,12 +278,17 @@ module lk_ftq
       .o_move1_valid  (move1_valid)
   );
 
-  // Fetch
+  // Fetch. On a restart entry only the second block is left, and it goes alone.
   always_comb begin
     o_fetch_req.valid = entry_before(fetch_r, wr_r) && !i_redirect.valid && !i_restart.valid;
     o_fetch_req.entry = fetch_r[FTQ_ENTRY_W-1:0];
     o_fetch_req.blk_valid = written_r[fetch_r[FTQ_ENTRY_W-1:0]];
     for (int p = 0; p < 2; p++) o_fetch_req.start[p] = blk_r[fetch_r[FTQ_ENTRY_W-1:0]][p].start;
+    o_fetch_req.first_pos = fetch_second;
+    if (fetch_second) begin
+      o_fetch_req.blk_valid = 2'b01;
+      o_fetch_req.start[0]  = blk_r[fetch_r[FTQ_ENTRY_W-1:0]][1].start;
+    end
   end
 
   assign fetch_take = o_fetch_req.valid && i_fetch_ready;
@@ -288,10 +298,10 @@ module lk_ftq
       .i_rst_n      (i_rst_n),
       .i_flush      (i_restart.valid || redirect_live),
       .i_hold       (i_redirect.valid || i_restart.valid),
-      .i_flush_entry(wr_base + (i_restart.valid ? ftq_eptr_t'(2) : ftq_eptr_t'(1))),
+      .i_flush_entry(wr_base + ((i_restart.valid && i_restart.bad) ? ftq_eptr_t'(2) : ftq_eptr_t'(1))),
       .i_wr         (wr_r),
       .i_fetch      (fetch_r),
-      .i_fetch_take (fetch_take),
+      .i_fetch_take (fetch_take || fetch_skip),
       .i_enable     (i_prefetch_enable),
       .o_blk_idx    (probe_idx),
       .i_blk        (blk_r[probe_idx.entry[FTQ_ENTRY_W-1:0]][probe_idx.pos]),
@@ -337,6 +347,11 @@ module lk_ftq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) written_r[e][1] |-> written_r[e][0])
     else $error("lk_ftq: entry %0d holds position 1 without position 0", e);
   end
+
+  a_fetch_second_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_req.valid && fetch_second |-> written_r[fetch_r[FTQ_ENTRY_W-1:0]][1])
+  else $error("lk_ftq: second block of restart entry %0d fetched but not written", o_fetch_req.entry);
 
   a_fetch_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,7 +1,9 @@
 // FTQ write and fetch pointers. Occupancy is counted from the head that retire
 // keeps, and P2 is stalled three entries short of full. A redirect keeps the
-// named block and moves both pointers just past it, and a restart also leaves
-// room for its own block, which fetch has already taken.
+// named block and moves both pointers just past it. Fetch takes the restart
+// block from the restart itself, so the fetch pointer then waits on the restart
+// entry for its second block only, and moves on at once when P2 writes that
+// entry with one block.
 module lk_ftq_ptr
   import lk_pkg::*;
   import lk_ftq_pkg::*;
@@ -16,6 +18,7 @@ module lk_ftq_ptr
     input logic                   i_named_written,
     input logic                   i_restart_valid,
     input logic                   i_restart_bad,
+    input logic                   i_p2_second,
 
     // Head kept by retire, and fetch progress
     input ftq_eptr_t i_head,
@@ -23,6 +26,8 @@ module lk_ftq_ptr
 
     output ftq_eptr_t                 o_wr,
     output ftq_eptr_t                 o_fetch,
+    output logic                      o_fetch_second,
+    output logic                      o_fetch_skip,
     output logic      [FTQ_ENTRY_W:0] o_count,
     output logic                      o_redirect_live,
     output ftq_eptr_t                 o_wr_base,
@@ -39,6 +44,7 @@ module lk_ftq_ptr
 
   ftq_eptr_t                 wr_r;
   ftq_eptr_t                 fetch_r;
+  logic                      fetch_second_r;
 
   logic      [FTQ_ENTRY_W:0] count;
   entry_t                    named_offset;
@@ -49,6 +55,7 @@ module lk_ftq_ptr
   logic                      redirect_live;
   logic                      p2_write;
   logic                      bad_write;
+  logic                      fetch_skip;
   ftq_eptr_t                 fetch_next;
 
   assign count = wr_r - i_head;
@@ -68,29 +75,38 @@ module lk_ftq_ptr
   assign p2_write = i_p2_valid && !i_redirect_valid && !i_restart_valid;
   assign bad_write = i_restart_valid && i_restart_bad;
 
-  // The restart block was already started from the restart itself
+  // A restart entry written with one block has nothing left to fetch
   assign fetch_next = fetch_r + ftq_eptr_t'(1);
+  assign fetch_skip = p2_write && fetch_second_r && (fetch_r == wr_r) && !i_p2_second;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_r    <= '0;
-      fetch_r <= '0;
+      wr_r           <= '0;
+      fetch_r        <= '0;
+      fetch_second_r <= 1'b0;
     end else begin
       if (i_restart_valid) begin
-        wr_r    <= bad_write ? wr_base + ftq_eptr_t'(1) : wr_base;
-        fetch_r <= wr_base + ftq_eptr_t'(1);
+        wr_r           <= bad_write ? wr_base + ftq_eptr_t'(1) : wr_base;
+        fetch_r        <= bad_write ? wr_base + ftq_eptr_t'(1) : wr_base;
+        fetch_second_r <= !bad_write;
       end else if (redirect_live) begin
-        wr_r    <= wr_base;
-        fetch_r <= wr_base;
+        wr_r           <= wr_base;
+        fetch_r        <= wr_base;
+        fetch_second_r <= 1'b0;
       end else begin
         if (p2_write) wr_r <= wr_r + ftq_eptr_t'(1);
-        if (i_fetch_take) fetch_r <= fetch_next;
+        if (i_fetch_take || fetch_skip) begin
+          fetch_r        <= fetch_next;
+          fetch_second_r <= 1'b0;
+        end
       end
     end
   end
 
   assign o_wr = wr_r;
   assign o_fetch = fetch_r;
+  assign o_fetch_second = fetch_second_r;
+  assign o_fetch_skip = fetch_skip;
   assign o_count = count;
   assign o_redirect_live = redirect_live;
   assign o_wr_base = wr_base;
@@ -109,6 +125,10 @@ module lk_ftq_ptr
   a_restart_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |-> o_restart_ok)
   else $error("lk_ftq_ptr: restart issued with no free entry");
+
+  a_skip_without_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_skip |-> !i_fetch_take)
+  else $error("lk_ftq_ptr: restart entry skipped in a fetch cycle");
 
   a_fetch_behind_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

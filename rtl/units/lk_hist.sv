@@ -1,7 +1,8 @@
 // Predictor control: redirect arbitration, restart, the P0 source mux and the
 // P1/P2 pipeline registers, the reset walk and the front-end control register.
 // A redirect is arbitrated and starts fetch in the cycle it arrives, and the
-// predictor restarts one cycle later on the history recovered by lk_hist_ghist.
+// predictor restarts one cycle later on the history recovered by lk_hist_ghist,
+// with the second block that lk_bp_sel reads from the restart select entry.
 // Each pair carries two history states, which lag the predicted stream by two
 // blocks. Retired blocks go to the update queue in lk_hist_updq.
 module lk_hist
@@ -38,6 +39,7 @@ module lk_hist
     input  p2_correct_t       i_p2_correct,
     input  pred_block_t [1:0] i_p2_pred,
     input  logic              i_sel_hold,
+    input  restart_second_t   i_restart_second,
 
     // FTQ
     input  logic                i_ftq_stall,
@@ -337,9 +339,12 @@ module lk_hist
     from_l0         = 1'b0;
     if (restart_p0_r) begin
       candidate.valid          = 1'b1;
-      candidate.blk_valid      = 2'b01;
+      candidate.blk_valid      = {i_restart_second.valid, 1'b1};
       candidate.start[0]       = restart_pc_r;
+      candidate.start[1]       = i_restart_second.start;
       candidate.clear_slots[0] = restart_clear_r;
+      candidate.sel_key        = restart_key_of(restart_pc_r[22:2]);
+      candidate.sel_upd        = i_restart_second.valid ? i_restart_second.upd : '0;
       candidate_state          = {restart_state, restart_state};
       from_restart             = 1'b1;
     end else if (correct) begin
@@ -473,9 +478,11 @@ module lk_hist
       .o_window_full  (window_full)
   );
 
-  // Update queue: an update reads through the second block's RAM copy
+  // Update queue: an update reads through the second block's RAM copy. The
+  // restart pair keeps it out whether or not it has a second block, so that
+  // no update waits on the restart select read.
   assign upd_block   = walk_r;
-  assign pair_lookup = o_p0.valid && o_p0.blk_valid[1];
+  assign pair_lookup = o_p0.valid && (o_p0.blk_valid[1] || from_restart);
 
   // Entries whose first block is a restart block, which indexes with no block before it
   logic [FTQ_ENTRIES-1:0] restart_entry_r;
@@ -555,10 +562,15 @@ module lk_hist
       (o_p0.valid && !o_dual_enable) |-> !o_p0.blk_valid[1])
   else $error("lk_hist: second block looked up with the dual-block mode off");
 
-  a_restart_alone :
+  a_restart_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      from_restart |-> (o_p0.blk_valid == 2'b01) && !o_p0.pred_valid)
-  else $error("lk_hist: restart pair with more than the restart block");
+      from_restart |-> o_p0.blk_valid[0] && !o_p0.pred_valid && (o_p0.start[0] == restart_pc_r))
+  else $error("lk_hist: restart pair without the restart block first");
+
+  a_restart_second_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart_second.valid |-> restart_p0_r)
+  else $error("lk_hist: restart second block without a restart pair");
 
   a_first_block_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])

@@ -508,7 +508,8 @@ module tb_lk_icache;
                 valid: 1'b1,
                 entry: pair_q[0].entry,
                 blk_valid: pair_q[0].blk_valid,
-                start: {pair_q[0].start[1], pair_q[0].start[0]}
+                start: {pair_q[0].start[1], pair_q[0].start[0]},
+                first_pos: 1'b0
             };
           end else begin
             fetch_req <= '0;

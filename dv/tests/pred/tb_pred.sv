@@ -108,6 +108,7 @@ module tb_pred;
   // Events
   logic                ev_override;
   logic                ev_misselect;
+  restart_second_t     restart_second;
   logic                ev_redirect_be;
   logic                ev_redirect_dec;
   logic                ev_redirect_align;
@@ -143,6 +144,7 @@ module tb_pred;
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
       .i_sel_hold         (sel_hold),
+      .i_restart_second   (restart_second),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -213,6 +215,8 @@ module tb_pred;
       .i_rst_n       (rst_n),
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
+      .i_restart     (restart),
+      .o_restart_second(restart_second),
       .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
@@ -625,7 +629,7 @@ module tb_pred;
         fail($sformatf("fetch request for entry %0d before the restart", fetch_req.entry));
       end else begin
         if (!fetch_req.blk_valid[0]) fail("fetch request without its first block");
-        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0, 1'b0));
+        void'(new_block(fetch_req.start[0], fetch_req.entry, fetch_req.first_pos, 1'b0));
         if (fetch_req.blk_valid[1])
           void'(new_block(fetch_req.start[1], fetch_req.entry, 1'b1, 1'b0));
       end
