@@ -437,7 +437,7 @@ package lk_pkg;
     logic      valid;
     pc_t       start;
     hist_upd_t upd;
-  } restart_second_t;
+  } restart_c2_t;
 
   // Restart select entry of a restart target: its own key with no history
   function automatic sel_key_t restart_key_of(logic [22:2] start);

@@ -81,7 +81,7 @@ module lk_ifu
   ras_top_t                       ras_top;
   ras_spec_op_t  [           1:0] ras_spec_op;
   ras_recover_t                   ras_recover;
-  restart_second_t                restart_second;
+  restart_c2_t                    restart_c2;
   ras_commit_t   [           1:0] ras_commit;
   pred_block_t   [           1:0] p2_pred;
   p2_correct_t                    p2_correct;
@@ -165,7 +165,7 @@ module lk_ifu
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
       .i_sel_hold         (sel_hold),
-      .i_restart_second   (restart_second),
+      .i_restart_c2       (restart_c2),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -237,7 +237,7 @@ module lk_ifu
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
       .i_restart     (restart),
-      .o_restart_second(restart_second),
+      .o_restart_c2  (restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),

@@ -15,7 +15,7 @@ module lk_bp_sel
     input  p0_lookup_t         i_p0,
     input  hist_snap_t   [1:0] i_p0_snap,
     input  restart_t           i_restart,
-    output restart_second_t    o_restart_second,
+    output restart_c2_t        o_restart_c2,
     input  p0_lookup_t         i_p1,
     input  p0_lookup_t         i_p2,
     input  hist_snap_t   [1:0] i_p2_snap,
@@ -51,9 +51,9 @@ module lk_bp_sel
   sel_key_t   [BLOCKS-1:0] rd_key;
   sel_entry_t [BLOCKS-1:0] rd_entry;
 
-  logic     [BLOCKS-1:0] lookup_valid;
-  sel_key_t [BLOCKS-1:0] lookup_key;
-  logic                  restart_go;
+  logic       [BLOCKS-1:0] lookup_valid;
+  sel_key_t   [BLOCKS-1:0] lookup_key;
+  logic                    restart_go;
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign lookup_valid[k] = i_p0.valid && i_p0.blk_valid[k];
@@ -66,9 +66,9 @@ module lk_bp_sel
 
   // No lookup goes in a restart cycle, so the restart read takes B1's copy
   assign restart_go = i_restart.valid && !i_restart.bad;
-  assign rd_valid = {lookup_valid[1], lookup_valid[0] || restart_go};
-  assign rd_key[0] = restart_go ? restart_key_of(i_restart.pc[22:2]) : lookup_key[0];
-  assign rd_key[1] = lookup_key[1];
+  assign rd_valid   = {lookup_valid[1], lookup_valid[0] || restart_go};
+  assign rd_key[0]  = restart_go ? restart_key_of(i_restart.pc[22:2]) : lookup_key[0];
+  assign rd_key[1]  = lookup_key[1];
 
   lk_bp_sel_table u_table (
       .i_clk     (i_clk),
@@ -126,15 +126,15 @@ module lk_bp_sel
 
   // Restart pair: the second block from the restart select entry, with the
   // fall-through and near codes only
-  logic                   restart_read_r;
-  pc_t                    restart_pc_r;
-  sel_entry_t             restart_entry_r;
-  sel_entry_t             restart_entry;
-  logic                   restart_code_ok;
-  logic                   restart_fall;
-  logic signed [     2:0] restart_delta;
-  pc_t                    restart_c2;
-  logic                   unused_restart_match;
+  logic              restart_read_r;
+  pc_t               restart_pc_r;
+  sel_entry_t        restart_entry_r;
+  sel_entry_t        restart_entry;
+  logic              restart_code_ok;
+  logic              restart_fall;
+  logic signed [2:0] restart_delta;
+  pc_t               restart_c2;
+  logic              unused_restart_match;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,7 +147,7 @@ module lk_bp_sel
   end
 
   assign restart_entry = rd_entry[0];
-  assign restart_fall = restart_entry.code == SEL_FALL;
+  assign restart_fall  = restart_entry.code == SEL_FALL;
 
   always_comb begin
     restart_code_ok = 1'b1;
@@ -175,10 +175,10 @@ module lk_bp_sel
       .o_match       (unused_restart_match)
   );
 
-  assign o_restart_second.valid = restart_read_r && restart_entry.valid && restart_code_ok &&
+  assign o_restart_c2.valid = restart_read_r && restart_entry.valid && restart_code_ok &&
       i_dual_enable;
-  assign o_restart_second.start = restart_c2;
-  assign o_restart_second.upd = restart_entry.upd;
+  assign o_restart_c2.start = restart_c2;
+  assign o_restart_c2.upd = restart_entry.upd;
 
   // P2: full predictions. Block 1 sees the stack after block 0's action.
   logic       [BLOCKS-1:0]                             block_valid;
@@ -534,7 +534,9 @@ module lk_bp_sel
 
   a_second_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid ||
-      (i_p2.sel_key == restart_key_of(i_p2.start[0][22:2])))
+      (i_p2.sel_key == restart_key_of(
+      i_p2.start[0][22:2]
+  )))
   else $error("lk_bp_sel: second block without the block it was predicted from");
 
   a_restart_read_alone :

@@ -88,6 +88,7 @@ module lk_ftq
   logic                             fetch_take;
   logic                             fetch_second;
   logic                             fetch_skip;
+  ftq_eptr_t                        probe_from;
   ftq_bptr_t                        probe_idx;
   logic                             unused_inputs;
   logic                             unused_views;
@@ -293,12 +294,15 @@ module lk_ftq
 
   assign fetch_take = o_fetch_req.valid && i_fetch_ready;
 
+  // Prefetch starts after the entry fetch waits on
+  assign probe_from = wr_base + ((i_restart.valid && i_restart.bad) ? ftq_eptr_t'(2) : ftq_eptr_t'(1));
+
   lk_ftq_probe u_probe (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_restart.valid || redirect_live),
       .i_hold       (i_redirect.valid || i_restart.valid),
-      .i_flush_entry(wr_base + ((i_restart.valid && i_restart.bad) ? ftq_eptr_t'(2) : ftq_eptr_t'(1))),
+      .i_flush_entry(probe_from),
       .i_wr         (wr_r),
       .i_fetch      (fetch_r),
       .i_fetch_take (fetch_take || fetch_skip),
@@ -351,7 +355,8 @@ module lk_ftq
   a_fetch_second_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fetch_req.valid && fetch_second |-> written_r[fetch_r[FTQ_ENTRY_W-1:0]][1])
-  else $error("lk_ftq: second block of restart entry %0d fetched but not written", o_fetch_req.entry);
+  else
+    $error("lk_ftq: second block of restart entry %0d fetched but not written", o_fetch_req.entry);
 
   a_fetch_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,7 +39,7 @@ module lk_hist
     input  p2_correct_t       i_p2_correct,
     input  pred_block_t [1:0] i_p2_pred,
     input  logic              i_sel_hold,
-    input  restart_second_t   i_restart_second,
+    input  restart_c2_t       i_restart_c2,
 
     // FTQ
     input  logic                i_ftq_stall,
@@ -339,12 +339,12 @@ module lk_hist
     from_l0         = 1'b0;
     if (restart_p0_r) begin
       candidate.valid          = 1'b1;
-      candidate.blk_valid      = {i_restart_second.valid, 1'b1};
+      candidate.blk_valid      = {i_restart_c2.valid, 1'b1};
       candidate.start[0]       = restart_pc_r;
-      candidate.start[1]       = i_restart_second.start;
+      candidate.start[1]       = i_restart_c2.start;
       candidate.clear_slots[0] = restart_clear_r;
       candidate.sel_key        = restart_key_of(restart_pc_r[22:2]);
-      candidate.sel_upd        = i_restart_second.valid ? i_restart_second.upd : '0;
+      candidate.sel_upd        = i_restart_c2.valid ? i_restart_c2.upd : '0;
       candidate_state          = {restart_state, restart_state};
       from_restart             = 1'b1;
     end else if (correct) begin
@@ -567,9 +567,8 @@ module lk_hist
       from_restart |-> o_p0.blk_valid[0] && !o_p0.pred_valid && (o_p0.start[0] == restart_pc_r))
   else $error("lk_hist: restart pair without the restart block first");
 
-  a_restart_second_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart_second.valid |-> restart_p0_r)
+  a_restart_c2_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_c2.valid |-> restart_p0_r)
   else $error("lk_hist: restart second block without a restart pair");
 
   a_first_block_valid :

@@ -73,6 +73,7 @@ module lk_icache_queue
   pc_t [1:0] new_start;
   logic [1:0] new_bvalid;
   ftq_idx_t [1:0] new_ftq;
+  ftq_idx_t fetch_first;
   pc_t [1:0] queue_start;
   logic [HALVES-1:0] queue_cand;
   logic [HALVES-1:0][IC_HADDR_W-1:0] queue_addr;
@@ -157,8 +158,8 @@ module lk_icache_queue
   assign new_start[0]  = restart_go ? i_restart.pc : i_fetch_req.start[0];
   assign new_start[1]  = i_fetch_req.start[1];
   assign new_bvalid    = restart_go ? 2'b01 : i_fetch_req.blk_valid;
-  assign new_ftq[0]    = restart_go ? i_restart.ftq :
-      '{entry: i_fetch_req.entry, pos: i_fetch_req.first_pos};
+  assign fetch_first   = '{entry: i_fetch_req.entry, pos: i_fetch_req.first_pos};
+  assign new_ftq[0]    = restart_go ? i_restart.ftq : fetch_first;
   assign new_ftq[1]    = '{entry: i_fetch_req.entry, pos: 1'b1};
 
   // The redirect and restart inputs arrive late, and the FTQ's fetch valid

@@ -108,7 +108,7 @@ module tb_pred;
   // Events
   logic                ev_override;
   logic                ev_misselect;
-  restart_second_t     restart_second;
+  restart_c2_t     restart_c2;
   logic                ev_redirect_be;
   logic                ev_redirect_dec;
   logic                ev_redirect_align;
@@ -144,7 +144,7 @@ module tb_pred;
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
       .i_sel_hold         (sel_hold),
-      .i_restart_second   (restart_second),
+      .i_restart_c2   (restart_c2),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -216,7 +216,7 @@ module tb_pred;
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
       .i_restart     (restart),
-      .o_restart_second(restart_second),
+      .o_restart_c2(restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
