@@ -420,15 +420,17 @@ In the cycle after the restart, P0 takes the restart pair, unless a redirect arr
 Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
 entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
 ``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid, when
-its code is ``SEL_LONG`` or ``SEL_RAS``, or when bit 2 of the front-end control register is set. A
+its code is ``SEL_LONG`` or ``SEL_RAS``, or when bit 2 of the front-end control register is set in
+the cycle in which the restart pair enters P0. A
 restart has no block X whose target-array entry could hold a second-block target, and the return
 stack is still being recovered, so those two codes give no second block here. The pair carries the
 restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is present (zero
 otherwise).
 
-Only P2 writes restart select entries, from restart pairs (see Misselect and override), so E_R
-holds the code of the full prediction of R itself and gives a second block only once a second
-restart at R has found the same code. The second block is never taken from the named block's
+A restart select entry is an ordinary row of the select tables, so a P2 write or an update-queue
+select write at an equal key writes it too. Apart from such a meeting, it is written only by P2
+from restart pairs (see Misselect and override), so E_R holds the code of the full prediction of R
+itself and gives a second block only once a second restart at R has found the same code. The second block is never taken from the named block's
 recovery entry or select entry, whose codes describe the whole named block rather than R. That
 keeps closed the hazard of a restart pair made of the rest of a block and the block's precomputed
 alternate start, which would misselect by construction. A restart key can still equal the key of
