@@ -49,7 +49,10 @@ truncates it has been sent. A block cut by a trap is named only with a younger b
 Interrupts come every ``IRQ_EVERY`` cycles when no redirect is pending. The trap names the oldest
 accepted instruction that has not retired, and everything from it on is replayed after the
 handler. When the back end holds nothing it names the youngest retired instruction with ``after``
-set. The handler is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four
+set. With ``+FOLLOW_EVERY=N`` an interrupt also follows every N-th branch redirect,
+``FOLLOW_GAP`` cycles after it (default 1), when no redirect is pending and no handler runs. The
+branch has then retired, so the interrupt names it with ``after`` set, and the runs count these
+on the ``COVER`` line (``follow_irqs``). The handler is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four
 straight-line words that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its
 instructions are checked against the memory image up to the mret, which returns to the interrupted
 PC and privilege with ``RD_TRAP_RET``.
@@ -57,11 +60,11 @@ PC and privilege with ``RD_TRAP_RET``.
 Committed path
 --------------
 
-``lk_commit_model`` recomputes global history, path history and the 32-entry return stack from the
-instructions as they retire, by the rules of the specification's History and Return stack sections.
-After every back-end redirect, and after reset, the first block written into the FTQ
-(``u_ftq.i_p2_pred[0]``) must start at the redirect target and carry the model's path history and
-index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top entries (``top[0]``
+``lk_commit_model`` recomputes global history, path history, the indirect path history ``ipath``
+and the 32-entry return stack from the instructions as they retire, by the rules of the
+specification's History and Return stack sections. After every back-end redirect, and after
+reset, the first block written into the FTQ (``u_ftq.i_p2_pred[0]``) must start at the redirect
+target and carry the model's path history, ``ipath`` and index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top entries (``top[0]``
 taken as the top of the stack). A run that made no such comparison fails.
 
 Predictor reference model
@@ -88,8 +91,8 @@ pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag
 decision. When a back-end or align redirect wins in the cycle such a pair is due, P2
 shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
 whether the pair would have misselected. If it would have, the pair must leave no trace. Up to the
-restart block's FTQ write P2 makes no correction, select write or L0 write, and that block stands
-alone at the redirect target in the entry after the named block. Its history must pass the fold
+restart pair's FTQ write P2 makes no correction, select write or L0 write, and the restart block
+stands at the redirect target in the entry after the named block. Its history must pass the fold
 check against the committed path (back end) or the trace back to the named block (align). Each
 such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
 
@@ -133,6 +136,28 @@ lag. For this the monitor rebuilds the history of the predicted stream, from the
 after a back-end restart, and after an align or decode restart from the named block's history plus
 the cut, whose length it finds from the restart block's folds. A run fails on any difference, and
 when blocks were predicted but no L0 write, snapshot, direction update or fold was checked.
+
+A pair with ``pred_valid`` clear is a restart pair, and the monitor checks it against the last
+``u_hist.o_restart`` with ``bad`` clear. It must be written exactly three cycles after that
+restart, start at its target, carry the restart key (the target's select key with every history
+bit zero) and zero ``pred_start`` and ``pred_upd``, and no update may have started in its P0
+cycle. Its second block comes from the restart select entry as the restart read it, so a select
+write made in the restart cycle or later is left out: the model keeps the entry that the first such
+write replaced. Only a valid fall-through or near code gives a second block, formed from the
+target alone, and only while fectl bit 2 was clear in the P0 cycle. ``sel_upd`` is the entry's
+update with a second block and zero without. A misselect or a fill of a restart pair (no second
+block, fectl bit 2 clear) writes the restart key with the code of the restart block's full
+prediction, compared with that entry, and makes no L0 write. A restart that a redirect in the next
+cycle drops never reaches P2, and a pair that still did would fail the timing or target check.
+
+The indirect table of the model has 256 sets of two ways. A block's lookup path is its snapshot's
+``ipath`` shifted by one, XORed with the eight-bit hash of the block before it (the pair's
+``pred_start`` for the first block, none for a restart block, the first block's start for the
+second), and the monitor rebuilds ``ipath`` in its stream history like the path history. An
+indirect update is applied to the way that holds its tag, else the lowest invalid way, else the
+set's victim, which then names the other way. Every update at ``u_hist.o_ind_upd`` must carry the
+start, ``ipath`` and link of a lookup written into the FTQ, because the model, which applies the
+update as given, could not notice a wrong path otherwise.
 
 ``tb_pred`` also checks every table update against the committed outcome of its block. It
 follows each retired block to the cycle the update queue takes it (``u_ftq.o_retire`` with
@@ -204,16 +229,27 @@ Monitors and stops
 
 A run passes only when the last I line of the trace has been matched.
 
-Every run ends with a profile of conditional branches that the back end found mispredicted
-(``lk_branch_prof``), over the whole run, warm-up included. It prints the ``PROF_TOP`` branches
-(default 20) with the most, one line each::
+Every run ends with a profile of the conditional branches, indirect jumps and calls and returns
+that the back end found mispredicted (``lk_branch_prof``), over the whole run, warm-up included.
+It prints the ``PROF_TOP`` branches (default 20) with the most, one line each::
 
-    tb_ifu: MISPREDICT loops pc 008000029e mispredicts 166 executed 642 provider base 48 t1 98 t2 17 t3 2 t4 1
+    tb_ifu: MISPREDICT dispatch_pairs pc 0080000276 jump mispredicts 433 executed 1000 direction 2 target 431
+    tb_ifu: MISPREDICT loops pc 008000029e cond mispredicts 166 executed 642 direction 166 target 0 provider base 48 t1 98 t2 17 t3 2 t4 1
 
-A misprediction is a ``RD_BRANCH`` redirect that names a conditional branch, and its provider is
-the one its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
-blocks the update queue takes, as the queue forms their conditional masks. With ``+PROF_TRACE``
-every such redirect is printed with the provider's counter, the alternate and the tag hits, and
+A misprediction is a ``RD_BRANCH`` redirect that names one of them. It is a direction miss when
+the micro-op's ``pred_next`` was its fall-through and the branch was taken, or the other way
+round, and a target miss otherwise. The kind (``cond``, ``jump``, ``call``, ``return``) comes
+from the delivered encoding with the link-register hints, and a conditional's provider is the one
+its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts come from the
+blocks the update queue takes, as the queue forms their conditional masks, with the exit slot of
+each block for the indirect jumps and returns. After the warm-up, the profile also prints the
+indirect mispredictions by kind and the dispatch share, the share of the executions of the
+indirect jump executed most often that were mispredicted::
+
+    tb_ifu: RATE interp indirect_mispredicts after warm-up: jumps 6 of 1758, calls 0 of 0, returns 3 of 3
+    tb_ifu: RATE interp dispatch_mispredict_pct 0.34 (6 mispredicts, 1758 executed, pc 008000023c: 0 direction, 6 target)
+
+With ``+PROF_TRACE`` every such redirect is printed with the provider's counter, the alternate and the tag hits, and
 ``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
 no check.
 
@@ -245,6 +281,13 @@ of the loop-exit branches (``+LOOP_EXITS=H,H,...``). Once the label has been acc
 the exits that retire and every branch redirect it sends for one of those branches, prints them
 on ``LOOP`` lines per branch, and fails the run if any such redirect was sent.
 ``+REQUIRE_LOOP_EXITS`` also fails it when no exit retired in the window.
+
+For an indirect dispatch the back end takes the PC of a window label (``+DISPATCH_WINDOW=H``),
+the pass through it at which the window opens (``+DISPATCH_WINDOW_AT=N``, default 1), the PCs of
+the dispatch jumps (``+DISPATCH_PCS=H,H,...``) and the dispatches that must retire in the window
+(``+DISPATCH_MIN=N``, default 1). It prints a ``DISPATCH`` line and fails the run when the window
+never opened, when fewer dispatches retired in it, or when it sent a branch redirect for a
+dispatch jump accepted in the window.
 
 The cache array check dates a fill by the cycle its AR was raised, and an AR queued behind one
 that waits at a fence.i counts as older than the fence.i. The parity injector leaves alone a line
@@ -280,6 +323,9 @@ refill or the install overwrites the flip.
    * - Overrides by cause, restart cost
      - After the warm-up, P2 overrides by the cause defined in the test plan, and per restart the
        cycles to its first FTQ write and whether its pair held one block (``lk_override_mon``)
+   * - Dispatch misprediction share
+     - After the warm-up, mispredictions of the indirect jump executed most often, per execution
+       (``lk_branch_prof``)
 
 ``lk_rate_mon`` gives every cycle with no micro-op taken one cause. It follows the blocks as P2
 writes them into the FTQ (``u_ftq.i_p2_pred`` and ``u_ftq.o_wr_idx``) and the FTQ index and
@@ -322,8 +368,9 @@ to a later pair than the one waited for, because the events do not name their bl
 ``make rates`` runs the long build of every kernel with ``STALL=0 RESOLVE=14``, three at a time
 (``RATE_JOBS``), and prints each figure against its target (fetch rate at least 6.5 on loops and
 straight and 4.0 on average over the nine kernels, redirect latency at most 7 cycles, misselects
-below 4%, judged per kernel and over the set), the lost cycles by cause, the bank conflicts and
-the P2 overrides by cause, with the list of misses. The override causes come from a line
+below 4%, judged per kernel and over the set), the lost cycles by cause, the bank conflicts,
+the P2 overrides by cause, the restart costs and the indirect mispredictions with the dispatch
+share (below 5% on ``interp``), with the list of misses. The override causes come from a line
 ``tb_ifu: RATE <kernel> override_causes <total>: l0_miss <n> wrong_start <n> wrong_history <n>
 fill <n> other <n>`` in the run log. A figure that was not measured, a breakdown whose causes do
 not add up to its total, and a kernel without an override line are listed as misses with their
@@ -385,6 +432,12 @@ Directed cases
        patched under fence.i. Only the runs with ``REQUIRE_*`` arguments fail when their
        meeting does not happen; the others were seen to reach it in a probe run, and the
        testbench does not count it
+   * - ``top_dispatch_pairs``
+     - ``dispatch_pairs.S``: a dispatch over twelve handlers that the two handlers before it
+       decide. Fails on any mispredicted dispatch in the measured passes
+   * - ``top_restart_pairs``, ``top_redirect_follows``, ``top_interp_follows``
+     - Repeated restarts at the same targets, with at least 150 restart pairs of two blocks,
+       and interrupts in the cycle after a branch redirect, at least 100 each
 
 Not covered yet: parity flips under Sv39, because the set is chosen by virtual address bits the
 testbench does not see on the AXI port.

@@ -206,6 +206,26 @@ trace has been matched. The kernels are described with the golden path.
        fetch block and of two, run for 24 passes and then for 16 measured passes from the label
        ``counted_window``. Once that label is accepted, no back-end branch redirect may name a
        loop-exit branch (the ``counted_exit_*`` labels), and at least one exit must be seen
+   * - ``top_dispatch_pairs``
+     - ``dispatch_pairs.S``: one ``jr`` dispatches a fixed program over twelve handlers and a
+       wrap handler, 0 to 11, then the odd and the even handlers. Every handler has two
+       successors, and the two handlers before each dispatch decide its target. After 24 warm-up
+       passes (the 24th pass through ``dispatch_window``) no back-end redirect may name the
+       jump (``dispatch_jump``) in the 16 measured passes, and at least 384 dispatches must retire
+       there. Every handler starts at a different offset within 8 bytes, so the targets differ
+       in bits 2:1 as well
+   * - ``top_restart_pairs``
+     - ``restart_pairs.S``: 700 rounds of two branches on a xorshift sequence, so the back end
+       redirects to the same four targets again and again. After the first branch the restart
+       block falls through or leaves through a near conditional, and in the leaf it ends in the
+       return. At least 150 restart pairs must hold a second block (``restart_pair``), each one
+       checked by the reference model and the golden path
+   * - ``top_redirect_follows``, ``top_interp_follows``
+     - The back end sends an interrupt in the cycle after every second (``restart_pairs.S``) or
+       third (``interp``) branch redirect (``+FOLLOW_EVERY``, ``+FOLLOW_GAP=1``), so the first
+       restart is dropped before its pair enters P0. Each run requires at least 100 redirects
+       won in the cycle after a redirect (``redirect_follows``), and the first also 20 restart
+       pairs with a second block
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -389,9 +409,11 @@ Invariants
        after reset (start, path history, index and tag folds, three top stack entries). A run
        with no comparison fails.
      - Every ``top_*`` run, and ``pred_cluster_*`` with their own model
-   * - The first pair after a restart holds the restart block alone
-     - ``lk_meet_mon`` on the first FTQ write after every redirect that wins and after reset
-     - Every ``top_*`` run
+   * - A restart pair is written three cycles after ``o_restart``, at its target, with the second
+       block that the restart select entry as read in the ``o_restart`` cycle gives (fall-through
+       and near codes only), and its misselect or fill writes the restart key and no L0 entry
+     - ``lk_pred_monitor`` on every pair with ``pred_valid`` clear
+     - Every ``top_*`` run and ``pred_cluster_*``
    * - A return in the second block of a pair whose first block ends in a call predicts that
        call's return address
      - ``lk_meet_mon`` on every pair written into the FTQ
@@ -496,6 +518,14 @@ Corner cases
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits`` (``misselect_same_start``)
      - Covered
+   * - A restart pair with a second block
+     - ``top_restart_pairs`` (``restart_pair``, at least 150)
+     - Covered
+   * - A redirect in the cycle after a redirect, which drops the first restart pair
+     - ``top_redirect_follows``, ``top_interp_follows`` (``redirect_follows``, at least 100
+       each)
+     - Covered for an interrupt after a back-end branch redirect. A back-end redirect right
+       after an align or decode redirect happens in other runs and is counted, not required
 
 Cover points
 ------------
@@ -529,7 +559,8 @@ listed run and fails when the counter is zero. The pairs are kept in
 
 The meetings of the directed runs are counted by ``lk_meet_mon`` from the top ports and the
 specification's observation points, and printed on one ``MEET`` line. A run that names a
-counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero. The
+counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
+``+REQUIRE_<COUNTER>=N`` when it is below N. The
 counters ``be_align_meet`` and ``be_dec_meet`` also read the align and decode redirect inputs
 of ``lk_hist``, because the observation points show only the redirect that won.
 
@@ -637,9 +668,12 @@ of ``lk_hist``, because the observation points show only the redirect that won.
    * - ``dual_off_blocks``, ``pred_off_blocks``
      - Blocks written into the FTQ while the dual-block or predictor bit of fectl is in force
      - ``top_fectl_dual_off`` (the first), ``top_fectl_pred_off`` (both)
-   * - ``restart_alone``
-     - First FTQ writes after a redirect or reset, each checked to hold one block
-     - None, an invariant check
+   * - ``restart_alone``, ``restart_pair``
+     - First FTQ writes after a redirect or reset, with one block and with two
+     - ``top_restart_pairs`` and ``top_redirect_follows`` (the second)
+   * - ``redirect_follows``
+     - Redirects that win (``u_hist.o_redirect``) in the cycle after a redirect that won
+     - ``top_redirect_follows``, ``top_interp_follows``
    * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
        ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``, ``fills``,
        ``overrides``, ``fill_override``, ``dec_pos1``
@@ -763,9 +797,24 @@ of the pair in P2 with the pair P2 puts into P0 in its place.
 A further line splits the L0 misses into keys never written since reset or the walk and keys
 written and since replaced, and counts the wrong starts in which only ``start[1]`` differs. For
 every restart that is not bad, the restart line adds the cycles from ``o_restart`` to the restart
-block's FTQ write (``ftq_wait_cycles``), counts the restart pairs written with one block while
-dual-block prediction is on (``lone_blocks``), and counts those of them whose next pair the L0
-already held, so that P2 did not override it (``lone_next_in_l0``).
+pair's FTQ write (``ftq_wait_cycles``, three by the specification), counts the restart pairs
+written with one block while dual-block prediction is on (``lone_blocks``), and counts those of
+them whose next pair the L0 already held, so that P2 did not override it (``lone_next_in_l0``).
+A restart pair that misselects is written with one block and counts as lone. A restart dropped
+by a redirect in the next cycle is not counted, and the wait of the restart that follows is
+counted from its own ``o_restart``.
+
+Dispatch misprediction share
+----------------------------
+
+``lk_branch_prof`` counts, after the warm-up, every execution and every back-end misprediction of
+each conditional branch, indirect jump, indirect call and return. A misprediction is a direction
+miss when the predicted next PC was the fall-through and the branch was taken or the other way
+round (an indirect jump or a return predicted to fall through included), and a target miss when
+both went the taken way to different addresses. The dispatch of a kernel is its indirect jump
+(``jalr`` with no link register) executed most often after the warm-up, found without reading
+the source. ``make rates`` prints every kernel's indirect mispredictions by kind and its dispatch
+share, and requires the share below 5% on ``interp``.
 
 Not covered
 -----------

@@ -75,6 +75,7 @@ bind lk_ftq lk_ftq_props u_ftq_props (
     .fetch_valid    (o_fetch_req.valid),
     .fetch_entry    (o_fetch_req.entry),
     .fetch_blk_valid(o_fetch_req.blk_valid),
+    .fetch_first_pos(o_fetch_req.first_pos),
     .i_fetch_ready  (i_fetch_ready),
     .i_retire_valid (i_retire_valid),
     .i_retire_ftq   (i_retire_ftq),
