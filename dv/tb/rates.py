@@ -100,6 +100,8 @@ def print_dispatch(measured, misses):
     print(f"jump executed most often, target < {DISPATCH_PCT}% on {', '.join(DISPATCH_KERNELS)}:")
     for kernel, figures in measured:
         counts = figures.get("indirect_mispredicts")
+        if counts is not None:
+            counts = counts.partition(": ")[2] or counts
         dispatch = figures.get("dispatch_mispredict_pct")
         print(f"{kernel:10} {counts if counts is not None else 'not measured: no indirect_mispredicts line'}")
         if dispatch is None:
@@ -245,7 +247,8 @@ def main():
     # Restarts and what each costs: cycles to the first FTQ write and lone restart blocks
     print()
     print("restarts after warm-up and their cost:")
-    print(f"{'kernel':10} {'restarts':>9} " + " ".join(f"{c:>16}" for c in RESTART_COSTS))
+    print(f"{'kernel':10} {'restarts':>9} " + " ".join(f"{c:>16}" for c in RESTART_COSTS)
+          + f" {'wait/restart':>13} {'lone/restart':>13}")
     for kernel, figures in measured:
         parsed = breakdown(figures.get("restart_cost", ""), RESTART_COSTS)
         if parsed is None:
@@ -253,7 +256,10 @@ def main():
             misses.append(f"{kernel}: restart_cost not measured, no line in the log")
             continue
         total, counts = parsed
-        print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in RESTART_COSTS))
+        per = [f"{counts[c] / total:>13.2f}" if total else f"{'-':>13}"
+               for c in ("ftq_wait_cycles", "lone_blocks")]
+        print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in RESTART_COSTS)
+              + " " + " ".join(per))
 
     print_dispatch(measured, misses)
 
