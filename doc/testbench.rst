@@ -435,7 +435,7 @@ Directed cases
    * - ``top_dispatch_pairs``
      - ``dispatch_pairs.S``: a dispatch over twelve handlers that the two handlers before it
        decide. Fails on any mispredicted dispatch in the measured passes
-   * - ``top_restart_pairs``, ``top_redirect_follows``, ``top_interp_follows``
+   * - ``top_restart_pairs``, ``top_redirect_follows``, ``top_sort_follows``
      - Repeated restarts at the same targets, with at least 150 restart pairs of two blocks,
        and interrupts in the cycle after a branch redirect, at least 100 each
 

@@ -220,10 +220,10 @@ trace has been matched. The kernels are described with the golden path.
        block falls through or leaves through a near conditional, and in the leaf it ends in the
        return. At least 150 restart pairs must hold a second block (``restart_pair``), each one
        checked by the reference model and the golden path
-   * - ``top_redirect_follows``, ``top_interp_follows``
-     - The back end sends an interrupt in the cycle after every second (``restart_pairs.S``) or
-       third (``interp``) branch redirect (``+FOLLOW_EVERY``, ``+FOLLOW_GAP=1``), so the first
-       restart is dropped before its pair enters P0. Each run requires at least 100 redirects
+   * - ``top_redirect_follows``, ``top_sort_follows``
+     - The back end sends an interrupt in the cycle after every second branch redirect
+       (``+FOLLOW_EVERY=2``, ``+FOLLOW_GAP=1``), on ``restart_pairs.S`` and on ``sort``, so the
+       first restart is dropped before its pair enters P0. Each run requires at least 100 redirects
        won in the cycle after a redirect (``redirect_follows``), and the first also 20 restart
        pairs with a second block
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
@@ -522,7 +522,7 @@ Corner cases
      - ``top_restart_pairs`` (``restart_pair``, at least 150)
      - Covered
    * - A redirect in the cycle after a redirect, which drops the first restart pair
-     - ``top_redirect_follows``, ``top_interp_follows`` (``redirect_follows``, at least 100
+     - ``top_redirect_follows``, ``top_sort_follows`` (``redirect_follows``, at least 100
        each)
      - Covered for an interrupt after a back-end branch redirect. A back-end redirect right
        after an align or decode redirect happens in other runs and is counted, not required
@@ -673,7 +673,7 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - ``top_restart_pairs`` and ``top_redirect_follows`` (the second)
    * - ``redirect_follows``
      - Redirects that win (``u_hist.o_redirect``) in the cycle after a redirect that won
-     - ``top_redirect_follows``, ``top_interp_follows``
+     - ``top_redirect_follows``, ``top_sort_follows``
    * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
        ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``, ``fills``,
        ``overrides``, ``fill_override``, ``dec_pos1``

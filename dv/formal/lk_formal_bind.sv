@@ -82,6 +82,7 @@ bind lk_ftq lk_ftq_props u_ftq_props (
     .head_r         (head_r),
     .wr_r           (wr_r),
     .fetch_r        (fetch_r),
+    .fetch_second   (fetch_second),
     .ret_r          (ret_r),
     .ret_end_r      (ret_end_r),
     .written_r      (written_r)

@@ -26,6 +26,7 @@ module lk_ftq_props
     input logic     [  FTQ_ENTRY_W:0] head_r,
     input logic     [  FTQ_ENTRY_W:0] wr_r,
     input logic     [  FTQ_ENTRY_W:0] fetch_r,
+    input logic                       fetch_second,
     input logic     [FTQ_ENTRY_W+1:0] ret_r,
     input logic     [FTQ_ENTRY_W+1:0] ret_end_r,
     input logic     [            1:0] written_r      [FTQ_ENTRIES]
@@ -286,7 +287,7 @@ module lk_ftq_props
   // pointer to position 1 names a pair, the kept block comes just before the oldest one, a
   // waiting restart has no fetch pending, and every retired block went to fetch. Until the first
   // block leaves, nothing is kept and the oldest block is the first one. A restart entry whose
-  // block 0 went to fetch is the last one, or the last but one when it holds a pair.
+  // block 0 went to fetch is not yet written, or holds a pair.
   logic [11:0] view;
 
   always_comb begin
@@ -303,8 +304,7 @@ module lk_ftq_props
     view[8] = rank(rend_r) <= rank(bptr_t'{ptr: fptr_r, pos: half_r});
     view[9] = !keep_valid_r || !keep_r.pos || has_pair(keep_r);
     view[10] = keep_valid_r || (optr_r == '0);
-    view[11] = !half_r ||
-        (!pending_r && ((fptr_r == wptr_r) || ((fptr_r + 1'b1 == wptr_r) && pair_r[fptr_r[W-1:0]])));
+    view[11] = !half_r || (!pending_r && ((fptr_r == wptr_r) || pair_r[fptr_r[W-1:0]]));
   end
 
   assign p_view = &view;
@@ -325,7 +325,8 @@ module lk_ftq_props
     if (ret_block.pos && !written_r[ret_block.ptr[W-1:0]][1]) ret_seen = after(ret_block, 1'b0);
   end
 
-  assign p_link_ptr = (wr_r == wptr_r) && (fetch_r == fptr_r) && (head_r == head) &&
+  assign p_link_ptr = (wr_r == wptr_r) && (fetch_r == fptr_r) && (fetch_second == half_r) &&
+      (head_r == head) &&
       (ret_seen == optr_r) && (eptr_t'(ret_block.ptr - head) <= 1) && (ret_end_block == rend_r);
 
   for (genvar e = 0; e < N; e++) begin : g_link

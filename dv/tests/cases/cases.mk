@@ -10,7 +10,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_traps top_counted_loops top_pair_dropped_misselect_be \
   top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
-  top_dispatch_pairs top_restart_pairs top_redirect_follows top_interp_follows
+  top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -303,6 +303,7 @@ run-top_redirect_follows:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_pairs.S SEED=98 \
 	  RUN_ARGS="+FOLLOW_EVERY=2 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100 +REQUIRE_RESTART_PAIR=20"
 
-run-top_interp_follows:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=99 \
-	  RUN_ARGS="+FOLLOW_EVERY=3 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100"
+# The same on sort, whose data-dependent branches redirect often
+run-top_sort_follows:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=99 \
+	  RUN_ARGS="+FOLLOW_EVERY=2 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100"
