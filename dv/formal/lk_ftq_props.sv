@@ -416,8 +416,7 @@ module lk_ftq_props
   // Simulation: every rule and property is a concurrent assertion. Messages print sampled values.
   a_pair_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pair)
-  else
-    $error("ftq props: P2 wrote block 1 without block 0 at %p", $sampled(wr_expect));
+  else $error("ftq props: P2 wrote block 1 without block 0 at %p", $sampled(wr_expect));
 
   a_p2_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_p2_write)

@@ -119,7 +119,7 @@ package lk_pred_model;
 
   // Lookup path: the snapshot's ipath with the hash of the block before joined in
   function automatic logic [IND_PATH_W-1:0] ind_path(logic [IPATH_W-1:0] ipath,
-                                                         logic [IND_HASH_W-1:0] ipl);
+                                                      logic [IND_HASH_W-1:0] ipl);
     return {ipath, 1'b0} ^ IND_PATH_W'(ipl);
   endfunction
 
@@ -317,8 +317,8 @@ package lk_pred_model;
     logic        [    SLOTS-1:0][1:0] base           [BASE_ENTRIES];
     tage_entry_t                      tage           [ TAGE_TABLES] [TAGE_ROWS];
     btb_entry_t                       btb            [    BTB_SETS] [ BTB_WAYS];
-    ind_entry_t                       ind            [IND_SETS] [IND_WAYS];
-    logic                             ind_victim     [IND_SETS];
+    ind_entry_t                       ind            [    IND_SETS] [ IND_WAYS];
+    logic                             ind_victim     [    IND_SETS];
     logic        [BTB_WAY_W-1:0]      alloc_count;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
@@ -723,8 +723,8 @@ package lk_pred_model;
     function void apply_ind(ind_update_t upd);
       logic [IND_PATH_W-1:0] path;
       logic [ IND_SET_W-1:0] set;
-      logic [    IND_TAG_W-1:0] tag;
-      int                       way;
+      logic [ IND_TAG_W-1:0] tag;
+      int                    way;
       if (!upd.valid) return;
       path = ind_path(upd.ipath, upd.link);
       set  = ind_set(upd.start, path);
@@ -789,7 +789,7 @@ package lk_pred_model;
       logic         [BTB_SET_W-1:0] set;
       logic         [BTB_TAG_W-1:0] tag;
       logic         [IND_SET_W-1:0] ind_idx;
-      logic         [IND_PATH_W-1:0] path;
+      logic        [IND_PATH_W-1:0] path;
       int                           ind_hit_way;
       pc_t                          ind_target;
       btb_entry_t                   entry;
