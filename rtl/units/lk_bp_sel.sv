@@ -125,16 +125,22 @@ module lk_bp_sel
   assign o_sel = sel_r;
 
   // Restart pair: the second block from the restart select entry, with the
-  // fall-through and near codes only
-  logic              restart_read_r;
-  pc_t               restart_pc_r;
-  sel_entry_t        restart_entry_r;
-  sel_entry_t        restart_entry;
-  logic              restart_code_ok;
-  logic              restart_fall;
-  logic signed [2:0] restart_delta;
-  pc_t               restart_c2;
-  logic              unused_restart_match;
+  // fall-through and near codes only. The candidate lines and the fall-through
+  // are formed from the restart target while the entry is read, so the entry
+  // only picks one of them on its way to P0.
+  localparam int RESTART_LINES = 5;
+
+  logic                           restart_read_r;
+  pc_t                            restart_pc_r;
+  sel_entry_t                     restart_entry_r;
+  sel_entry_t                     restart_entry;
+  line_t      [RESTART_LINES-1:0] restart_lines;
+  pc_t                            restart_fall_pc;
+  logic       [   SLOT_CNT_W-1:0] restart_nslots;
+  logic       [RESTART_LINES-1:0] restart_pick;
+  logic                           restart_fall;
+  logic                           restart_near;
+  line_t                          restart_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,38 +152,39 @@ module lk_bp_sel
     if (restart_read_r) restart_entry_r <= rd_entry[0];
   end
 
+  // Candidates: lines -1 to +3 from the target's line, and its fall-through
+  assign restart_nslots = (restart_pc_r[PAGE_OFF_W-1:5] != '1) ? SLOT_CNT_W'(SLOTS) :
+      SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(restart_pc_r[4:1]);
+  assign restart_fall_pc = restart_pc_r + PC_W'({restart_nslots, 1'b0});
+
+  for (genvar d = 0; d < RESTART_LINES; d++) begin : g_restart_line
+    assign restart_lines[d] = restart_pc_r[PC_W-1:LINE_OFF_W] + line_t'(d) - line_t'(1);
+  end
+
+  // The code and line bit pick one candidate line
   assign restart_entry = rd_entry[0];
   assign restart_fall  = restart_entry.code == SEL_FALL;
 
   always_comb begin
-    restart_code_ok = 1'b1;
-    restart_delta   = 3'sd0;
+    restart_pick = '0;
+    restart_near = 1'b1;
     unique case (restart_entry.code)
-      SEL_PREV:  restart_delta = -3'sd1;
-      SEL_SAME:  restart_delta = 3'sd0;
-      SEL_NEXT:  restart_delta = 3'sd1;
-      SEL_NEXT2: restart_delta = 3'sd2;
-      SEL_FALL:  restart_delta = 3'sd0;
-      default:   restart_code_ok = 1'b0;
+      SEL_PREV:  restart_pick[{2'b00, restart_entry.line}] = 1'b1;
+      SEL_SAME:  restart_pick[3'd1+{2'b00, restart_entry.line}] = 1'b1;
+      SEL_NEXT:  restart_pick[3'd2+{2'b00, restart_entry.line}] = 1'b1;
+      SEL_NEXT2: restart_pick[3'd3+{2'b00, restart_entry.line}] = 1'b1;
+      default:   restart_near = 1'b0;
     endcase
-    restart_delta = restart_delta + $signed({2'b00, restart_entry.line});
+    restart_line = '0;
+    for (int d = 0; d < RESTART_LINES; d++) begin
+      restart_line = restart_line | (restart_lines[d] & {LINE_W{restart_pick[d]}});
+    end
   end
 
-  lk_bp_sel_c2 u_restart_c2 (
-      .i_next        (restart_pc_r),
-      .i_is_fall     (restart_fall),
-      .i_delta       (restart_delta),
-      .i_offset      (restart_entry.offset),
-      .i_claim       ('0),
-      .i_claim_hi_inc('0),
-      .i_claim_hi_dec('0),
-      .o_c2          (restart_c2),
-      .o_match       (unused_restart_match)
-  );
-
-  assign o_restart_c2.valid = restart_read_r && restart_entry.valid && restart_code_ok &&
-      i_dual_enable;
-  assign o_restart_c2.start = restart_c2;
+  assign o_restart_c2.valid = restart_read_r && restart_entry.valid &&
+      (restart_near || restart_fall) && i_dual_enable;
+  assign o_restart_c2.start = restart_fall ? restart_fall_pc :
+      {restart_line, restart_entry.offset, 1'b0};
   assign o_restart_c2.upd = restart_entry.upd;
 
   // P2: full predictions. Block 1 sees the stack after block 0's action.
