@@ -431,6 +431,12 @@ package lk_pkg;
     hist_upd_t  sel_upd;
   } p2_correct_t;
 
+  // Read of a restart select entry
+  typedef struct packed {
+    logic valid;
+    pc_t  pc;
+  } restart_rd_t;
+
   // Second block of a restart pair, given by the restart select entry one
   // cycle after the restart
   typedef struct packed {

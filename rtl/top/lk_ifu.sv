@@ -82,6 +82,7 @@ module lk_ifu
   ras_spec_op_t  [           1:0] ras_spec_op;
   ras_recover_t                   ras_recover;
   restart_c2_t                    restart_c2;
+  restart_rd_t                    restart_read;
   ras_commit_t   [           1:0] ras_commit;
   pred_block_t   [           1:0] p2_pred;
   p2_correct_t                    p2_correct;
@@ -147,6 +148,7 @@ module lk_ifu
       .i_align_redirect   (align_redirect),
       .o_redirect         (redirect),
       .o_restart          (restart),
+      .o_restart_read     (restart_read),
       .o_priv             (priv),
       .i_satp_sv39        (satp_sv39),
       .i_csr_valid        (i_csr_valid),
@@ -236,7 +238,7 @@ module lk_ifu
       .i_rst_n       (i_rst_n),
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
-      .i_restart     (restart),
+      .i_restart_read(restart_read),
       .o_restart_c2  (restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),

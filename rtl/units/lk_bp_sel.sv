@@ -14,7 +14,7 @@ module lk_bp_sel
     input  logic               i_rst_n,
     input  p0_lookup_t         i_p0,
     input  hist_snap_t   [1:0] i_p0_snap,
-    input  restart_t           i_restart,
+    input  restart_rd_t        i_restart_read,
     output restart_c2_t        o_restart_c2,
     input  p0_lookup_t         i_p1,
     input  p0_lookup_t         i_p2,
@@ -65,9 +65,9 @@ module lk_bp_sel
   end
 
   // No lookup goes in a restart cycle, so the restart read takes B1's copy
-  assign restart_go = i_restart.valid && !i_restart.bad;
+  assign restart_go = i_restart_read.valid;
   assign rd_valid   = {lookup_valid[1], lookup_valid[0] || restart_go};
-  assign rd_key[0]  = restart_go ? restart_key_of(i_restart.pc[22:2]) : lookup_key[0];
+  assign rd_key[0]  = restart_go ? restart_key_of(i_restart_read.pc[22:2]) : lookup_key[0];
   assign rd_key[1]  = lookup_key[1];
 
   lk_bp_sel_table u_table (
@@ -148,7 +148,7 @@ module lk_bp_sel
     end else begin
       restart_read_r <= restart_go;
     end
-    if (restart_go) restart_pc_r <= i_restart.pc;
+    if (restart_go) restart_pc_r <= i_restart_read.pc;
     if (restart_read_r) restart_entry_r <= rd_entry[0];
   end
 
@@ -515,9 +515,6 @@ module lk_bp_sel
   logic unused_sel;
   assign unused_sel = ^{
     chose_entry.valid,
-    i_restart.ftq,
-    i_restart.bad_pc,
-    i_restart.bad_cause,
     ras_after,
     code[1],
     exit_hot[1],

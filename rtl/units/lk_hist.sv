@@ -19,6 +19,7 @@ module lk_hist
     input  int_redirect_t i_align_redirect,
     output redirect_t     o_redirect,
     output restart_t      o_restart,
+    output restart_rd_t   o_restart_read,
     output priv_e         o_priv,
     input  logic          i_satp_sv39,
     input  logic          i_csr_valid,
@@ -232,6 +233,14 @@ module lk_hist
         o_restart.bad_cause = held_r.bad_cause;
       end
     end
+  end
+
+  // The restart select entry is read for every redirect, whether its restart
+  // goes at once or waits for an entry, so the read does not wait on the FTQ
+  // and canonical checks. A held restart reads it again when it goes.
+  always_comb begin
+    o_restart_read.valid = direct_valid || (o_restart.valid && !o_restart.bad);
+    o_restart_read.pc    = direct_valid ? direct.pc : held_r.pc;
   end
 
   always_ff @(posedge i_clk) begin
@@ -567,9 +576,10 @@ module lk_hist
       from_restart |-> o_p0.blk_valid[0] && !o_p0.pred_valid && (o_p0.start[0] == restart_pc_r))
   else $error("lk_hist: restart pair without the restart block first");
 
-  a_restart_c2_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_c2.valid |-> restart_p0_r)
-  else $error("lk_hist: restart second block without a restart pair");
+  a_restart_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_restart.valid && !o_restart.bad) |-> o_restart_read.valid && (o_restart_read.pc == o_restart.pc))
+  else $error("lk_hist: restart without its restart select read");
 
   a_first_block_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])

@@ -109,6 +109,7 @@ module tb_pred;
   logic                ev_override;
   logic                ev_misselect;
   restart_c2_t     restart_c2;
+  restart_rd_t   restart_read;
   logic                ev_redirect_be;
   logic                ev_redirect_dec;
   logic                ev_redirect_align;
@@ -126,6 +127,7 @@ module tb_pred;
       .i_align_redirect   (align_redirect),
       .o_redirect         (redirect),
       .o_restart          (restart),
+      .o_restart_read     (restart_read),
       .o_priv             (priv),
       .i_satp_sv39        (satp_sv39),
       .i_csr_valid        (csr_valid),
@@ -215,7 +217,7 @@ module tb_pred;
       .i_rst_n       (rst_n),
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
-      .i_restart     (restart),
+      .i_restart_read(restart_read),
       .o_restart_c2(restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),
