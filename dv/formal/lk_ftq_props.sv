@@ -19,12 +19,14 @@ module lk_ftq_props
     input logic                       fetch_valid,
     input logic     [FTQ_ENTRY_W-1:0] fetch_entry,
     input logic     [            1:0] fetch_blk_valid,
+    input logic                       fetch_first_pos,
     input logic                       i_fetch_ready,
     input logic                       i_retire_valid,
     input ftq_idx_t                   i_retire_ftq,
     input logic     [  FTQ_ENTRY_W:0] head_r,
     input logic     [  FTQ_ENTRY_W:0] wr_r,
     input logic     [  FTQ_ENTRY_W:0] fetch_r,
+    input logic                       fetch_second,
     input logic     [FTQ_ENTRY_W+1:0] ret_r,
     input logic     [FTQ_ENTRY_W+1:0] ret_end_r,
     input logic     [            1:0] written_r      [FTQ_ENTRIES]
@@ -46,8 +48,9 @@ module lk_ftq_props
   // Our view of the queue. The entries from the head up to the write pointer are held: the kept
   // youngest retired block, if any, and then the live blocks from the oldest one on. The back end
   // has retired every live block before the retire end, and fetch has taken every entry before
-  // the fetch pointer. A restart block that P2 has not written yet sits at the write pointer with
-  // the fetch pointer one past it.
+  // the fetch pointer. Fetch takes the restart block from the restart itself, so the restart entry
+  // sits at the fetch pointer with its block 0 taken (half_r) until P2 writes it. Fetch then
+  // steps over an entry of one block and takes position 1 of a pair alone.
   eptr_t         wptr_r;
   eptr_t         fptr_r;
   bptr_t         optr_r;
@@ -56,6 +59,7 @@ module lk_ftq_props
   bptr_t         keep_r;
   logic  [N-1:0] pair_r;
   logic          pending_r;
+  logic          half_r;
 
   eptr_t         head;
   eptr_t         occ;
@@ -98,6 +102,7 @@ module lk_ftq_props
   endfunction
 
   function automatic logic fetched(bptr_t blk);
+    if (half_r && (blk.ptr == fptr_r) && !blk.pos) return 1'b1;
     return eptr_t'(blk.ptr - head) < eptr_t'(fptr_r - head);
   endfunction
 
@@ -171,12 +176,15 @@ module lk_ftq_props
       keep_r       <= '0;
       pair_r       <= '0;
       pending_r    <= 1'b1;
+      half_r       <= 1'b0;
     end else begin
       eptr_t         wptr;
       eptr_t         fptr;
       bptr_t         optr;
       bptr_t         rend;
       logic  [N-1:0] pair;
+      logic          half;
+      half = half_r;
       wptr = wptr_r;
       fptr = fptr_r;
       optr = optr_r;
@@ -200,31 +208,43 @@ module lk_ftq_props
         if (rend.pos && !pair[rend.ptr[W-1:0]]) rend = after(rend, 1'b0);
         wptr = wbase;
         fptr = wbase;
+        half = 1'b0;
       end
 
       // Restart
       if (restart_valid) begin
-        fptr = wbase + 1'b1;
         if (restart_bad) begin
           pair[wbase[W-1:0]] = 1'b0;
           wptr               = wbase + 1'b1;
+          fptr               = wbase + 1'b1;
+          half               = 1'b0;
         end else begin
           wptr = wbase;
+          fptr = wbase;
+          half = 1'b1;
         end
       end
 
-      // P2 write and fetch
+      // P2 write and fetch. A restart entry of one block is stepped over as it is written.
       if (p2_write) begin
         pair[wptr_r[W-1:0]] = p2_valid[1];
         wptr                = wptr_r + 1'b1;
+        if (half_r && (fptr_r == wptr_r) && !p2_valid[1]) begin
+          fptr = fptr_r + 1'b1;
+          half = 1'b0;
+        end
       end
-      if (fetch_valid && i_fetch_ready && !redirect_valid && !restart_valid) fptr = fptr_r + 1'b1;
+      if (fetch_valid && i_fetch_ready && !redirect_valid && !restart_valid) begin
+        fptr = fptr_r + 1'b1;
+        half = 1'b0;
+      end
 
       wptr_r    <= wptr;
       fptr_r    <= fptr;
       optr_r    <= optr;
       rend_r    <= rend;
       pair_r    <= pair;
+      half_r    <= half;
       pending_r <= (pending_r || (redirect_live && !restart_valid)) && !restart_valid;
     end
   end
@@ -256,8 +276,8 @@ module lk_ftq_props
       (retire_valid[0] && (retire_ftq[1] == second_expect) && second_ready);
   assign p_retire_goes = !first_ready || (retire_valid[0] && (retire_valid[1] == second_ready));
   assign p_fetch_order = !fetch_valid ||
-      ((fetch_entry == fptr_r[W-1:0]) && fetch_left &&
-       (fetch_blk_valid == {pair_r[fptr_r[W-1:0]], 1'b1}));
+      ((fetch_entry == fptr_r[W-1:0]) && fetch_left && (fetch_first_pos == half_r) &&
+       (fetch_blk_valid == (half_r ? 2'b01 : {pair_r[fptr_r[W-1:0]], 1'b1})));
   assign p_fetch_goes = !fetch_left || redirect_valid || restart_valid || fetch_valid;
   assign p_restart_ok = o_restart_ok == (int'(occ_left) < N);
   assign p_stall = o_stall == (int'(occ) >= STALL_LEVEL);
@@ -266,8 +286,9 @@ module lk_ftq_props
   // come in that order, fetch lies between the oldest entry and one past the write pointer, a
   // pointer to position 1 names a pair, the kept block comes just before the oldest one, a
   // waiting restart has no fetch pending, and every retired block went to fetch. Until the first
-  // block leaves, nothing is kept and the oldest block is the first one.
-  logic [10:0] view;
+  // block leaves, nothing is kept and the oldest block is the first one. A restart entry whose
+  // block 0 went to fetch is not yet written, or holds a pair.
+  logic [11:0] view;
 
   always_comb begin
     view[0] = int'(occ) <= N;
@@ -280,9 +301,10 @@ module lk_ftq_props
     view[6] = !keep_valid_r || (after(keep_r, has_pair(keep_r)) == optr_r) ||
         (after(keep_r, 1'b0) == optr_r);
     view[7] = !pending_r || (fptr_r == wptr_r);
-    view[8] = rank(rend_r) <= rank(bptr_t'{ptr: fptr_r, pos: 1'b0});
+    view[8] = rank(rend_r) <= rank(bptr_t'{ptr: fptr_r, pos: half_r});
     view[9] = !keep_valid_r || !keep_r.pos || has_pair(keep_r);
     view[10] = keep_valid_r || (optr_r == '0);
+    view[11] = !half_r || (!pending_r && ((fptr_r == wptr_r) || pair_r[fptr_r[W-1:0]]));
   end
 
   assign p_view = &view;
@@ -303,7 +325,8 @@ module lk_ftq_props
     if (ret_block.pos && !written_r[ret_block.ptr[W-1:0]][1]) ret_seen = after(ret_block, 1'b0);
   end
 
-  assign p_link_ptr = (wr_r == wptr_r) && (fetch_r == fptr_r) && (head_r == head) &&
+  assign p_link_ptr = (wr_r == wptr_r) && (fetch_r == fptr_r) && (fetch_second == half_r) &&
+      (head_r == head) &&
       (ret_seen == optr_r) && (eptr_t'(ret_block.ptr - head) <= 1) && (ret_end_block == rend_r);
 
   for (genvar e = 0; e < N; e++) begin : g_link
@@ -311,14 +334,14 @@ module lk_ftq_props
         ((eptr_t'(entry_t'(entry_t'(e) - head[W-1:0])) >= occ) || written_r[e][0]);
   end
 
-  // Predictor and back-end rules. P2 writes the restart block alone because fetch took it alone.
+  // Predictor and back-end rules. P2 writes a pair with its block 0.
   logic e_pair;
   logic e_p2_write;
   logic e_restart;
   logic e_redirect;
   logic e_retire;
 
-  assign e_pair = !p2_valid[1] || (p2_valid[0] && (fptr_r != wptr_r + 1'b1));
+  assign e_pair = !p2_valid[1] || p2_valid[0];
   assign e_p2_write = !p2_write ||
       (!redirect_valid && !restart_valid && !pending_r && (int'(occ) < N));
   assign e_restart = !restart_valid ||
@@ -394,7 +417,7 @@ module lk_ftq_props
   a_pair_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pair)
   else
-    $error("ftq props: P2 wrote a pair alone or over the restart block at %p", $sampled(wr_expect));
+    $error("ftq props: P2 wrote block 1 without block 0 at %p", $sampled(wr_expect));
 
   a_p2_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_p2_write)
