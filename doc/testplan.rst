@@ -833,3 +833,10 @@ Not covered
   retired and no request is outstanding then, so the specification leaves nothing to send.
 * The timing of the P2 correction path when it carries a second block, whose start comes from
   values precomputed in P1. ``make synth`` times it. These tests do not.
+* A redirect in the cycle after a redirect is required only as an interrupt after a back-end
+  branch redirect. A back-end redirect right after an align or decode redirect, and two
+  back-end branch redirects in a row, are not forced. The cover task of ``ftq.sby`` has no
+  point for the restart entry's second block going to fetch alone.
+* The dispatch share takes the indirect jump executed most often after the warm-up as the
+  dispatch. That is interp's switch jump today, and the profile prints its PC so that a change
+  can be seen.
