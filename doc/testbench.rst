@@ -137,7 +137,8 @@ after a back-end restart, and after an align or decode restart from the named bl
 the cut, whose length it finds from the restart block's folds. A run fails on any difference, and
 when blocks were predicted but no L0 write, snapshot, direction update or fold was checked.
 
-A pair with ``pred_valid`` clear is a restart pair, and the monitor checks it against the last
+No pair that went from P0 while fectl bit 2 was set (``o_dual_enable`` low in its P0 cycle) may
+hold a second block, whatever its source. A pair with ``pred_valid`` clear is a restart pair, and the monitor checks it against the last
 ``u_hist.o_restart`` with ``bad`` clear. It must be written exactly three cycles after that
 restart, start at its target, carry the restart key (the target's select key with every history
 bit zero) and zero ``pred_start`` and ``pred_upd``, and no update may have started in its P0

@@ -650,6 +650,10 @@ module lk_pred_monitor
     sel_entry_t   chose;
 
     pairs++;
+    // No pair that went from P0 while fectl bit 2 was set has a second block, whatever its
+    // source (restart, correction, L0 hit or a lookup held by a stall)
+    if (i_p2.valid && i_p2.blk_valid[1] && !dual_enable_back[1])
+      pair_error("dual off", "pair with a second block", " fectl bit 2 was set in its P0 cycle");
     restart = !i_p2.pred_valid;
     // The entry that chose B2 or gave none: X's own, or the restart select entry
     chose = restart ? check_restart_pair() : last_sel_entry;
