@@ -304,6 +304,12 @@ ready candidates. The long and return-stack codes would need the named block's t
 or the recovered stack, which are not there in time, so they give no second block. In fetch, the
 restart entry's second block is taken after the FTQ write, as a group of one block.
 
-The restart pair still needs three cycles to its FTQ write. P0 in R would need every history
-snapshot field in flops beside the recovery entries, and a write in R + 2 would need the
-recovered return stack one cycle earlier than its recovery gives it, so those were not done.
+The restart pair still needs three cycles to its FTQ write. We tried P0 in R, with the snapshot
+before every block kept in flops beside the recovery entries (about 9,600 more registers) and the
+return stack's top recovered in R + 1, so that P2 could write the restart block in R + 2. The
+restart lookup then starts from the back-end redirect, which arrives 40% into the cycle, and its
+select key has to pass arbitration, the snapshot mux, the select table's bank and drain choice and
+the one-port RAM's address mux. Full-size synthesis of that variant, with the constraints of
+``make synth``, missed the clock by 54 ps on exactly that path, so R + 3 stays. Note also that P0
+in R and a second block from the restart select entry exclude each other, because the entry comes
+out of a RAM one cycle after the target is known.
