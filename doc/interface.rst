@@ -392,7 +392,8 @@ The L0 is looked up with the last block X of the pair in P1. An entry holds the 
 X: ``start[0]`` = FP(X).next, ``start[1]`` when ``blk_valid[1]`` is set, ``upd[0]`` = X's history
 update and ``upd[1]`` = the history update of ``start[0]`` with which ``start[1]`` was chosen.
 An L0 write is seen by the L0 lookup of the next cycle. While bit 2 of the front-end control
-register is set, the pair an L0 hit puts into P0 has no second block.
+register is set, the pair an L0 hit puts into P0 has no second block, and neither has a lookup
+held by a stall when it goes.
 
 The L0 key of a block also names the path to it. For a block X in a pair that was predicted from a
 block P (the pair's ``pred_start``, zero for a restart pair), the key is::
