@@ -378,7 +378,9 @@ module lk_hist
       candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
       from_l0              = 1'b1;
     end else if (hold_r.valid) begin
-      candidate = hold_r;
+      // The dual-block bit applies to a held lookup as it goes
+      candidate           = hold_r;
+      candidate.blk_valid = hold_r.blk_valid & dual_mask;
     end
   end
 
