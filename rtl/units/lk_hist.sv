@@ -1,7 +1,8 @@
 // Predictor control: redirect arbitration, restart, the P0 source mux and the
 // P1/P2 pipeline registers, the reset walk and the front-end control register.
 // A redirect is arbitrated and starts fetch in the cycle it arrives, and the
-// predictor restarts one cycle later on the history recovered by lk_hist_ghist.
+// predictor restarts one cycle later on the history recovered by lk_hist_ghist,
+// with the second block that lk_bp_sel reads from the restart select entry.
 // Each pair carries two history states, which lag the predicted stream by two
 // blocks. Retired blocks go to the update queue in lk_hist_updq.
 module lk_hist
@@ -18,6 +19,7 @@ module lk_hist
     input  int_redirect_t i_align_redirect,
     output redirect_t     o_redirect,
     output restart_t      o_restart,
+    output restart_rd_t   o_restart_read,
     output priv_e         o_priv,
     input  logic          i_satp_sv39,
     input  logic          i_csr_valid,
@@ -38,6 +40,7 @@ module lk_hist
     input  p2_correct_t       i_p2_correct,
     input  pred_block_t [1:0] i_p2_pred,
     input  logic              i_sel_hold,
+    input  restart_c2_t       i_restart_c2,
 
     // FTQ
     input  logic                i_ftq_stall,
@@ -232,6 +235,14 @@ module lk_hist
     end
   end
 
+  // The restart select entry is read for every redirect, whether its restart
+  // goes at once or waits for an entry, so the read does not wait on the FTQ
+  // and canonical checks. A held restart reads it again when it goes.
+  always_comb begin
+    o_restart_read.valid = direct_valid || (o_restart.valid && !o_restart.bad);
+    o_restart_read.pc    = direct_valid ? direct.pc : held_r.pc;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r           <= '0;
@@ -337,9 +348,12 @@ module lk_hist
     from_l0         = 1'b0;
     if (restart_p0_r) begin
       candidate.valid          = 1'b1;
-      candidate.blk_valid      = 2'b01;
+      candidate.blk_valid      = {i_restart_c2.valid, 1'b1};
       candidate.start[0]       = restart_pc_r;
+      candidate.start[1]       = i_restart_c2.start;
       candidate.clear_slots[0] = restart_clear_r;
+      candidate.sel_key        = restart_key_of(restart_pc_r[22:2]);
+      candidate.sel_upd        = i_restart_c2.valid ? i_restart_c2.upd : '0;
       candidate_state          = {restart_state, restart_state};
       from_restart             = 1'b1;
     end else if (correct) begin
@@ -364,7 +378,9 @@ module lk_hist
       candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
       from_l0              = 1'b1;
     end else if (hold_r.valid) begin
-      candidate = hold_r;
+      // The dual-block bit applies to a held lookup as it goes
+      candidate           = hold_r;
+      candidate.blk_valid = hold_r.blk_valid & dual_mask;
     end
   end
 
@@ -473,9 +489,11 @@ module lk_hist
       .o_window_full  (window_full)
   );
 
-  // Update queue: an update reads through the second block's RAM copy
+  // Update queue: an update reads through the second block's RAM copy. The
+  // restart pair keeps it out whether or not it has a second block, so that
+  // no update waits on the restart select read.
   assign upd_block   = walk_r;
-  assign pair_lookup = o_p0.valid && o_p0.blk_valid[1];
+  assign pair_lookup = o_p0.valid && (o_p0.blk_valid[1] || from_restart);
 
   // Entries whose first block is a restart block, which indexes with no block before it
   logic [FTQ_ENTRIES-1:0] restart_entry_r;
@@ -555,10 +573,15 @@ module lk_hist
       (o_p0.valid && !o_dual_enable) |-> !o_p0.blk_valid[1])
   else $error("lk_hist: second block looked up with the dual-block mode off");
 
-  a_restart_alone :
+  a_restart_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      from_restart |-> (o_p0.blk_valid == 2'b01) && !o_p0.pred_valid)
-  else $error("lk_hist: restart pair with more than the restart block");
+      from_restart |-> o_p0.blk_valid[0] && !o_p0.pred_valid && (o_p0.start[0] == restart_pc_r))
+  else $error("lk_hist: restart pair without the restart block first");
+
+  a_restart_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_restart.valid && !o_restart.bad) |-> o_restart_read.valid && (o_restart_read.pc == o_restart.pc))
+  else $error("lk_hist: restart without its restart select read");
 
   a_first_block_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])

@@ -108,6 +108,8 @@ module tb_pred;
   // Events
   logic                ev_override;
   logic                ev_misselect;
+  restart_c2_t     restart_c2;
+  restart_rd_t   restart_read;
   logic                ev_redirect_be;
   logic                ev_redirect_dec;
   logic                ev_redirect_align;
@@ -125,6 +127,7 @@ module tb_pred;
       .i_align_redirect   (align_redirect),
       .o_redirect         (redirect),
       .o_restart          (restart),
+      .o_restart_read     (restart_read),
       .o_priv             (priv),
       .i_satp_sv39        (satp_sv39),
       .i_csr_valid        (csr_valid),
@@ -143,6 +146,7 @@ module tb_pred;
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
       .i_sel_hold         (sel_hold),
+      .i_restart_c2   (restart_c2),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -213,6 +217,8 @@ module tb_pred;
       .i_rst_n       (rst_n),
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
+      .i_restart_read(restart_read),
+      .o_restart_c2(restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
@@ -289,6 +295,7 @@ module tb_pred;
       .i_sel_upd      (u_hist.o_sel_upd),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (u_ftq.o_stall),
+      .i_restart      (restart),
       .o_dropped_be   (),
       .o_dropped_align()
   );
@@ -625,7 +632,7 @@ module tb_pred;
         fail($sformatf("fetch request for entry %0d before the restart", fetch_req.entry));
       end else begin
         if (!fetch_req.blk_valid[0]) fail("fetch request without its first block");
-        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0, 1'b0));
+        void'(new_block(fetch_req.start[0], fetch_req.entry, fetch_req.first_pos, 1'b0));
         if (fetch_req.blk_valid[1])
           void'(new_block(fetch_req.start[1], fetch_req.entry, 1'b1, 1'b0));
       end
