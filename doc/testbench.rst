@@ -322,12 +322,15 @@ to a later pair than the one waited for, because the events do not name their bl
 ``make rates`` runs the long build of every kernel with ``STALL=0 RESOLVE=14``, three at a time
 (``RATE_JOBS``), and prints each figure against its target (fetch rate at least 6.5 on loops and
 straight and 4.0 on average over the nine kernels, redirect latency at most 7 cycles, misselects
-below 4%, judged per kernel and over the set), the lost cycles by cause, the bank conflicts and
-the P2 overrides by cause, with the list of misses. The override causes come from a line
+below 4% of second blocks on every kernel), the lost cycles by cause, the bank conflicts and the
+P2 overrides by cause, with the list of misses. Every kernel at or above 4% misselects is a miss.
+The misselect share pooled over the set is printed for information and is not checked, because
+the requirement is not an average. The override causes come from a line
 ``tb_ifu: RATE <kernel> override_causes <total>: l0_miss <n> wrong_start <n> wrong_history <n>
-fill <n> other <n>`` in the run log. A figure that was not measured, a breakdown whose causes do
-not add up to its total, and a kernel without an override line are listed as misses with their
-reason.
+sel_invalid <n> indirect_exit <n> long_miss <n> dual_off <n> unnamed <n>`` in the run log (the
+causes are defined in the test plan). A figure that was not measured, a breakdown whose causes do
+not add up to its total, a kernel without an override line and a kernel with an unnamed override
+are listed as misses with their reason.
 ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
 
 Directed cases

@@ -737,7 +737,10 @@ Override and restart counts
 ``lk_override_mon`` counts, after the warm-up instructions, every P2 override by its cause and
 every restart by its cost, and prints them on two ``RATE`` lines that ``make rates`` tabulates.
 An override is charged to the first cause in the list below that holds, comparing the L0's claim
-of the pair in P2 with the pair P2 puts into P0 in its place.
+of the pair in P2 with the pair P2 puts into P0 in its place. The causes are the ways the
+specification lets a claim differ from that pair (Misselect and override, case 3), and the last
+four split a claimed second block where P2 finds no C2 by the reason C2 is missing. Z is the last
+block of the pair in P2.
 
 .. list-table::
    :header-rows: 1
@@ -746,19 +749,29 @@ of the pair in P2 with the pair P2 puts into P0 in its place.
    * - Cause
      - The override happened because
    * - ``l0_miss``
-     - The L0 had no entry for the key of the pair's last block
+     - The L0 had no entry for the key of Z
    * - ``wrong_start``
      - The claim's ``start[0]`` differs from C1, or both pairs have a second block and the
        claim's ``start[1]`` differs from C2
    * - ``wrong_history``
      - The starts agree but ``upd[0]``, or with two second blocks ``upd[1]``, differs
-   * - ``fill``
-     - The claim has no second block where P2's pair has one, everything else agreeing (the
-       select entry gained a block since the L0 entry was written). Such a claim now goes on
-       alone without an override, so this count stays zero unless that rule breaks
-   * - ``other``
-     - The claim has a second block where P2's pair has none, everything else agreeing (the
-       select entry lost its block, or the block now exits through an indirect transfer)
+   * - ``dual_off``
+     - The claim has a second block and fectl bit 2 is set
+   * - ``indirect_exit``
+     - The claim has a second block and Z exits through an indirect call or jump
+   * - ``sel_invalid``
+     - The claim has a second block and Z's select entry is invalid (a misselect or fill wrote it
+       with its valid bit clear, or the update queue replaced it)
+   * - ``long_miss``
+     - The claim has a second block, Z's select code is ``SEL_LONG`` and Z missed the target array
+   * - ``unnamed``
+     - None of the above. The claim then agrees with P2's pair, or lacks only a second block that
+       C2 would give, and neither is an override. Every such override stops the run with an
+       error, and ``make rates`` lists the kernel among the misses
+
+The claim's second block is read with fectl bit 2 of the cycle in which the pair was in P1, as
+the reference model does. ``make rates`` checks that the causes add up to the overrides of each
+kernel.
 
 A further line splits the L0 misses into keys never written since reset or the walk and keys
 written and since replaced, and counts the wrong starts in which only ``start[1]`` differs. For

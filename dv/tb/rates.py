@@ -21,7 +21,8 @@ IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "ov
                "ftq_full", "updq_stall", "table_update", "other")
 
 # Overrides by cause and restart costs as lk_override_mon prints them, in print order
-OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
+OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "sel_invalid", "indirect_exit",
+                   "long_miss", "dual_off", "unnamed")
 RESTART_COSTS = ("ftq_wait_cycles", "lone_blocks", "lone_next_in_l0")
 
 
@@ -148,9 +149,10 @@ def main():
         print("average fetch rate: not measured, a kernel has no fetch rate")
         misses.append("average fetch rate: not measured")
 
-    # Misselects per kernel and over the set
+    # Misselects, checked on every kernel. The share over the set is printed for information only,
+    # because the target holds for each kernel and a large kernel would hide a small one's misses.
     print()
-    print(f"{'kernel':10} {'misselect rate (target < ' + str(MISSELECT_PCT) + '%)':>40}")
+    print(f"{'kernel':10} {'misselect rate (target < ' + str(MISSELECT_PCT) + '% on every kernel)':>40}")
     total_misselects = 0
     total_seconds = 0
     set_complete = True
@@ -163,7 +165,10 @@ def main():
             set_complete = False
             continue
         value = number(text)
-        print(f"{kernel:10} {text:>40}")
+        note = ""
+        if value is not None and value >= MISSELECT_PCT:
+            note = "  miss"
+        print(f"{kernel:10} {text:>40}{note}")
         total_misselects += int(match.group(1))
         total_seconds += int(match.group(2))
         if value is None:
@@ -171,17 +176,13 @@ def main():
         elif value >= MISSELECT_PCT:
             misses.append(f"{kernel}: misselect rate {value:.2f}% not below {MISSELECT_PCT}%")
     if not set_complete or not measured or len(measured) != len(runs):
-        print("misselect rate over the set: not measured, a kernel has no figure")
-        misses.append("misselect rate over the set: not measured")
+        print("misselect rate pooled over the set (information): not given, a kernel has no figure")
     elif total_seconds == 0:
-        print("misselect rate over the set: not measured, no second block after warm-up")
-        misses.append("misselect rate over the set: not measured, no second block after warm-up")
+        print("misselect rate pooled over the set (information): not given, no second block")
     else:
         share = 100.0 * total_misselects / total_seconds
-        print(f"misselect rate over the set: {share:.2f}% ({total_misselects} of {total_seconds} "
-              f"second blocks, target < {MISSELECT_PCT}%)")
-        if share >= MISSELECT_PCT:
-            misses.append(f"misselect rate over the set {share:.2f}% not below {MISSELECT_PCT}%")
+        print(f"misselect rate pooled over the set (information, not a target): {share:.2f}% "
+              f"({total_misselects} of {total_seconds} second blocks)")
 
     # Where the cycles went: no micro-op delivered, and no block predicted
     for key, causes, title in (("empty_cycles", EMPTY_CAUSES, "cycles with no micro-op taken"),
@@ -218,6 +219,14 @@ def main():
     print("P2 overrides after warm-up, by cause:")
     print_breakdown(measured, "override_causes", OVERRIDE_CAUSES, misses,
                     missing="override causes: not measured")
+    print("wrong_start and wrong_history: the claim's start or history update differs from P2's pair.")
+    print("sel_invalid, indirect_exit, long_miss, dual_off: the claim names a second block where P2")
+    print("finds none, because the last block's select entry is invalid, it exits through an indirect")
+    print("call or jump, its code is SEL_LONG and it missed the target array, or dual blocks are off.")
+    for kernel, figures in measured:
+        parsed = breakdown(figures.get("override_causes", ""), OVERRIDE_CAUSES)
+        if parsed is not None and parsed[1]["unnamed"] > 0:
+            misses.append(f"{kernel}: {parsed[1]['unnamed']} overrides with no named cause")
 
     # Restarts and what each costs: cycles to the first FTQ write and lone restart blocks
     print()

@@ -300,7 +300,8 @@ module tb_ifu;
       .i_l0_flush   (u_dut.u_btb.i_walk.valid),
       .i_redirect   (u_dut.u_hist.o_redirect),
       .i_restart    (u_dut.u_hist.o_restart),
-      .i_p2_pred    (u_dut.u_ftq.i_p2_pred)
+      .i_p2_pred    (u_dut.u_ftq.i_p2_pred),
+      .i_sel        (u_dut.u_bp_sel.o_sel)
   );
 
   final begin
