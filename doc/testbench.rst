@@ -124,9 +124,10 @@ on it is taken from the design, and the report counts these.
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
 ``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The model
 forms each lookup's ``link`` from the updates the pair claims and its snapshot pointers, and checks
-the pointer gap against the update of the block two before the first. It applies a direction update
-with the update's own ``link``, which the queue forms from actual outcomes, and counts the updates
-whose ``link`` differs from their lookup's. The folds of
+the pointer gap against the update of the block two before the first. A direction update must
+carry the ``link`` of that lookup, and the model applies it with the ``link`` it formed itself, so
+that the update reads and writes the tagged entries its lookup read. An update with another
+``link`` fails the run. The folds of
 each tagged table in the first block after every back-end redirect and after reset are recomputed
 from the committed global history. Every other block's snapshot is checked against the two-block
 lag. For this the monitor rebuilds the history of the predicted stream, from the committed history

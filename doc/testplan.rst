@@ -409,6 +409,34 @@ Invariants
      - ``lk_ifu_mon`` fails an AR whose line is already outstanding under another ID
      - Every ``top_*`` run, and the ``icache_*`` cases through their AXI model
 
+Predictor rule checks
+---------------------
+
+Besides comparing every block with the reference model, ``lk_pred_monitor`` and
+``lk_override_mon`` check these rules of the specification on their own, and a run fails on the
+first break.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Rule
+     - Where it is checked
+     - Runs
+   * - A direction update indexes T2 to T4 with the ``link`` its lookup used, kept in the FTQ
+     - ``lk_pred_monitor`` matches each ``u_hist.o_dir_upd`` to the FTQ write of its block and
+       fails an update whose ``link`` differs. The model applies the update with the lookup's
+       ``link`` that it formed itself
+     - Every ``top_*`` and ``pred_cluster_*`` run
+   * - Every override has a cause that the specification names
+     - ``lk_override_mon`` on every ``u_bp_sel.o_correct`` override (see Override and restart
+       counts)
+     - Every ``top_*`` run
+   * - Misselects are below 4% of second blocks after warm-up on every kernel
+     - ``make rates`` marks each kernel at or above 4% as a miss. The share pooled over the set is
+       printed for information only
+     - ``make rates``
+
 Corner cases
 ------------
 

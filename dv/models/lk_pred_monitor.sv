@@ -1142,6 +1142,17 @@ module lk_pred_monitor
     return link;
   endfunction
 
+  // A direction update indexes with its lookup's link, which the FTQ kept, so the model applies
+  // it with the link it formed for that lookup
+  function automatic void check_dir_link(dir_update_t upd, link_t lookup_link);
+    if (upd.link == lookup_link) return;
+    dir_link_differs++;
+    if (dir_link_differs <= print_max)
+      $display("[pred_mon] cycle %0d direction update of %h carries link %h, its lookup used %h",
+               cycle, upd.start, upd.link, lookup_link);
+    $error("[pred_mon] direction update of block %h has another link than its lookup", upd.start);
+  endfunction
+
   initial
     forever begin
       @(posedge i_clk);
@@ -1166,7 +1177,7 @@ module lk_pred_monitor
       end else begin
         // Updates the lookups in this cycle's P2 could see
         while (pending.size() > 0 && pending[0].cycle <= cycle - longint'(UPDATE_SEEN_AFTER)) begin
-          model.apply_dir(pending[0].dir, pending[0].dir.link);
+          model.apply_dir(pending[0].dir, pending[0].dir_link);
           model.apply_btb(pending[0].btb);
           model.apply_ind(pending[0].ind);
           pending.pop_front();
@@ -1333,7 +1344,7 @@ module lk_pred_monitor
         dir_link_found = '0;
         if (i_dir_upd.valid) begin
           dir_link_found = check_dir_update(i_dir_upd);
-          if (dir_link_found != i_dir_upd.link) dir_link_differs++;
+          check_dir_link(i_dir_upd, dir_link_found);
         end
 
         // Record this cycle's updates
@@ -1364,7 +1375,7 @@ module lk_pred_monitor
     string line;
     compared = compares;
     mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
-        busy_lookups + sel_upd_errors;
+        busy_lookups + sel_upd_errors + dir_link_differs;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1434,7 +1445,7 @@ module lk_pred_monitor
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
     $display(
-        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates whose link differs from their lookup's",
+        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates with another link than their lookup's (errors)",
         link_len_checks, dir_link_differs);
     $display(
         "[pred_mon] %0d pairs in P2 followed from the L0's pair or a correction, %0d differed, %0d misselected",
