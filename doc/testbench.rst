@@ -97,7 +97,10 @@ The model forms each select key with its own function, from the block and its sn
 that a pair carries the key of the block it was predicted from. A
 select entry keeps its code while invalid, so the entry read and the select write are compared on
 the code, line, offset and update whatever the valid bit. The valid bit of a P2 select write is
-expected set only when the entry as that block's lookup read it held the same code.
+expected set only when the entry as that block's lookup read it held the same code and B1 is firm.
+The model judges firmness from its own prediction of B1: no conditional slot up to the exit (every
+one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table as
+provider with counter 1 or 2.
 
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
@@ -105,7 +108,11 @@ writes the L0 entry under that block's key, and the pair written there has a sec
 when the select code just written gives one (a valid code, and for ``SEL_LONG`` only when that
 block hit the target array). A fill is due only when that block did not exit through an indirect
 call or jump, and no pair has a second block after a block that did. The monitor forms L0 keys
-with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start.
+with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start,
+and with each key the history part from the keyed block's own snapshot, the history term of its
+select row. A claim is looked up with the key and history part of the pair's last block, an
+override writes under those of that block, and a misselect or fill writes under those of the
+block the pair was predicted from, taken from the snapshot that block carried into the FTQ.
 The model also keeps the L0's confirm and used bits, which decide whether a write is made and where
 it goes. The entry that gave a claim is the one the claim's lookup hit, unless the write of that
 lookup cycle went to it, and only pairs that P2 writes into the FTQ set these bits.

@@ -428,6 +428,14 @@ first break.
        fails an update whose ``link`` differs. The model applies the update with the lookup's
        ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
+   * - An L0 entry matches on key bits 39:1 and the history part of the keyed block's snapshot
+     - The model's claims decide every override, and its expected L0 writes carry the history
+       part of the keyed block (the pair's last block for an override, the block before the pair
+       for a misselect or fill)
+     - Every ``top_*`` and ``pred_cluster_*`` run
+   * - A P2 select write sets the valid bit only when B1 is firm
+     - The model's expected select write and the L0 pair written with it
+     - Every ``top_*`` and ``pred_cluster_*`` run
    * - Every override has a cause that the specification names
      - ``lk_override_mon`` on every ``u_bp_sel.o_correct`` override (see Override and restart
        counts)

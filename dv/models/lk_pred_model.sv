@@ -38,9 +38,12 @@ package lk_pred_model;
     logic                             second_known;
   } btb_entry_t;
 
+  typedef logic [SEL_IDX_W-1:0] l0_hist_t;
+
   typedef struct packed {
     logic     valid;
     pc_t      key;
+    l0_hist_t hist;
     l0_pair_t pair;
   } l0_entry_t;
 
@@ -221,6 +224,24 @@ package lk_pred_model;
     return {start[PC_W-1:28] ^ pred_start[12:1], start[27:0]};
   endfunction
 
+  // History part of a block's L0 key: the history term of its select row, from its own snapshot
+  function automatic l0_hist_t l0_hist(hist_snap_t snap);
+    return snap.fold_idx[0][SEL_IDX_W-1:0] ^ snap.phist[SEL_IDX_W-1:0];
+  endfunction
+
+  // A full prediction is firm when no conditional slot up to its exit has a weak counter: a
+  // tagged provider at 3 or 4, or the base counter at 1 or 2
+  function automatic bit block_firm(pred_block_t blk);
+    int last;
+    last = blk.exit_valid ? int'(blk.exit_slot) : SLOTS - 1;
+    for (int s = 0; s <= last; s++) begin
+      if (!is_cond(blk.types[s])) continue;
+      if (blk.dir.provider[s] != '0 && blk.dir.prov_ctr[s] inside {3'd3, 3'd4}) return 1'b0;
+      if (blk.dir.provider[s] == '0 && blk.dir.prov_ctr[s] inside {3'd1, 3'd2}) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit exits_indirect(pred_block_t blk);
     return blk.exit_valid && blk.types[blk.exit_slot] inside {SLOT_ICALL, SLOT_IJUMP};
   endfunction
@@ -253,11 +274,11 @@ package lk_pred_model;
   endfunction
 
   // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
-  // (an update-queue replacement writes its code invalid, so this confirms it)
-  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read);
+  // (an update-queue replacement writes its code invalid, so this confirms it) and B1 is firm
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit firm);
     sel_entry_t entry;
     entry       = code;
-    entry.valid = code.valid && sel_code_same(read, code);
+    entry.valid = code.valid && sel_code_same(read, code) && firm;
     return entry;
   endfunction
 
@@ -388,19 +409,19 @@ package lk_pred_model;
       sel_writes++;
     endfunction
 
-    // L0
-    function int find_l0(pc_t key);
+    // L0, matched on key bits 39:1 and the history part
+    function int find_l0(pc_t key, l0_hist_t hist);
       foreach (l0[i]) begin
-        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1]) return i;
+        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1] && l0[i].hist == hist) return i;
       end
       return -1;
     endfunction
 
-    function l0_result_t read_l0(pc_t key);
+    function l0_result_t read_l0(pc_t key, l0_hist_t hist);
       l0_result_t result;
       int         index;
       result = '0;
-      index  = find_l0(key);
+      index  = find_l0(key, hist);
       if (index >= 0) begin
         result.hit  = 1'b1;
         result.pair = l0[index].pair;
@@ -418,8 +439,8 @@ package lk_pred_model;
     // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
     // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
     // means that entry did not give the claim. Bits set and cleared in one cycle end clear.
-    function void apply_l0(longint cycle, l0_write_t wr, int claim_index, bit claim_right,
-                           bit claim_used);
+    function void apply_l0(longint cycle, l0_write_t wr, l0_hist_t hist, int claim_index,
+                           bit claim_right, bit claim_used);
       logic [L0_ENTRIES-1:0] set_confirm;
       logic [L0_ENTRIES-1:0] clear_confirm;
       logic [L0_ENTRIES-1:0] set_used;
@@ -438,7 +459,7 @@ package lk_pred_model;
       end
 
       if (wr.valid) begin
-        slot = find_l0(wr.key);
+        slot = find_l0(wr.key, hist);
         if (slot >= 0 && l0_confirm[slot]) begin
           clear_confirm[slot] = 1'b1;
           l0_dropped++;
@@ -446,6 +467,7 @@ package lk_pred_model;
           if (slot < 0) slot = l0_victim();
           l0[slot].valid      = 1'b1;
           l0[slot].key        = wr.key;
+          l0[slot].hist       = hist;
           l0[slot].pair       = wr.pair;
           clear_confirm[slot] = 1'b1;
           set_used[slot]      = 1'b1;
