@@ -38,13 +38,14 @@ package lk_pred_model;
     logic                             second_known;
   } btb_entry_t;
 
-  typedef logic [SEL_IDX_W-1:0] l0_hist_t;
+  // History term of an L0 key
+  typedef logic [SEL_IDX_W-1:0] l0_history_t;
 
   typedef struct packed {
-    logic     valid;
-    pc_t      key;
-    l0_hist_t hist;
-    l0_pair_t pair;
+    logic        valid;
+    pc_t         key;
+    l0_history_t hist;
+    l0_pair_t    pair;
   } l0_entry_t;
 
   typedef struct packed {
@@ -225,7 +226,7 @@ package lk_pred_model;
   endfunction
 
   // History part of a block's L0 key: the history term of its select row, from its own snapshot
-  function automatic l0_hist_t l0_hist(hist_snap_t snap);
+  function automatic l0_history_t l0_hist(hist_snap_t snap);
     return snap.fold_idx[0][SEL_IDX_W-1:0] ^ snap.phist[SEL_IDX_W-1:0];
   endfunction
 
@@ -410,14 +411,14 @@ package lk_pred_model;
     endfunction
 
     // L0, matched on key bits 39:1 and the history part
-    function int find_l0(pc_t key, l0_hist_t hist);
+    function int find_l0(pc_t key, l0_history_t hist);
       foreach (l0[i]) begin
         if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1] && l0[i].hist == hist) return i;
       end
       return -1;
     endfunction
 
-    function l0_result_t read_l0(pc_t key, l0_hist_t hist);
+    function l0_result_t read_l0(pc_t key, l0_history_t hist);
       l0_result_t result;
       int         index;
       result = '0;
@@ -439,7 +440,7 @@ package lk_pred_model;
     // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
     // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
     // means that entry did not give the claim. Bits set and cleared in one cycle end clear.
-    function void apply_l0(longint cycle, l0_write_t wr, l0_hist_t hist, int claim_index,
+    function void apply_l0(longint cycle, l0_write_t wr, l0_history_t hist, int claim_index,
                            bit claim_right, bit claim_used);
       logic [L0_ENTRIES-1:0] set_confirm;
       logic [L0_ENTRIES-1:0] clear_confirm;

@@ -52,12 +52,12 @@ module lk_pred_monitor
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
-    longint    cycle;
-    l0_write_t wr;
-    l0_hist_t  hist;
-    int        claim_index;
-    bit        claim_right;
-    bit        claim_used;
+    longint      cycle;
+    l0_write_t   wr;
+    l0_history_t hist;
+    int          claim_index;
+    bit          claim_right;
+    bit          claim_used;
   } l0_rec_t;
 
   typedef struct packed {
@@ -129,7 +129,7 @@ module lk_pred_monitor
   logic              dual_enable_p1;
   l0_result_t        last_claim;
   // History part of the L0 write the model expects in this cycle, which the write takes
-  l0_hist_t          want_l0_hist;
+  l0_history_t       want_l0_hist;
   int                claim_index;
   bit                claim_right;
   int unsigned       l0_alone;
