@@ -428,10 +428,11 @@ first break.
        fails an update whose ``link`` differs. The model applies the update with the lookup's
        ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - An L0 entry matches on key bits 39:1 and the history part of the keyed block's snapshot
-     - The model's claims decide every override, and its expected L0 writes carry the history
-       part of the keyed block (the pair's last block for an override, the block before the pair
-       for a misselect or fill)
+   * - An L0 entry takes a new pair for its key only on the second write since it was written or
+       last found right (strike bit)
+     - The model keeps confirm, strike and used bits, and its claims decide every override. A
+       write the design makes where the model turns it away, or the reverse, shows as a claim
+       that differs later
      - Every ``top_*`` and ``pred_cluster_*`` run
    * - A P2 select write sets the valid bit only when B1 is firm
      - The model's expected select write and the L0 pair written with it

@@ -38,14 +38,10 @@ package lk_pred_model;
     logic                             second_known;
   } btb_entry_t;
 
-  // History term of an L0 key
-  typedef logic [SEL_IDX_W-1:0] l0_history_t;
-
   typedef struct packed {
-    logic        valid;
-    pc_t         key;
-    l0_history_t hist;
-    l0_pair_t    pair;
+    logic     valid;
+    pc_t      key;
+    l0_pair_t pair;
   } l0_entry_t;
 
   typedef struct packed {
@@ -225,11 +221,6 @@ package lk_pred_model;
     return {start[PC_W-1:28] ^ pred_start[12:1], start[27:0]};
   endfunction
 
-  // History part of a block's L0 key: the history term of its select row, from its own snapshot
-  function automatic l0_history_t l0_hist(hist_snap_t snap);
-    return snap.fold_idx[0][SEL_IDX_W-1:0] ^ snap.phist[SEL_IDX_W-1:0];
-  endfunction
-
   // A full prediction is firm when no conditional slot up to its exit has a weak counter: a
   // tagged provider at 3 or 4, or the base counter at 1 or 2
   function automatic bit block_firm(pred_block_t blk);
@@ -319,6 +310,7 @@ package lk_pred_model;
     l0_entry_t                        l0             [  L0_ENTRIES];
     logic        [L0_ENTRIES-1:0]     l0_used;
     logic        [L0_ENTRIES-1:0]     l0_confirm;
+    logic        [L0_ENTRIES-1:0]     l0_strike;
     longint                           l0_made_cycle;
     int                               l0_made_index;
 
@@ -395,6 +387,7 @@ package lk_pred_model;
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
       l0_used = '0;
       l0_confirm = '0;
+      l0_strike = '0;
       l0_made_cycle = -2;
       l0_made_index = -1;
     endfunction
@@ -410,19 +403,19 @@ package lk_pred_model;
       sel_writes++;
     endfunction
 
-    // L0, matched on key bits 39:1 and the history part
-    function int find_l0(pc_t key, l0_history_t hist);
+    // L0
+    function int find_l0(pc_t key);
       foreach (l0[i]) begin
-        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1] && l0[i].hist == hist) return i;
+        if (l0[i].valid && l0[i].key[PC_W-1:1] == key[PC_W-1:1]) return i;
       end
       return -1;
     endfunction
 
-    function l0_result_t read_l0(pc_t key, l0_history_t hist);
+    function l0_result_t read_l0(pc_t key);
       l0_result_t result;
       int         index;
       result = '0;
-      index  = find_l0(key, hist);
+      index  = find_l0(key);
       if (index >= 0) begin
         result.hit  = 1'b1;
         result.pair = l0[index].pair;
@@ -439,38 +432,46 @@ package lk_pred_model;
 
     // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
     // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
-    // means that entry did not give the claim. Bits set and cleared in one cycle end clear.
-    function void apply_l0(longint cycle, l0_write_t wr, l0_history_t hist, int claim_index,
-                           bit claim_right, bit claim_used);
+    // means that entry did not give the claim. A right claim confirms its entry and lifts the
+    // strike. A write to a held key is made only on a struck entry, and otherwise strikes it.
+    // Bits set and cleared in one cycle end clear.
+    function void apply_l0(longint cycle, l0_write_t wr, int claim_index, bit claim_right,
+                           bit claim_used);
       logic [L0_ENTRIES-1:0] set_confirm;
       logic [L0_ENTRIES-1:0] clear_confirm;
       logic [L0_ENTRIES-1:0] set_used;
+      logic [L0_ENTRIES-1:0] set_strike;
+      logic [L0_ENTRIES-1:0] clear_strike;
       int                    slot;
       set_confirm   = '0;
       clear_confirm = '0;
       set_used      = '0;
+      set_strike    = '0;
+      clear_strike  = '0;
 
       if (claim_index >= 0 && l0_made_cycle == cycle - 1 && l0_made_index == claim_index) begin
         l0_stale_claims++;
         claim_index = -1;
       end
       if (claim_index >= 0) begin
-        set_confirm[claim_index] = claim_right;
-        set_used[claim_index]    = claim_used;
+        set_confirm[claim_index]  = claim_right;
+        clear_strike[claim_index] = claim_right;
+        set_used[claim_index]     = claim_used;
       end
 
       if (wr.valid) begin
-        slot = find_l0(wr.key, hist);
-        if (slot >= 0 && l0_confirm[slot]) begin
+        slot = find_l0(wr.key);
+        if (slot >= 0 && !l0_strike[slot]) begin
           clear_confirm[slot] = 1'b1;
+          set_strike[slot]    = 1'b1;
           l0_dropped++;
         end else begin
           if (slot < 0) slot = l0_victim();
           l0[slot].valid      = 1'b1;
           l0[slot].key        = wr.key;
-          l0[slot].hist       = hist;
           l0[slot].pair       = wr.pair;
           clear_confirm[slot] = 1'b1;
+          clear_strike[slot]  = 1'b1;
           set_used[slot]      = 1'b1;
           l0_made_cycle       = cycle;
           l0_made_index       = slot;
@@ -480,6 +481,7 @@ package lk_pred_model;
 
       l0_confirms += $countones(set_confirm & ~clear_confirm);
       l0_confirm = (l0_confirm | set_confirm) & ~clear_confirm;
+      l0_strike = (l0_strike | set_strike) & ~clear_strike;
       if (&l0_used) begin
         l0_used = set_used;
         l0_used_clears++;

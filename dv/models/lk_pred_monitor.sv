@@ -52,12 +52,11 @@ module lk_pred_monitor
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
-    longint      cycle;
-    l0_write_t   wr;
-    l0_history_t hist;
-    int          claim_index;
-    bit          claim_right;
-    bit          claim_used;
+    longint    cycle;
+    l0_write_t wr;
+    int        claim_index;
+    bit        claim_right;
+    bit        claim_used;
   } l0_rec_t;
 
   typedef struct packed {
@@ -128,8 +127,6 @@ module lk_pred_monitor
   logic              l0_enable_p1;
   logic              dual_enable_p1;
   l0_result_t        last_claim;
-  // History part of the L0 write the model expects in this cycle, which the write takes
-  l0_history_t       want_l0_hist;
   int                claim_index;
   bit                claim_right;
   int unsigned       l0_alone;
@@ -576,7 +573,6 @@ module lk_pred_monitor
     want_correct = '0;
     want_sel = '0;
     want_l0 = '0;
-    want_l0_hist = '0;
     c2_known = 1'b1;
 
     // The L0's claim for the last block of the pair, and the entry that gave it
@@ -584,9 +580,8 @@ module lk_pred_monitor
     claim = '0;
     claim_index = -1;
     if (l0_enable_p1) begin
-      claim_index = model.find_l0(l0_key(i_p2.start[last], i_p2.pred_start),
-                                  l0_hist(i_p2_snap[last]));
-      claim = model.read_l0(l0_key(i_p2.start[last], i_p2.pred_start), l0_hist(i_p2_snap[last]));
+      claim_index = model.find_l0(l0_key(i_p2.start[last], i_p2.pred_start));
+      claim = model.read_l0(l0_key(i_p2.start[last], i_p2.pred_start));
     end
     if (!dual_enable_p1) claim.pair.blk_valid[1] = 1'b0;
     last_claim = claim;
@@ -684,7 +679,6 @@ module lk_pred_monitor
         if (fill && want_l0.pair.blk_valid[1]) begin
           fill_l0_kept++;
         end else begin
-          want_l0_hist = l0_hist(i_p2_snap[last]);
           want_l0 = '{
               valid: 1'b1,
               key: l0_key(i_p2.start[last], i_p2.pred_start),
@@ -780,7 +774,6 @@ module lk_pred_monitor
     l0_write_t wr;
     wr.valid = 1'b1;
     wr.key = last_key;
-    want_l0_hist = l0_hist(last_blk.snap);
     wr.pair.blk_valid = {code.valid && (code.code != SEL_LONG || last_blk.btb_hit), 1'b1};
     if (code.valid && code.code == SEL_LONG && !last_blk.btb_hit) l0_long_cut++;
     wr.pair.start = '{b1_next, i_p2.start[0]};
@@ -1200,9 +1193,8 @@ module lk_pred_monitor
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
-          model.apply_l0(l0_pending[0].cycle, l0_pending[0].wr, l0_pending[0].hist,
-                         l0_pending[0].claim_index, l0_pending[0].claim_right,
-                         l0_pending[0].claim_used);
+          model.apply_l0(l0_pending[0].cycle, l0_pending[0].wr, l0_pending[0].claim_index,
+                         l0_pending[0].claim_right, l0_pending[0].claim_used);
           void'(l0_pending.pop_front());
         end
 
@@ -1329,7 +1321,6 @@ module lk_pred_monitor
           l0_pending.push_back('{
               cycle: cycle,
               wr: i_l0_write,
-              hist: want_l0_hist,
               claim_index: claim_index,
               claim_right: claim_right,
               claim_used: 1'b1
@@ -1450,7 +1441,7 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
     $display(
-        "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
+        "[pred_mon] L0: %0d entries confirmed, %0d writes turned away by an entry without a strike, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
         model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
         l0_alone);
     $display(
