@@ -133,7 +133,18 @@ saturated the right way costs the lookup side nothing.
 
 A block reached on two paths (an inner loop's head, entered from the outer loop and from its own
 back edge) would make its L0 entry alternate between two pairs, so the L0 key folds low bits of
-the block a pair was predicted from into the block's start. An indirect exit has no fixed successor,
+the block a pair was predicted from into the block's start. A block whose exit depends on the
+branches before it has the same problem on a single path: the L0 would keep only the last
+successor, and P2, which follows the history, would override it whenever the history turned. The
+L0 key therefore also holds the history term of the block's select row, the nine newest global
+history bits of its snapshot XOR the low path history bits. Take a block X whose exit branch
+goes the way the branch two blocks before it went. Keyed by start and path, X's entry flips
+between its two successors each time that branch turns, and every flip is an override. With the
+history term, the two histories take two entries, each keeping its own successor. The L0 entry of
+X and X's select entry are also chosen by the same history, so where the select entry gives no
+second block, the L0 pair it was written with has none either. The cost is capacity, since a block now takes one entry per history it meets.
+The history bits are registered with the pair in P1, so the compare adds no logic ahead of the CAM
+beyond the mux that already picks the last block. An indirect exit has no fixed successor,
 so its select code is "no second block": a pair never guesses past a switch dispatch or an
 indirect call, and the pair after it starts afresh from the full prediction.
 
