@@ -174,7 +174,11 @@ data-dependent branch, misselects whatever its entry holds. There we would rathe
 than guess, so a P2 write only sets an entry's valid bit when the entry already held the
 same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
 B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
-code then keeps its L0 write, so that the next pass finds the pair in the L0. The replacement
+code then keeps its L0 write, so that the next pass finds the pair in the L0. The same holds
+for a first block whose exit turns on a weak counter: its tagged provider was just allocated or
+its counter sits at the middle, so the direction and with it the code can change on the next pass.
+P2 therefore sets the valid bit only when no conditional of B1 up to its exit has a weak provider
+counter. The replacement
 selector that the retire queue writes is treated as such a changed code: it goes in with the valid
 bit clear, because most of these guesses did not hold on the next pass through the block.
 

@@ -496,10 +496,23 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none). The entry written at K is N with its valid bit set when N is valid and E holds the same
-code, line bit, offset and history update as N, whatever E's own valid bit. Otherwise it is N with
-its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
-and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+gave none). The entry written at K is N with its valid bit set when N is valid, E holds the same
+code, line bit, offset and history update as N, whatever E's own valid bit, and FP(B1) is firm.
+Otherwise it is N with its valid bit clear. A new code thus gives a second block only from the
+second pass that finds it, and after a misselect X gives B1 alone until a fill has confirmed the
+code of FP(B1).
+
+FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
+when B1 falls through) has a weak direction. Conditional slots are those P2 used for FP(B1), after
+the masking by ``nslots`` and ``clear_slots``. The direction of slot i is weak when its provider
+is a tagged table (``provider[i]`` > 0) and ``prov_ctr[i]`` is 3 or 4, or when its provider is
+the base table and ``prov_ctr[i]`` (the base counter) is 1 or 2. The values are those of B1's
+``pred_block_t.dir`` as P2 writes B1 into the FTQ. A newly allocated tagged entry starts weak, so
+a block whose exit was just mispredicted, or whose exit turns on a counter that moves back and
+forth, gives no second block after it. For example, when B1 ends in a conditional at slot 5 whose
+provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with the valid bit clear
+even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
+or more (or 2 or less) and a fill finds the same code again.
 
 For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
 one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
