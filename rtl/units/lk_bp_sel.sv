@@ -234,7 +234,8 @@ module lk_bp_sel
   // The block X the pair in P2 came from is the last block P2 wrote before it.
   // Its L0 key, whether it exits through an indirect transfer and whether it
   // hit the target array are kept from that write.
-  pc_t  from_key_r;
+  pc_t from_key_r;
+  l0_hist_t from_hist_r;
   logic from_indirect_r;
   logic from_hit_r;
   logic from_second;
@@ -312,9 +313,26 @@ module lk_bp_sel
   assign sel_same = (from_entry_r.code == code[0].code) && (from_entry_r.line == code[0].line) &&
       (from_entry_r.offset == code[0].offset) && (from_entry_r.upd == code[0].upd);
 
+  // B1's conditionals up to its exit. One whose provider counter is weak may turn on the next
+  // pass, so its code is written with the valid bit clear.
+  logic [SLOTS-1:0] b1_weak;
+  logic             b1_firm;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_b1_weak
+    logic counter_weak;
+    logic up_to_exit;
+
+    assign counter_weak = (i_dir[0].provider[i] != '0) ?
+        (i_dir[0].prov_ctr[i] inside {3'd3, 3'd4}) : (i_dir[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
+    assign up_to_exit = !exit_valid[0] || ((exit_hot[0] >> i) != '0);
+    assign b1_weak[i] = is_cond(types[0][i]) && counter_weak && up_to_exit;
+  end
+
+  assign b1_firm = !(|b1_weak);
+
   always_comb begin
     sel_new = code[0];
-    if (!sel_same) sel_new.valid = 1'b0;
+    if (!sel_same || !b1_firm) sel_new.valid = 1'b0;
   end
 
   assign o_sel_write.valid = misselect || fill;
@@ -331,6 +349,9 @@ module lk_bp_sel
   for (genvar k = 0; k < BLOCKS; k++) begin : g_override_write
     assign override_write[k].valid = 1'b1;
     assign override_write[k].key = l0_key_of(i_p2.start[k], i_p2.pred_start[L0_PATH_W:1]);
+    assign override_write[k].hist = l0_hist_of(
+        i_p2_snap[k].fold_idx[0][L0_HIST_W-1:0], i_p2_snap[k].phist[L0_HIST_W-1:0]
+    );
     assign override_write[k].pair.blk_valid = next_pair[k].blk_valid;
     assign override_write[k].pair.start = next_pair[k].start;
     assign override_write[k].pair.upd[0] = upd[k];
@@ -340,11 +361,13 @@ module lk_bp_sel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       from_key_r      <= '0;
+      from_hist_r     <= '0;
       from_indirect_r <= 1'b0;
       from_hit_r      <= 1'b0;
       from_entry_r    <= '0;
     end else if (block_valid[0]) begin
       from_key_r      <= override_write[pair_ok].key;
+      from_hist_r     <= override_write[pair_ok].hist;
       from_indirect_r <= !code[pair_ok].valid;
       from_hit_r      <= i_btb[pair_ok].hit;
       from_entry_r    <= sel_r[pair_ok];
@@ -357,6 +380,7 @@ module lk_bp_sel
 
   assign pair_write.valid = 1'b1;
   assign pair_write.key = from_key_r;
+  assign pair_write.hist = from_hist_r;
   assign pair_write.pair.blk_valid = {from_second, 1'b1};
   assign pair_write.pair.start[0] = i_p2.start[0];
   assign pair_write.pair.start[1] = next[0];
