@@ -90,12 +90,14 @@ slot and the next start. P2 then only selects among ready candidates.
 The L0 keeps the loop going without a bubble. It is looked up in P1 with the last block of the pair
 in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that
 claim against the full prediction, including the history updates. When they differ, P2 restarts P0
-with its own answer, which costs one bubble, and rewrites the L0 entry. An entry whose claim P2 has
-found right is confirmed and turns away the next rewrite, so a loop's last pass or an odd direction
-leaves the pair of the common case in place. New keys take the lowest invalid entry, else the
-lowest entry that no write or claim has used since the used bits were last cleared. A claimed pair
-of one block where P2 would give two is let through, because a lone block costs less than a bubble,
-and the fill that follows teaches the L0 the second block.
+with its own answer, which costs one bubble, and rewrites the L0 entry. A rewrite of a key already
+held is turned away once: the first one only marks the entry with a strike, and a claim that P2
+finds right clears the strike again. A loop's last pass, an odd direction or an exit that turns
+every other pass thus leaves the pair of the common case in place, where replacing the pair on every
+change would cost a bubble on every pass that follows a turn. New keys take the lowest invalid
+entry, else the lowest entry that no write or claim has used since the used bits were last cleared.
+A claimed pair of one block where P2 would give two is let through, because a lone block costs less
+than a bubble, and the fill that follows teaches the L0 the second block.
 
 The second block of a pair cannot wait for the first one's full prediction, which is known only in
 P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block
@@ -133,18 +135,7 @@ saturated the right way costs the lookup side nothing.
 
 A block reached on two paths (an inner loop's head, entered from the outer loop and from its own
 back edge) would make its L0 entry alternate between two pairs, so the L0 key folds low bits of
-the block a pair was predicted from into the block's start. A block whose exit depends on the
-branches before it has the same problem on a single path: the L0 would keep only the last
-successor, and P2, which follows the history, would override it whenever the history turned. The
-L0 key therefore also holds the history term of the block's select row, the nine newest global
-history bits of its snapshot XOR the low path history bits. Take a block X whose exit branch
-goes the way the branch two blocks before it went. Keyed by start and path, X's entry flips
-between its two successors each time that branch turns, and every flip is an override. With the
-history term, the two histories take two entries, each keeping its own successor. The L0 entry of
-X and X's select entry are also chosen by the same history, so where the select entry gives no
-second block, the L0 pair it was written with has none either. The cost is capacity, since a block now takes one entry per history it meets.
-The history bits are registered with the pair in P1, so the compare adds no logic ahead of the CAM
-beyond the mux that already picks the last block. An indirect exit has no fixed successor,
+the block a pair was predicted from into the block's start. An indirect exit has no fixed successor,
 so its select code is "no second block": a pair never guesses past a switch dispatch or an
 indirect call, and the pair after it starts afresh from the full prediction.
 
@@ -166,21 +157,21 @@ drains cannot keep up (a long run of pairs) the queues fill, and once some queue
 writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
 hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
-The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
-it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
-history into the row beside its global history. The low bits of the block before X would help
-too, but they lengthened the P0 path to the select RAM address, so they were left out. A first block whose successor changes often, for example through a
-data-dependent branch, misselects whatever its entry holds. There we would rather fetch one block
-than guess, so a P2 write only sets an entry's valid bit when the entry already held the
-same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
-B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
-code then keeps its L0 write, so that the next pass finds the pair in the L0. The same holds
-for a first block whose exit turns on a weak counter: its tagged provider was just allocated or
-its counter sits at the middle, so the direction and with it the code can change on the next pass.
-P2 therefore sets the valid bit only when no conditional of B1 up to its exit has a weak provider
-counter. The replacement
-selector that the retire queue writes is treated as such a changed code: it goes in with the valid
-bit clear, because most of these guesses did not hold on the next pass through the block.
+The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
+cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
+into the row beside its global history. The low bits of the block before X would help too, but they
+lengthened the P0 path to the select RAM address, so they were left out. A first block whose
+successor changes often, for example through a data-dependent branch, misselects whatever its entry
+holds. There we would rather fetch one block than guess, so a P2 write only sets an entry's valid
+bit when the entry already held the same code. A changed code costs one pass with B1 alone, where a
+wrong guess costs a refetch and B1 alone. Such a pass usually misses the L0 as well and overrides,
+and the fill that confirms the code then keeps its L0 write, so that the next pass finds the pair in
+the L0. The same holds for a first block whose exit turns on a weak counter: its tagged provider was
+just allocated or its counter sits at the middle, so the direction and with it the code can change
+on the next pass. P2 therefore sets the valid bit only when no conditional of B1 up to its exit has
+a weak provider counter. The replacement selector that the retire queue writes is treated as such a
+changed code: it goes in with the valid bit clear, because most of these guesses did not hold on the
+next pass through the block.
 
 History and recovery
 --------------------

@@ -387,26 +387,18 @@ update and ``upd[1]`` = the history update of ``start[0]`` with which ``start[1]
 An L0 write is seen by the L0 lookup of the next cycle. While bit 2 of the front-end control
 register is set, the pair an L0 hit puts into P0 has no second block.
 
-The L0 key of a block also names the path and the history that lead to it. For a block X in a
-pair that was predicted from a block P (the pair's ``pred_start``, zero for a restart pair), and
-with X's own lookup snapshot ``snap``, the key has two parts::
+The L0 key of a block also names the path to it. For a block X in a pair that was predicted from a
+block P (the pair's ``pred_start``, zero for a restart pair), the key is::
 
-    key  = {X[39:28] ^ P[12:1], X[27:0]}
-    hist = snap.fold_idx[0][8:0] ^ snap.phist[8:0]
+    key = {X[39:28] ^ P[12:1], X[27:0]}
 
-An entry matches when it is valid and holds both bits 39:1 of ``key`` and all nine bits of
-``hist``. ``hist`` is the history term of X's select row (see Select tables), so the L0 entry of X
-and the select entry that gives its second block are chosen by the same history. A block thus has
-one entry for each block its pairs come from and each history it is reached with. For example, an
-inner loop of three passes inside an outer loop gives the stream A, B, B', A, B, B', ... (B and B'
-are the same start), and pairs alternate between (A, B), (B', A) and (B, B'). Keyed by start alone,
-the entry of B would have to hold both (B', A) and (A, B). Likewise a block whose exit follows the
-branches before it, such as the second of two correlated conditionals, finds one entry for each
-direction the history gives. Two keys only meet for code 256 MiB apart or for histories whose
-terms are equal. When P2 writes the L0 entry "keyed by" a block, it uses the key and ``hist`` that
-block had in the pair P2 wrote it in, ``hist`` from the snapshot that block carries into the FTQ.
-For the block X a pair in P2 was predicted from, that is the last block P2 wrote before the
-pair.
+and the L0 compares bits 39:1 of it. A block thus has one entry for each block its pairs come
+from. For example, an inner loop of three passes inside an outer loop gives the stream A, B, B',
+A, B, B', ... (B and B' are the same start), and pairs alternate between (A, B), (B', A) and
+(B, B'). Keyed by start alone, the entry of B would have to hold both (B', A) and (A, B). Two keys
+only meet for code 256 MiB apart. When P2 writes the L0 entry "keyed by" a block, it uses the key
+that block had in the pair P2 wrote it in. For the block X a pair in P2 was predicted from, that is
+the last block P2 wrote before the pair.
 
 Select tables
 ~~~~~~~~~~~~~
@@ -480,16 +472,23 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    write changes no entry and no bit. An L0 pair without a second block is not overridden when C2 exists.
    It goes on with C1 alone, which costs a block and not a cycle, and is then a fill.
 
-Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
-and no override) sets the confirm bit of the entry that gave it, except a claim without a second
-block where C2 exists. The entry that gave the claim of the pair in P2 is the one its lookup hit,
-unless a write was made to that entry in the lookup cycle (the cycle before), in which case no
-entry gave it. An L0 write from P2 (misselect, fill or override) whose key and ``hist`` are held by an entry with
-the confirm bit set is not made, and the bit is cleared instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
-cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
-so the last pass of a loop does not displace the pair that every other pass takes. Only pairs
-that P2 writes into the FTQ set or clear confirm and used bits, so a pair that a winning redirect
-drops in P2 changes none.
+Every L0 entry has a confirm bit and a strike bit. A claim that P2 checks in case 3 and finds right
+(an L0 hit and no override) sets the confirm bit of the entry that gave it and clears its strike
+bit, except a claim without a second block where C2 exists, which changes neither. The entry that
+gave the claim of the pair in P2 is the one its lookup hit, unless a write was made to that entry in
+the lookup cycle (the cycle before), in which case no entry gave it. An L0 write from P2 (misselect,
+fill or override) whose key is held by an entry is made only when that entry's strike bit is set.
+Otherwise the write is not made: the entry's confirm bit is cleared and its strike bit set instead.
+A write that is made, to an entry holding its key or to a new one, clears both bits of the entry it
+writes. When a bit is set and cleared in one cycle, it ends clear. An entry thus takes a new pair
+only on the second write to its key since it was written or last found right. A pair that P2 has
+confirmed survives one wrong claim, so the last pass of a loop does not displace the pair that every
+other pass takes, and an exit that alternates keeps the pair it had instead of swapping it on every
+pass. For example, when the exit of Z goes A, B, A, B, ... and Z's entry holds the pair after A, the
+claim after B is overridden and strikes the entry, the claim after A is found right and clears the
+strike, and so on: half the claims are overridden where swapping the pair would have every claim
+overridden. Only pairs that P2 writes into the FTQ set or clear confirm, strike and used bits, so a
+pair that a winning redirect drops in P2 changes none.
 
 Select writes
 ~~~~~~~~~~~~~
@@ -636,8 +635,7 @@ Index and tag functions
      - ``idx = S[9:1] ^ S[18:10] ^ phist[8:0] ^ phist[17:9]``, tag ``S[28:19] ^ phist[31:22]``
    * - L0
      - key bits 39:1 of ``{S[39:28] ^ P[12:1], S[27:0]}`` with P the block S's pair was predicted
-       from, and ``snap.fold_idx[0][8:0] ^ snap.phist[8:0]`` (see Pairs), 64 entries, fully
-       associative
+       from (see Pairs), 64 entries, fully associative
 
 The ``link`` of a lookup stands for the history updates that its snapshot lacks. Block n is looked
 up with the history before block n - 2 (see History), so it lacks the updates of blocks n - 2 and
@@ -735,15 +733,13 @@ cycle after the block that makes them retires.
   a lookup that misses the indirect table falls back on, is written only when the block writes the
   target array for another reason (a new or changed slot type); that write carries the actual
   target.
-* L0: written by P2 on a misselect, a fill or an override (see Misselect and override). An entry
-  holds a valid bit, the key bits 39:1, the nine ``hist`` bits, the pair, a used bit and a confirm
-  bit. A write that is made stores the key, ``hist`` and pair and sets the valid bit.
-  Replacement: the entry with the same key and ``hist`` if present, else the lowest-numbered invalid entry, else
+* L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
+  Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
   entry's used bit is set when a write is made to it and when P2 writes a pair whose claim this
   entry gave, in every case (misselect included). When every used bit is set at the start of a
-  cycle, every used bit is cleared at the end of that cycle except those set in it. Used and
-  confirm bits are clear after reset and the walk.
+  cycle, every used bit is cleared at the end of that cycle except those set in it. Used, confirm
+  and strike bits are clear after reset and the walk.
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw

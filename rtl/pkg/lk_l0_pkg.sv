@@ -12,9 +12,4 @@ package lk_l0_pkg;
     return {start[PC_W-1:PC_W-L0_PATH_W] ^ from_low, start[PC_W-L0_PATH_W-1:0]};
   endfunction
 
-  // History term of the key, the one the block's select row uses
-  function automatic l0_hist_t l0_hist_of(logic [L0_HIST_W-1:0] fold, logic [L0_HIST_W-1:0] path);
-    return fold ^ path;
-  endfunction
-
 endpackage

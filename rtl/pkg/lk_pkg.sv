@@ -340,16 +340,10 @@ package lk_pkg;
     l0_pair_t pair;
   } l0_result_t;
 
-  // History term of an L0 key, that of the block's select row
-  localparam int L0_HIST_W = SEL_IDX_W;
-
-  typedef logic [L0_HIST_W-1:0] l0_hist_t;
-
   typedef struct packed {
     logic     valid;
     pc_t      key;
     l0_pair_t pair;
-    l0_hist_t hist;
   } l0_write_t;
 
   // Indirect table result of one block, registered into P2

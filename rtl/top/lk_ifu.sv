@@ -190,7 +190,6 @@ module lk_ifu
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_p0       (p0),
-      .i_p0_snap  (p0_snap),
       .i_p1       (p1),
       .i_l0_enable(l0_enable),
       .o_l0       (l0),

@@ -12,7 +12,6 @@ module lk_btb
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  p0_lookup_t        i_p0,
-    input  hist_snap_t  [1:0] i_p0_snap,
     input  p0_lookup_t        i_p1,
     input  logic              i_l0_enable,
     output l0_result_t        o_l0,
@@ -56,24 +55,11 @@ module lk_btb
     return start[22:11] ^ start[34:23];
   endfunction
 
-  // Snapshot bits outside the L0 history term
-  logic unused_snap;
-
-  always_comb begin
-    unused_snap = 1'b0;
-    for (int k = 0; k < LOOKUPS; k++) begin
-      unused_snap ^= ^{i_p0_snap[k].ptr, i_p0_snap[k].fold_idx[0][TAGE_IDX_W-1:L0_HIST_W],
-                       i_p0_snap[k].fold_idx[TAGE_TABLES-1:1], i_p0_snap[k].fold_tag,
-                       i_p0_snap[k].fold_tag2, i_p0_snap[k].phist[PHIST_W-1:L0_HIST_W]};
-    end
-  end
-
   // Inputs outside the index, tag and entry
   logic unused_inputs;
   assign unused_inputs = ^{i_p0.clear_slots, i_upd.start[PC_W-1:35], i_upd.start[0],
                            i_upd.long_target[0], i_upd.second_target[0],
-                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
-                           unused_snap};
+                           i_p0.pred_valid, i_p0.pred_start, i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd};
 
   // P0 set addresses
   logic [LOOKUPS-1:0] lookup_en;
@@ -105,19 +91,6 @@ module lk_btb
     for (int k = 0; k < LOOKUPS; k++) begin
       if (lookup_en[k]) begin
         p1_start_r[k] <= i_p0.start[k];
-      end
-    end
-  end
-
-  // History term of each block's L0 key, kept for the L0 lookup in P1. It is taken whenever a
-  // pair issues, as lk_hist keeps the pair's snapshots.
-  l0_hist_t [LOOKUPS-1:0] p1_l0_hist_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_p0.valid) begin
-      for (int k = 0; k < LOOKUPS; k++) begin
-        p1_l0_hist_r[k] <= lk_l0_pkg::l0_hist_of(i_p0_snap[k].fold_idx[0][L0_HIST_W-1:0],
-                                                 i_p0_snap[k].phist[L0_HIST_W-1:0]);
       end
     end
   end
@@ -380,7 +353,6 @@ module lk_btb
       .i_rst_n     (i_rst_n),
       .i_flush     (i_walk.valid),
       .i_p1        (i_p1),
-      .i_p1_hist   (p1_l0_hist_r),
       .i_enable    (i_l0_enable),
       .o_l0        (o_l0),
       .i_write     (i_l0_write),

@@ -1,26 +1,24 @@
 // L0 pair predictor: 64 fully associative entries in flops
 //
-// The last block in P1, keyed with the block its pair came from and with the history term of its
-// own select row, is compared against every key at once and the matching entry's pair goes out in
-// the same cycle, which keeps the next pair in P0 without a bubble. A write replaces the entry
-// holding the same key, or else the lowest invalid entry, or else the lowest entry not used since
-// the used bits were last cleared. An entry whose claim P2 found right is confirmed and survives
-// the next write to its key. Writes land at the clock edge, so a lookup in the write cycle sees the
-// old contents.
+// The last block in P1, keyed with the select key of its pair, is compared against every key at
+// once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
+// without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
+// entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
+// claim P2 found right is confirmed and survives the next write to its key. Writes land at the
+// clock edge, so a lookup in the write cycle sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_flush,
-    input  p0_lookup_t       i_p1,
-    input  l0_hist_t   [1:0] i_p1_hist,
-    input  logic             i_enable,
-    output l0_result_t       o_l0,
-    input  l0_write_t        i_write,
-    input  logic             i_claim_used,
-    input  logic             i_claim_ok
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_flush,
+    input  p0_lookup_t i_p1,
+    input  logic       i_enable,
+    output l0_result_t o_l0,
+    input  l0_write_t  i_write,
+    input  logic       i_claim_used,
+    input  logic       i_claim_ok
 );
 
   localparam int KEY_W = PC_W - 1;
@@ -30,7 +28,6 @@ module lk_btb_l0
   // Entries
   logic     [L0_ENTRIES-1:0] valid_r;
   key_t     [L0_ENTRIES-1:0] key_r;
-  l0_hist_t [L0_ENTRIES-1:0] hist_r;
   l0_pair_t [L0_ENTRIES-1:0] pair_r;
   logic     [L0_ENTRIES-1:0] used_r;
   logic     [L0_ENTRIES-1:0] confirmed_r;
@@ -43,12 +40,10 @@ module lk_btb_l0
   l0_pair_t                  lookup_pair;
   pc_t                       last_start;
   pc_t                       last_key;
-  l0_hist_t                  lookup_hist;
 
-  assign last_start  = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
-  assign last_key    = l0_key_of(last_start, i_p1.pred_start[L0_PATH_W:1]);
-  assign lookup_key  = last_key[PC_W-1:1];
-  assign lookup_hist = i_p1.blk_valid[1] ? i_p1_hist[1] : i_p1_hist[0];
+  assign last_start = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
+  assign last_key   = l0_key_of(last_start, i_p1.pred_start[L0_PATH_W:1]);
+  assign lookup_key = last_key[PC_W-1:1];
 
   // Inputs outside the key
   logic unused_inputs;
@@ -57,7 +52,7 @@ module lk_btb_l0
                            i_p1.blk_valid[0], last_key[0], i_write.key[0]};
 
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_lookup
-    assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key) && (hist_r[e] == lookup_hist);
+    assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key);
   end
 
   always_comb begin
@@ -81,7 +76,7 @@ module lk_btb_l0
   assign write_key = i_write.key[PC_W-1:1];
 
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_match
-    assign write_match[e] = valid_r[e] && (key_r[e] == write_key) && (hist_r[e] == i_write.hist);
+    assign write_match[e] = valid_r[e] && (key_r[e] == write_key);
   end
 
   assign write_present = |write_match;
@@ -161,7 +156,6 @@ module lk_btb_l0
     for (int e = 0; e < L0_ENTRIES; e++) begin
       if (write_made_mask[e]) begin
         key_r[e]  <= write_key;
-        hist_r[e] <= i_write.hist;
         pair_r[e] <= i_write.pair;
       end
     end

@@ -169,7 +169,6 @@ module tb_pred;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_p0       (p0),
-      .i_p0_snap  (p0_snap),
       .i_p1       (p1),
       .i_l0_enable(l0_enable),
       .o_l0       (l0),
