@@ -234,8 +234,7 @@ module lk_bp_sel
   // The block X the pair in P2 came from is the last block P2 wrote before it.
   // Its L0 key, whether it exits through an indirect transfer and whether it
   // hit the target array are kept from that write.
-  pc_t from_key_r;
-  l0_hist_t from_hist_r;
+  pc_t  from_key_r;
   logic from_indirect_r;
   logic from_hit_r;
   logic from_second;
@@ -349,9 +348,6 @@ module lk_bp_sel
   for (genvar k = 0; k < BLOCKS; k++) begin : g_override_write
     assign override_write[k].valid = 1'b1;
     assign override_write[k].key = l0_key_of(i_p2.start[k], i_p2.pred_start[L0_PATH_W:1]);
-    assign override_write[k].hist = l0_hist_of(
-        i_p2_snap[k].fold_idx[0][L0_HIST_W-1:0], i_p2_snap[k].phist[L0_HIST_W-1:0]
-    );
     assign override_write[k].pair.blk_valid = next_pair[k].blk_valid;
     assign override_write[k].pair.start = next_pair[k].start;
     assign override_write[k].pair.upd[0] = upd[k];
@@ -361,13 +357,11 @@ module lk_bp_sel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       from_key_r      <= '0;
-      from_hist_r     <= '0;
       from_indirect_r <= 1'b0;
       from_hit_r      <= 1'b0;
       from_entry_r    <= '0;
     end else if (block_valid[0]) begin
       from_key_r      <= override_write[pair_ok].key;
-      from_hist_r     <= override_write[pair_ok].hist;
       from_indirect_r <= !code[pair_ok].valid;
       from_hit_r      <= i_btb[pair_ok].hit;
       from_entry_r    <= sel_r[pair_ok];
@@ -380,7 +374,6 @@ module lk_bp_sel
 
   assign pair_write.valid = 1'b1;
   assign pair_write.key = from_key_r;
-  assign pair_write.hist = from_hist_r;
   assign pair_write.pair.blk_valid = {from_second, 1'b1};
   assign pair_write.pair.start[0] = i_p2.start[0];
   assign pair_write.pair.start[1] = next[0];

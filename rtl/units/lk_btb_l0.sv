@@ -3,9 +3,10 @@
 // The last block in P1, keyed with the select key of its pair, is compared against every key at
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
 // without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
-// entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
-// claim P2 found right is confirmed and survives the next write to its key. Writes land at the
-// clock edge, so a lookup in the write cycle sees the old contents.
+// entry, or else the lowest entry not used since the used bits were last cleared. A write to a key
+// already held is made only on the second try since the entry was last found right or written, so
+// an exit that turns once leaves the usual pair in place. Writes land at the clock edge, so a
+// lookup in the write cycle sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -31,6 +32,7 @@ module lk_btb_l0
   l0_pair_t [L0_ENTRIES-1:0] pair_r;
   logic     [L0_ENTRIES-1:0] used_r;
   logic     [L0_ENTRIES-1:0] confirmed_r;
+  logic     [L0_ENTRIES-1:0] strike_r;
 
   // Lookup CAM
   // The lookup key is the second block of the pair when it is valid. The compare, OR-reduce and
@@ -95,11 +97,11 @@ module lk_btb_l0
     end
   end
 
-  // A confirmed entry takes the write as its one strike and keeps its pair. The enables are
-  // formed per entry, so the confirm bits add no reduce after the write compare.
+  // An entry holding the key takes the write only when a strike is already on it. The enables
+  // are formed per entry, so the strike bits add no reduce after the write compare.
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_enable
     assign write_made_mask[e] = i_write.valid &&
-        (write_match[e] ? !confirmed_r[e] : (!write_present && victim[e]));
+        (write_match[e] ? strike_r[e] : (!write_present && victim[e]));
   end
 
   // Entry that gave the claim now in P2, unless a write replaced it in the lookup cycle
@@ -139,6 +141,22 @@ module lk_btb_l0
       confirmed_r <= '0;
     end else begin
       confirmed_r <= (confirmed_r | confirm_set) & ~confirm_clear;
+    end
+  end
+
+  // Strike bits: set by a write to the entry that is not made, cleared by a claim P2 found right
+  // and by a write that is made
+  logic [L0_ENTRIES-1:0] strike_set;
+  logic [L0_ENTRIES-1:0] strike_clear;
+
+  assign strike_set   = (i_write.valid ? write_match : '0) & ~write_made_mask;
+  assign strike_clear = confirm_set | write_made_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      strike_r <= '0;
+    end else begin
+      strike_r <= (strike_r | strike_set) & ~strike_clear;
     end
   end
 
@@ -184,6 +202,10 @@ module lk_btb_l0
       write_made_mask
   ))
   else $error("lk_btb_l0: write of a new key made nowhere");
+
+  a_confirm_or_strike :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(confirmed_r & strike_r)))
+  else $error("lk_btb_l0: entry both confirmed and struck");
 
   a_claim_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_entry_r))
