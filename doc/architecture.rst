@@ -90,12 +90,14 @@ slot and the next start. P2 then only selects among ready candidates.
 The L0 keeps the loop going without a bubble. It is looked up in P1 with the last block of the pair
 in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that
 claim against the full prediction, including the history updates. When they differ, P2 restarts P0
-with its own answer, which costs one bubble, and rewrites the L0 entry. An entry whose claim P2 has
-found right is confirmed and turns away the next rewrite, so a loop's last pass or an odd direction
-leaves the pair of the common case in place. New keys take the lowest invalid entry, else the
-lowest entry that no write or claim has used since the used bits were last cleared. A claimed pair
-of one block where P2 would give two is let through, because a lone block costs less than a bubble,
-and the fill that follows teaches the L0 the second block.
+with its own answer, which costs one bubble, and rewrites the L0 entry. A rewrite of a key already
+held is turned away once: the first one only marks the entry with a strike, and a claim that P2
+finds right clears the strike again. A loop's last pass, an odd direction or an exit that turns
+every other pass thus leaves the pair of the common case in place, where replacing the pair on every
+change would cost a bubble on every pass that follows a turn. New keys take the lowest invalid
+entry, else the lowest entry that no write or claim has used since the used bits were last cleared.
+A claimed pair of one block where P2 would give two is let through, because a lone block costs less
+than a bubble, and the fill that follows teaches the L0 the second block.
 
 The second block of a pair cannot wait for the first one's full prediction, which is known only in
 P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block
@@ -155,17 +157,21 @@ drains cannot keep up (a long run of pairs) the queues fill, and once some queue
 writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
 hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
-The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
-it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
-history into the row beside its global history. The low bits of the block before X would help
-too, but they lengthened the P0 path to the select RAM address, so they were left out. A first block whose successor changes often, for example through a
-data-dependent branch, misselects whatever its entry holds. There we would rather fetch one block
-than guess, so a P2 write only sets an entry's valid bit when the entry already held the
-same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
-B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
-code then keeps its L0 write, so that the next pass finds the pair in the L0. The replacement
-selector that the retire queue writes is treated as such a changed code: it goes in with the valid
-bit clear, because most of these guesses did not hold on the next pass through the block.
+The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
+cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
+into the row beside its global history. The low bits of the block before X would help too, but they
+lengthened the P0 path to the select RAM address, so they were left out. A first block whose
+successor changes often, for example through a data-dependent branch, misselects whatever its entry
+holds. There we would rather fetch one block than guess, so a P2 write only sets an entry's valid
+bit when the entry already held the same code. A changed code costs one pass with B1 alone, where a
+wrong guess costs a refetch and B1 alone. Such a pass usually misses the L0 as well and overrides,
+and the fill that confirms the code then keeps its L0 write, so that the next pass finds the pair in
+the L0. The same holds for a first block whose exit turns on a weak counter: its tagged provider was
+just allocated or its counter sits at the middle, so the direction and with it the code can change
+on the next pass. P2 therefore sets the valid bit only when no conditional of B1 up to its exit has
+a weak provider counter. The replacement selector that the retire queue writes is treated as such a
+changed code: it goes in with the valid bit clear, because most of these guesses did not hold on the
+next pass through the block.
 
 History and recovery
 --------------------

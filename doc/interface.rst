@@ -472,26 +472,46 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    write changes no entry and no bit. An L0 pair without a second block is not overridden when C2 exists.
    It goes on with C1 alone, which costs a block and not a cycle, and is then a fill.
 
-Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
-and no override) sets the confirm bit of the entry that gave it, except a claim without a second
-block where C2 exists. The entry that gave the claim of the pair in P2 is the one its lookup hit,
-unless a write was made to that entry in the lookup cycle (the cycle before), in which case no
-entry gave it. An L0 write from P2 (misselect, fill or override) whose key is held by an entry with
-the confirm bit set is not made, and the bit is cleared instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
-cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
-so the last pass of a loop does not displace the pair that every other pass takes. Only pairs
-that P2 writes into the FTQ set or clear confirm and used bits, so a pair that a winning redirect
-drops in P2 changes none.
+Every L0 entry has a confirm bit and a strike bit. A claim that P2 checks in case 3 and finds right
+(an L0 hit and no override) sets the confirm bit of the entry that gave it and clears its strike
+bit, except a claim without a second block where C2 exists, which changes neither. The entry that
+gave the claim of the pair in P2 is the one its lookup hit, unless a write was made to that entry in
+the lookup cycle (the cycle before), in which case no entry gave it. An L0 write from P2 (misselect,
+fill or override) whose key is held by an entry is made only when that entry's strike bit is set.
+Otherwise the write is not made: the entry's confirm bit is cleared and its strike bit set instead.
+A write that is made, to an entry holding its key or to a new one, clears both bits of the entry it
+writes. When a bit is set and cleared in one cycle, it ends clear. An entry thus takes a new pair
+only on the second write to its key since it was written or last found right. A pair that P2 has
+confirmed survives one wrong claim, so the last pass of a loop does not displace the pair that every
+other pass takes, and an exit that alternates keeps the pair it had instead of swapping it on every
+pass. For example, when the exit of Z goes A, B, A, B, ... and Z's entry holds the pair after A, the
+claim after B is overridden and strikes the entry, the claim after A is found right and clears the
+strike, and so on: half the claims are overridden where swapping the pair would have every claim
+overridden. Only pairs that P2 writes into the FTQ set or clear confirm, strike and used bits, so a
+pair that a winning redirect drops in P2 changes none.
 
 Select writes
 ~~~~~~~~~~~~~
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none). The entry written at K is N with its valid bit set when N is valid and E holds the same
-code, line bit, offset and history update as N, whatever E's own valid bit. Otherwise it is N with
-its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
-and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+gave none). The entry written at K is N with its valid bit set when N is valid, E holds the same
+code, line bit, offset and history update as N, whatever E's own valid bit, and FP(B1) is firm.
+Otherwise it is N with its valid bit clear. A new code thus gives a second block only from the
+second pass that finds it, and after a misselect X gives B1 alone until a fill has confirmed the
+code of FP(B1).
+
+FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
+when B1 falls through) has a weak direction. Conditional slots are those P2 used for FP(B1), after
+the masking by ``nslots`` and ``clear_slots``. The direction of slot i is weak when its provider
+is a tagged table (``provider[i]`` > 0) and ``prov_ctr[i]`` is 3 or 4, or when its provider is
+the base table and ``prov_ctr[i]`` (the base counter) is 1 or 2. The values are those of B1's
+``pred_block_t.dir`` as P2 writes B1 into the FTQ. A newly allocated tagged entry starts weak, so
+a block whose exit was just mispredicted, or whose exit turns on a counter that moves back and
+forth, gives no second block after it. For example, when B1 ends in a conditional at slot 5 whose
+provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with the valid bit clear
+even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
+or more (or 2 or less) and a fill finds the same code again.
 
 For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
 one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
@@ -718,8 +738,8 @@ cycle after the block that makes them retires.
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
   entry's used bit is set when a write is made to it and when P2 writes a pair whose claim this
   entry gave, in every case (misselect included). When every used bit is set at the start of a
-  cycle, every used bit is cleared at the end of that cycle except those set in it. Used and
-  confirm bits are clear after reset and the walk.
+  cycle, every used bit is cleared at the end of that cycle except those set in it. Used, confirm
+  and strike bits are clear after reset and the walk.
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw

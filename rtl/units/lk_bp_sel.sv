@@ -312,9 +312,26 @@ module lk_bp_sel
   assign sel_same = (from_entry_r.code == code[0].code) && (from_entry_r.line == code[0].line) &&
       (from_entry_r.offset == code[0].offset) && (from_entry_r.upd == code[0].upd);
 
+  // B1's conditionals up to its exit. One whose provider counter is weak may turn on the next
+  // pass, so its code is written with the valid bit clear.
+  logic [SLOTS-1:0] b1_weak;
+  logic             b1_firm;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_b1_weak
+    logic counter_weak;
+    logic up_to_exit;
+
+    assign counter_weak = (i_dir[0].provider[i] != '0) ?
+        (i_dir[0].prov_ctr[i] inside {3'd3, 3'd4}) : (i_dir[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
+    assign up_to_exit = !exit_valid[0] || ((exit_hot[0] >> i) != '0);
+    assign b1_weak[i] = is_cond(types[0][i]) && counter_weak && up_to_exit;
+  end
+
+  assign b1_firm = !(|b1_weak);
+
   always_comb begin
     sel_new = code[0];
-    if (!sel_same) sel_new.valid = 1'b0;
+    if (!sel_same || !b1_firm) sel_new.valid = 1'b0;
   end
 
   assign o_sel_write.valid = misselect || fill;
