@@ -636,6 +636,12 @@ it with the same snapshot. When those are two passes through a loop body of one 
 has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
 tables and the L0 do not use ``link``.
 
+The FTQ keeps the ``link`` of each block's lookup with the rest of its prediction until the block
+retires, and the block's direction update indexes T2 to T4 with that value (see Updates). The
+lookup whose ``link`` is kept is the one whose prediction P2 wrote into the FTQ for the block. An
+update therefore reads and writes exactly the tagged entries that its lookup read, even when the
+blocks before it retired with other updates than the pair claimed.
+
 Reset and walk values: every target array and indirect entry invalid (a new target-array entry
 starts with a zero second-block target), every base counter 1
 (weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
@@ -670,14 +676,11 @@ cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
-  ``pred_taken`` and the lookup's ``link``. The queue forms ``link`` again at retirement from the
-  actual updates of the two blocks that moved into the queue just before this one, blocks with
-  ``nslots`` 0 included. A block's actual update has ``nt_count`` = the executed conditional slots
-  that were not taken and ``taken`` = the block's exit was taken. ``link`` is 0 for a restart block,
-  which is the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block
-  that a bad restart takes). When the block before is a restart block, ``len(U2)`` is 0. The
-  update is issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``),
-  with outcome o:
+  ``pred_taken`` and the lookup's ``link``, the last three as P2 wrote them into the FTQ. The
+  ``link`` on ``u_hist.o_dir_upd`` is therefore the one the block's lookup used (0 for a restart
+  block), never one formed again from the outcomes of the blocks retired before. The update is
+  issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``), with
+  outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
@@ -686,7 +689,7 @@ cycle after the block that makes them retires.
     ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
 
   The update reads the base row and the four tagged entries at the block's indices (with the
-  update's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
+  lookup's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
   again from the rows read. Then, for each slot of ``cond`` from slot 0 up, the provider's counter
   moves one step toward o (B[i] saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the
   provider's prediction before the step differs from the alternate's, the provider entry's u moves
