@@ -118,9 +118,10 @@ the two blocks after the next one see the same snapshot. At the head of a counte
 is one block, for example, the first two passes through the body then meet in every tagged entry
 and train it both ways. We therefore XOR a short summary of the two missing updates into the T2 to
 T4 indices: the length of the older one and the newer one itself. P0 has both among the pair's
-claims and snapshot pointers, and the update queue forms them again from the actual updates of the
-two blocks that retired before, with a flag per FTQ entry marking the restart blocks, which lack
-none.
+claims and snapshot pointers. The link rides with the block's direction record into the FTQ, and
+the block's update indexes with it, so the update always trains the entries its lookup read. The
+blocks before it can retire with other updates than the pair claimed, and a link formed again
+from those outcomes sent 0.1 to 0.5% of the updates to other entries.
 
 Each slot's direction comes from the longest-history tagged table whose entry holds the block's
 tag and has the slot's valid bit set, or from the base table. The tag compares and the provider

@@ -378,7 +378,8 @@ package lk_pkg;
     pc_t     ret_addr;
   } ras_commit_t;
 
-  // Direction of every slot of one block and the tagged entries behind it
+  // Direction of every slot of one block and the tagged entries behind it, with the link its
+  // tagged indices took
   typedef struct packed {
     logic [SLOTS-1:0]            taken;
     logic [SLOTS-1:0]            alt_taken;
@@ -386,6 +387,7 @@ package lk_pkg;
     logic [SLOTS-1:0][2:0]       prov_ctr;
     logic [TAGE_TABLES-1:0]      tag_hit;
     logic [TAGE_TABLES-1:0][1:0] u;
+    dir_link_t                   link;
   } dir_pred_t;
 
   // Alternate outcome of a block's last conditional at or before its exit

@@ -2,8 +2,9 @@
 //
 // Each table has one RAM copy per lookup. P0 presents the row addresses and registers the lookup
 // tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
-// alternate per slot, and the block's direction record is registered onto o_dir for P2. An update
-// reads its base row and tagged entries through copy 1 in a cycle without a second lookup and puts
+// alternate per slot, and the block's direction record is registered onto o_dir for P2. The record
+// carries the link of the lookup's tagged indices, which the FTQ keeps so that the block's update
+// indexes the same entries. An update reads its base row and tagged entries through copy 1 in a cycle without a second lookup and puts
 // the rows that change into the RAMs' write buffers in the next cycle. A tagged RAM row holds the
 // two entries of an even and odd index, so the write-back carries the other entry as read.
 module lk_bp_dir
@@ -134,6 +135,7 @@ module lk_bp_dir
   logic        [LOOKUPS-1:0][ENTRY_SEL_W-1:0]                    p1_sel_r;
   tagged_tag_t [LOOKUPS-1:0]                                     p1_tag_r;
   logic        [LOOKUPS-1:0][TAGE_TABLES-1:0][TAGGED_HALF_W-1:0] p1_half_r;
+  dir_link_t   [LOOKUPS-1:0]                                     p1_link_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,6 +150,7 @@ module lk_bp_dir
       if (lookup_en[k]) begin
         p1_sel_r[k] <= lookup_idx[k][ENTRY_SEL_W-1:0];
         p1_tag_r[k] <= lookup_tag[k];
+        p1_link_r[k] <= lookup_link[k];
         for (int t = 0; t < TAGE_TABLES; t++) begin
           p1_half_r[k][t] <= lookup_tagged_idx[k][t][TAGGED_HALF_W-1:0];
         end
@@ -362,6 +365,7 @@ module lk_bp_dir
         .i_slot_valid    (rd_valid),
         .i_ctr           (rd_ctr),
         .i_u             (rd_u),
+        .i_link          (p1_link_r[k]),
         .o_dir           (p1_dir[k]),
         .o_provider_hot  (p1_provider_hot[k]),
         .o_provider_taken(p1_provider_taken[k])

@@ -13,6 +13,7 @@ module lk_bp_dir_resolve
     input  logic      [TAGE_TABLES-1:0][      SLOTS-1:0]      i_slot_valid,
     input  logic      [TAGE_TABLES-1:0][      SLOTS-1:0][2:0] i_ctr,
     input  logic      [TAGE_TABLES-1:0][            1:0]      i_u,
+    input  dir_link_t                                         i_link,
     output dir_pred_t                                         o_dir,
     output logic      [      SLOTS-1:0][TAGE_TABLES-1:0]      o_provider_hot,
     output logic      [      SLOTS-1:0]                       o_provider_taken
@@ -23,6 +24,8 @@ module lk_bp_dir_resolve
   logic [TAGE_TABLES-1:0]                  tag_hit;
   logic [      SLOTS-1:0][TAGE_TABLES-1:0] match;
   logic [      SLOTS-1:0][TAGE_TABLES-1:0] alternate_hot;
+
+  assign o_dir.link = i_link;
 
   // Tag compare
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_tag

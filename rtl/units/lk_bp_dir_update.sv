@@ -56,6 +56,7 @@ module lk_bp_dir_update
       .i_slot_valid    (i_slot_valid),
       .i_ctr           (i_ctr),
       .i_u             (i_u),
+      .i_link          ('0),
       .o_dir           (found),
       .o_provider_hot  (provider_hot),
       .o_provider_taken(provider_taken)
@@ -164,7 +165,7 @@ module lk_bp_dir_update
   end
 
   logic unused_found;
-  assign unused_found = ^{found.taken, found.provider, found.prov_ctr, found.u};
+  assign unused_found = ^{found.taken, found.provider, found.prov_ctr, found.u, found.link};
 
 `ifndef SYNTHESIS
   a_one_allocation :

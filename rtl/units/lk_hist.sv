@@ -477,31 +477,10 @@ module lk_hist
   assign upd_block   = walk_r;
   assign pair_lookup = o_p0.valid && o_p0.blk_valid[1];
 
-  // Entries whose first block is a restart block, which indexes with no block before it
-  logic [FTQ_ENTRIES-1:0] restart_entry_r;
-  logic [            1:0] retire_first;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      restart_entry_r <= '0;
-    end else if (p2_write) begin
-      restart_entry_r[i_ftq_wr_idx.entry] <= !p2_r.pred_valid;
-    end else if (bad_write_r) begin
-      restart_entry_r[bad_idx_r.entry] <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      retire_first[k] = restart_entry_r[i_retire[k].ftq.entry] && !i_retire[k].ftq.pos;
-    end
-  end
-
   lk_hist_updq u_updq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_retire      (i_retire),
-      .i_first       (retire_first),
       .o_retire_ready(o_retire_ready),
       .o_retired     (retired),
       .o_retired_idx (retired_idx),

@@ -14,7 +14,6 @@ module lk_hist_updq
 
     // Retired blocks from the FTQ
     input  retire_block_t [1:0] i_retire,
-    input  logic          [1:0] i_first,
     output logic                o_retire_ready,
     output logic                o_retired,
     output ftq_idx_t            o_retired_idx,
@@ -61,10 +60,6 @@ module lk_hist_updq
   logic        [     CNT_W-1:0]            btb_count;
   logic        [     CNT_W-1:0]            ind_count;
   logic        [ SEL_CNT_W-1:0]            sel_count;
-  hist_upd_t   [           1:0]            actual_upd;
-  hist_upd_t                               last_upd_r;
-  logic                                    last_first_r;
-  logic        [SLOT_CNT_W-1:0]            older_len_r;
   logic                                    issue;
   logic                                    dir_go;
   logic                                    btb_go;
@@ -148,8 +143,7 @@ module lk_hist_updq
       dir_in[k].start = i_retire[k].start;
       dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
       dir_in[k].snap = i_retire[k].snap;
-      actual_upd[k].nt_count = count_ones(dir_in[k].cond & ~dir_in[k].taken);
-      actual_upd[k].taken = exit_taken[k];
+      dir_in[k].link = i_retire[k].pred_dir.link;
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
       // indirect target alone writes only the indirect table.
@@ -183,32 +177,6 @@ module lk_hist_updq
 
       // Stack action of the exit
       commit_op[k] = exit_taken[k] ? slot_ras_op(exit_type[k]) : RAS_NONE;
-    end
-
-    // The two blocks a lookup's history lags. A restart block lags none and the block after it one.
-    dir_in[0].link = i_first[0] ? '0 : dir_link_of(last_first_r ? '0 : older_len_r, last_upd_r);
-    dir_in[1].link = i_first[1] ? '0 : dir_link_of(
-      i_first[0] ? '0 : SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken)),
-      actual_upd[0]
-    );
-  end
-
-  // The two blocks retired before each one, empty blocks included
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_upd_r   <= '0;
-      last_first_r <= 1'b1;
-      older_len_r  <= '0;
-    end else if (accept) begin
-      if (i_retire[1].valid) begin
-        last_upd_r   <= actual_upd[1];
-        last_first_r <= i_first[1];
-        older_len_r  <= SLOT_CNT_W'(actual_upd[0].nt_count + SLOT_CNT_W'(actual_upd[0].taken));
-      end else begin
-        last_upd_r   <= actual_upd[0];
-        last_first_r <= i_first[0];
-        older_len_r  <= SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken));
-      end
     end
   end
 
