@@ -146,12 +146,14 @@ module lk_hist_updq
       dir_in[k].link = i_retire[k].pred_dir.link;
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
-      // indirect target alone writes only the indirect table.
+      // indirect target writes the long target too when the indirect table missed, because that
+      // lookup fell back on it. A slot learned past a cut keeps a zero long target until then.
       btb_in[k].valid = (!i_retire[k].btb_hit && known_transfer[k]) ||
           (i_retire[k].btb_hit && type_changed[k]) ||
           (exit_taken[k] && uses_stored_target(exit_type[k]) &&
           ((exit_is_pred[k] && (i_retire[k].pred_next != i_retire[k].next)) ||
-           (!exit_is_pred[k] && uses_long_target(exit_type[k]))));
+           (!exit_is_pred[k] && uses_long_target(exit_type[k])))) ||
+          (ind_wrong[k] && !i_retire[k].ind_hit);
       btb_in[k].start = i_retire[k].start;
       btb_in[k].hit = i_retire[k].btb_hit;
       btb_in[k].way = i_retire[k].btb_way;
