@@ -966,6 +966,14 @@ Align and decode
 * ``o_redirect`` and ``o_actual`` of align come from registers, one cycle after the block is
   written into the buffer. After raising a redirect, or after writing a faulted instruction, align
   drops every block until the next redirect.
+* A fence.i (opcode 0001111, funct3 001) ends what align writes. The back end redirects at every
+  fence.i it executes, and whatever is fetched behind one is discarded and comes from a cache that
+  the redirect invalidates, so align does not look past it. When a fence.i starts at or before a
+  block's predicted exit slot (or the block falls through), and no unpredicted direct jump or
+  faulted instruction comes before it, the block is cut after the fence.i and raises no
+  redirect, whatever its conditionals, exit or stack action would give. ``known`` then ends with
+  the fence.i. Align takes no further block (its ready to the cache is low) until the next
+  redirect.
 * An align redirect keeps the instruction buffer (everything in it is older). Back-end and decode
   redirects flush it.
 * For a false exit, ``known`` also covers the slots of the instruction holding the exit, so the
