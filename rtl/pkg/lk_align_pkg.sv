@@ -15,6 +15,7 @@ package lk_align_pkg;
     slot_type_e kind;
     pc_t        target;
     exc_t       exc;
+    logic       fence_i;
   } cand_t;
 
   // One boundary parse of a block
@@ -28,6 +29,8 @@ package lk_align_pkg;
     logic                          straddle;
     logic                          fault;
     logic [CAND_W-1:0]             fault_cand;
+    logic                          fence_i;
+    logic [CAND_W-1:0]             fence_i_cand;
   } parse_t;
 
   // Room needed up to the predicted exit, for each parse

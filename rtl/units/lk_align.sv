@@ -4,7 +4,8 @@
 // per cycle and compacts the kept instructions into the buffer. The redirect and the
 // actual slot contents leave from registers in the cycle after the block is written, and until
 // some redirect arrives we drop every younger block, as we also do after writing an instruction
-// with a fetch fault.
+// with a fetch fault. After writing a fence.i we take no block at all until the redirect, so the
+// cache stops fetching behind it.
 module lk_align
   import lk_pkg::*;
   import lk_align_pkg::*;
@@ -61,6 +62,8 @@ module lk_align
   inst_t         [            1:0][  SLOTS-1:0] lane;
   int_redirect_t [            1:0]              check_redirect;
   logic          [            1:0]              stop;
+  logic          [            1:0]              fence_i;
+  logic                                         fence_hold_r;
   logic          [            1:0]              pend;
   align_actual_t [            1:0]              actual;
   logic          [            1:0]              cut;
@@ -143,6 +146,7 @@ module lk_align
         .o_lane       (lane[k]),
         .o_redirect   (check_redirect[k]),
         .o_stop       (stop[k]),
+        .o_fence_i    (fence_i[k]),
         .o_pend       (pend[k]),
         .o_actual     (actual[k])
     );
@@ -229,7 +233,7 @@ module lk_align
   end
 
   // Input handshake, kept off the redirect so no loop forms through the arbiter
-  assign o_block_ready = i_rst_n && (halt_r || finish);
+  assign o_block_ready = i_rst_n && !fence_hold_r && (halt_r || finish);
   assign accept = o_block_ready && i_block[0].valid;
 
   always_ff @(posedge i_clk) begin
@@ -264,9 +268,10 @@ module lk_align
   // Carried first half, stop after a cut and the registered redirect
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r  <= 1'b0;
-      halt_r     <= 1'b0;
-      redirect_r <= '0;
+      pending_r    <= 1'b0;
+      halt_r       <= 1'b0;
+      fence_hold_r <= 1'b0;
+      redirect_r   <= '0;
     end else begin
       if (i_redirect.valid) begin
         pending_r <= 1'b0;
@@ -280,6 +285,13 @@ module lk_align
         halt_r <= 1'b0;
       end else if ((write[0] && cut[0]) || (write[1] && cut[1])) begin
         halt_r <= 1'b1;
+      end
+
+      // After a fence.i the cache keeps its blocks, so it fetches and refills nothing more
+      if (i_redirect.valid) begin
+        fence_hold_r <= 1'b0;
+      end else if ((write[0] && fence_i[0]) || (write[1] && fence_i[1])) begin
+        fence_hold_r <= 1'b1;
       end
 
       redirect_r <= '0;

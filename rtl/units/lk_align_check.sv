@@ -1,8 +1,8 @@
 // A2 for one block: trim at the exit, misfetch checks, lanes and actual slot contents
 // Given the parse chosen by the carry from the previous block, we compare the instructions with
 // the prediction read from the FTQ. The oldest of an unpredicted direct jump, a faulted
-// instruction, a false exit, or a conditional or stack mismatch decides where the block is cut
-// and which redirect, if any, it raises.
+// instruction, a fence.i, a false exit, or a conditional or stack mismatch decides where the
+// block is cut and which redirect, if any, it raises.
 module lk_align_check
   import lk_pkg::*;
   import lk_align_pkg::*;
@@ -15,6 +15,7 @@ module lk_align_check
     output inst_t         [  SLOTS-1:0] o_lane,
     output int_redirect_t               o_redirect,
     output logic                        o_stop,
+    output logic                        o_fence_i,
     output logic                        o_pend,
     output align_actual_t               o_actual
 );
@@ -37,6 +38,9 @@ module lk_align_check
   logic                                     fault_hit;
   logic                                     jump_win;
   logic                                     fault_win;
+  logic    [       CAND_W-1:0]              fence_first;
+  logic                                     fence_hit;
+  logic                                     fence_win;
   logic                                     false_exit;
   logic                                     mismatch_win;
   logic    [       CAND_W-1:0]              holder;
@@ -106,8 +110,16 @@ module lk_align_check
   // stitched, so it orders it against slots directly
   assign fault_first = parse.fault_cand;
   assign fault_hit = parse.fault && (!exit_valid || (fault_first <= CAND_W'(exit_slot) + 1'b1));
-  assign jump_win = jump_any && (!fault_hit || (CAND_W'(jump_slot) + 1'b1 < fault_first));
-  assign fault_win = !jump_win && fault_hit;
+
+  // Nothing behind a fence.i is looked at, because the back end redirects after it and the cache
+  // it would come from is invalidated
+  assign fence_first = parse.fence_i_cand;
+  assign fence_hit = parse.fence_i && (!exit_valid || (fence_first <= CAND_W'(exit_slot) + 1'b1));
+
+  assign jump_win = jump_any && (!fault_hit || (CAND_W'(jump_slot) + 1'b1 < fault_first)) &&
+      (!fence_hit || (CAND_W'(jump_slot) + 1'b1 < fence_first));
+  assign fault_win = !jump_win && fault_hit && (!fence_hit || (fault_first < fence_first));
+  assign fence_win = !jump_win && !fault_win && fence_hit;
 
   // Instruction holding the exit slot
   assign holder = parse.holds[exit_slot];
@@ -117,8 +129,8 @@ module lk_align_check
   assign exit_op = slot_ras_op(parse.types[exit_slot]);
 
   assign exit_sound = exit_valid && parse.ends[exit_slot] && (parse.types[exit_slot] != SLOT_NONE);
-  assign false_exit = !jump_win && !fault_hit && exit_valid && !exit_sound;
-  assign mismatch_win = !jump_win && !fault_hit && !false_exit &&
+  assign false_exit = !jump_win && !fault_hit && !fence_hit && exit_valid && !exit_sound;
+  assign mismatch_win = !jump_win && !fault_hit && !fence_hit && !false_exit &&
       ((|mismatch) || (exit_valid && (exit_op != i_pred.ras_op)));
 
   // Cut point, as the number of slots up to the last kept instruction's last halfword
@@ -127,6 +139,8 @@ module lk_align_check
       keep_bound = SLOT_CNT_W'(jump_slot) + 1'b1;
     end else if (fault_win) begin
       keep_bound = fault_first + SLOT_CNT_W'(cand[fault_first].len32);
+    end else if (fence_win) begin
+      keep_bound = fence_first + 1'b1;
     end else if (false_exit) begin
       keep_bound = (holder == '0) ? '0 : holder - 1'b1;
     end else if (exit_valid) begin
@@ -138,7 +152,7 @@ module lk_align_check
 
   assign o_count = (keep_bound == '0) ? '0 : count_le[keep_bound-1'b1];
 
-  assign exit_taken = jump_win || (!fault_hit && !false_exit && exit_valid);
+  assign exit_taken = jump_win || (!fault_hit && !fence_hit && !false_exit && exit_valid);
   assign taken_slot = jump_win ? jump_slot : exit_slot;
   assign taken_target = cand[parse.end_cand[taken_slot]].target;
 
@@ -215,7 +229,8 @@ module lk_align_check
     end
   end
 
-  assign o_stop = fault_win;
+  assign o_stop = fault_win || fence_win;
+  assign o_fence_i = fence_win;
   assign unused_fields = ^{i_block.contig, i_block.pred, i_block.need, i_pred.valid, i_pred.start,
                            i_pred.nslots};
   assign o_pend = !exit_valid && parse.straddle;
@@ -227,6 +242,8 @@ module lk_align_check
       known_bound = SLOT_CNT_W'(jump_slot) + 1'b1;
     end else if (fault_win) begin
       known_bound = (fault_first == '0) ? '0 : fault_first - 1'b1;
+    end else if (fence_win) begin
+      known_bound = fence_first + 1'b1;
     end else if (false_exit) begin
       known_bound = SLOT_CNT_W'(holder_slot) + 1'b1;
     end else if (exit_valid) begin

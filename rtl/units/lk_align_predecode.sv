@@ -9,7 +9,8 @@ module lk_align_predecode
     input  pc_t                         i_start,
     input  logic       [LINE_LOW_W-1:0] i_last_line,
     output slot_type_e                  o_kind,
-    output pc_t                         o_target
+    output pc_t                         o_target,
+    output logic                        o_fence_i
 );
 
   logic                        rvc;
@@ -50,6 +51,7 @@ module lk_align_predecode
   assign jal = !rvc && (i_raw[6:0] == 7'b1101111);
   assign jalr = !rvc && (i_raw[6:0] == 7'b1100111) && (i_raw[14:12] == 3'b000);
   assign branch = !rvc && (i_raw[6:0] == 7'b1100011) && (i_raw[14:13] != 2'b01);
+  assign o_fence_i = !rvc && (i_raw[6:0] == 7'b0001111) && (i_raw[14:12] == 3'b001);
 
   // Immediates
   always_comb begin

@@ -47,6 +47,9 @@ module lk_align_start
   logic       [      1:0][     SLOTS-1:0][ CAND_W-1:0]              lane_cand;
   logic       [      1:0]                                           fault;
   logic       [      1:0][    CAND_W-1:0]                           fault_cand;
+  logic       [      1:0]                                           fence_i;
+  logic       [      1:0][    CAND_W-1:0]                           fence_i_cand;
+  logic       [  CANDS-1:0]                                         is_fence_i;
 
   // Map of slot i: bit s gives whether slot i+1 starts when slot i does (s = 1) or not
   function automatic logic [1:0] slot_map(logic len32);
@@ -123,7 +126,8 @@ module lk_align_start
         .i_start    (i_block.start),
         .i_last_line(last_line[p]),
         .o_kind     (kind[p]),
-        .o_target   (target[p])
+        .o_target   (target[p]),
+        .o_fence_i  (is_fence_i[p])
     );
   end
 
@@ -138,6 +142,7 @@ module lk_align_start
       cand[0].exc = '{valid: 1'b1, cause: fault_cause(i_block.fault[0]), upper: 1'b1};
     end
     cand[0].kind = cand[0].exc.valid ? SLOT_NONE : kind[0];
+    cand[0].fence_i = !cand[0].exc.valid && is_fence_i[0];
     for (int i = 0; i < SLOTS; i++) begin
       cand[i+1].len32 = is32[i];
       cand[i+1].target = target[i+1];
@@ -152,6 +157,7 @@ module lk_align_start
         };
       end
       cand[i+1].kind = cand[i+1].exc.valid ? SLOT_NONE : kind[i+1];
+      cand[i+1].fence_i = !cand[i+1].exc.valid && is_fence_i[i+1];
     end
   end
 
@@ -230,6 +236,20 @@ module lk_align_start
     end
   end
 
+  // First fence.i
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      fence_i[c] = 1'b0;
+      fence_i_cand[c] = '0;
+      for (int p = CANDS - 1; p >= 0; p--) begin
+        if (valid[c][p] && cand[p].fence_i) begin
+          fence_i[c] = 1'b1;
+          fence_i_cand[c] = CAND_W'(p);
+        end
+      end
+    end
+  end
+
   // Block fields
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -242,7 +262,9 @@ module lk_align_start
           lane_cand: lane_cand[c],
           straddle: straddle[c],
           fault: fault[c],
-          fault_cand: fault_cand[c]
+          fault_cand: fault_cand[c],
+          fence_i: fence_i[c],
+          fence_i_cand: fence_i_cand[c]
       };
     end
   end
