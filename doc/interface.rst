@@ -592,6 +592,9 @@ whatever its type:
      - The entry of table t holds the lookup's tag for that table
    * - ``u[t-1]``
      - The u of table t's entry when ``tag_hit[t-1]`` is set, else 0
+   * - ``link``
+     - The ``link`` the lookup's T2 to T4 indices took (see Index and tag functions), 0 for a
+       restart block
 
 Index and tag functions
 ~~~~~~~~~~~~~~~~~~~~~~~
