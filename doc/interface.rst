@@ -612,6 +612,9 @@ whatever its type:
      - The entry of table t holds the lookup's tag for that table
    * - ``u[t-1]``
      - The u of table t's entry when ``tag_hit[t-1]`` is set, else 0
+   * - ``link``
+     - The ``link`` the lookup's T2 to T4 indices took (see Index and tag functions), 0 for a
+       restart block
 
 Index and tag functions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -656,6 +659,12 @@ it with the same snapshot. When those are two passes through a loop body of one 
 has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
 tables and the L0 do not use ``link``.
 
+The FTQ keeps the ``link`` of each block's lookup with the rest of its prediction until the block
+retires, and the block's direction update indexes T2 to T4 with that value (see Updates). The
+lookup whose ``link`` is kept is the one whose prediction P2 wrote into the FTQ for the block. An
+update therefore reads and writes exactly the tagged entries that its lookup read, even when the
+blocks before it retired with other updates than the pair claimed.
+
 Reset and walk values: every target array and indirect entry invalid (a new target-array entry
 starts with a zero second-block target), every base counter 1
 (weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
@@ -690,14 +699,11 @@ cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
-  ``pred_taken`` and the lookup's ``link``. The queue forms ``link`` again at retirement from the
-  actual updates of the two blocks that moved into the queue just before this one, blocks with
-  ``nslots`` 0 included. A block's actual update has ``nt_count`` = the executed conditional slots
-  that were not taken and ``taken`` = the block's exit was taken. ``link`` is 0 for a restart block,
-  which is the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block
-  that a bad restart takes). When the block before is a restart block, ``len(U2)`` is 0. The
-  update is issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``),
-  with outcome o:
+  ``pred_taken`` and the lookup's ``link``, the last three as P2 wrote them into the FTQ. The
+  ``link`` on ``u_hist.o_dir_upd`` is therefore the one the block's lookup used (0 for a restart
+  block), never one formed again from the outcomes of the blocks retired before. The update is
+  issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``), with
+  outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
@@ -706,7 +712,7 @@ cycle after the block that makes them retires.
     ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
 
   The update reads the base row and the four tagged entries at the block's indices (with the
-  update's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
+  lookup's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
   again from the rows read. Then, for each slot of ``cond`` from slot 0 up, the provider's counter
   moves one step toward o (B[i] saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the
   provider's prediction before the step differs from the alternate's, the provider entry's u moves
@@ -728,11 +734,16 @@ cycle after the block that makes them retires.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
-  the entry at the lookup's index is written with its tag and the actual target. A wrong indirect
-  target writes only the indirect table. The target array's long target of an indirect exit, which
-  a lookup that misses the indirect table falls back on, is written only when the block writes the
-  target array for another reason (a new or changed slot type); that write carries the actual
-  target.
+  the entry at the lookup's index is written with its tag and the actual target. When the
+  lookup's indirect table hit (``ind_hit``), that is the only write a wrong indirect target makes.
+  When it missed, the block also writes the target array, with the actual target as long target
+  and the exit's slot as ``long_slot``, because a lookup that misses the indirect table falls back
+  on that long target. The long target of an indirect exit is otherwise written only when the block
+  writes the target array for another reason (a new or changed slot type), and that write also
+  carries the actual target. For example, a block cut by a redirect before an indirect call that
+  align saw teaches the target array the call's slot with the zero long target of a new entry.
+  The first time the call is the exit and the indirect table misses, the block writes the call's
+  actual target there, so a later miss falls back on a target the call has taken.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
   Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
@@ -978,6 +989,14 @@ Align and decode
 * ``o_redirect`` and ``o_actual`` of align come from registers, one cycle after the block is
   written into the buffer. After raising a redirect, or after writing a faulted instruction, align
   drops every block until the next redirect.
+* A fence.i (opcode 0001111, funct3 001) ends what align writes. The back end redirects at every
+  fence.i it executes, and whatever is fetched behind one is discarded and comes from a cache that
+  the redirect invalidates, so align does not look past it. When a fence.i starts at or before a
+  block's predicted exit slot (or the block falls through), and no unpredicted direct jump or
+  faulted instruction comes before it, the block is cut after the fence.i and raises no
+  redirect, whatever its conditionals, exit or stack action would give. ``known`` then ends with
+  the fence.i. Align takes no further block (its ready to the cache is low) until the next
+  redirect.
 * An align redirect keeps the instruction buffer (everything in it is older). Back-end and decode
   redirects flush it.
 * For a false exit, ``known`` also covers the slots of the instruction holding the exit, so the
