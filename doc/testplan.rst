@@ -811,8 +811,8 @@ block of the pair in P2.
      - The claim has a second block, Z's select code is ``SEL_LONG`` and Z missed the target array
    * - ``unnamed``
      - None of the above. The claim then agrees with P2's pair, or lacks only a second block that
-       C2 would give, and neither is an override. Every such override stops the run with an
-       error, and ``make rates`` lists the kernel among the misses
+       C2 would give, and neither is an override. Every such override is an error that fails
+       the run, and ``make rates`` lists the kernel among the misses
 
 The claim's second block is read with fectl bit 2 of the cycle in which the pair was in P1, as
 the reference model does. ``make rates`` checks that the causes add up to the overrides of each
