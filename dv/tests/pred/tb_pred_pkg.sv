@@ -680,6 +680,7 @@ package tb_pred_pkg;
     bit          exit_predicted;
     bit          exit_unpredicted;
     bit          target_wrong;
+    bit          ind_fallback;
     fe_inst_t    last;
     e.blk           = b;
     e.start         = b.start;
@@ -743,16 +744,18 @@ package tb_pred_pkg;
     target_wrong = e.exit_valid && exit_predicted && e.exit_target != b.lookup.next &&
         (is_direct_long(e.exit_type) || is_cond(e.exit_type));
 
-    // A wrong indirect target writes only the indirect table. A target-array write that the
-    // block makes for another reason carries the indirect exit's actual target as long target.
+    // A wrong indirect target writes the indirect table, and when the lookup missed that table
+    // also the target array, whose long target the next miss falls back on. Every target-array
+    // write of a block with an indirect exit carries the actual target as long target.
     e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
+    ind_fallback = e.allow_ind && !b.lookup.ind_hit;
     e.ind_long = e.exit_valid && is_indirect(e.exit_type);
     e.need_ind = b.lookup_valid && e.allow_ind;
     e.need_dir = b.lookup_valid && dir_change;
     e.allow_dir = !b.lookup_valid || dir_change;
-    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong);
+    e.need_btb = b.lookup_valid && (types_differ_exec || target_wrong || ind_fallback);
     exit_unpredicted = e.exit_valid && !exit_predicted;
-    e.allow_btb = !b.lookup_valid || types_differ || target_wrong ||
+    e.allow_btb = !b.lookup_valid || types_differ || target_wrong || ind_fallback ||
         (exit_unpredicted && (is_direct_long(e.exit_type) || is_cond(e.exit_type)));
     return e;
   endfunction
