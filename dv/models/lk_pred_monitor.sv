@@ -1096,13 +1096,16 @@ module lk_pred_monitor
     // Two blocks can share start and snapshot: the first two blocks after a redirect use the
     // same history, and a block cut to nothing by a trap is fetched again after mret. Of those,
     // the oldest whose directions the update carries and whose lookup makes it due is taken,
-    // else the oldest with those directions, else the oldest.
+    // else the oldest with those directions, else the oldest. Such blocks can read the same
+    // directions under different links (a one-block loop right after a restart has link 0 and
+    // then the restart block's update), so among them the one with the update's link goes first.
     pos = -1;
-    for (int pass = 0; pass < 3 && pos < 0; pass++) begin
+    for (int pass = 0; pass < 4 && pos < 0; pass++) begin
       foreach (written[i]) begin
         if (written[i].start != upd.start || written[i].snap != upd.snap) continue;
-        if (pass < 2 && written[i].dir.taken != upd.pred_taken) continue;
-        if (pass == 0 && !dir_update_due(upd.cond, upd.taken, written[i].dir)) continue;
+        if (pass == 0 && written[i].link != upd.link) continue;
+        if (pass < 3 && written[i].dir.taken != upd.pred_taken) continue;
+        if (pass < 2 && !dir_update_due(upd.cond, upd.taken, written[i].dir)) continue;
         pos = i;
         break;
       end
