@@ -122,7 +122,11 @@ so the model knows every target it predicts. Should one still be unknown, a deci
 on it is taken from the design, and the report counts these.
 
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
-``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The model
+``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. Two writes can
+share start and snapshot (a one-block loop right after a restart is looked up twice with the
+history before the restart, first with ``link`` 0), and they can read the same directions. Among
+such writes the one whose ``link`` equals the update's is taken first, so the link check below
+cannot tell which of two such lookups an update belongs to when both used its ``link``. The model
 forms each lookup's ``link`` from the updates the pair claims and its snapshot pointers, and checks
 the pointer gap against the update of the block two before the first. A direction update must
 carry the ``link`` of that lookup, and the model applies it with the ``link`` it formed itself, so
