@@ -114,6 +114,9 @@ module tb_lk_align;
   exp_redirect_t red_exp;
   int red_since;
   bit fault_pending;
+  // After a fence.i: its back-end redirect is due once it is delivered, and no block is taken
+  bit fence_pending;
+  bit fence_wait;
   int block_ids;
   int last_progress;
   int present_since;
@@ -143,6 +146,7 @@ module tb_lk_align;
   int n_first_taken;
   int n_faults;
   int n_faults_upper;
+  int n_fences;
   int n_straddle_block;
   int n_straddle_page;
   int n_ambiguous;
@@ -929,6 +933,12 @@ module tb_lk_align;
       dropping = 1;
       fault_pending = 1;
     end
+    if (w.fence_hit) begin
+      n_fences++;
+      dropping = 1;
+      fence_pending = 1;
+      fence_wait = 1;
+    end
     if (w.redirect_valid) begin
       if (w.fallthrough_cut_carry) n_fallthrough_cut_carry++;
       red_pending = 1;
@@ -948,6 +958,8 @@ module tb_lk_align;
     red_pending = 0;
     dropping = 0;
     fault_pending = 0;
+    fence_pending = 0;
+    fence_wait = 0;
     model_carry = '0;
   endtask
 
@@ -958,6 +970,8 @@ module tb_lk_align;
     red_pending = 0;
     dropping = 0;
     fault_pending = 0;
+    fence_pending = 0;
+    fence_wait = 0;
     model_carry = '0;
     be_due = -1;
   endtask
@@ -1135,6 +1149,10 @@ module tb_lk_align;
             fault_pending = 0;
             if (be_due < 0) be_due = cycle + $urandom_range(8, 1);
           end
+          if (exp_insts[0].fence_i && fence_pending) begin
+            fence_pending = 0;
+            if (be_due < 0) be_due = cycle + $urandom_range(8, 1);
+          end
           last_ftq_seen = inst[lane].ftq;
           void'(exp_insts.pop_front());
           n_insts++;
@@ -1145,6 +1163,9 @@ module tb_lk_align;
 
     // Block handed over
     taken_now = block[0].valid && block_ready === 1'b1;
+    if (taken_now && fence_wait)
+      fail("fence_taken", $sformatf("block %h taken after a fence.i and before a redirect",
+                                    block[0].start));
     if (taken_now) begin
       moved = 1;
       if (cycle == first_cycle_after_reset) n_first_taken++;
@@ -1163,6 +1184,7 @@ module tb_lk_align;
     // Redirect taken this cycle
     if (any_redirect) begin
       moved = 1;
+      fence_wait = 0;
       if (redirect.src == SRC_ALIGN) begin
         dropping   = 0;
         clear_next = int'(align_redirect.clear_slots);
@@ -1244,7 +1266,8 @@ module tb_lk_align;
       red_pending = 0;
       start_be_redirect();
     end
-    if (!be_active && dropping && !red_pending && !fault_pending && be_due < 0) be_due = cycle + 1;
+    if (!be_active && dropping && !red_pending && !fault_pending && !fence_pending && be_due < 0)
+      be_due = cycle + 1;
 
     // Fetch side
     if (block[0].valid !== 1'b1) begin
@@ -1322,7 +1345,7 @@ module tb_lk_align;
     next_reset = cycle + $urandom_range(reset_every, reset_every / 2);
 
     while (!finishing || (exp_insts.size() != 0 || red_pending || exp_actuals.size() != 0 ||
-                          fault_pending) && cycle - last_progress < DRAIN_CYCLES) begin
+                          fault_pending || fence_pending) && cycle - last_progress < DRAIN_CYCLES) begin
       @(negedge clk);
       evaluate();
       if (cycle - last_progress > HANG_CYCLES &&
@@ -1392,8 +1415,8 @@ module tb_lk_align;
     $display("tb_lk_align: taken %0d, lost to back end %0d, back end %0d, decode %0d, resets %0d",
              n_align_taken, n_align_lost, n_be, n_dec, n_resets);
     $display(
-        "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
-        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_class_only,
+        "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d, class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
+        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_class_only,
         n_indirect_before_exit, n_fallthrough_cut_carry, n_refetch_instead, n_first_after_reset,
         n_first_taken, n_stall_cycles, n_ambiguous, n_head_changed);
 
@@ -1422,6 +1445,7 @@ module tb_lk_align;
     expect_at_least("page straddles", n_straddle_page, 10);
     expect_at_least("faults", n_faults, 20);
     expect_at_least("upper faults", n_faults_upper, 5);
+    expect_at_least("fence.i cuts", n_fences, 3);
     expect_at_least("class-only differences", n_class_only, 20);
     expect_at_least("indirect before exit", n_indirect_before_exit, 20);
     if (!never_stall) expect_at_least("stall cycles", n_stall_cycles, 1000);

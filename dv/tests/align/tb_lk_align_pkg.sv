@@ -18,6 +18,7 @@ package tb_lk_align_pkg;
     bit         control;
     bit         direct;
     bit         cond;
+    bit         fence_i;
     slot_type_e kind;
     pc_t        target;
   } pre_t;
@@ -46,6 +47,7 @@ package tb_lk_align_pkg;
     bit    check_raw;
     bit    check_raw_low;
     bit    check_next;
+    bit    fence_i;
     int    block_id;
   } exp_inst_t;
 
@@ -78,6 +80,7 @@ package tb_lk_align_pkg;
     exp_redirect_t redirect;
     bit            fault_hit;
     bit            fault_upper;
+    bit            fence_hit;
     bit            ambiguous;
     carry_t        carry_out;
     bit            cond_class_only;
@@ -176,6 +179,7 @@ package tb_lk_align_pkg;
     p.control = 0;
     p.direct = 0;
     p.cond = 0;
+    p.fence_i = !rvc && raw[6:0] == 7'b0001111 && raw[14:12] == 3'b001;
     p.kind = SLOT_NONE;
     p.target = '0;
     if (rvc) begin
@@ -260,7 +264,7 @@ package tb_lk_align_pkg;
         s.rvc[i] = 0;
         s.raw[i] = {16'd0, b.half[pos]};
         s.high_fault[i] = FAULT_NONE;
-        s.pre[i] = '{control: 0, direct: 0, cond: 0, kind: SLOT_NONE, target: '0};
+        s.pre[i] = '{control: 0, direct: 0, cond: 0, fence_i: 0, kind: SLOT_NONE, target: '0};
         s.carries_out = 1;
         s.carry_out = '{valid: 1'b1, half: b.half[pos], fault: b.fault[pos], pc: s.pc[i]};
         s.count++;
@@ -292,6 +296,7 @@ package tb_lk_align_pkg;
     e.check_raw = 1;
     e.check_raw_low = 0;
     e.check_next = 1;
+    e.fence_i = 0;
     e.block_id = block_id;
     return e;
   endfunction
@@ -333,6 +338,7 @@ package tb_lk_align_pkg;
     w.redirect_valid = 0;
     w.fault_hit = 0;
     w.fault_upper = 0;
+    w.fence_hit = 0;
     w.ambiguous = 0;
     w.carry_out = '0;
     w.cond_class_only = 0;
@@ -398,6 +404,18 @@ package tb_lk_align_pkg;
         if (exit_here) w.ambiguous = 1;
         w.fault_hit = 1;
         if (lo > 0) set_known(w.actual, s, lo - 1, i);
+        return;
+      end
+
+      // A fence.i that starts at or before the exit ends the block with no redirect, and align
+      // takes nothing more until a redirect. One whose first half is the last slot is cut in the
+      // next block, where it ends.
+      if (s.pre[i].fence_i && !straddle_out && (e < 0 || lo <= e)) begin
+        w.insts[w.inst_count] = make_inst(s, i, b.ftq, block_id);
+        w.insts[w.inst_count].fence_i = 1;
+        w.inst_count++;
+        set_known(w.actual, s, s.last[i], i + 1);
+        w.fence_hit = 1;
         return;
       end
 
