@@ -385,6 +385,7 @@ module lk_pred_monitor
     if (seen.dir.prov_ctr != exp.dir.prov_ctr) diff = {diff, " dir.prov_ctr"};
     if (seen.dir.tag_hit != exp.dir.tag_hit) diff = {diff, " dir.tag_hit"};
     if (seen.dir.u != exp.dir.u) diff = {diff, " dir.u"};
+    if (seen.dir.link != block_link[k]) diff = {diff, " dir.link"};
     if (seen.btb_hit != exp.btb_hit) diff = {diff, " btb_hit"};
     if (exp.btb_hit && seen.btb_way != exp.btb_way) diff = {diff, " btb_way"};
     if (seen.ind_hit != exp.ind_hit) diff = {diff, " ind_hit"};
