@@ -117,6 +117,7 @@ module tb_lk_align;
   // After a fence.i: its back-end redirect is due once it is delivered, and no block is taken
   bit fence_pending;
   bit fence_wait;
+  int fence_since;
   int block_ids;
   int last_progress;
   int present_since;
@@ -938,6 +939,7 @@ module tb_lk_align;
       dropping = 1;
       fence_pending = 1;
       fence_wait = 1;
+      fence_since = cycle;
     end
     if (w.redirect_valid) begin
       if (w.fallthrough_cut_carry) n_fallthrough_cut_carry++;
@@ -1164,8 +1166,11 @@ module tb_lk_align;
     // Block handed over
     taken_now = block[0].valid && block_ready === 1'b1;
     if (taken_now && fence_wait)
-      fail("fence_taken", $sformatf("block %h taken after a fence.i and before a redirect",
-                                    block[0].start));
+      fail("fence_taken", $sformatf(
+           "block %h taken %0d cycles after the block of a fence.i and before a redirect",
+           block[0].start,
+           cycle - fence_since
+           ));
     if (taken_now) begin
       moved = 1;
       if (cycle == first_cycle_after_reset) n_first_taken++;
