@@ -74,7 +74,8 @@ that is written into the FTQ is compared with the model:
 
 * the select entry of each block, as read in P1 (``u_bp_sel.o_sel``);
 * both blocks as written (``u_ftq.i_p2_pred``), field by field with ``dir``, ``second_target``
-  and ``alt``, for the same start, snapshot, ``clear_slots``, fectl bit 0 and stack top;
+  and ``alt``, for the same start, snapshot, ``clear_slots``, fectl bit 0 and stack top, and
+  ``dir.link`` against the link the model forms for the lookup;
 * the misselect, fill or override decision with its correction pair (``u_bp_sel.o_correct``);
 * the select write (``u_bp_sel.o_sel_write``) and the L0 write (``u_btb.i_l0_write``).
 

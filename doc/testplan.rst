@@ -46,9 +46,12 @@ Unit tests
      - ``lk_align`` against its reference model on a random instruction image: single blocks and
        pairs with right and wrong predictions (unpredicted jumps and calls, false exits, missed
        and false conditional slots, wrong stack actions), late predictions, straddles across
-       blocks and pages, fetch faults on a page or a line, back-end, decode and align redirects
-       and resets. Each run fails unless it reached every case a minimum number of times.
-       ``align_no_stall`` keeps decode always ready.
+       blocks and pages, fetch faults on a page or a line, fence.i words among the random 32-bit
+       fillers, back-end, decode and align redirects and resets. A block with a fence.i at or
+       before its exit must end with the fence.i and raise no redirect, and no block may be taken
+       after it until the next redirect. Each run fails unless it reached every case a minimum
+       number of times (at least three fence.i cuts). ``align_no_stall`` keeps decode always
+       ready.
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
      - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
@@ -424,10 +427,15 @@ first break.
      - Where it is checked
      - Runs
    * - A direction update indexes T2 to T4 with the ``link`` its lookup used, kept in the FTQ
-     - ``lk_pred_monitor`` matches each ``u_hist.o_dir_upd`` to the FTQ write of its block and
-       fails an update whose ``link`` differs. The model applies the update with the lookup's
-       ``link`` that it formed itself
+     - ``lk_pred_monitor`` checks ``dir.link`` of every block P2 writes against the link the
+       model forms for that lookup, matches each ``u_hist.o_dir_upd`` to the FTQ write of its
+       block and fails an update whose ``link`` differs. The model applies the update with the
+       lookup's ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
+   * - A wrong indirect target whose lookup missed the indirect table also writes the target
+       array's long target at the exit slot
+     - ``tb_pred`` requires that target-array write of every such retired block
+     - ``pred_cluster_*``
    * - Every override has a cause that the specification names
      - ``lk_override_mon`` on every ``u_bp_sel.o_correct`` override (see Override and restart
        counts)
