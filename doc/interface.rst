@@ -975,8 +975,10 @@ Align and decode
   block's predicted exit slot (or the block falls through), and no unpredicted direct jump or
   faulted instruction comes before it, the block is cut after the fence.i and raises no
   redirect, whatever its conditionals, exit or stack action would give. ``known`` then ends with
-  the fence.i. Align takes no further block (its ready to the cache is low) until the next
-  redirect.
+  the fence.i. Until the next redirect align drops every block it takes, as after a fault, and
+  from the cycle after the one in which it writes the block holding the fence.i its ready to the
+  cache is low. A block taken in that write cycle itself is therefore the only one taken, and it
+  is dropped.
 * An align redirect keeps the instruction buffer (everything in it is older). Back-end and decode
   redirects flush it.
 * For a false exit, ``known`` also covers the slots of the instruction holding the exit, so the
