@@ -156,6 +156,14 @@ drains cannot keep up (a long run of pairs) the queues fill, and once some queue
 writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
 hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
+An indirect exit whose lookup misses the indirect table takes the target array's long target. A
+block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
+zero long target of a new entry there. The slot's type does not change afterwards, so a write for
+a new type never comes to replace it, and on ptrchase such zeros sent the wrong path to fetch
+faults. A wrong indirect target with a miss in the indirect table therefore also writes the long
+target, and after the first such miss the fallback is a target the slot has taken. The write usually rides in the same update as the
+block's indirect-table write.
+
 The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
 it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
 history into the row beside its global history. The low bits of the block before X would help
@@ -253,6 +261,11 @@ once. A false exit slot restarts fetch at the instruction that holds it, with th
 slots marked non-branch for the restart's first prediction, so an aliasing entry cannot send fetch
 round the same block forever. A difference in the conditionals before the exit, or in the exit's
 stack action, redirects to the block's predicted next start with the corrected history and stack.
+
+At a fence.i the aligner stops. The back end redirects after every fence.i it executes, and the
+cache is invalidated then, so whatever lies behind it would only be fetched again. The aligner cuts
+the block after the fence.i with no misfetch check behind it and then takes no block until the
+redirect, which also stops the cache from fetching and refilling for that path.
 
 The decoder checks the target of every direct branch or jump at a block's exit and redirects when
 the predicted one is wrong. Its output register holds a bundle of up to eight micro-ops until rename
