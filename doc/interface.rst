@@ -714,16 +714,17 @@ cycle after the block that makes them retires.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
 * Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
-  the entry at the lookup's index is written with its tag and the actual target. When the
-  lookup's indirect table hit (``ind_hit``), that is the only write a wrong indirect target makes.
-  When it missed, the block also writes the target array, with the actual target as long target
-  and the exit's slot as ``long_slot``, because a lookup that misses the indirect table falls back
-  on that long target. The long target of an indirect exit is otherwise written only when the block
-  writes the target array for another reason (a new or changed slot type), and that write also
-  carries the actual target. For example, a block cut by a redirect before an indirect call that
-  align saw teaches the target array the call's slot with the zero long target of a new entry.
-  The first time the call is the exit and the indirect table misses, the block writes the call's
-  actual target there, so a later miss falls back on a target the call has taken.
+  the entry at the lookup's index is written with its tag and the actual target. A wrong indirect
+  target writes only the indirect table, with one exception: when the lookup predicted this exit,
+  missed the indirect table (``ind_hit`` clear) and so fell back on a long target of zero, the
+  block also writes the target array, with the actual target as long target and the exit's slot
+  as ``long_slot``. Zero is the long target of a new entry and lies outside every PMA region, so
+  it was never a target of the slot. The long target of an indirect exit is otherwise written only
+  when the block writes the target array for another reason (a new or changed slot type), and that
+  write also carries the actual target. For example, a block cut by a redirect before an indirect
+  call that align saw teaches the target array the call's slot with the zero long target of a new
+  entry. The first time the call is the exit and the indirect table misses, the block writes the
+  call's actual target there, and later misses fall back on it.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
   Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
