@@ -146,14 +146,16 @@ module lk_hist_updq
       dir_in[k].link = i_retire[k].pred_dir.link;
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
-      // indirect target writes the long target too when the indirect table missed, because that
-      // lookup fell back on it. A slot learned past a cut keeps a zero long target until then.
+      // indirect target writes the long target too when the lookup fell back on a zero one, which
+      // a slot learned past a cut keeps. Replacing every wrong fallback made interp's dispatch
+      // targets churn and cost it a fifth of its rate.
       btb_in[k].valid = (!i_retire[k].btb_hit && known_transfer[k]) ||
           (i_retire[k].btb_hit && type_changed[k]) ||
           (exit_taken[k] && uses_stored_target(exit_type[k]) &&
           ((exit_is_pred[k] && (i_retire[k].pred_next != i_retire[k].next)) ||
            (!exit_is_pred[k] && uses_long_target(exit_type[k])))) ||
-          (ind_wrong[k] && !i_retire[k].ind_hit);
+          (ind_wrong[k] && exit_is_pred[k] && !i_retire[k].ind_hit &&
+           (i_retire[k].pred_next == '0));
       btb_in[k].start = i_retire[k].start;
       btb_in[k].hit = i_retire[k].btb_hit;
       btb_in[k].way = i_retire[k].btb_way;
