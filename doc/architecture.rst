@@ -158,7 +158,14 @@ drains cannot keep up (a long run of pairs) the queues fill, and once some queue
 writes the queue holds P0 until it is back to 12. The restart lookup after a redirect ignores the
 hold. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
-<<<<<<< HEAD
+An indirect exit whose lookup misses the indirect table takes the target array's long target. A
+block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
+zero long target of a new entry there. The slot's type does not change afterwards, so a write for
+a new type never comes to replace it, and on ptrchase such zeros sent the wrong path to fetch
+faults. A wrong indirect target with a miss in the indirect table therefore also writes the long
+target, and after the first such miss the fallback is a target the slot has taken. The write usually rides in the same update as the
+block's indirect-table write.
+
 The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
 cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
 into the row beside its global history. The low bits of the block before X would help too, but they
@@ -174,27 +181,6 @@ on the next pass. P2 therefore sets the valid bit only when no conditional of B1
 a weak provider counter. The replacement selector that the retire queue writes is treated as such a
 changed code: it goes in with the valid bit clear, because most of these guesses did not hold on the
 next pass through the block.
-=======
-An indirect exit whose lookup misses the indirect table takes the target array's long target. A
-block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
-zero long target of a new entry there. The slot's type does not change afterwards, so a write for
-a new type never comes to replace it, and on ptrchase such zeros sent the wrong path to fetch
-faults. A wrong indirect target with a miss in the indirect table therefore also writes the long
-target, and after the first such miss the fallback is a target the slot has taken. The write usually rides in the same update as the
-block's indirect-table write.
-
-The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
-it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
-history into the row beside its global history. The low bits of the block before X would help
-too, but they lengthened the P0 path to the select RAM address, so they were left out. A first block whose successor changes often, for example through a
-data-dependent branch, misselects whatever its entry holds. There we would rather fetch one block
-than guess, so a P2 write only sets an entry's valid bit when the entry already held the
-same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
-B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
-code then keeps its L0 write, so that the next pass finds the pair in the L0. The replacement
-selector that the retire queue writes is treated as such a changed code: it goes in with the valid
-bit clear, because most of these guesses did not hold on the next pass through the block.
->>>>>>> d-link
 
 History and recovery
 --------------------

@@ -48,15 +48,10 @@ Unit tests
        and false conditional slots, wrong stack actions), late predictions, straddles across
        blocks and pages, fetch faults on a page or a line, fence.i words among the random 32-bit
        fillers, back-end, decode and align redirects and resets. A block with a fence.i at or
-<<<<<<< HEAD
        before its exit must end with the fence.i and raise no redirect. Until the next redirect,
-       align may take one more block, in the cycle it writes the fence.i block, and none later. Each run fails unless it reached every case a minimum
-=======
-       before its exit must end with the fence.i and raise no redirect, and no block may be taken
-       after it until the next redirect. Each run fails unless it reached every case a minimum
->>>>>>> d-link
-       number of times (at least three fence.i cuts). ``align_no_stall`` keeps decode always
-       ready.
+       align may take one more block, in the cycle it writes the fence.i block, and none later.
+       Each run fails unless it reached every case a minimum number of times (at least three
+       fence.i cuts). ``align_no_stall`` keeps decode always ready.
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
      - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
@@ -436,7 +431,6 @@ first break.
        model forms for that lookup, matches each ``u_hist.o_dir_upd`` to the FTQ write of its
        block and fails an update whose ``link`` differs. The model applies the update with the
        lookup's ``link`` that it formed itself
-<<<<<<< HEAD
      - Every ``top_*`` and ``pred_cluster_*`` run
    * - An L0 entry takes a new pair for its key only on the second write since it was written or
        last found right (strike bit)
@@ -444,17 +438,11 @@ first break.
        write the design makes where the model turns it away, or the reverse, shows as a claim
        that differs later
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A wrong indirect target whose lookup missed the indirect table also writes the target
-       array's long target at the exit slot
-     - ``tb_pred`` requires that target-array write of every such retired block
-     - ``pred_cluster_*``
    * - A P2 select write sets the valid bit only when B1 is firm
      - The model's expected select write and the L0 pair written with it
-=======
->>>>>>> d-link
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A wrong indirect target whose lookup missed the indirect table also writes the target
-       array's long target at the exit slot
+   * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
+       fell back on a zero long target also writes the target array's long target at the exit slot
      - ``tb_pred`` requires that target-array write of every such retired block
      - ``pred_cluster_*``
    * - Every override has a cause that the specification names

@@ -114,7 +114,6 @@ module tb_lk_align;
   exp_redirect_t red_exp;
   int red_since;
   bit fault_pending;
-<<<<<<< HEAD
   // After a fence.i: its back-end redirect is due once it is delivered. Align may take one more
   // block until it writes the fence.i block, and none from the cycle after that write.
   bit fence_pending;
@@ -123,12 +122,6 @@ module tb_lk_align;
   int fence_block;
   int fence_written;
   int fence_taken_before;
-=======
-  // After a fence.i: its back-end redirect is due once it is delivered, and no block is taken
-  bit fence_pending;
-  bit fence_wait;
-  int fence_since;
->>>>>>> d-link
   int block_ids;
   int last_progress;
   int present_since;
@@ -159,10 +152,7 @@ module tb_lk_align;
   int n_faults;
   int n_faults_upper;
   int n_fences;
-<<<<<<< HEAD
   int n_fence_dropped;
-=======
->>>>>>> d-link
   int n_straddle_block;
   int n_straddle_page;
   int n_ambiguous;
@@ -955,12 +945,9 @@ module tb_lk_align;
       fence_pending = 1;
       fence_wait = 1;
       fence_since = cycle;
-<<<<<<< HEAD
       fence_block = block_ids;
       fence_written = -1;
       fence_taken_before = 0;
-=======
->>>>>>> d-link
     end
     if (w.redirect_valid) begin
       if (w.fallthrough_cut_carry) n_fallthrough_cut_carry++;
@@ -1193,7 +1180,6 @@ module tb_lk_align;
 
     // Block handed over
     taken_now = block[0].valid && block_ready === 1'b1;
-<<<<<<< HEAD
     if (taken_now && fence_wait) begin
       if (fence_written >= 0)
         fail("fence_taken", $sformatf(
@@ -1209,14 +1195,6 @@ module tb_lk_align;
              ));
       else n_fence_dropped++;
     end
-=======
-    if (taken_now && fence_wait)
-      fail("fence_taken", $sformatf(
-           "block %h taken %0d cycles after the block of a fence.i and before a redirect",
-           block[0].start,
-           cycle - fence_since
-           ));
->>>>>>> d-link
     if (taken_now) begin
       moved = 1;
       if (cycle == first_cycle_after_reset) n_first_taken++;
@@ -1466,13 +1444,8 @@ module tb_lk_align;
     $display("tb_lk_align: taken %0d, lost to back end %0d, back end %0d, decode %0d, resets %0d",
              n_align_taken, n_align_lost, n_be, n_dec, n_resets);
     $display(
-<<<<<<< HEAD
         "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d (one block taken after %0d), class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
         n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_fence_dropped, n_class_only,
-=======
-        "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d, class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
-        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_class_only,
->>>>>>> d-link
         n_indirect_before_exit, n_fallthrough_cut_carry, n_refetch_instead, n_first_after_reset,
         n_first_taken, n_stall_cycles, n_ambiguous, n_head_changed);
 
