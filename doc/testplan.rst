@@ -47,11 +47,11 @@ Unit tests
        pairs with right and wrong predictions (unpredicted jumps and calls, false exits, missed
        and false conditional slots, wrong stack actions), late predictions, straddles across
        blocks and pages, fetch faults on a page or a line, fence.i words among the random 32-bit
-       fillers, back-end, decode and align redirects and resets. A block with a fence.i at or
-       before its exit must end with the fence.i and raise no redirect. Until the next redirect,
-       align may take one more block, in the cycle it writes the fence.i block, and none later.
-       Each run fails unless it reached every case a minimum number of times (at least three
-       fence.i cuts). ``align_no_stall`` keeps decode always ready.
+       fillers, back-end, decode and align redirects and resets. A block with a fence.i that
+       ends at or before its exit must end with the fence.i and raise no redirect. Until the next
+       redirect, align may take one more block, in the cycle it writes the fence.i block, and
+       none later. Each run fails unless it reached every case a minimum number of times (at
+       least three fence.i cuts). ``align_no_stall`` keeps decode always ready.
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
      - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
