@@ -48,8 +48,8 @@ Unit tests
        and false conditional slots, wrong stack actions), late predictions, straddles across
        blocks and pages, fetch faults on a page or a line, fence.i words among the random 32-bit
        fillers, back-end, decode and align redirects and resets. A block with a fence.i at or
-       before its exit must end with the fence.i and raise no redirect, and no block may be taken
-       after it until the next redirect. Each run fails unless it reached every case a minimum
+       before its exit must end with the fence.i and raise no redirect. Until the next redirect,
+       align may take one more block, in the cycle it writes the fence.i block, and none later. Each run fails unless it reached every case a minimum
        number of times (at least three fence.i cuts). ``align_no_stall`` keeps decode always
        ready.
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``

@@ -114,10 +114,14 @@ module tb_lk_align;
   exp_redirect_t red_exp;
   int red_since;
   bit fault_pending;
-  // After a fence.i: its back-end redirect is due once it is delivered, and no block is taken
+  // After a fence.i: its back-end redirect is due once it is delivered. Align may take one more
+  // block until it writes the fence.i block, and none from the cycle after that write.
   bit fence_pending;
   bit fence_wait;
   int fence_since;
+  int fence_block;
+  int fence_written;
+  int fence_taken_before;
   int block_ids;
   int last_progress;
   int present_since;
@@ -148,6 +152,7 @@ module tb_lk_align;
   int n_faults;
   int n_faults_upper;
   int n_fences;
+  int n_fence_dropped;
   int n_straddle_block;
   int n_straddle_page;
   int n_ambiguous;
@@ -940,6 +945,9 @@ module tb_lk_align;
       fence_pending = 1;
       fence_wait = 1;
       fence_since = cycle;
+      fence_block = block_ids;
+      fence_written = -1;
+      fence_taken_before = 0;
     end
     if (w.redirect_valid) begin
       if (w.fallthrough_cut_carry) n_fallthrough_cut_carry++;
@@ -977,6 +985,11 @@ module tb_lk_align;
     model_carry = '0;
     be_due = -1;
   endtask
+
+  // The o_actual of a block comes one cycle after align writes it, so ready must be low from now
+  function automatic void note_fence_written(exp_actual_t want);
+    if (fence_wait && fence_written < 0 && want.block_id == fence_block) fence_written = cycle;
+  endfunction
 
   function automatic bit actual_matches(align_actual_t got, exp_actual_t want);
     return got.ftq === want.actual.ftq && got.known === want.actual.known;
@@ -1067,6 +1080,7 @@ module tb_lk_align;
       actual_ftq_seen[lane] = 1'b1;
       actual_ftq[lane] = actual[lane].ftq;
       if (exp_actuals.size() != 0 && actual_matches(actual[lane], exp_actuals[0])) begin
+        note_fence_written(exp_actuals[0]);
         check_actual(actual[lane], exp_actuals.pop_front(), lane);
         n_actuals++;
       end else begin
@@ -1079,6 +1093,7 @@ module tb_lk_align;
           check_actual(actual[lane], maybe_actuals[found], lane);
           maybe_actuals.delete(found);
         end else if (exp_actuals.size() != 0) begin
+          note_fence_written(exp_actuals[0]);
           check_actual(actual[lane], exp_actuals.pop_front(), lane);
           n_actuals++;
         end else begin
@@ -1165,12 +1180,21 @@ module tb_lk_align;
 
     // Block handed over
     taken_now = block[0].valid && block_ready === 1'b1;
-    if (taken_now && fence_wait)
-      fail("fence_taken", $sformatf(
-           "block %h taken %0d cycles after the block of a fence.i and before a redirect",
-           block[0].start,
-           cycle - fence_since
-           ));
+    if (taken_now && fence_wait) begin
+      if (fence_written >= 0)
+        fail("fence_taken", $sformatf(
+             "block %h taken %0d cycles after the fence.i block was written, before a redirect",
+             block[0].start,
+             cycle - fence_written + 1
+             ));
+      else if (++fence_taken_before > 1)
+        fail("fence_taken", $sformatf(
+             "block %h is the second taken after the fence.i block (taken %0d cycles before)",
+             block[0].start,
+             cycle - fence_since
+             ));
+      else n_fence_dropped++;
+    end
     if (taken_now) begin
       moved = 1;
       if (cycle == first_cycle_after_reset) n_first_taken++;
@@ -1420,8 +1444,8 @@ module tb_lk_align;
     $display("tb_lk_align: taken %0d, lost to back end %0d, back end %0d, decode %0d, resets %0d",
              n_align_taken, n_align_lost, n_be, n_dec, n_resets);
     $display(
-        "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d, class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
-        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_class_only,
+        "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d (one block taken after %0d), class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
+        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_fence_dropped, n_class_only,
         n_indirect_before_exit, n_fallthrough_cut_carry, n_refetch_instead, n_first_after_reset,
         n_first_taken, n_stall_cycles, n_ambiguous, n_head_changed);
 
