@@ -148,8 +148,9 @@ A's second-block target write when B's actual exit is a taken direct call, direc
 conditional whose target differs from A's ``pred_second_target``, and A's select replacement
 (``alt.repl`` with its valid bit clear, and ``alt.repl_next`` as second-block target for a
 ``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
-indirect table, and when the block's lookup missed the indirect table (``ind_hit`` clear) also the
-target array, with the actual target as long target at the exit's slot. Every target-array write
+indirect table, and when the block's lookup predicted that exit, missed the indirect table
+(``ind_hit`` clear) and so fell back on a zero long target, also the target array, with the
+actual target as long target at the exit's slot. Every target-array write
 of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
 

@@ -432,8 +432,8 @@ first break.
        block and fails an update whose ``link`` differs. The model applies the update with the
        lookup's ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A wrong indirect target whose lookup missed the indirect table also writes the target
-       array's long target at the exit slot
+   * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
+       fell back on a zero long target also writes the target array's long target at the exit slot
      - ``tb_pred`` requires that target-array write of every such retired block
      - ``pred_cluster_*``
    * - Every override has a cause that the specification names

@@ -744,11 +744,11 @@ package tb_pred_pkg;
     target_wrong = e.exit_valid && exit_predicted && e.exit_target != b.lookup.next &&
         (is_direct_long(e.exit_type) || is_cond(e.exit_type));
 
-    // A wrong indirect target writes the indirect table, and when the lookup missed that table
-    // also the target array, whose long target the next miss falls back on. Every target-array
-    // write of a block with an indirect exit carries the actual target as long target.
+    // A wrong indirect target writes the indirect table, and also the target array when the
+    // lookup predicted this exit, missed the indirect table and fell back on a zero long target.
+    // Every target-array write of a block with an indirect exit carries the actual target.
     e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
-    ind_fallback = e.allow_ind && !b.lookup.ind_hit;
+    ind_fallback = e.allow_ind && exit_predicted && !b.lookup.ind_hit && b.lookup.next == '0;
     e.ind_long = e.exit_valid && is_indirect(e.exit_type);
     e.need_ind = b.lookup_valid && e.allow_ind;
     e.need_dir = b.lookup_valid && dir_change;
