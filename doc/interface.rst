@@ -972,7 +972,7 @@ Align and decode
   drops every block until the next redirect.
 * A fence.i (opcode 0001111, funct3 001) ends what align writes. The back end redirects at every
   fence.i it executes, and whatever is fetched behind one is discarded and comes from a cache that
-  the redirect invalidates, so align does not look past it. When a fence.i starts at or before a
+  the redirect invalidates, so align does not look past it. When a fence.i ends at or before a
   block's predicted exit slot (or the block falls through), and no unpredicted direct jump or
   faulted instruction comes before it, the block is cut after the fence.i and raises no
   redirect, whatever its conditionals, exit or stack action would give. ``known`` then ends with
