@@ -112,9 +112,10 @@ module lk_align_check
   assign fault_hit = parse.fault && (!exit_valid || (fault_first <= CAND_W'(exit_slot) + 1'b1));
 
   // Nothing behind a fence.i is looked at, because the back end redirects after it and the cache
-  // it would come from is invalidated
+  // it would come from is invalidated. The candidate index is the fence.i's last slot, and it must
+  // end by the exit slot, or the cut would keep more lanes than the block was given room for.
   assign fence_first = parse.fence_i_cand;
-  assign fence_hit = parse.fence_i && (!exit_valid || (fence_first <= CAND_W'(exit_slot) + 1'b1));
+  assign fence_hit = parse.fence_i && (!exit_valid || (fence_first <= CAND_W'(exit_slot)));
 
   assign jump_win = jump_any && (!fault_hit || (CAND_W'(jump_slot) + 1'b1 < fault_first)) &&
       (!fence_hit || (CAND_W'(jump_slot) + 1'b1 < fence_first));
