@@ -407,10 +407,10 @@ package tb_lk_align_pkg;
         return;
       end
 
-      // A fence.i that starts at or before the exit ends the block with no redirect, and align
-      // takes nothing more until a redirect. One whose first half is the last slot is cut in the
-      // next block, where it ends.
-      if (s.pre[i].fence_i && !straddle_out && (e < 0 || lo <= e)) begin
+      // A fence.i that ends at or before the exit ends the block with no redirect, and align
+      // takes nothing more until a redirect. One whose first half is the predicted exit is a
+      // false exit, and one whose first half is the last slot is cut in the next block.
+      if (s.pre[i].fence_i && !straddle_out && (e < 0 || s.last[i] <= e)) begin
         w.insts[w.inst_count] = make_inst(s, i, b.ftq, block_id);
         w.insts[w.inst_count].fence_i = 1;
         w.inst_count++;
