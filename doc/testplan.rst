@@ -432,15 +432,6 @@ first break.
        block and fails an update whose ``link`` differs. The model applies the update with the
        lookup's ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - An L0 entry takes a new pair for its key only on the second write since it was written or
-       last found right (strike bit)
-     - The model keeps confirm, strike and used bits, and its claims decide every override. A
-       write the design makes where the model turns it away, or the reverse, shows as a claim
-       that differs later
-     - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A P2 select write sets the valid bit only when B1 is firm
-     - The model's expected select write and the L0 pair written with it
-     - Every ``top_*`` and ``pred_cluster_*`` run
    * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
        fell back on a zero long target also writes the target array's long target at the exit slot
      - ``tb_pred`` requires that target-array write of every such retired block
@@ -811,8 +802,8 @@ block of the pair in P2.
      - The claim has a second block, Z's select code is ``SEL_LONG`` and Z missed the target array
    * - ``unnamed``
      - None of the above. The claim then agrees with P2's pair, or lacks only a second block that
-       C2 would give, and neither is an override. Every such override is an error that fails
-       the run, and ``make rates`` lists the kernel among the misses
+       C2 would give, and neither is an override. Every such override stops the run with an
+       error, and ``make rates`` lists the kernel among the misses
 
 The claim's second block is read with fectl bit 2 of the cycle in which the pair was in P1, as
 the reference model does. ``make rates`` checks that the causes add up to the overrides of each
