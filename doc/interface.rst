@@ -476,19 +476,28 @@ Every L0 entry has a confirm bit and a strike bit. A claim that P2 checks in cas
 (an L0 hit and no override) sets the confirm bit of the entry that gave it and clears its strike
 bit, except a claim without a second block where C2 exists, which changes neither. The entry that
 gave the claim of the pair in P2 is the one its lookup hit, unless a write was made to that entry in
-the lookup cycle (the cycle before), in which case no entry gave it. An L0 write from P2 (misselect,
-fill or override) whose key is held by an entry is made only when that entry's strike bit is set.
-Otherwise the write is not made: the entry's confirm bit is cleared and its strike bit set instead.
-A write that is made, to an entry holding its key or to a new one, clears both bits of the entry it
-writes. When a bit is set and cleared in one cycle, it ends clear. An entry thus takes a new pair
-only on the second write to its key since it was written or last found right. A pair that P2 has
-confirmed survives one wrong claim, so the last pass of a loop does not displace the pair that every
-other pass takes, and an exit that alternates keeps the pair it had instead of swapping it on every
+the lookup cycle (the cycle before), in which case no entry gave it.
+
+An override whose claim hit and whose claimed first block differs from the one P2 gives (a
+``start[0]`` other than C1, or an ``upd[0]`` other than FP(Z).upd) writes a *new start*. Every other
+L0 write from P2 (a misselect, a fill, an override after an L0 miss, or an override that differs
+only in the second block) does not. When the key of a write is held by an entry, the write is made
+only when that entry takes it: a new start when the entry's strike bit is set, any other write when
+the entry's confirm bit is clear. A write that the entry does not take is not made, and the entry's
+confirm bit is cleared and its strike bit set instead. A write that is made, to an entry holding its
+key or to a new one, clears both bits of the entry it writes. When a bit is set and cleared in one
+cycle, it ends clear. Only pairs that P2 writes into the FTQ set or clear confirm, strike and used
+bits, so a pair that a winning redirect drops in P2 changes none.
+
+A pair that P2 has confirmed thus survives one wrong claim, so the last pass of a loop does not
+displace the pair that every other pass takes. A new first block needs a second override before it
+replaces the pair, so an exit that alternates keeps the pair it had instead of swapping it on every
 pass. For example, when the exit of Z goes A, B, A, B, ... and Z's entry holds the pair after A, the
 claim after B is overridden and strikes the entry, the claim after A is found right and clears the
 strike, and so on: half the claims are overridden where swapping the pair would have every claim
-overridden. Only pairs that P2 writes into the FTQ set or clear confirm, strike and used bits, so a
-pair that a winning redirect drops in P2 changes none.
+overridden. Writes that only add or drop the second block, or that correct the pair after a
+misselect, are not held back beyond the confirm bit, so a fill still teaches the L0 its second block
+at once.
 
 Select writes
 ~~~~~~~~~~~~~
