@@ -3,10 +3,11 @@
 // The last block in P1, keyed with the select key of its pair, is compared against every key at
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
 // without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
-// entry, or else the lowest entry not used since the used bits were last cleared. A write to a key
-// already held is made only on the second try since the entry was last found right or written, so
-// an exit that turns once leaves the usual pair in place. Writes land at the clock edge, so a
-// lookup in the write cycle sees the old contents.
+// entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
+// claim P2 found right turns away the next write to its key, and an override that changes the
+// first block is made only on its second try, so an exit that turns once or every other pass
+// leaves the usual pair in place. Writes land at the clock edge, so a lookup in the write cycle
+// sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -97,11 +98,16 @@ module lk_btb_l0
     end
   end
 
-  // An entry holding the key takes the write only when a strike is already on it. The enables
-  // are formed per entry, so the strike bits add no reduce after the write compare.
+  // An entry holding the key takes a new first block only when a strike is already on it, and
+  // any other write unless it is confirmed. The enables are formed per entry, so the confirm and
+  // strike bits add no reduce after the write compare.
+  logic [L0_ENTRIES-1:0] entry_takes;
+
+  assign entry_takes = i_write.new_start ? strike_r : ~confirmed_r;
+
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_enable
     assign write_made_mask[e] = i_write.valid &&
-        (write_match[e] ? strike_r[e] : (!write_present && victim[e]));
+        (write_match[e] ? entry_takes[e] : (!write_present && victim[e]));
   end
 
   // Entry that gave the claim now in P2, unless a write replaced it in the lookup cycle
