@@ -433,10 +433,11 @@ package lk_pred_model;
     // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
     // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
     // means that entry did not give the claim. A right claim confirms its entry and lifts the
-    // strike. A write to a held key is made only on a struck entry, and otherwise strikes it.
-    // Bits set and cleared in one cycle end clear.
-    function void apply_l0(longint cycle, l0_write_t wr, int claim_index, bit claim_right,
-                           bit claim_used);
+    // strike. A held key takes a new start only when struck and any other write only when not
+    // confirmed, and a write it turns away strikes it. Bits set and cleared in one cycle end
+    // clear.
+    function void apply_l0(longint cycle, l0_write_t wr, bit new_start, int claim_index,
+                           bit claim_right, bit claim_used);
       logic [L0_ENTRIES-1:0] set_confirm;
       logic [L0_ENTRIES-1:0] clear_confirm;
       logic [L0_ENTRIES-1:0] set_used;
@@ -461,7 +462,7 @@ package lk_pred_model;
 
       if (wr.valid) begin
         slot = find_l0(wr.key);
-        if (slot >= 0 && !l0_strike[slot]) begin
+        if (slot >= 0 && (new_start ? !l0_strike[slot] : l0_confirm[slot])) begin
           clear_confirm[slot] = 1'b1;
           set_strike[slot]    = 1'b1;
           l0_dropped++;
