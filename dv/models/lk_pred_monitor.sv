@@ -1454,7 +1454,7 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
     $display(
-        "[pred_mon] L0: %0d entries confirmed, %0d writes turned away by an entry without a strike, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
+        "[pred_mon] L0: %0d entries confirmed, %0d writes turned away by the entry holding their key, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
         model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
         l0_alone);
     $display(
