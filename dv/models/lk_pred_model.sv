@@ -482,7 +482,7 @@ package lk_pred_model;
 
       l0_confirms += $countones(set_confirm & ~clear_confirm);
       l0_confirm = (l0_confirm | set_confirm) & ~clear_confirm;
-      l0_strike = (l0_strike | set_strike) & ~clear_strike;
+      l0_strike  = (l0_strike | set_strike) & ~clear_strike;
       if (&l0_used) begin
         l0_used = set_used;
         l0_used_clears++;

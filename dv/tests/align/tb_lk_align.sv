@@ -1445,9 +1445,9 @@ module tb_lk_align;
              n_align_taken, n_align_lost, n_be, n_dec, n_resets);
     $display(
         "tb_lk_align: straddles %0d (page %0d), faults %0d (upper %0d), fence.i cuts %0d (one block taken after %0d), class only %0d, indirect before exit %0d, cut with carry %0d (refetched %0d), first after reset %0d (taken there %0d), stall cycles %0d, ambiguous %0d, head changed while waiting %0d",
-        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_fence_dropped, n_class_only,
-        n_indirect_before_exit, n_fallthrough_cut_carry, n_refetch_instead, n_first_after_reset,
-        n_first_taken, n_stall_cycles, n_ambiguous, n_head_changed);
+        n_straddle_block, n_straddle_page, n_faults, n_faults_upper, n_fences, n_fence_dropped,
+        n_class_only, n_indirect_before_exit, n_fallthrough_cut_carry, n_refetch_instead,
+        n_first_after_reset, n_first_taken, n_stall_cycles, n_ambiguous, n_head_changed);
 
     // The traffic must have reached every case
     expect_at_least("instructions", n_insts, blocks_target);
