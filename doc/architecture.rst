@@ -91,16 +91,11 @@ The L0 keeps the loop going without a bubble. It is looked up in P1 with the las
 in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that
 claim against the full prediction, including the history updates. When they differ, P2 restarts P0
 with its own answer, which costs one bubble, and rewrites the L0 entry. An entry whose claim P2 has
-found right is confirmed and turns away the next rewrite. A rewrite that changes the first block of
-the pair is turned away once even without a confirm: it marks the entry with a strike, and a claim
-that P2 finds right clears the strike again. A loop's last pass, an odd direction or an exit that
-turns every other pass thus leaves the pair of the common case in place, where replacing the pair on
-every change would cost a bubble on every pass that follows a turn. Rewrites that only add or drop
-the second block are not held back beyond the confirm bit, so that a fill still teaches the L0 its
-second block at once. New keys take the lowest invalid entry, else the lowest entry that no write or
-claim has used since the used bits were last cleared. A claimed pair of one block where P2 would
-give two is let through, because a lone block costs less than a bubble, and the fill that follows
-teaches the L0 the second block.
+found right is confirmed and turns away the next rewrite, so a loop's last pass or an odd direction
+leaves the pair of the common case in place. New keys take the lowest invalid entry, else the
+lowest entry that no write or claim has used since the used bits were last cleared. A claimed pair
+of one block where P2 would give two is let through, because a lone block costs less than a bubble,
+and the fill that follows teaches the L0 the second block.
 
 The second block of a pair cannot wait for the first one's full prediction, which is known only in
 P2. As in the select-table scheme of "Multiple Branch and Block Prediction" (section 3.1), the block

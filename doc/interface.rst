@@ -472,32 +472,16 @@ For the pair (B1, B2) in P2, predicted from X with select key K:
    write changes no entry and no bit. An L0 pair without a second block is not overridden when C2 exists.
    It goes on with C1 alone, which costs a block and not a cycle, and is then a fill.
 
-Every L0 entry has a confirm bit and a strike bit. A claim that P2 checks in case 3 and finds right
-(an L0 hit and no override) sets the confirm bit of the entry that gave it and clears its strike
-bit, except a claim without a second block where C2 exists, which changes neither. The entry that
-gave the claim of the pair in P2 is the one its lookup hit, unless a write was made to that entry in
-the lookup cycle (the cycle before), in which case no entry gave it.
-
-An override whose claim hit and whose claimed first block differs from the one P2 gives (a
-``start[0]`` other than C1, or an ``upd[0]`` other than FP(Z).upd) writes a *new start*. Every other
-L0 write from P2 (a misselect, a fill, an override after an L0 miss, or an override that differs
-only in the second block) does not. When the key of a write is held by an entry, the write is made
-only when that entry takes it: a new start when the entry's strike bit is set, any other write when
-the entry's confirm bit is clear. A write that the entry does not take is not made, and the entry's
-confirm bit is cleared and its strike bit set instead. A write that is made, to an entry holding its
-key or to a new one, clears both bits of the entry it writes. When a bit is set and cleared in one
-cycle, it ends clear. Only pairs that P2 writes into the FTQ set or clear confirm, strike and used
-bits, so a pair that a winning redirect drops in P2 changes none.
-
-A pair that P2 has confirmed thus survives one wrong claim, so the last pass of a loop does not
-displace the pair that every other pass takes. A new first block needs a second override before it
-replaces the pair, so an exit that alternates keeps the pair it had instead of swapping it on every
-pass. For example, when the exit of Z goes A, B, A, B, ... and Z's entry holds the pair after A, the
-claim after B is overridden and strikes the entry, the claim after A is found right and clears the
-strike, and so on: half the claims are overridden where swapping the pair would have every claim
-overridden. Writes that only add or drop the second block, or that correct the pair after a
-misselect, are not held back beyond the confirm bit, so a fill still teaches the L0 its second block
-at once.
+Every L0 entry has a confirm bit, and a claim that P2 checks in case 3 and finds right (an L0 hit
+and no override) sets the confirm bit of the entry that gave it, except a claim without a second
+block where C2 exists. The entry that gave the claim of the pair in P2 is the one its lookup hit,
+unless a write was made to that entry in the lookup cycle (the cycle before), in which case no
+entry gave it. An L0 write from P2 (misselect, fill or override) whose key is held by an entry with
+the confirm bit set is not made, and the bit is cleared instead. A write that is made clears the confirm bit of the entry it writes. When a bit is set and
+cleared in one cycle, it ends clear. A pair that P2 has confirmed thus survives one wrong claim,
+so the last pass of a loop does not displace the pair that every other pass takes. Only pairs
+that P2 writes into the FTQ set or clear confirm and used bits, so a pair that a winning redirect
+drops in P2 changes none.
 
 Select writes
 ~~~~~~~~~~~~~
@@ -759,8 +743,8 @@ cycle after the block that makes them retires.
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
   entry's used bit is set when a write is made to it and when P2 writes a pair whose claim this
   entry gave, in every case (misselect included). When every used bit is set at the start of a
-  cycle, every used bit is cleared at the end of that cycle except those set in it. Used, confirm
-  and strike bits are clear after reset and the walk.
+  cycle, every used bit is cleared at the end of that cycle except those set in it. Used and
+  confirm bits are clear after reset and the walk.
 * Second-block target: for two blocks A and B that retire one after the other, when B's actual exit
   is taken through a direct call, a direct jump or a long conditional, A's lookup hit the
   target array, and B's actual next start differs from the second-block target that A's lookup saw
