@@ -340,13 +340,10 @@ package lk_pkg;
     l0_pair_t pair;
   } l0_result_t;
 
-  // An override of a claim whose first block was wrong (new_start) is held back by an entry
-  // without a strike
   typedef struct packed {
     logic     valid;
     pc_t      key;
     l0_pair_t pair;
-    logic     new_start;
   } l0_write_t;
 
   // Indirect table result of one block, registered into P2

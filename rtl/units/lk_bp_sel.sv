@@ -352,7 +352,6 @@ module lk_bp_sel
     assign override_write[k].pair.start = next_pair[k].start;
     assign override_write[k].pair.upd[0] = upd[k];
     assign override_write[k].pair.upd[1] = next_pair[k].sel_upd;
-    assign override_write[k].new_start = i_p2_claim.hit && !claim_first_by_last[k];
   end
 
   always_ff @(posedge i_clk) begin
@@ -380,7 +379,6 @@ module lk_bp_sel
   assign pair_write.pair.start[1] = next[0];
   assign pair_write.pair.upd[0] = i_p2.pred_upd;
   assign pair_write.pair.upd[1] = upd[0];
-  assign pair_write.new_start = 1'b0;
 
   // Only a fill needs the override compare to pick the contents; otherwise the
   // misselect check picks them, and the valid bit alone waits for the compare.

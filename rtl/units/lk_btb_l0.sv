@@ -4,10 +4,8 @@
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
 // without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
 // entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
-// claim P2 found right turns away the next write to its key, and an override that changes the
-// first block is made only on its second try, so an exit that turns once or every other pass
-// leaves the usual pair in place. Writes land at the clock edge, so a lookup in the write cycle
-// sees the old contents.
+// claim P2 found right is confirmed and survives the next write to its key. Writes land at the
+// clock edge, so a lookup in the write cycle sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -33,7 +31,6 @@ module lk_btb_l0
   l0_pair_t [L0_ENTRIES-1:0] pair_r;
   logic     [L0_ENTRIES-1:0] used_r;
   logic     [L0_ENTRIES-1:0] confirmed_r;
-  logic     [L0_ENTRIES-1:0] strike_r;
 
   // Lookup CAM
   // The lookup key is the second block of the pair when it is valid. The compare, OR-reduce and
@@ -98,16 +95,11 @@ module lk_btb_l0
     end
   end
 
-  // An entry holding the key takes a new first block only when a strike is already on it, and
-  // any other write unless it is confirmed. The enables are formed per entry, so the confirm and
-  // strike bits add no reduce after the write compare.
-  logic [L0_ENTRIES-1:0] entry_takes;
-
-  assign entry_takes = i_write.new_start ? strike_r : ~confirmed_r;
-
+  // A confirmed entry takes the write as its one strike and keeps its pair. The enables are
+  // formed per entry, so the confirm bits add no reduce after the write compare.
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_write_enable
     assign write_made_mask[e] = i_write.valid &&
-        (write_match[e] ? entry_takes[e] : (!write_present && victim[e]));
+        (write_match[e] ? !confirmed_r[e] : (!write_present && victim[e]));
   end
 
   // Entry that gave the claim now in P2, unless a write replaced it in the lookup cycle
@@ -147,22 +139,6 @@ module lk_btb_l0
       confirmed_r <= '0;
     end else begin
       confirmed_r <= (confirmed_r | confirm_set) & ~confirm_clear;
-    end
-  end
-
-  // Strike bits: set by a write to the entry that is not made, cleared by a claim P2 found right
-  // and by a write that is made
-  logic [L0_ENTRIES-1:0] strike_set;
-  logic [L0_ENTRIES-1:0] strike_clear;
-
-  assign strike_set   = (i_write.valid ? write_match : '0) & ~write_made_mask;
-  assign strike_clear = confirm_set | write_made_mask;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      strike_r <= '0;
-    end else begin
-      strike_r <= (strike_r | strike_set) & ~strike_clear;
     end
   end
 
@@ -208,10 +184,6 @@ module lk_btb_l0
       write_made_mask
   ))
   else $error("lk_btb_l0: write of a new key made nowhere");
-
-  a_confirm_or_strike :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(confirmed_r & strike_r)))
-  else $error("lk_btb_l0: entry both confirmed and struck");
 
   a_claim_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_entry_r))
