@@ -110,13 +110,9 @@ when the select code just written gives one (a valid code, and for ``SEL_LONG`` 
 block hit the target array). A fill is due only when that block did not exit through an indirect
 call or jump, and no pair has a second block after a block that did. The monitor forms L0 keys
 with its own function, bits 12:1 of the pair's ``pred_start`` folded into bits 39:28 of the start.
-The model also keeps the L0's confirm, strike and used bits. A write to a key that an entry holds is
-made only when that entry takes it (a new start when the entry is struck, any other write when it
-is not confirmed), and otherwise strikes it, while a claim found right lifts the strike. The model
-judges a write a new start when it is an override of a hit claim whose ``start[0]`` or ``upd[0]``
-P2 changes, and checks ``new_start`` on the L0 write against that. The used bits decide where a new key goes. The entry that gave a claim is the one the
-claim's lookup hit, unless the write of that lookup cycle went to it, and only pairs that P2 writes
-into the FTQ set these bits.
+The model also keeps the L0's confirm and used bits, which decide whether a write is made and where
+it goes. The entry that gave a claim is the one the claim's lookup hit, unless the write of that
+lookup cycle went to it, and only pairs that P2 writes into the FTQ set these bits.
 
 The model takes the writes as the design makes them. The updates at ``u_hist.o_dir_upd``,
 ``o_btb_upd`` and ``o_ind_upd`` count for lookups from the cycle after they start, which reach P2

@@ -432,12 +432,6 @@ first break.
        block and fails an update whose ``link`` differs. The model applies the update with the
        lookup's ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - An L0 entry takes a new start for its key only when struck, and any other write only when
-       not confirmed
-     - The model keeps confirm, strike and used bits, and its claims decide every override. The
-       ``new_start`` bit of each L0 write is compared with the model's. A write the design makes
-       where the model turns it away, or the reverse, shows as a claim that differs later
-     - Every ``top_*`` and ``pred_cluster_*`` run
    * - A P2 select write sets the valid bit only when B1 is firm
      - The model's expected select write and the L0 pair written with it
      - Every ``top_*`` and ``pred_cluster_*`` run

@@ -310,7 +310,6 @@ package lk_pred_model;
     l0_entry_t                        l0             [  L0_ENTRIES];
     logic        [L0_ENTRIES-1:0]     l0_used;
     logic        [L0_ENTRIES-1:0]     l0_confirm;
-    logic        [L0_ENTRIES-1:0]     l0_strike;
     longint                           l0_made_cycle;
     int                               l0_made_index;
 
@@ -387,7 +386,6 @@ package lk_pred_model;
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
       l0_used = '0;
       l0_confirm = '0;
-      l0_strike = '0;
       l0_made_cycle = -2;
       l0_made_index = -1;
     endfunction
@@ -432,39 +430,30 @@ package lk_pred_model;
 
     // One cycle of L0 changes from P2: the claim checked there (the entry its lookup hit in the
     // previous cycle, -1 for none) and the write tried. A write to an entry in the lookup cycle
-    // means that entry did not give the claim. A right claim confirms its entry and lifts the
-    // strike. A held key takes a new start only when struck and any other write only when not
-    // confirmed, and a write it turns away strikes it. Bits set and cleared in one cycle end
-    // clear.
-    function void apply_l0(longint cycle, l0_write_t wr, bit new_start, int claim_index,
-                           bit claim_right, bit claim_used);
+    // means that entry did not give the claim. Bits set and cleared in one cycle end clear.
+    function void apply_l0(longint cycle, l0_write_t wr, int claim_index, bit claim_right,
+                           bit claim_used);
       logic [L0_ENTRIES-1:0] set_confirm;
       logic [L0_ENTRIES-1:0] clear_confirm;
       logic [L0_ENTRIES-1:0] set_used;
-      logic [L0_ENTRIES-1:0] set_strike;
-      logic [L0_ENTRIES-1:0] clear_strike;
       int                    slot;
       set_confirm   = '0;
       clear_confirm = '0;
       set_used      = '0;
-      set_strike    = '0;
-      clear_strike  = '0;
 
       if (claim_index >= 0 && l0_made_cycle == cycle - 1 && l0_made_index == claim_index) begin
         l0_stale_claims++;
         claim_index = -1;
       end
       if (claim_index >= 0) begin
-        set_confirm[claim_index]  = claim_right;
-        clear_strike[claim_index] = claim_right;
-        set_used[claim_index]     = claim_used;
+        set_confirm[claim_index] = claim_right;
+        set_used[claim_index]    = claim_used;
       end
 
       if (wr.valid) begin
         slot = find_l0(wr.key);
-        if (slot >= 0 && (new_start ? !l0_strike[slot] : l0_confirm[slot])) begin
+        if (slot >= 0 && l0_confirm[slot]) begin
           clear_confirm[slot] = 1'b1;
-          set_strike[slot]    = 1'b1;
           l0_dropped++;
         end else begin
           if (slot < 0) slot = l0_victim();
@@ -472,7 +461,6 @@ package lk_pred_model;
           l0[slot].key        = wr.key;
           l0[slot].pair       = wr.pair;
           clear_confirm[slot] = 1'b1;
-          clear_strike[slot]  = 1'b1;
           set_used[slot]      = 1'b1;
           l0_made_cycle       = cycle;
           l0_made_index       = slot;
@@ -482,7 +470,6 @@ package lk_pred_model;
 
       l0_confirms += $countones(set_confirm & ~clear_confirm);
       l0_confirm = (l0_confirm | set_confirm) & ~clear_confirm;
-      l0_strike  = (l0_strike | set_strike) & ~clear_strike;
       if (&l0_used) begin
         l0_used = set_used;
         l0_used_clears++;

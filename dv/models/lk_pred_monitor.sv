@@ -54,7 +54,6 @@ module lk_pred_monitor
   typedef struct {
     longint    cycle;
     l0_write_t wr;
-    bit        new_start;
     int        claim_index;
     bit        claim_right;
     bit        claim_used;
@@ -128,8 +127,6 @@ module lk_pred_monitor
   logic              l0_enable_p1;
   logic              dual_enable_p1;
   l0_result_t        last_claim;
-  // Whether the L0 write the model expects in this cycle is a new start
-  bit                want_new_start;
   int                claim_index;
   bit                claim_right;
   int unsigned       l0_alone;
@@ -486,7 +483,6 @@ module lk_pred_monitor
     if (want.pair.blk_valid[1] && start1_known && seen.pair.start[1] != want.pair.start[1])
       diff = {diff, " start[1]"};
     if (want.pair.blk_valid[1] && seen.pair.upd[1] != want.pair.upd[1]) diff = {diff, " upd[1]"};
-    if (seen.new_start != want.new_start) diff = {diff, " new_start"};
     return diff;
   endfunction
 
@@ -684,7 +680,6 @@ module lk_pred_monitor
         if (fill && want_l0.pair.blk_valid[1]) begin
           fill_l0_kept++;
         end else begin
-          // A hit claim whose first block P2 changes writes a new start
           want_l0 = '{
               valid: 1'b1,
               key: l0_key(i_p2.start[last], i_p2.pred_start),
@@ -692,9 +687,7 @@ module lk_pred_monitor
                   blk_valid: {c2_valid, 1'b1},
                   start: '{c2, next[last]},
                   upd: '{entry[last].upd, fp[last].blk.upd}
-              },
-              new_start: claim.hit && (claim.pair.start[0] != next[last] ||
-                                       claim.pair.upd[0] != fp[last].blk.upd)
+              }
           };
         end
       end
@@ -702,7 +695,6 @@ module lk_pred_monitor
 
     // A right claim confirms its entry, unless it went on alone where C2 exists
     claim_right = !misselect && claim.hit && !override && !alone;
-    want_new_start = want_l0.valid && want_l0.new_start;
 
     correct_checks++;
     diff = correct_diff(i_correct, want_correct, c2_known);
@@ -787,7 +779,6 @@ module lk_pred_monitor
     if (code.valid && code.code == SEL_LONG && !last_blk.btb_hit) l0_long_cut++;
     wr.pair.start = '{b1_next, i_p2.start[0]};
     wr.pair.upd   = '{b1_upd, i_p2.pred_upd};
-    wr.new_start  = 1'b0;
     return wr;
   endfunction
 
@@ -1203,15 +1194,13 @@ module lk_pred_monitor
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
-          model.apply_l0(l0_pending[0].cycle, l0_pending[0].wr, l0_pending[0].new_start,
-                         l0_pending[0].claim_index, l0_pending[0].claim_right,
-                         l0_pending[0].claim_used);
+          model.apply_l0(l0_pending[0].cycle, l0_pending[0].wr, l0_pending[0].claim_index,
+                         l0_pending[0].claim_right, l0_pending[0].claim_used);
           void'(l0_pending.pop_front());
         end
 
         claim_index = -1;
         claim_right = 1'b0;
-        want_new_start = 1'b0;
         drop_now = '0;
         drop_watch_cycle();
         // Bit j of the history is the cycle c-1-j. An update reads through the second block's
@@ -1333,7 +1322,6 @@ module lk_pred_monitor
           l0_pending.push_back('{
               cycle: cycle,
               wr: i_l0_write,
-              new_start: want_new_start,
               claim_index: claim_index,
               claim_right: claim_right,
               claim_used: 1'b1
@@ -1454,7 +1442,7 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d select writes, %0d L0 writes, %0d second-block targets (%0d found no way)",
         model.sel_writes, model.l0_writes, model.second_writes, model.second_dropped);
     $display(
-        "[pred_mon] L0: %0d entries confirmed, %0d writes turned away by the entry holding their key, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
+        "[pred_mon] L0: %0d entries confirmed, %0d writes dropped on a confirmed entry, %0d claims from an entry written in the lookup cycle, %0d used-bit clears, %0d claims went on without the select entry's second block",
         model.l0_confirms, model.l0_dropped, model.l0_stale_claims, model.l0_used_clears,
         l0_alone);
     $display(
