@@ -118,9 +118,10 @@ the two blocks after the next one see the same snapshot. At the head of a counte
 is one block, for example, the first two passes through the body then meet in every tagged entry
 and train it both ways. We therefore XOR a short summary of the two missing updates into the T2 to
 T4 indices: the length of the older one and the newer one itself. P0 has both among the pair's
-claims and snapshot pointers, and the update queue forms them again from the actual updates of the
-two blocks that retired before, with a flag per FTQ entry marking the restart blocks, which lack
-none.
+claims and snapshot pointers. The link rides with the block's direction record into the FTQ, and
+the block's update indexes with it, so the update always trains the entries its lookup read. The
+blocks before it can retire with other updates than the pair claimed, and a link formed again
+from those outcomes sent 0.1 to 0.5% of the updates to other entries.
 
 The indirect table needs more of the path than two bits a target. An interpreter's dispatch jump
 is decided by the last few handlers it ran, which sit at nearby addresses whose bits 2:1 often
@@ -168,17 +169,29 @@ drains cannot keep up (a long run of pairs) the queues fill, and once some queue
 writes the queue holds P0 until it is back to 12. The restart pair ignores the hold, and no update
 starts in the cycle it enters P0. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
 
-The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own
-it cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path
-history into the row beside its global history. The low bits of the block before X would help
-too, but they lengthened the P0 path to the select RAM address, so they were left out. A first block whose successor changes often, for example through a
-data-dependent branch, misselects whatever its entry holds. There we would rather fetch one block
-than guess, so a P2 write only sets an entry's valid bit when the entry already held the
-same code. A changed code costs one pass with B1 alone, where a wrong guess costs a refetch and
-B1 alone. Such a pass usually misses the L0 as well and overrides, and the fill that confirms the
-code then keeps its L0 write, so that the next pass finds the pair in the L0. The replacement
-selector that the retire queue writes is treated as such a changed code: it goes in with the valid
-bit clear, because most of these guesses did not hold on the next pass through the block.
+An indirect exit whose lookup misses the indirect table takes the target array's long target. A
+block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
+zero long target of a new entry there. The slot's type does not change afterwards, so a write for
+a new type never comes to replace it, and on ptrchase such zeros sent the wrong path to fetch
+faults. A wrong indirect target with a miss in the indirect table therefore also writes the long
+target, and after the first such miss the fallback is a target the slot has taken. The write usually rides in the same update as the
+block's indirect-table write.
+
+The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
+cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
+into the row beside its global history. The low bits of the block before X would help too, but they
+lengthened the P0 path to the select RAM address, so they were left out. A first block whose
+successor changes often, for example through a data-dependent branch, misselects whatever its entry
+holds. There we would rather fetch one block than guess, so a P2 write only sets an entry's valid
+bit when the entry already held the same code. A changed code costs one pass with B1 alone, where a
+wrong guess costs a refetch and B1 alone. Such a pass usually misses the L0 as well and overrides,
+and the fill that confirms the code then keeps its L0 write, so that the next pass finds the pair in
+the L0. The same holds for a first block whose exit turns on a weak counter: its tagged provider was
+just allocated or its counter sits at the middle, so the direction and with it the code can change
+on the next pass. P2 therefore sets the valid bit only when no conditional of B1 up to its exit has
+a weak provider counter. The replacement selector that the retire queue writes is treated as such a
+changed code: it goes in with the valid bit clear, because most of these guesses did not hold on the
+next pass through the block.
 
 History and recovery
 --------------------
@@ -268,6 +281,11 @@ once. A false exit slot restarts fetch at the instruction that holds it, with th
 slots marked non-branch for the restart's first prediction, so an aliasing entry cannot send fetch
 round the same block forever. A difference in the conditionals before the exit, or in the exit's
 stack action, redirects to the block's predicted next start with the corrected history and stack.
+
+At a fence.i the aligner stops. The back end redirects after every fence.i it executes, and the
+cache is invalidated then, so whatever lies behind it would only be fetched again. The aligner cuts
+the block after the fence.i with no misfetch check behind it and then takes no block until the
+redirect, which also stops the cache from fetching and refilling for that path.
 
 The decoder checks the target of every direct branch or jump at a block's exit and redirects when
 the predicted one is wrong. Its output register holds a bundle of up to eight micro-ops until rename

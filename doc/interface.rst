@@ -548,10 +548,22 @@ Select writes
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
 gave none). For a restart pair, E is the restart select entry as the restart read it. The entry
-written at K is N with its valid bit set when N is valid and E holds the same code, line bit,
-offset and history update as N, whatever E's own valid bit. Otherwise it is N with
+written at K is N with its valid bit set when N is valid, E holds the same code, line bit, offset
+and history update as N, whatever E's own valid bit, and FP(B1) is firm. Otherwise it is N with
 its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
 and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+
+FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
+when B1 falls through) has a weak direction. Conditional slots are those P2 used for FP(B1), after
+the masking by ``nslots`` and ``clear_slots``. The direction of slot i is weak when its provider
+is a tagged table (``provider[i]`` > 0) and ``prov_ctr[i]`` is 3 or 4, or when its provider is
+the base table and ``prov_ctr[i]`` (the base counter) is 1 or 2. The values are those of B1's
+``pred_block_t.dir`` as P2 writes B1 into the FTQ. A newly allocated tagged entry starts weak, so
+a block whose exit was just mispredicted, or whose exit turns on a counter that moves back and
+forth, gives no second block after it. For example, when B1 ends in a conditional at slot 5 whose
+provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with the valid bit clear
+even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
+or more (or 2 or less) and a fill finds the same code again.
 
 For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
 one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
@@ -652,6 +664,9 @@ whatever its type:
      - The entry of table t holds the lookup's tag for that table
    * - ``u[t-1]``
      - The u of table t's entry when ``tag_hit[t-1]`` is set, else 0
+   * - ``link``
+     - The ``link`` the lookup's T2 to T4 indices took (see Index and tag functions), 0 for a
+       restart block
 
 Index and tag functions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,6 +732,12 @@ The indirect table holds 512 entries as 256 sets of two ways. An entry holds a v
 and target bits 63:1, and each set has a victim bit that names a way. A lookup hits when a valid way
 of its set holds its tag and then gives that way's target (way 0 if both did).
 
+The FTQ keeps the ``link`` of each block's lookup with the rest of its prediction until the block
+retires, and the block's direction update indexes T2 to T4 with that value (see Updates). The
+lookup whose ``link`` is kept is the one whose prediction P2 wrote into the FTQ for the block. An
+update therefore reads and writes exactly the tagged entries that its lookup read, even when the
+blocks before it retired with other updates than the pair claimed.
+
 Reset and walk values: every target array and indirect entry invalid, every indirect victim bit 0 (a new target-array entry
 starts with a zero second-block target), every base counter 1
 (weakly not taken), every tagged entry zero (tag, valid bits, counters and u), L0 entries invalid,
@@ -752,14 +773,11 @@ cycle after the block that makes them retires.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions
-  ``pred_taken`` and the lookup's ``link``. The queue forms ``link`` again at retirement from the
-  actual updates of the two blocks that moved into the queue just before this one, blocks with
-  ``nslots`` 0 included. A block's actual update has ``nt_count`` = the executed conditional slots
-  that were not taken and ``taken`` = the block's exit was taken. ``link`` is 0 for a restart block,
-  which is the first block of an FTQ entry that P2 wrote with a restart pair (or the empty block
-  that a bad restart takes). When the block before is a restart block, ``len(U2)`` is 0. The
-  update is issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``),
-  with outcome o:
+  ``pred_taken`` and the lookup's ``link``, the last three as P2 wrote them into the FTQ. The
+  ``link`` on ``u_hist.o_dir_upd`` is therefore the one the block's lookup used (0 for a restart
+  block), never one formed again from the outcomes of the blocks retired before. The update is
+  issued when some slot i of ``cond`` changes a table by what the lookup saw (``dir``), with
+  outcome o:
 
   - ``taken[i]`` differs from o, or
   - P[i] is 0 and B[i] is not saturated toward o (3 for taken, 0 for not taken), or
@@ -768,7 +786,7 @@ cycle after the block that makes them retires.
     ``u[P[i]-1]`` can still move: below 3 when the provider's prediction equals o, above 0 when not.
 
   The update reads the base row and the four tagged entries at the block's indices (with the
-  update's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
+  lookup's ``link``) in its first cycle and writes them in its second. P[i] and A[i] are found
   again from the rows read. Then, for each slot of ``cond`` from slot 0 up, the provider's counter
   moves one step toward o (B[i] saturating at 0 and 3, c[i] at 0 and 7), and when P[i] > 0 and the
   provider's prediction before the step differs from the alternate's, the provider entry's u moves
@@ -793,15 +811,21 @@ cycle after the block that makes them retires.
   an indirect update (``ind_update_t``) carries the block's start, the lookup's snapshot ``ipath``,
   its ``ipl`` and the actual target. The queue forms ``ipl`` again at retirement as ``th`` of the
   start of the block that moved into the queue just before this one, blocks with ``nslots`` 0
-  included, or 0 for a restart block (as for the direction ``link``). The update reads its set in
+  included, or 0 for a restart block. The update reads its set in
   its first cycle and writes one way in its second: the way that holds its tag, else the lowest
   invalid way, else the way the victim bit names. That way takes the valid bit, the tag and the
   actual target, and the victim bit then names the other way. A set thus never holds one tag in two
   ways. A wrong indirect
-  target writes only the indirect table. The target array's long target of an indirect exit, which
-  a lookup that misses the indirect table falls back on, is written only when the block writes the
-  target array for another reason (a new or changed slot type); that write carries the actual
-  target.
+  target writes only the indirect table, with one exception: when the lookup predicted this exit,
+  missed the indirect table (``ind_hit`` clear) and so fell back on a long target of zero, the
+  block also writes the target array, with the actual target as long target and the exit's slot
+  as ``long_slot``. Zero is the long target of a new entry and lies outside every PMA region, so
+  it was never a target of the slot. The long target of an indirect exit is otherwise written only
+  when the block writes the target array for another reason (a new or changed slot type), and that
+  write also carries the actual target. For example, a block cut by a redirect before an indirect
+  call that align saw teaches the target array the call's slot with the zero long target of a new
+  entry. The first time the call is the exit and the indirect table misses, the block writes the
+  call's actual target there, and later misses fall back on it.
 * L0: written by P2 on a misselect, a fill or an override (see Misselect and override).
   Replacement: the entry with the same key if present, else the lowest-numbered invalid entry, else
   the lowest-numbered entry whose used bit is clear, or entry 0 when every used bit is set. An
@@ -1052,6 +1076,16 @@ Align and decode
 * ``o_redirect`` and ``o_actual`` of align come from registers, one cycle after the block is
   written into the buffer. After raising a redirect, or after writing a faulted instruction, align
   drops every block until the next redirect.
+* A fence.i (opcode 0001111, funct3 001) ends what align writes. The back end redirects at every
+  fence.i it executes, and whatever is fetched behind one is discarded and comes from a cache that
+  the redirect invalidates, so align does not look past it. When a fence.i ends at or before a
+  block's predicted exit slot (or the block falls through), and no unpredicted direct jump or
+  faulted instruction comes before it, the block is cut after the fence.i and raises no
+  redirect, whatever its conditionals, exit or stack action would give. ``known`` then ends with
+  the fence.i. Until the next redirect align drops every block it takes, as after a fault, and
+  from the cycle after the one in which it writes the block holding the fence.i its ready to the
+  cache is low. A block taken in that write cycle itself is therefore the only one taken, and it
+  is dropped.
 * An align redirect keeps the instruction buffer (everything in it is older). Back-end and decode
   redirects flush it.
 * For a false exit, ``known`` also covers the slots of the instruction holding the exit, so the

@@ -77,7 +77,8 @@ that is written into the FTQ is compared with the model:
 
 * the select entry of each block, as read in P1 (``u_bp_sel.o_sel``);
 * both blocks as written (``u_ftq.i_p2_pred``), field by field with ``dir``, ``second_target``
-  and ``alt``, for the same start, snapshot, ``clear_slots``, fectl bit 0 and stack top;
+  and ``alt``, for the same start, snapshot, ``clear_slots``, fectl bit 0 and stack top, and
+  ``dir.link`` against the link the model forms for the lookup;
 * the misselect, fill or override decision with its correction pair (``u_bp_sel.o_correct``);
 * the select write (``u_bp_sel.o_sel_write``) and the L0 write (``u_btb.i_l0_write``).
 
@@ -100,7 +101,10 @@ The model forms each select key with its own function, from the block and its sn
 that a pair carries the key of the block it was predicted from. A
 select entry keeps its code while invalid, so the entry read and the select write are compared on
 the code, line, offset and update whatever the valid bit. The valid bit of a P2 select write is
-expected set only when the entry as that block's lookup read it held the same code.
+expected set only when the entry as that block's lookup read it held the same code and B1 is firm.
+The model judges firmness from its own prediction of B1: no conditional slot up to the exit (every
+one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table as
+provider with counter 1 or 2.
 
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
@@ -125,11 +129,16 @@ so the model knows every target it predicts. Should one still be unknown, a deci
 on it is taken from the design, and the report counts these.
 
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
-``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. The model
+``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. Two writes can
+share start and snapshot (a one-block loop right after a restart is looked up twice with the
+history before the restart, first with ``link`` 0), and they can read the same directions. Among
+such writes the one whose ``link`` equals the update's is taken first, so the link check below
+cannot tell which of two such lookups an update belongs to when both used its ``link``. The model
 forms each lookup's ``link`` from the updates the pair claims and its snapshot pointers, and checks
-the pointer gap against the update of the block two before the first. It applies a direction update
-with the update's own ``link``, which the queue forms from actual outcomes, and counts the updates
-whose ``link`` differs from their lookup's. The folds of
+the pointer gap against the update of the block two before the first. A direction update must
+carry the ``link`` of that lookup, and the model applies it with the ``link`` it formed itself, so
+that the update reads and writes the tagged entries its lookup read. An update with another
+``link`` fails the run. The folds of
 each tagged table in the first block after every back-end redirect and after reset are recomputed
 from the committed global history. Every other block's snapshot is checked against the two-block
 lag. For this the monitor rebuilds the history of the predicted stream, from the committed history
@@ -168,8 +177,10 @@ A's second-block target write when B's actual exit is a taken direct call, direc
 conditional whose target differs from A's ``pred_second_target``, and A's select replacement
 (``alt.repl`` with its valid bit clear, and ``alt.repl_next`` as second-block target for a
 ``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
-indirect table alone, and a target-array write that such a block makes for another reason must
-carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
+indirect table, and when the block's lookup predicted that exit, missed the indirect table
+(``ind_hit`` clear) and so fell back on a zero long target, also the target array, with the
+actual target as long target at the exit's slot. Every target-array write
+of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
 
 Parity injection
@@ -369,13 +380,16 @@ to a later pair than the one waited for, because the events do not name their bl
 ``make rates`` runs the long build of every kernel with ``STALL=0 RESOLVE=14``, three at a time
 (``RATE_JOBS``), and prints each figure against its target (fetch rate at least 6.5 on loops and
 straight and 4.0 on average over the nine kernels, redirect latency at most 7 cycles, misselects
-below 4%, judged per kernel and over the set), the lost cycles by cause, the bank conflicts,
-the P2 overrides by cause, the restart costs and the indirect mispredictions with the dispatch
-share (below 5% on ``interp``), with the list of misses. The override causes come from a line
+below 4% of second blocks on every kernel), the lost cycles by cause, the bank conflicts, the
+P2 overrides by cause, the restart costs and the indirect mispredictions with the dispatch share
+(below 5% on ``interp``), with the list of misses. Every kernel at or above 4% misselects is a miss.
+The misselect share pooled over the set is printed for information and is not checked, because
+the requirement is not an average. The override causes come from a line
 ``tb_ifu: RATE <kernel> override_causes <total>: l0_miss <n> wrong_start <n> wrong_history <n>
-fill <n> other <n>`` in the run log. A figure that was not measured, a breakdown whose causes do
-not add up to its total, and a kernel without an override line are listed as misses with their
-reason.
+sel_invalid <n> indirect_exit <n> long_miss <n> dual_off <n> unnamed <n>`` in the run log (the
+causes are defined in the test plan). A figure that was not measured, a breakdown whose causes do
+not add up to its total, a kernel without an override line and a kernel with an unnamed override
+are listed as misses with their reason.
 ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
 
 Directed cases

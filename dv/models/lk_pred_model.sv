@@ -247,6 +247,19 @@ package lk_pred_model;
     return {start[PC_W-1:28] ^ pred_start[12:1], start[27:0]};
   endfunction
 
+  // A full prediction is firm when no conditional slot up to its exit has a weak counter: a
+  // tagged provider at 3 or 4, or the base counter at 1 or 2
+  function automatic bit block_firm(pred_block_t blk);
+    int last;
+    last = blk.exit_valid ? int'(blk.exit_slot) : SLOTS - 1;
+    for (int s = 0; s <= last; s++) begin
+      if (!is_cond(blk.types[s])) continue;
+      if (blk.dir.provider[s] != '0 && blk.dir.prov_ctr[s] inside {3'd3, 3'd4}) return 1'b0;
+      if (blk.dir.provider[s] == '0 && blk.dir.prov_ctr[s] inside {3'd1, 3'd2}) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit exits_indirect(pred_block_t blk);
     return blk.exit_valid && blk.types[blk.exit_slot] inside {SLOT_ICALL, SLOT_IJUMP};
   endfunction
@@ -279,11 +292,11 @@ package lk_pred_model;
   endfunction
 
   // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
-  // (an update-queue replacement writes its code invalid, so this confirms it)
-  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read);
+  // (an update-queue replacement writes its code invalid, so this confirms it) and B1 is firm
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit firm);
     sel_entry_t entry;
     entry       = code;
-    entry.valid = code.valid && sel_code_same(read, code);
+    entry.valid = code.valid && sel_code_same(read, code) && firm;
     return entry;
   endfunction
 

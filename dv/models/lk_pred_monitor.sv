@@ -521,6 +521,7 @@ module lk_pred_monitor
     if (seen.dir.prov_ctr != exp.dir.prov_ctr) diff = {diff, " dir.prov_ctr"};
     if (seen.dir.tag_hit != exp.dir.tag_hit) diff = {diff, " dir.tag_hit"};
     if (seen.dir.u != exp.dir.u) diff = {diff, " dir.u"};
+    if (seen.dir.link != block_link[k]) diff = {diff, " dir.link"};
     if (seen.btb_hit != exp.btb_hit) diff = {diff, " btb_hit"};
     if (exp.btb_hit && seen.btb_way != exp.btb_way) diff = {diff, " btb_way"};
     if (seen.ind_hit != exp.ind_hit) diff = {diff, " ind_hit"};
@@ -758,7 +759,7 @@ module lk_pred_monitor
       want_sel = '{
           valid: 1'b1,
           key: i_p2.sel_key,
-          entry: sel_written(block_sel_code(fp[0].blk), chose)
+          entry: sel_written(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk))
       };
       // A restart pair has no X, so no L0 write
       if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
@@ -774,7 +775,7 @@ module lk_pred_monitor
         want_sel = '{
             valid: 1'b1,
             key: i_p2.sel_key,
-            entry: sel_written(block_sel_code(fp[0].blk), chose)
+            entry: sel_written(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk))
         };
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
@@ -1247,13 +1248,16 @@ module lk_pred_monitor
     // Two blocks can share start and snapshot: the first two blocks after a redirect use the
     // same history, and a block cut to nothing by a trap is fetched again after mret. Of those,
     // the oldest whose directions the update carries and whose lookup makes it due is taken,
-    // else the oldest with those directions, else the oldest.
+    // else the oldest with those directions, else the oldest. Such blocks can read the same
+    // directions under different links (a one-block loop right after a restart has link 0 and
+    // then the restart block's update), so among them the one with the update's link goes first.
     pos = -1;
-    for (int pass = 0; pass < 3 && pos < 0; pass++) begin
+    for (int pass = 0; pass < 4 && pos < 0; pass++) begin
       foreach (written[i]) begin
         if (written[i].start != upd.start || written[i].snap != upd.snap) continue;
-        if (pass < 2 && written[i].dir.taken != upd.pred_taken) continue;
-        if (pass == 0 && !dir_update_due(upd.cond, upd.taken, written[i].dir)) continue;
+        if (pass == 0 && written[i].link != upd.link) continue;
+        if (pass < 3 && written[i].dir.taken != upd.pred_taken) continue;
+        if (pass < 2 && !dir_update_due(upd.cond, upd.taken, written[i].dir)) continue;
         pos = i;
         break;
       end
@@ -1293,6 +1297,17 @@ module lk_pred_monitor
     return link;
   endfunction
 
+  // A direction update indexes with its lookup's link, which the FTQ kept, so the model applies
+  // it with the link it formed for that lookup
+  function automatic void check_dir_link(dir_update_t upd, link_t lookup_link);
+    if (upd.link == lookup_link) return;
+    dir_link_differs++;
+    if (dir_link_differs <= print_max)
+      $display("[pred_mon] cycle %0d direction update of %h carries link %h, its lookup used %h",
+               cycle, upd.start, upd.link, lookup_link);
+    $error("[pred_mon] direction update of block %h has another link than its lookup", upd.start);
+  endfunction
+
   initial
     forever begin
       @(posedge i_clk);
@@ -1321,7 +1336,7 @@ module lk_pred_monitor
       end else begin
         // Updates the lookups in this cycle's P2 could see
         while (pending.size() > 0 && pending[0].cycle <= cycle - longint'(UPDATE_SEEN_AFTER)) begin
-          model.apply_dir(pending[0].dir, pending[0].dir.link);
+          model.apply_dir(pending[0].dir, pending[0].dir_link);
           model.apply_btb(pending[0].btb);
           model.apply_ind(pending[0].ind);
           pending.pop_front();
@@ -1500,7 +1515,7 @@ module lk_pred_monitor
         dir_link_found = '0;
         if (i_dir_upd.valid) begin
           dir_link_found = check_dir_update(i_dir_upd);
-          if (dir_link_found != i_dir_upd.link) dir_link_differs++;
+          check_dir_link(i_dir_upd, dir_link_found);
         end
 
         // Record this cycle's updates
@@ -1531,7 +1546,7 @@ module lk_pred_monitor
     string line;
     compared = compares;
     mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
-        busy_lookups + sel_upd_errors + ind_upd_errors;
+        busy_lookups + sel_upd_errors + ind_upd_errors + dir_link_differs;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1607,7 +1622,7 @@ module lk_pred_monitor
         "[pred_mon] %0d snapshots checked against the two-block lag, %0d mismatches (%0d internal restarts traced, %0d failed, %0d blocks after an untraced restart)",
         lag_checks, lag_mismatches, lag_restores, lag_restore_fails, lag_unseeded);
     $display(
-        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates whose link differs from their lookup's",
+        "[pred_mon] %0d pair snapshot pointer gaps checked against the stream, %0d direction updates with another link than their lookup's (errors)",
         link_len_checks, dir_link_differs);
     $display(
         "[pred_mon] %0d pairs in P2 followed from the L0's pair or a correction, %0d differed, %0d misselected",

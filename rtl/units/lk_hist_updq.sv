@@ -61,10 +61,6 @@ module lk_hist_updq
   logic        [     CNT_W-1:0]            btb_count;
   logic        [     CNT_W-1:0]            ind_count;
   logic        [ SEL_CNT_W-1:0]            sel_count;
-  hist_upd_t   [           1:0]            actual_upd;
-  hist_upd_t                               last_upd_r;
-  logic                                    last_first_r;
-  logic        [SLOT_CNT_W-1:0]            older_len_r;
   logic        [          16:1]            last_start_r;
   logic                                    issue;
   logic                                    dir_go;
@@ -149,16 +145,19 @@ module lk_hist_updq
       dir_in[k].start = i_retire[k].start;
       dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
       dir_in[k].snap = i_retire[k].snap;
-      actual_upd[k].nt_count = count_ones(dir_in[k].cond & ~dir_in[k].taken);
-      actual_upd[k].taken = exit_taken[k];
+      dir_in[k].link = i_retire[k].pred_dir.link;
 
       // Target array: a new or changed slot type, or a stored target that was wrong. A wrong
-      // indirect target alone writes only the indirect table.
+      // indirect target writes the long target too when the lookup fell back on a zero one, which
+      // a slot learned past a cut keeps. Replacing every wrong fallback made interp's dispatch
+      // targets churn and cost it a fifth of its rate.
       btb_in[k].valid = (!i_retire[k].btb_hit && known_transfer[k]) ||
           (i_retire[k].btb_hit && type_changed[k]) ||
           (exit_taken[k] && uses_stored_target(exit_type[k]) &&
           ((exit_is_pred[k] && (i_retire[k].pred_next != i_retire[k].next)) ||
-           (!exit_is_pred[k] && uses_long_target(exit_type[k]))));
+           (!exit_is_pred[k] && uses_long_target(exit_type[k])))) ||
+          (ind_wrong[k] && exit_is_pred[k] && !i_retire[k].ind_hit &&
+           (i_retire[k].pred_next == '0));
       btb_in[k].start = i_retire[k].start;
       btb_in[k].hit = i_retire[k].btb_hit;
       btb_in[k].way = i_retire[k].btb_way;
@@ -186,13 +185,6 @@ module lk_hist_updq
       commit_op[k] = exit_taken[k] ? slot_ras_op(exit_type[k]) : RAS_NONE;
     end
 
-    // The two blocks a lookup's history lags. A restart block lags none and the block after it one.
-    dir_in[0].link = i_first[0] ? '0 : dir_link_of(last_first_r ? '0 : older_len_r, last_upd_r);
-    dir_in[1].link = i_first[1] ? '0 : dir_link_of(
-      i_first[0] ? '0 : SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken)),
-      actual_upd[0]
-    );
-
     // The block retired before each one, as the indirect lookup joined it
     ind_in[0].link = ind_link_of(!i_first[0], last_start_r[16:1]);
     ind_in[1].link = ind_link_of(!i_first[1], i_retire[0].start[16:1]);
@@ -202,25 +194,6 @@ module lk_hist_updq
     if (!i_rst_n) last_start_r <= '0;
     else if (accept)
       last_start_r <= i_retire[1].valid ? i_retire[1].start[16:1] : i_retire[0].start[16:1];
-  end
-
-  // The two blocks retired before each one, empty blocks included
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_upd_r   <= '0;
-      last_first_r <= 1'b1;
-      older_len_r  <= '0;
-    end else if (accept) begin
-      if (i_retire[1].valid) begin
-        last_upd_r   <= actual_upd[1];
-        last_first_r <= i_first[1];
-        older_len_r  <= SLOT_CNT_W'(actual_upd[0].nt_count + SLOT_CNT_W'(actual_upd[0].taken));
-      end else begin
-        last_upd_r   <= actual_upd[0];
-        last_first_r <= i_first[0];
-        older_len_r  <= SLOT_CNT_W'(last_upd_r.nt_count + SLOT_CNT_W'(last_upd_r.taken));
-      end
-    end
   end
 
   // Second-block targets and select entries of the block before each one
