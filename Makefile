@@ -65,15 +65,14 @@ budgets: tools-synth-hier
 pnr:
 	$(MAKE) --no-print-directory tools-pnr FILELIST=$(DESIGN_LIST) PNR_BUILD=$(BUILD)/pnr
 
-# Gate-level runs of the synthesized netlist, and its equivalence to the RTL
+# Gate-level runs of the synthesized netlist from unknown values
 gls:
 	$(MAKE) --no-print-directory tools-gls
 
-# Each unit synthesized alone, then the whole IFU by composition of its units
+# The IFU synthesized with its units kept: every unit module against its RTL and the top with the
+# units as boxes, in one run
 equiv:
-	@$(MAKE) --no-print-directory tools-eqcheck-units; units=$$?; \
-	$(MAKE) --no-print-directory tools-eqcheck-hier; whole=$$?; \
-	[ $$units -eq 0 ] && [ $$whole -eq 0 ]
+	$(MAKE) --no-print-directory tools-eqcheck-hier
 
 clean:
 	rm -rf $(BUILD)
