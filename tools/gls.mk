@@ -1,17 +1,10 @@
 # Gate-level runs of the synthesized netlist and the equivalence proofs, included after tools.mk
 
 GLS_TOP := lk_ifu
-GLS_SYN_DIR ?= $(BUILD)/syn/$(GLS_TOP)
-GLS_NETLIST = $(GLS_SYN_DIR)/out/net.v
-GLS_THREADS ?= 3
+GLS_THREADS ?= 2
 GLS_TESTS ?= top_straight top_reset_mid
 GLS_OUT = $(BUILD)/gls
-
-# Zero-delay cell models: the specify blocks are switched off, and the netlist starts from X
-# because no random or zero start is asked for.
-GLS_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GLS_SIM_OPTS = -work gate $(GLS_NETLIST) $(GLS_CELL_MODELS) -nospecify \
-  --timescale 1ns/1ps --threads $(GLS_THREADS)
+GLS_TB_TOP := tb_ifu_gate
 
 EQ_RESET ?= i_rst_n
 EQ_RESET_CYCLES ?= 1
@@ -20,44 +13,79 @@ EQ_UNIT_DIR = $(BUILD)/eq
 EQ_UNIT_SDC ?= syn/lk_ifu_synth.sdc
 EQ_HIER_DIR = $(BUILD)/eq_hier
 EQ_HIER_NETLIST = $(EQ_HIER_DIR)/syn/out/net.v
-EQ_HIER_MODULES ?= $(EQ_UNITS) $(GLS_TOP)
+# Largest units first, so that the two lanes end close together
+EQ_HIER_MODULES ?= lk_btb lk_hist lk_icache lk_bp_sel lk_ftq lk_bp_dir lk_align lk_itlb lk_ras_ind lk_dec $(GLS_TOP)
+EQ_JOBS ?= 2
 
-.PHONY: tools-gls tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset tools-eqcheck-verdict \
-  tools-eqcheck-hier tools-synth-hier
+# The gate-level run simulates the kept-hierarchy netlist, the one that tools-eqcheck-hier proves,
+# so the unit ports that the predictor checks read are nets of the netlist.
+GLS_NETLIST = $(EQ_HIER_NETLIST)
+
+.PHONY: tools-gls tools-gls-list tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset \
+  tools-eqcheck-verdict tools-eqcheck-hier tools-synth-hier
 
 # Synthesized again whenever the RTL or its constraints are newer than the netlist
 GLS_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv) syn/lk_ifu.sdc syn/lk_ifu_synth.sdc
 
-$(GLS_NETLIST): $(GLS_SOURCES)
-	$(MAKE) --no-print-directory tools-synth TOP=$(GLS_TOP) FILELIST=$(DESIGN_LIST) \
-	  SDC_FILE=syn/lk_ifu_synth.sdc SYN_DIR=$(GLS_SYN_DIR) SYNTH_THREADS=$(GLS_THREADS)
+# Zero-delay cell models: the specify blocks are switched off, and nothing asks for a random or
+# zero start, so every flip-flop, latch and macro word of the netlist starts as X.
+GLS_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GLS_SIM_OPTS = -nospecify --timescale 1ns/1ps --threads $(GLS_THREADS)
 
-# Each test of GLS_TESTS runs as make run-NAME does, with its own program, seed and plusargs, but
-# gls_config puts the netlist in place of lk_ifu and the logs go to GLS_OUT.
-tools-gls: $(GLS_NETLIST)
+# Package files of the design, in the order of its list, for the testbench's types
+expand_list = $(foreach word,$(shell cat $(1)),\
+  $(if $(filter -f -F,$(word)),,$(if $(filter %.f,$(word)),$(call expand_list,$(word)),$(word))))
+GLS_PACKAGES = $(filter %_pkg.sv,$(call expand_list,$(DESIGN_LIST)))
+
+# The simulation list: design packages, macro models, the testbench side of dv/gls, the netlist,
+# the cell models and the start-state checker generated from the netlist. No RTL module of the
+# design is on it.
+tools-gls-list: $(GLS_NETLIST)
 	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@mkdir -p $(GLS_OUT)
+	python3 dv/gls/start_state.py $(GLS_NETLIST) $(MACRO_MODEL_LIST) $(GLS_TOP) $(GLS_TB_TOP).u_dut \
+	  $(GLS_OUT)/lk_gate_start.sv
+	@printf '%s\n' $(GLS_PACKAGES) "-f $(MACRO_MODEL_LIST)" "-f dv/gls/gls.f" $(GLS_NETLIST) \
+	  $(GLS_CELL_MODELS) $(GLS_OUT)/lk_gate_start.sv > $(GLS_OUT)/gls.f
+	@if grep -qx 'rtl/top/lk_ifu.sv' $(GLS_OUT)/gls.f; then echo "RTL of lk_ifu on the gate-level list"; exit 1; fi
+
+# Each test of GLS_TESTS runs as make run-NAME does, with its own program, seed and plusargs, but
+# with the gate-level testbench and list, and the logs go to GLS_OUT.
+tools-gls: tools-gls-list
+	@echo "netlist $(GLS_NETLIST): $$(grep -c '^module ' $(GLS_NETLIST)) modules"
 	@failed=0; \
 	for test in $(GLS_TESTS); do \
 	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory run-$$test TOP=gls_config FILELIST=dv/gls/gls.f \
+	  $(MAKE) --no-print-directory run-$$test TOP=$(GLS_TB_TOP) FILELIST=$(GLS_OUT)/gls.f \
 	    PARAMS="$(GLS_SIM_OPTS)" TB_OUT=$(GLS_OUT); \
 	  status=$$?; \
 	  log=$(GLS_OUT)/$$test.log; \
-	  grep -E '^tb_ifu: GLS' $$log || { echo "no gate-level summary in $$log"; status=1; }; \
-	  grep -m 3 -E 'lk_ifu_gls: ' $$log; \
+	  grep -E '^tb_ifu: GATE' $$log || { echo "no gate-level summary in $$log"; status=1; }; \
+	  for line in 'GATE [0-9]* register outputs' 'GATE [0-9]* of [0-9]* control output bits unknown' \
+	    'GATE [0-9]* resets ended' 'PASS' 'PRED [0-9]* lookups'; do \
+	    grep -qE "^tb_ifu: $$line" $$log || { echo "no '$$line' line in $$log"; status=1; }; \
+	  done; \
+	  grep -m 5 -E '^(ERROR|FATAL)' $$log; \
 	  echo "$$test gate-level run: exit $$status after $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] || failed=$$((failed + 1)); \
 	done; \
 	echo "$$failed of $(words $(GLS_TESTS)) gate-level runs failed"; \
 	[ $$failed -eq 0 ]
 
-tools-eqcheck-top: $(GLS_NETLIST)
+# The flat netlist of make synth, proved in one job
+FLAT_SYN_DIR ?= $(BUILD)/syn/$(GLS_TOP)
+FLAT_NETLIST = $(FLAT_SYN_DIR)/out/net.v
+
+$(FLAT_NETLIST): $(GLS_SOURCES)
+	$(MAKE) --no-print-directory tools-synth TOP=$(GLS_TOP) FILELIST=$(DESIGN_LIST) \
+	  SDC_FILE=syn/lk_ifu_synth.sdc SYN_DIR=$(FLAT_SYN_DIR) SYNTH_THREADS=$(EQ_THREADS)
+
+tools-eqcheck-top: $(FLAT_NETLIST)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory tools-eqcheck TOP=$(GLS_TOP) FILELIST=$(DESIGN_LIST) SYN_DIR=$(GLS_SYN_DIR); \
+	$(MAKE) --no-print-directory tools-eqcheck TOP=$(GLS_TOP) FILELIST=$(DESIGN_LIST) SYN_DIR=$(FLAT_SYN_DIR); \
 	  status=$$?; \
-	  verdict=$$(grep -o 'Verdict: [A-Z-]* (exit [0-9])' $(GLS_SYN_DIR)/eq.log | tail -1); \
-	  echo "$(GLS_TOP) $$(awk '/ cells$$/ {print $$1; exit}' $(GLS_SYN_DIR)/stat.txt) cells: $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s"; \
+	  verdict=$$(grep -o 'Verdict: [A-Z-]* (exit [0-9])' $(FLAT_SYN_DIR)/eq.log | tail -1); \
+	  echo "$(GLS_TOP) $$(awk '/ cells$$/ {print $$1; exit}' $(FLAT_SYN_DIR)/stat.txt) cells: $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s"; \
 	  exit $$status
 
 # The job of tools-eqcheck again, with the reset held low for EQ_RESET_CYCLES first. This proves
@@ -137,54 +165,67 @@ $(EQ_HIER_NETLIST): $(GLS_SOURCES)
 
 tools-synth-hier: $(EQ_HIER_NETLIST)
 
-# Composition proof: each unit module of the kept-hierarchy netlist against its RTL, then the top
-# module with the ten units as black boxes on both sides. The module list of the netlist must be
-# exactly lk_ifu and the ten units, so that no unit was written in variants.
-# The checker reads no stage of the whole run for a unit proof (the design is over its size limit
-# and has other ports), so a unit takes the stages of its own synthesis in EQ_UNIT_DIR as hints,
-# made again here if they are missing or older than the sources. Hints only guide the search.
+# Proof of the kept-hierarchy netlist in one run: each unit module against its RTL and the top
+# module with the ten units as black boxes on both sides, EQ_JOBS proofs at a time. The module list
+# of the netlist must be exactly lk_ifu and the ten units, so that no unit was written in variants,
+# and the top proof must compare exactly ten boxes. The run passes only if every proof does.
 tools-eqcheck-hier: $(EQ_HIER_NETLIST)
 	@start=$$(date +%s); \
 	modules=$$(sed -n 's/^module \([A-Za-z0-9_$$\\]*\).*/\1/p' $(EQ_HIER_NETLIST) | sort | tr '\n' ' '); \
 	expected=$$(echo $(GLS_TOP) $(EQ_UNITS) | tr ' ' '\n' | sort | tr '\n' ' '); \
 	if [ "$$modules" != "$$expected" ]; then \
 	  echo "modules of $(EQ_HIER_NETLIST): $$modules"; echo "expected: $$expected"; exit 1; fi; \
-	printf '%-11s %8s %s\n' module seconds result > $(EQ_HIER_DIR)/summary.txt; \
+	rm -f $(EQ_HIER_MODULES:%=$(EQ_HIER_DIR)/%/result.txt); \
+	$(MAKE) --no-print-directory -j$(EQ_JOBS) $(EQ_HIER_MODULES:%=tools-eqcheck-module-%); \
+	printf '%-11s %8s %8s %s\n' module cells seconds result > $(EQ_HIER_DIR)/summary.txt; \
 	failed=0; \
 	for module in $(EQ_HIER_MODULES); do \
-	  dir=$(EQ_HIER_DIR)/$$module; \
-	  rm -rf $$dir; mkdir -p $$dir/out; \
-	  awk -v name=$$module '/^module /{ keep = ($$2 == name || index($$2, name "(") == 1) } \
-	    keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $$dir/out/net.v; \
-	  begin=$$(date +%s); \
-	  if [ $$module = $(GLS_TOP) ]; then \
-	    boxes="$(EQ_UNITS)"; hints=$(EQ_HIER_DIR)/syn; \
-	  else \
-	    boxes=; hints=$(EQ_UNIT_DIR)/$$module; \
-	    if [ ! -f $$hints/out/net.v ] || [ -n "$$(find $(GLS_SOURCES) -newer $$hints/out/net.v | head -1)" ]; then \
-	      mkdir -p $(EQ_UNIT_DIR); \
-	      $(MAKE) --no-print-directory tools-synth TOP=$$module FILELIST=$(DESIGN_LIST) SDC_FILE=$(EQ_UNIT_SDC) \
-	        SYN_DIR=$$hints SYNTH_THREADS=$(GLS_THREADS) > $$hints.synth.out 2>&1; \
-	    fi; \
-	  fi; \
-	  cp -al $$hints/out/st $$dir/out/st; \
-	  if [ $$(grep -c '^module ' $$dir/out/net.v) -ne 1 ]; then \
-	    echo "FAIL (module not found once in the netlist)" > $$dir/result.txt; \
-	  else \
-	    $(MAKE) --no-print-directory tools-eqcheck-verdict TOP=$$module FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir \
-	      EQ_REF_OPTS=--modules-apart EQ_BLACKBOXES="$$boxes"; \
-	  fi; \
-	  result=$$(cat $$dir/result.txt 2>/dev/null); \
-	  printf '%-11s %8s %s\n' $$module $$(( $$(date +%s) - begin )) "$${result:-FAIL (no result)}" \
-	    | tee -a $(EQ_HIER_DIR)/summary.txt; \
+	  result=$$(cat $(EQ_HIER_DIR)/$$module/result.txt 2>/dev/null); \
+	  printf '%-11s %8s %8s %s\n' $$module "$$(cat $(EQ_HIER_DIR)/$$module/cells.txt 2>/dev/null)" \
+	    "$$(cat $(EQ_HIER_DIR)/$$module/seconds.txt 2>/dev/null)" "$${result:-FAIL (no result)}" \
+	    >> $(EQ_HIER_DIR)/summary.txt; \
 	  case "$$result" in proved*) ;; *) failed=$$((failed + 1)) ;; esac; \
 	done; \
 	$(if $(filter $(GLS_TOP),$(EQ_HIER_MODULES)),\
 	boxes=$$(grep -o 'boxes, compared at their pins alone: [0-9]*' $(EQ_HIER_DIR)/$(GLS_TOP)/eq.log | tail -1); \
-	echo "top proof: $${boxes:-no box count}" | tee -a $(EQ_HIER_DIR)/summary.txt; \
+	echo "top proof: $${boxes:-no box count}" >> $(EQ_HIER_DIR)/summary.txt; \
 	[ "$${boxes##*: }" = "$(words $(EQ_UNITS))" ] || { echo "FAIL: the top proof must compare $(words $(EQ_UNITS)) boxes" \
-	  | tee -a $(EQ_HIER_DIR)/summary.txt; failed=$$((failed + 1)); }; \
+	  >> $(EQ_HIER_DIR)/summary.txt; failed=$$((failed + 1)); }; \
 	) \
-	echo "$$failed of $(words $(EQ_HIER_MODULES)) modules not proved after $$(( $$(date +%s) - start )) s; \
-	table in $(EQ_HIER_DIR)/summary.txt" | tee -a $(EQ_HIER_DIR)/summary.txt; \
+	echo "$$failed of $(words $(EQ_HIER_MODULES)) proofs failed after $$(( $$(date +%s) - start )) s" \
+	  >> $(EQ_HIER_DIR)/summary.txt; \
+	cat $(EQ_HIER_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
+
+# One module of the kept-hierarchy netlist, cut out into its own folder. The checker reads no stage
+# of the whole run for a unit proof (the design is over its size limit and has other ports), so a
+# unit takes the stages of its own synthesis in EQ_UNIT_DIR as hints, made again here if they are
+# missing or older than the sources. Hints only guide the search.
+tools-eqcheck-module-%: $(EQ_HIER_NETLIST)
+	@module=$*; dir=$(EQ_HIER_DIR)/$$module; \
+	rm -rf $$dir; mkdir -p $$dir/out; \
+	awk -v name=$$module '/^module /{ keep = ($$2 == name || index($$2, name "(") == 1) } \
+	  keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $$dir/out/net.v; \
+	grep -cE '^ *[A-Za-z][A-Za-z0-9_]* +[^ ]+ +\($$' $$dir/out/net.v > $$dir/cells.txt; \
+	begin=$$(date +%s); \
+	if [ $$module = $(GLS_TOP) ]; then \
+	  boxes="$(EQ_UNITS)"; hints=$(EQ_HIER_DIR)/syn; \
+	else \
+	  boxes=; hints=$(EQ_UNIT_DIR)/$$module; \
+	  if [ ! -f $$hints/out/net.v ] || [ -n "$$(find $(GLS_SOURCES) -newer $$hints/out/net.v | head -1)" ]; then \
+	    mkdir -p $(EQ_UNIT_DIR); \
+	    $(MAKE) --no-print-directory tools-synth TOP=$$module FILELIST=$(DESIGN_LIST) SDC_FILE=$(EQ_UNIT_SDC) \
+	      SYN_DIR=$$hints SYNTH_THREADS=$(EQ_THREADS) > $$hints.synth.out 2>&1; \
+	  fi; \
+	fi; \
+	if [ ! -d $$hints/out/st ]; then \
+	  echo "FAIL (no synthesis stages in $$hints/out/st)" > $$dir/result.txt; \
+	elif [ $$(grep -c '^module ' $$dir/out/net.v) -ne 1 ]; then \
+	  echo "FAIL (module not found once in the netlist)" > $$dir/result.txt; \
+	else \
+	  cp -al $$hints/out/st $$dir/out/st; \
+	  $(MAKE) --no-print-directory tools-eqcheck-verdict TOP=$$module FILELIST=$(DESIGN_LIST) SYN_DIR=$$dir \
+	    EQ_REF_OPTS=--modules-apart EQ_BLACKBOXES="$$boxes"; \
+	fi; \
+	echo $$(( $$(date +%s) - begin )) > $$dir/seconds.txt; \
+	echo "$$module $$(cat $$dir/seconds.txt) s: $$(cat $$dir/result.txt 2>/dev/null || echo 'FAIL (no result)')"

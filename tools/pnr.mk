@@ -49,6 +49,7 @@ tools-eqcheck-routed: tools-check-vars
 	  "clock: [$(call quoted_list,$(EQ_CLOCKS))]" \
 	  "hints: ['in/st']" \
 	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "threads: $(EQ_THREADS)" \
 	  "report_json: 'eq_report.json'" \
 	  > $(EQ_DIR)/eq.yaml
 	cd $$(realpath $(EQ_DIR)) && $(EQCHECK) --config eq.yaml > eq.log 2>&1; \

@@ -80,7 +80,7 @@ REF_CMD = $(GATESYN) ref --top $(TOP) $(PARAMS) $(EQ_REF_OPTS) \
 
 EQ_CLOCKS ?= i_clk
 EQ_WALL_S ?= 1800
-EQ_THREADS ?= 3
+EQ_THREADS ?= 2
 EQ_REF_OPTS ?=
 EQ_BLACKBOXES ?=
 comma := ,
