@@ -57,6 +57,63 @@ module tb_ifu_gate;
       .o_events          (ports.events)
   );
 
+  // Unit ports of the netlist under the RTL's types. Synthesis writes each port as a flat vector,
+  // so a width that differs from the type fails the run rather than being cut or padded.
+  `define LK_GATE_PORT(name, path) \
+  assign name = path; \
+  initial \
+    if ($bits(path) != $bits(name)) \
+      $fatal(1, "tb_ifu_gate: %s has %0d bits in the netlist, %0d here", `"path`", $bits(path), \
+             $bits(name));
+
+  pred_block_t   [1:0] p2_pred;
+  ftq_idx_t            wr_idx;
+  logic                ftq_stall;
+  ras_top_t            ras_top;
+  redirect_t           win_redirect;
+  p0_lookup_t          p2;
+  hist_snap_t    [1:0] p2_snap;
+  logic                pred_enable;
+  logic                l0_enable;
+  logic                dual_enable;
+  dir_update_t         dir_upd;
+  btb_update_t         btb_upd;
+  ind_update_t         ind_upd;
+  sel_write_t          sel_upd;
+  int_redirect_t       align_redirect;
+  int_redirect_t       dec_redirect;
+  l0_write_t           l0_write;
+  sel_entry_t    [1:0] sel;
+  p2_correct_t         correct;
+  sel_write_t          sel_write;
+  probe_t              probe;
+  logic                probe_ready;
+
+  `LK_GATE_PORT(p2_pred, u_dut.u_ftq.i_p2_pred)
+  `LK_GATE_PORT(wr_idx, u_dut.u_ftq.o_wr_idx)
+  `LK_GATE_PORT(ftq_stall, u_dut.u_ftq.o_stall)
+  `LK_GATE_PORT(ras_top, u_dut.u_ras_ind.o_ras_top)
+  `LK_GATE_PORT(win_redirect, u_dut.u_hist.o_redirect)
+  `LK_GATE_PORT(p2, u_dut.u_hist.o_p2)
+  `LK_GATE_PORT(p2_snap, u_dut.u_hist.o_p2_snap)
+  `LK_GATE_PORT(pred_enable, u_dut.u_hist.o_pred_enable)
+  `LK_GATE_PORT(l0_enable, u_dut.u_hist.o_l0_enable)
+  `LK_GATE_PORT(dual_enable, u_dut.u_hist.o_dual_enable)
+  `LK_GATE_PORT(dir_upd, u_dut.u_hist.o_dir_upd)
+  `LK_GATE_PORT(btb_upd, u_dut.u_hist.o_btb_upd)
+  `LK_GATE_PORT(ind_upd, u_dut.u_hist.o_ind_upd)
+  `LK_GATE_PORT(sel_upd, u_dut.u_hist.o_sel_upd)
+  `LK_GATE_PORT(align_redirect, u_dut.u_hist.i_align_redirect)
+  `LK_GATE_PORT(dec_redirect, u_dut.u_hist.i_dec_redirect)
+  `LK_GATE_PORT(l0_write, u_dut.u_btb.i_l0_write)
+  `LK_GATE_PORT(sel, u_dut.u_bp_sel.o_sel)
+  `LK_GATE_PORT(correct, u_dut.u_bp_sel.o_correct)
+  `LK_GATE_PORT(sel_write, u_dut.u_bp_sel.o_sel_write)
+  `LK_GATE_PORT(probe, u_dut.u_icache.i_probe)
+  `LK_GATE_PORT(probe_ready, u_dut.u_icache.o_probe_ready)
+
+  `undef LK_GATE_PORT
+
   lk_axi_mem_bfm #(
       .MEM_BASE (MEM_BASE),
       .MEM_BYTES(MEM_BYTES)
@@ -85,8 +142,6 @@ module tb_ifu_gate;
       .o_resp      (ports.tlb_resp)
   );
 
-  // The predictor signals below are ports of the units that synthesis keeps as modules, so they
-  // are nets of the netlist under the names of the RTL.
   lk_be_bfm #(
       .MEM_BASE (MEM_BASE),
       .MEM_BYTES(MEM_BYTES)
@@ -106,8 +161,8 @@ module tb_ifu_gate;
       .i_refill_last       (ports.rvalid && ports.r.last),
       .i_refill_last_taken (ports.rvalid && ports.rready && ports.r.last),
       .i_refill_outstanding(refill_outstanding),
-      .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
-      .i_ras_top           (u_dut.u_ras_ind.o_ras_top),
+      .i_p2_pred           (p2_pred[0]),
+      .i_ras_top           (ras_top),
       .i_meet_ok           (meet_ok)
   );
 
@@ -119,21 +174,21 @@ module tb_ifu_gate;
 
   lk_meet_mon u_meet (
       .ports           (ports),
-      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
-      .i_wr_idx        (u_dut.u_ftq.o_wr_idx),
-      .i_win_redirect  (u_dut.u_hist.o_redirect),
-      .i_p2            (u_dut.u_hist.o_p2),
-      .i_correct       (u_dut.u_bp_sel.o_correct),
-      .i_sel_write     (u_dut.u_bp_sel.o_sel_write),
-      .i_sel_upd       (u_dut.u_hist.o_sel_upd),
-      .i_l0_write      (u_dut.u_btb.i_l0_write),
-      .i_ftq_stall     (u_dut.u_ftq.o_stall),
-      .i_align_redirect(u_dut.u_hist.i_align_redirect),
-      .i_dec_redirect  (u_dut.u_hist.i_dec_redirect),
+      .i_p2_pred       (p2_pred),
+      .i_wr_idx        (wr_idx),
+      .i_win_redirect  (win_redirect),
+      .i_p2            (p2),
+      .i_correct       (correct),
+      .i_sel_write     (sel_write),
+      .i_sel_upd       (sel_upd),
+      .i_l0_write      (l0_write),
+      .i_ftq_stall     (ftq_stall),
+      .i_align_redirect(align_redirect),
+      .i_dec_redirect  (dec_redirect),
       .i_dropped_be    (dropped_be),
       .i_dropped_align (dropped_align),
-      .i_probe         (u_dut.u_icache.i_probe),
-      .i_probe_ready   (u_dut.u_icache.o_probe_ready),
+      .i_probe         (probe),
+      .i_probe_ready   (probe_ready),
       .o_met           (meet_ok)
   );
 
@@ -144,25 +199,25 @@ module tb_ifu_gate;
   lk_pred_monitor u_pred_mon (
       .i_clk          (ports.clk),
       .i_rst_n        (ports.rst_n),
-      .i_p2_pred      (u_dut.u_ftq.i_p2_pred),
-      .i_wr_idx       (u_dut.u_ftq.o_wr_idx),
-      .i_p2           (u_dut.u_hist.o_p2),
-      .i_p2_snap      (u_dut.u_hist.o_p2_snap),
-      .i_pred_enable  (u_dut.u_hist.o_pred_enable),
-      .i_l0_enable    (u_dut.u_hist.o_l0_enable),
-      .i_dual_enable  (u_dut.u_hist.o_dual_enable),
-      .i_ras_top      (u_dut.u_ras_ind.o_ras_top),
-      .i_redirect     (u_dut.u_hist.o_redirect),
-      .i_dir_upd      (u_dut.u_hist.o_dir_upd),
-      .i_btb_upd      (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd      (u_dut.u_hist.o_ind_upd),
-      .i_l0_write     (u_dut.u_btb.i_l0_write),
-      .i_sel          (u_dut.u_bp_sel.o_sel),
-      .i_correct      (u_dut.u_bp_sel.o_correct),
-      .i_sel_write    (u_dut.u_bp_sel.o_sel_write),
-      .i_sel_upd      (u_dut.u_hist.o_sel_upd),
+      .i_p2_pred      (p2_pred),
+      .i_wr_idx       (wr_idx),
+      .i_p2           (p2),
+      .i_p2_snap      (p2_snap),
+      .i_pred_enable  (pred_enable),
+      .i_l0_enable    (l0_enable),
+      .i_dual_enable  (dual_enable),
+      .i_ras_top      (ras_top),
+      .i_redirect     (win_redirect),
+      .i_dir_upd      (dir_upd),
+      .i_btb_upd      (btb_upd),
+      .i_ind_upd      (ind_upd),
+      .i_l0_write     (l0_write),
+      .i_sel          (sel),
+      .i_correct      (correct),
+      .i_sel_write    (sel_write),
+      .i_sel_upd      (sel_upd),
       .i_commit_ghist (commit_ghist),
-      .i_ftq_stall    (u_dut.u_ftq.o_stall),
+      .i_ftq_stall    (ftq_stall),
       .o_dropped_be   (dropped_be),
       .o_dropped_align(dropped_align)
   );
