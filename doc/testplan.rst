@@ -767,6 +767,70 @@ block's FTQ write (``ftq_wait_cycles``), counts the restart pairs written with o
 dual-block prediction is on (``lone_blocks``), and counts those of them whose next pair the L0
 already held, so that P2 did not override it (``lone_next_in_l0``).
 
+Sign-off runs
+-------------
+
+Two runs check the synthesized netlist rather than the RTL. Both take the netlist of the whole
+IFU synthesized with its ten units kept as modules under the RTL's names and ports, so the netlist
+we simulate is the one we prove.
+
+.. code-block:: sh
+
+   make gls      # top_straight and top_reset_mid on the netlist from X
+   make equiv    # every unit module and the top of the same netlist against the RTL
+
+``make gls`` runs ``tb_ifu_gate`` (``dv/gls``), which instantiates the netlist in place of
+``lk_ifu``. No RTL module of the design is compiled, so every signal the testbench reads is a net
+of the netlist. The predictor monitors read ports of the units (``u_ftq.i_p2_pred``,
+``u_hist.o_p2``, ``u_bp_sel.o_correct`` and the others), which the kept units still have. The
+run starts with every flip-flop, latch, RAM word and RAM read port unknown and checks the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - Start state
+     - Any register output or any bit of a RAM macro's read port is known half a cycle in,
+       before the first clock edge. A checker generated from the netlist
+       (``dv/gls/start_state.py``) counts them.
+   * - Control outputs at the end of reset
+     - Any of the 20 control output bits is unknown in the last cycle of a reset or the first
+       cycle after it: ``o_uop_valid[7:0]``, ``o_axi_arvalid``, ``o_axi_rready``,
+       ``o_l2tlb_req_valid`` and the nine fields of ``o_events``. Every reset is checked,
+       including the one in mid-traffic of ``top_reset_mid``
+   * - Control outputs out of reset
+     - Any of the 20 bits is unknown in any cycle with ``i_rst_n`` high
+   * - Golden path
+     - A delivered instruction differs from the trace, or the last one is not reached (the back-end
+       model's ``PASS`` line is required)
+   * - Predictor model
+     - A prediction, update or history snapshot at the unit ports differs from the reference
+       model, or no lookup was compared
+   * - Ports and meetings
+     - The AXI, L2 TLB and micro-op port checks of ``lk_ifu_mon``, and the meetings of
+       ``lk_meet_mon``
+
+The count of control output bits still unknown before the first clock edge is printed, not
+judged, because some outputs are decided by the inputs while reset is held. For example,
+``lk_dec`` drives ``o_uop_valid`` low and the fill unit drives ``o_axi_arvalid`` and
+``o_axi_rready`` low whenever ``i_rst_n`` is low, whatever their registers hold.
+
+Some checks of ``tb_ifu`` are left out of the gate-level run, because they need RTL signals
+that the netlist has not got. The parity injector and its checks write and read the cache
+arrays through the RTL names of the RAM wrappers inside ``lk_icache``, which synthesis replaces
+by macro instances, so no test writes or reads a cache array from the testbench at gate level.
+The rate, override and branch-profile monitors only report figures and read signals inside the
+units (``u_hist.upd_hold``) or fields of unit ports. ``top_straight`` and ``top_reset_mid`` use
+none of these.
+
+``make equiv`` proves each of the ten unit modules of the same netlist against its RTL and the
+``lk_ifu`` module against the RTL with the ten units as boxes, two proofs at a time, and exits 0
+only when all eleven are proved and the top proof compared exactly ten boxes. A proof that ends
+without an answer is a failure. ``tools/README.rst`` gives the details and the run times.
+
 Not covered
 -----------
 
