@@ -21,7 +21,7 @@ EQ_JOBS ?= 2
 # so the unit ports that the predictor checks read are nets of the netlist.
 GLS_NETLIST = $(EQ_HIER_NETLIST)
 
-.PHONY: tools-gls tools-gls-list tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset \
+.PHONY: tools-gls tools-gls-list tools-equiv tools-eqcheck-units tools-eqcheck-top tools-eqcheck-reset \
   tools-eqcheck-verdict tools-eqcheck-hier tools-synth-hier
 
 # Synthesized again whenever the RTL or its constraints are newer than the netlist
@@ -164,6 +164,8 @@ $(EQ_HIER_NETLIST): $(GLS_SOURCES)
 	grep -E 'ERROR|Warning|FLOW-04[06]|FLOW-08[56]|SV-014' $(EQ_HIER_DIR)/syn/synth.log || true
 
 tools-synth-hier: $(EQ_HIER_NETLIST)
+
+tools-equiv: tools-eqcheck-hier
 
 # Proof of the kept-hierarchy netlist in one run: each unit module against its RTL and the top
 # module with the ten units as black boxes on both sides, EQ_JOBS proofs at a time. The module list
