@@ -72,7 +72,7 @@ gls:
 # The IFU synthesized with its units kept: every unit module against its RTL and the top with the
 # units as boxes, in one run
 equiv:
-	$(MAKE) --no-print-directory tools-eqcheck-hier
+	$(MAKE) --no-print-directory tools-equiv
 
 clean:
 	rm -rf $(BUILD)
