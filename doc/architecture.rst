@@ -119,9 +119,8 @@ is one block, for example, the first two passes through the body then meet in ev
 and train it both ways. We therefore XOR a short summary of the two missing updates into the T2 to
 T4 indices: the length of the older one and the newer one itself. P0 has both among the pair's
 claims and snapshot pointers. The link rides with the block's direction record into the FTQ, and
-the block's update indexes with it, so the update always trains the entries its lookup read. The
-blocks before it can retire with other updates than the pair claimed, and a link formed again
-from those outcomes sent 0.1 to 0.5% of the updates to other entries.
+the block's update indexes with it, so the update always trains the entries its lookup read, by
+construction rather than because the retired updates happen to match the claimed ones.
 
 The indirect table needs more of the path than two bits a target. An interpreter's dispatch jump
 is decided by the last few handlers it ran, which sit at nearby addresses whose bits 2:1 often
@@ -320,9 +319,11 @@ FTQ entry is free. A held restart runs the same way from the cycle its entry fre
      - Recover history and stack, form the second block from the restart select entry, P0 of the
        restart pair
    * - R + 2
-     - P1 of the restart pair, L0 lookup with its last block
+     - P1 of the restart pair, L0 lookup with its last block, and P0 of the pair the L0 hit
+       gives
    * - R + 3
-     - P2 writes the restart pair into the FTQ, P0 of the pair after it
+     - P2 writes the restart pair into the FTQ, and P0 of the pair after it when P2
+       overrides the L0's pair or the L0 missed
    * - R + 4
      - Fetch takes the restart pair's second block, if any
 
