@@ -242,3 +242,79 @@ merged, by a reviewer who had no part in them. The review worked cases by hand a
      - low
      - The note now gives the specification's key and why the term was left out.
      - ``pred_cluster_*``, where the model checks the key of every lookup
+
+Review of the restart, indirect, select and update changes
+----------------------------------------------------------
+
+The two-block restart pair, the indirect path history with the two-way indirect table, the L0
+strike bit and the firm select write, the link carried to the update, the indirect fallback write
+and the aligner's stop after a fence.i were reviewed from the requirements and the specification
+alone, on their branches before they were merged, by a reviewer who had no part in them. The review
+worked cases by hand and ran nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - The architecture kept the path bits and hash of a block's predicted exit target beside its
+       recovery entry. A block predicted to fall through is cut by a taken branch at slot 3, and an
+       interrupt then names the same slot with ``after`` set before the restart block delivers.
+       The restored path and indirect histories would take the predicted exit's bits and differ
+       from the committed path.
+     - high
+     - The bits belong to the block's current exit. P2 writes them from the predicted exit and
+       every redirect that cuts the block at a taken transfer rewrites them from its own target.
+       The RTL already did this, so only the text changed.
+     - ``top_redirect_follows`` and ``top_sort_follows`` (an interrupt in the cycle after every
+       second branch redirect), with the history check after every redirect
+   * - 28
+     - The select and L0 branch carried conflict markers in the architecture and the test plan,
+       and a stale test-plan row for the indirect fallback write that contradicted the
+       specification.
+     - medium
+     - The documents were merged by hand and the fallback row follows the specification.
+     - The ``pred_cluster_*`` runs check the fallback write as specified
+   * - 29
+     - With the L0 strike bit, the fill that confirms a select code is turned away at X's held key,
+       so X's L0 entry gives the second block one pass later than the text said.
+     - low
+     - The strike bit was withdrawn after it measured worse over the kernel set. The L0 takes its
+       writes by the confirm bit alone, as before.
+     - ``pred_cluster_*`` and every top-level run through the model
+   * - 30
+     - With the strike bit deciding every write, the confirm bit was set and cleared but read by
+       nothing.
+     - low
+     - Withdrawn with the strike bit, so the confirm bit decides again.
+     - As row 29
+   * - 31
+     - The indirect fallback write is decided by what the lookup saw. Three passes of a block with
+       a long conditional at slot 1 and an indirect jump at slot 5 are looked up before the first
+       update, so all see a zero long target. The second pass writes the conditional's target and
+       the third overwrites it with the indirect target.
+     - low
+     - None yet. The cost is a mispredicted long conditional until its next target-array write,
+       with no effect on the committed stream. Deciding on the long target that the update reads
+       in its set would close it.
+     - Listed as a known issue. No run counts it
+   * - 32
+     - The architecture justified the link carried to the update with a share of updates that
+       landed elsewhere, but every block that retires with another update than its pair claimed
+       is cut by a redirect, and the share came from the monitor pairing updates with the wrong
+       lookup.
+     - low
+     - The figure was removed. The monitor now matches an update to its own lookup and fails on
+       a link difference.
+     - Every top-level and ``pred_cluster_*`` run (``dir_link_differs``)
+   * - 33
+     - The restart table put P0 of the pair after the restart pair in R + 3, but an L0 hit on the
+       restart pair's last block in R + 2 enters P0 in that cycle.
+     - low
+     - The table gives R + 2 for an L0 hit and R + 3 for an override or an L0 miss.
+     - ``top_restart_pairs`` checks the FTQ write of every restart pair against the model
