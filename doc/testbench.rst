@@ -373,8 +373,8 @@ Directed cases
        was on the squashed path is not known to the testbench
    * - ``top_fence_full``, ``top_sfence_full``
      - Retire naming is held and each fence.i or sfence.vma resolves ``FENCE_HOLD`` cycles late,
-       so wrong-path blocks fill the FTQ. Fails unless one of them met 31 blocks written since
-       the last retire (and, for fence.i, a refill in flight)
+       so wrong-path blocks fill the FTQ. Fails unless one of them is sent while the FTQ is full,
+       as ``u_ftq.o_stall`` shows (and, for fence.i, with a refill in flight)
    * - ``top_reset_mid``
      - A second reset once a refill or walk is outstanding (fails if none is), with all models
        reset, a wrong ``i_boot_pc`` and a redirect to the trace start held through reset into

@@ -554,7 +554,7 @@ listed run and fails when the counter is zero. The pairs are kept in
      - Lanes accepted while a redirect was pending, so squashed by the back end
      - ``top_loops``
    * - ``fence_ftq_full``
-     - fence.i or sfence.vma redirects sent with 31 blocks written since the last retire
+     - fence.i or sfence.vma redirects sent while the FTQ is full (``u_ftq.o_stall``)
      - ``top_fence_full``, ``top_sfence_full``
    * - ``fence_ftq_full_fill``
      - The same with a refill outstanding

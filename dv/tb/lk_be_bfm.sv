@@ -23,6 +23,8 @@ module lk_be_bfm
     input  logic                         i_refill_last,
     input  logic                         i_refill_last_taken,
     input  logic                         i_refill_outstanding,
+    // The predictor held by a full FTQ (u_ftq.o_stall)
+    input  logic                         i_ftq_full,
     input  pred_block_t                  i_p2_pred,
     input  ras_top_t                     i_ras_top,
     input  logic                         i_meet_ok
@@ -180,7 +182,6 @@ module lk_be_bfm
   longint lat_worst;
   longint lat_clean_count;
   longint lat_miss_count;
-  longint blocks_since_retire;
   longint fence_full_count;
   longint fence_full_fill_count;
   longint rlast_redirect_count;
@@ -474,7 +475,6 @@ module lk_be_bfm
     rate_start_matched = 0;
     irq_next = irq_every;
     lat_armed = 0;
-    blocks_since_retire = 0;
     fault_seen = 0;
     loop_window_open = 0;
     loop_exits_seen = 0;
@@ -593,7 +593,7 @@ module lk_be_bfm
         cand_ftq   = pend.rd.ftq;
       end
       if (pend.act == ACT_XRET && pend.e.handler) in_handler = 0;
-      if (pend.act inside {ACT_FENCE_I, ACT_SFENCE} && blocks_since_retire >= FTQ_ENTRIES - 1) begin
+      if (pend.act inside {ACT_FENCE_I, ACT_SFENCE} && i_ftq_full) begin
         fence_full_count++;
         if (i_refill_outstanding) fence_full_fill_count++;
       end
@@ -618,7 +618,7 @@ module lk_be_bfm
     string latency;
     if (hist_checks == 0) fail("no history comparison was made");
     if (require_fence_full && fence_full_count == 0)
-      fail("no fence.i or sfence.vma met 31 blocks written since the last retire");
+      fail("no fence.i or sfence.vma met a full FTQ");
     if (require_fence_fill && fence_full_fill_count == 0)
       fail("no fence.i or sfence.vma met a full FTQ and a refill in flight");
     if (require_rlast && rlast_redirect_count == 0)
@@ -993,7 +993,6 @@ module lk_be_bfm
       retire_ftq_q   <= cand_ftq;
       named_valid = 1;
       named_ftq = cand_ftq;
-      blocks_since_retire = 0;
     end
 
     ready_q <= int'(next_random() % 100) >= stall_pct;
@@ -1001,7 +1000,6 @@ module lk_be_bfm
 
   // Everything seen in the cycle that just ended
   task automatic observe();
-    if (i_p2_pred.valid) blocks_since_retire++;
     if (hist_armed && cycle > hist_rd_cycle && i_p2_pred.valid) check_history();
 
     if (lat_armed) begin

@@ -105,6 +105,7 @@ module tb_ifu;
       .i_refill_last       (ports.rvalid && ports.r.last),
       .i_refill_last_taken (ports.rvalid && ports.rready && ports.r.last),
       .i_refill_outstanding(refill_outstanding),
+      .i_ftq_full          (u_dut.u_ftq.o_stall),
       .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
       .i_ras_top           (u_dut.u_ras_ind.o_ras_top),
       .i_meet_ok           (meet_ok)
