@@ -11,3 +11,13 @@ mutants:
 # Writes the table once; ADD=N appends N rows to an existing table
 mutants-draw:
 	bash dv/mutants/draw.sh $(if $(ADD),--add $(ADD))
+
+# Deliberate test bugs, one per directed test, that show each test can fail. They are not rows
+# of the mutant draw, and only copies under $(BUILD)/test_bugs ever hold them.
+TEST_BUG_JOBS ?= 2
+
+.PHONY: test-bugs
+
+test-bugs:
+	MUTANT_TABLE=dv/mutants/test_bugs.tsv MUTANT_BUILD=$(BUILD)/test_bugs MUTANT_WAIVERS=/dev/null \
+	  MUTANT_EQUIVALENTS=/dev/null MUTANT_JOBS=$(TEST_BUG_JOBS) bash dv/mutants/run.sh

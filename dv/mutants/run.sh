@@ -33,7 +33,7 @@ out=$(cd "$out" && pwd)
 # Rows of the selected units
 units=" $* "
 rows=$(awk -F '\t' -v units="$units" \
-  '$1 ~ /^m[0-9]+$/ && (units ~ /^ *$/ || index(units, " " $2 " ")) { print $1 }' "$table")
+  '$1 ~ /^[mt][0-9]+$/ && (units ~ /^ *$/ || index(units, " " $2 " ")) { print $1 }' "$table")
 [ -n "$rows" ] || { echo "run.sh: no rows for units:$units"; exit 1; }
 row_tests=$(awk -F '\t' -v rows=" $(echo $rows) " 'index(rows, " " $1 " ") { print $9 }' "$table" |
   sort -u)
@@ -275,7 +275,7 @@ export MUTANT_RUN_TABLE=$table MUTANT_RUN_TESTS=$tests MUTANT_RUN_OUT=$out MUTAN
 start=$(date +%s)
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
-rm -f "$out"/m*.result
+rm -f "$out"/[mt]*.result
 echo "running $(echo $row_tests | wc -w) tests without faults, then $(echo $rows | wc -w) mutants"
 printf '%s\n' $row_tests | xargs -P "$jobs" -I '{}' bash -c 'baseline_one {}'
 printf '%s\n' $rows | xargs -P "$jobs" -I '{}' bash -c 'run_one {}'
