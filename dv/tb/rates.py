@@ -24,6 +24,13 @@ IDLE_CAUSES = ("redirect_be", "redirect_dec", "redirect_align", "misselect", "ov
 OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "fill", "other")
 RESTART_COSTS = ("ftq_wait_cycles", "lone_blocks", "lone_next_in_l0")
 
+# fence.i rounds as lk_fence_mon prints them: counts over every measured round
+FENCE_FIELDS = ("be_redirects", "be_other", "align_redirects", "align_raised", "dec_redirects",
+                "refills", "refills_used", "refills_unused", "refills_repeat", "refills_cut",
+                "bank_conflict", "bank_near_fill", "cycles", "instructions")
+FENCE_SHOWN = ("be_redirects", "align_redirects", "dec_redirects", "refills", "refills_used",
+               "refills_unused", "refills_repeat", "refills_cut", "bank_conflict", "bank_near_fill")
+
 
 def read_run(out, kernel, status):
     figures = {}
@@ -89,6 +96,43 @@ def print_breakdown(measured, key, causes, misses, missing=None):
         if sum(counts[cause] for cause in causes) != total:
             misses.append(f"{kernel}: {key} causes add up to {sum(counts[c] for c in causes)}, "
                           f"not to the total {total}")
+
+
+def print_fence_rounds(measured, misses):
+    """Per fence.i round: redirects, refills and bank-conflict cycles of every kernel with one."""
+    print()
+    print("per fence.i round after warm-up (kernels with a fence.i):")
+    header = f"{'kernel':10} {'rounds':>6} {'cycles':>7} {'insts':>6} " + " ".join(
+        f"{field:>{max(len(field), 6)}}" for field in FENCE_SHOWN)
+    printed = False
+    for kernel, figures in measured:
+        text = figures.get("fence_rounds")
+        if text is None:
+            print(f"{kernel:10} not measured: no fence_rounds line in the log")
+            misses.append(f"{kernel}: fence.i rounds not measured, no line in the log")
+            continue
+        head, _, tail = text.partition(":")
+        rounds = number(head)
+        counts = dict((name, int(value)) for name, value in RE_COUNT.findall(tail))
+        if rounds is None or any(field not in counts for field in FENCE_FIELDS):
+            print(f"{kernel:10} not measured: unparsed fence_rounds line {text!r}")
+            misses.append(f"{kernel}: unparsed fence_rounds line")
+            continue
+        if rounds == 0:
+            continue
+        if not printed:
+            print(header)
+            printed = True
+        rounds = int(rounds)
+        print(f"{kernel:10} {rounds:>6} {counts['cycles'] / rounds:>7.1f} "
+              f"{counts['instructions'] / rounds:>6.1f} "
+              + " ".join(f"{counts[field] / rounds:>{max(len(field), 6)}.2f}" for field in FENCE_SHOWN))
+    if not printed:
+        print("no kernel ran a fence.i after warm-up")
+    print("be_redirects counts the fence.i itself. refills_used: the line delivered a micro-op after")
+    print("the request in the same round. refills_repeat: a second request for a line in one round.")
+    print("refills_cut: refills in flight when the fence.i came, which it drops. bank_near_fill: bank")
+    print("conflict cycles within 4 cycles of an R beat.")
 
 
 def main():
@@ -231,6 +275,8 @@ def main():
             continue
         total, counts = parsed
         print(f"{kernel:10} {total:>9} " + " ".join(f"{counts[c]:>16}" for c in RESTART_COSTS))
+
+    print_fence_rounds(measured, misses)
 
     print("misses:" if misses else "misses: none")
     for miss in misses:

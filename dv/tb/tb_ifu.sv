@@ -303,6 +303,15 @@ module tb_ifu;
       .i_p2_pred    (u_dut.u_ftq.i_p2_pred)
   );
 
+  // What follows each fence.i in the rate runs
+  lk_fence_mon u_fence_mon (
+      .ports           (ports),
+      .i_measure       (u_be.rate_start_cycle >= 0),
+      .i_matched       (u_be.matched),
+      .i_win_redirect  (u_dut.u_hist.o_redirect),
+      .i_align_redirect(u_dut.u_hist.i_align_redirect)
+  );
+
   final begin
     int unsigned pred_compared;
     int unsigned pred_mismatched;
