@@ -147,7 +147,7 @@ run-top_parity_sv39: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) P
 run-top_parity_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=45 \
   RESOLVE=8 RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=45 +PARITY_MODE=redirect"
 run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/parity_fence.S \
-  SEED=46 RESOLVE=20 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
+  SEED=46 RESOLVE=30 L2_LAT=100 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
 run-top_parity_multi: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/multi_hit.S \
   SEED=47 RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=47 +PARITY_MODE=multi"
 

@@ -33,8 +33,9 @@ module lk_parity_inject
   } inj_state_e;
 
   // What a run flips: single bits anywhere, a second way given the tag of a valid one
-  // (multiple hit), a tag bit just before a back-end redirect or a fence.i, or the half-line
-  // of one block of a pair whose blocks share a bank
+  // (multiple hit), a tag bit just before a back-end redirect, a tag bit of a line whose fill a
+  // fence.i cut once its fresh fill is installed, or the half-line of one block of a pair whose
+  // blocks share a bank
   typedef enum int {
     MODE_FLIP,
     MODE_MULTI,
@@ -85,6 +86,16 @@ module lk_parity_inject
   bit sv39_seen;
   longint cycle;
   lk_tlb_shadow tlb;
+
+  // Lines whose fills were outstanding at a fence.i, armed by that fence.i. The first of them
+  // that a fill requested after the fence.i installs is flipped.
+  bit cut_armed;
+  bit cut_ready;
+  bit cut_lines[pline_t];
+  pline_t cut_line;
+  int cut_epoch;
+  int cut_arms;
+  int cut_lapsed;
 
   // The newest pair whose blocks share a bank
   bit pair_fresh;
@@ -255,6 +266,10 @@ module lk_parity_inject
     end
     installed_at[line] = cycle;
     checks_due.push_back('{line: line, due: cycle + longint'(INSTALL_CHECK_DELAY), data: data});
+    if (cut_armed && !cut_ready && cut_lines.exists(line) && fences >= cut_epoch) begin
+      cut_ready = 1;
+      cut_line  = line;
+    end
   endfunction
 
   // Installed lines must be found where the specification places them
@@ -462,6 +477,37 @@ module lk_parity_inject
     return newest >= 0;
   endfunction
 
+  // Arm on the fills outstanding at a fence.i, which the fence.i drops. Armed lines that no
+  // later fill installed before the next fence.i lapse, and that fence.i arms its own.
+  function automatic void arm_cut();
+    if (cut_armed) begin
+      cut_lapsed++;
+      cut_armed = 0;
+    end
+    cut_ready = 0;
+    cut_lines.delete();
+    if (state != INJ_IDLE || orphans != 0) return;
+    foreach (fill_busy[id]) if (fill_busy[id] && !fills[id].bad) cut_lines[fills[id].line] = 1;
+    if (cut_lines.size() == 0) return;
+    cut_armed = 1;
+    cut_epoch = fences + 1;
+    cut_arms++;
+  endfunction
+
+  function automatic void inject_cut();
+    int set;
+    set = set_of(cut_line);
+    if (installing(set) || !surely_cached(cut_line) || !inject(cut_line, set, 1)) return;
+    cut_armed = 0;
+    forget_checks(cut_line);
+    inj_line = cut_line;
+    inj_cycle = cycle;
+    inj_special = 1;
+    redirect_since = 0;
+    state = INJ_WAIT;
+    special_injections++;
+  endfunction
+
   task automatic reset_state();
     forget_all();
     foreach (fill_busy[id]) fill_busy[id] = 0;
@@ -483,6 +529,8 @@ module lk_parity_inject
     meet_redirect = 0;
     meet_fence = 0;
     inj_special = 0;
+    cut_armed = 0;
+    cut_ready = 0;
     tlb.clear();
     next_inject = cycle + longint'(every);
   endtask
@@ -509,6 +557,7 @@ module lk_parity_inject
     endcase
     sv39_allowed = $test$plusargs("PARITY_SV39");
     special_min  = mode != MODE_FLIP || sv39_allowed ? 1 : 0;
+    if (mode == MODE_FENCE) special_min = refilled_min;
     void'($value$plusargs("PARITY_SPECIAL_MIN=%d", special_min));
     enabled = every > 0;
     pending_limit = 20 * every > PENDING_LIMIT_MIN ? 20 * every : PENDING_LIMIT_MIN;
@@ -530,6 +579,8 @@ module lk_parity_inject
     special_injections = 0;
     special_met = 0;
     special_refilled = 0;
+    cut_arms = 0;
+    cut_lapsed = 0;
     pair_block_refilled = '{0, 0};
     pair_block = 0;
     pair_next = 0;
@@ -545,6 +596,8 @@ module lk_parity_inject
       bit fence_now;
       fence_now = ports.redirect_valid && ports.redirect.kind == RD_FENCE_I;
 
+      if (mode == MODE_FENCE && enabled && fence_now) arm_cut();
+
       // Parity events, ahead of a refill they start in the same cycle
       if (meet_step > 0) meet_step++;
       if (ports.events.parity) begin
@@ -553,7 +606,7 @@ module lk_parity_inject
           state = INJ_DETECTED;
           redirect_since = 0;
           // Flipped at step 1, read by the check in the redirect cycle (step 3), event at step 4
-          if (inj_special && (mode == MODE_REDIRECT || mode == MODE_FENCE)) begin
+          if (inj_special && mode == MODE_REDIRECT) begin
             if (meet_step == 4 && meet_redirect) special_met++;
             else inj_special = 0;
           end else if (inj_special) special_met++;
@@ -712,8 +765,11 @@ module lk_parity_inject
         check_install(checks_due.pop_front());
       end
 
-      if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
-          (!sv39_seen || sv39_allowed)) begin
+      if (mode == MODE_FENCE) begin
+        if (enabled && cut_armed && cut_ready && state == INJ_IDLE && orphans == 0 && bare())
+          inject_cut();
+      end else if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
+                   (!sv39_seen || sv39_allowed)) begin
         try_inject();
       end
     end
@@ -728,9 +784,8 @@ module lk_parity_inject
     done = 0;
     inj_special = 0;
     case (mode)
-      MODE_REDIRECT, MODE_FENCE: begin
-        if (!tb_ifu.u_be.redirect_next(kind) || (kind == RD_FENCE_I) != (mode == MODE_FENCE))
-          return;
+      MODE_REDIRECT: begin
+        if (!tb_ifu.u_be.redirect_next(kind) || kind == RD_FENCE_I) return;
         if (pick_line(line, set) && inject(line, set, 1)) begin
           done = 1;
           inj_special = 1;
@@ -803,6 +858,10 @@ module lk_parity_inject
           "tb_ifu: PARITY %s%s: %0d flips of the kind, %0d met their case, %0d of those refilled%s",
           mode.name(), sv39_allowed ? " under Sv39" : "", special_injections, special_met,
           special_refilled, positions);
+      if (mode == MODE_FENCE)
+        $display(
+            "tb_ifu: PARITY FENCE %0d fence.i cut a fill and armed its line, %0d armed lines were not refilled before the next fence.i",
+            cut_arms, cut_lapsed);
       if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
         fail("no pair had its error in each of its two blocks detected and refilled");
       if (special_refilled < special_min)

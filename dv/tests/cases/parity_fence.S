@@ -1,12 +1,25 @@
-// fence.i, a jump, then a short loop in the same line. The jump is never learned, because the
-// fence.i cuts its block, so align redirects fetch onto the loop, which then runs from the cache
-// while the fence.i resolves. A flip into that line just before the fence.i cycle is read in it.
+// A ring of four lines, each a short loop that ends in fence.i and a jump to the next line.
+// Fetch runs past the fence.i into the next line, which no fetch has touched since the fence.i
+// before, so its fill is outstanding when the fence.i redirect arrives and is dropped. The
+// restart misses on that line again, and the testbench flips its tag once the fresh fill is in.
 
-#define ROUNDS 600
-#define TURNS 12
+#define ROUNDS 80
+#define TURNS 24
 
   .option norvc
   .option norelax
+
+  .macro ring_line next
+  li t0, TURNS
+1:
+  addi s1, s1, 1
+  addi t0, t0, -1
+  bnez t0, 1b
+  addi s0, s0, -1
+  beqz s0, ring_done
+  fence.i
+  j \next
+  .endm
 
   .text
   .globl main
@@ -14,20 +27,25 @@
 main:
   li s0, ROUNDS
   li s1, 0
+  j ring_0
 
   .balign 64
-round:
-  fence.i
-  j 1f
-1:
-  li t0, TURNS
-2:
-  addi s1, s1, 1
-  addi t0, t0, -1
-  bnez t0, 2b
-  addi s0, s0, -1
-  bnez s0, round
+ring_0:
+  ring_line ring_1
 
+  .balign 64
+ring_1:
+  ring_line ring_2
+
+  .balign 64
+ring_2:
+  ring_line ring_3
+
+  .balign 64
+ring_3:
+  ring_line ring_0
+
+ring_done:
   li t0, ROUNDS * TURNS
   sub a0, s1, t0
   ret
