@@ -97,7 +97,7 @@ TOP_TESTS := \
   top_random_init top_random_init_recurse top_reset_mid top_reset_first top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
   top_parity_loops top_parity_interp top_parity_selfmod top_parity_sv39 top_parity_redirect \
-  top_parity_fence top_parity_multi
+  top_parity_fence top_parity_fence_cycle top_parity_multi
 
 run-top_loops: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops_bits.c SEED=1
 run-top_loops_dense: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/loops.c SEED=9
@@ -148,6 +148,9 @@ run-top_parity_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=
   RESOLVE=8 RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=45 +PARITY_MODE=redirect"
 run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/parity_fence.S \
   SEED=46 RESOLVE=30 L2_LAT=100 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
+run-top_parity_fence_cycle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) \
+  PROG=dv/tests/cases/parity_fence_cycle.S SEED=46 RESOLVE=20 \
+  RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence_cycle"
 run-top_parity_multi: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/multi_hit.S \
   SEED=47 RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=47 +PARITY_MODE=multi"
 

@@ -33,13 +33,14 @@ module lk_parity_inject
   } inj_state_e;
 
   // What a run flips: single bits anywhere, a second way given the tag of a valid one
-  // (multiple hit), a tag bit just before a back-end redirect, a tag bit of a line whose fill a
-  // fence.i cut once its fresh fill is installed, or the half-line of one block of a pair whose
-  // blocks share a bank
+  // (multiple hit), a tag bit just before a back-end redirect or a fence.i, a tag bit of a line
+  // whose fill a fence.i cut once its fresh fill is installed, or the half-line of one block of a
+  // pair whose blocks share a bank
   typedef enum int {
     MODE_FLIP,
     MODE_MULTI,
     MODE_REDIRECT,
+    MODE_FENCE_CYCLE,
     MODE_FENCE,
     MODE_PAIR
   } mode_e;
@@ -96,6 +97,7 @@ module lk_parity_inject
   int cut_epoch;
   int cut_arms;
   int cut_lapsed;
+  int cut_unflipped;
 
   // The newest pair whose blocks share a bank
   bit pair_fresh;
@@ -482,6 +484,7 @@ module lk_parity_inject
   function automatic void arm_cut();
     if (cut_armed) begin
       cut_lapsed++;
+      if (cut_ready) cut_unflipped++;
       cut_armed = 0;
     end
     cut_ready = 0;
@@ -551,6 +554,7 @@ module lk_parity_inject
       "flip": mode = MODE_FLIP;
       "multi": mode = MODE_MULTI;
       "redirect": mode = MODE_REDIRECT;
+      "fence_cycle": mode = MODE_FENCE_CYCLE;
       "fence": mode = MODE_FENCE;
       "pair": mode = MODE_PAIR;
       default: $fatal(1, "lk_parity_inject: unknown +PARITY_MODE=%s", mode_name);
@@ -581,6 +585,7 @@ module lk_parity_inject
     special_refilled = 0;
     cut_arms = 0;
     cut_lapsed = 0;
+    cut_unflipped = 0;
     pair_block_refilled = '{0, 0};
     pair_block = 0;
     pair_next = 0;
@@ -606,7 +611,7 @@ module lk_parity_inject
           state = INJ_DETECTED;
           redirect_since = 0;
           // Flipped at step 1, read by the check in the redirect cycle (step 3), event at step 4
-          if (inj_special && mode == MODE_REDIRECT) begin
+          if (inj_special && (mode == MODE_REDIRECT || mode == MODE_FENCE_CYCLE)) begin
             if (meet_step == 4 && meet_redirect) special_met++;
             else inj_special = 0;
           end else if (inj_special) special_met++;
@@ -698,7 +703,7 @@ module lk_parity_inject
       if (ports.redirect_valid) begin
         priv = ports.redirect.priv;
         redirect_since = 1;
-        if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE);
+        if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE_CYCLE);
         if (fence_now) begin
           fences++;
           ar_backlog = ports.arvalid;
@@ -784,8 +789,9 @@ module lk_parity_inject
     done = 0;
     inj_special = 0;
     case (mode)
-      MODE_REDIRECT: begin
-        if (!tb_ifu.u_be.redirect_next(kind) || kind == RD_FENCE_I) return;
+      MODE_REDIRECT, MODE_FENCE_CYCLE: begin
+        if (!tb_ifu.u_be.redirect_next(kind) || (kind == RD_FENCE_I) != (mode == MODE_FENCE_CYCLE))
+          return;
         if (pick_line(line, set) && inject(line, set, 1)) begin
           done = 1;
           inj_special = 1;
@@ -860,8 +866,8 @@ module lk_parity_inject
           special_refilled, positions);
       if (mode == MODE_FENCE)
         $display(
-            "tb_ifu: PARITY FENCE %0d fence.i cut a fill and armed its line, %0d armed lines were not refilled before the next fence.i",
-            cut_arms, cut_lapsed);
+            "tb_ifu: PARITY FENCE %0d fence.i cut a fill and armed its line, %0d lapsed at the next fence.i (%0d of them installed but not yet flipped)",
+            cut_arms, cut_lapsed, cut_unflipped);
       if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
         fail("no pair had its error in each of its two blocks detected and refilled");
       if (special_refilled < special_min)

@@ -14,15 +14,15 @@ KERNELS = ("loops", "loops_bits", "straight", "interp", "recurse", "ptrchase", "
 CASES = ("traps", "callret", "straddle", "straddle_itlb", "false_half", "two_exits", "jump_to_call",
          "irq_empty", "fence_stale", "sfence_walk", "rlast_squash", "synonym", "redirect_meet",
          "redirect_meet_dec", "pair_callret", "pair_bank", "pair_mix", "sel_phase", "multi_hit",
-         "parity_fence", "sfence_ops")
+         "parity_fence", "parity_fence_cycle", "sfence_ops")
 FAULT_CASES = ("sv39_top", "sv39_top_straddle", "bare_high", "bare_high_alias", "pmp_straddle")
 
 # Programs that turn on Sv39, so flips need +PARITY_SV39 to go on after the satp write
 SV39 = ("vm_sv39", "sv39_top", "sv39_top_straddle", "sfence_walk", "straddle_itlb",
         "pmp_straddle", "synonym", "sfence_ops")
 # Programs with fence.i or sfence.vma, for the late-fence setting
-FENCES = ("selfmod", "vm_sv39", "fence_stale", "sfence_walk", "parity_fence", "false_half",
-          "jump_to_call", "redirect_meet_dec", "synonym", "sfence_ops")
+FENCES = ("selfmod", "vm_sv39", "fence_stale", "sfence_walk", "parity_fence", "parity_fence_cycle",
+          "false_half", "jump_to_call", "redirect_meet_dec", "synonym", "sfence_ops")
 # Plusargs a program always needs
 PROGRAM_ARGS = {"sfence_ops": ["+SFENCE_RS1=40601000", "+SFENCE_RS2=5"]}
 
