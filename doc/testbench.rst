@@ -163,6 +163,17 @@ counts as read only when an instruction of its own half-line is delivered. A fen
 flip. The run fails unless at least five flips were detected and refilled, and prints a
 ``tb_ifu: PARITY`` line with the counts.
 
+``+PARITY_MODE`` picks a directed kind of flip instead, and the run then also requires flips of
+that kind to be detected and refilled (one unless ``+PARITY_SPECIAL_MIN`` says otherwise). With
+``fence`` no flip is timed by ``PARITY_EVERY``. Each fence.i arms the lines whose fills are
+outstanding in its cycle, which the fence.i drops. The first of those lines that a fill
+requested after the fence.i installs gets a tag flip as soon as its set is no longer being
+written, and the flip must then be detected and the line refilled as above. Lines that no later
+fill installed lapse at the next fence.i, which arms its own. This mode requires as many such
+flips as ``PARITY_MIN`` (five). With ``fence_cycle`` the tag of the newest delivered line is
+flipped just before a cycle in which the back end sends a fence.i, as ``redirect`` does for
+other redirects, and the flip counts only when its event comes in the cycle after the fence.i.
+
 Monitors and stops
 ------------------
 
@@ -280,6 +291,9 @@ refill or the install overwrites the flip.
    * - Overrides by cause, restart cost
      - After the warm-up, P2 overrides by the cause defined in the test plan, and per restart the
        cycles to its first FTQ write and whether its pair held one block (``lk_override_mon``)
+   * - fence.i rounds
+     - After the warm-up, per round from one fence.i redirect to the next: back-end, align and
+       decode redirects, refills and bank-conflict cycles (``lk_fence_mon``, below)
 
 ``lk_rate_mon`` gives every cycle with no micro-op taken one cause. It follows the blocks as P2
 writes them into the FTQ (``u_ftq.i_p2_pred`` and ``u_ftq.o_wr_idx``) and the FTQ index and
@@ -329,6 +343,38 @@ fill <n> other <n>`` in the run log. A figure that was not measured, a breakdown
 not add up to its total, and a kernel without an override line are listed as misses with their
 reason.
 ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
+
+``lk_fence_mon`` splits a run at its fence.i redirects. A round starts in the cycle of a fence.i
+redirect and ends in the cycle before the next one, and only rounds whose fence.i comes after
+the warm-up count. It uses the top ports (redirects, AR handshakes, R beats, micro-ops taken and
+``o_events.bank_conflict``) and ``u_hist.o_redirect`` and ``u_hist.i_align_redirect`` for the
+align and decode redirects. The run log gets one line with the totals over all rounds::
+
+    tb_ifu: RATE selfmod fence_rounds <n>: be_redirects <n> be_other <n> align_redirects <n> ...
+
+and ``make rates`` divides them by the number of rounds for every kernel that has rounds. The
+refills of a round are sorted as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Count
+     - Refills of the round
+   * - ``refills_used``
+     - The line delivered a micro-op (its first or last halfword) after the AR, in the round
+   * - ``refills_unused``
+     - The line delivered nothing after the AR before the next fence.i
+   * - ``refills_repeat``
+     - A second or later AR for a line in the same round
+   * - ``refills_cut``
+     - Refills outstanding in the fence.i cycle, which the fence.i drops (counted in the round
+       that fence.i starts, though their ARs came before it)
+
+``bank_near_fill`` counts the bank-conflict cycles that come four cycles or fewer after an R
+beat. The first ``+FENCE_TRACE`` rounds (three by default) are printed event by event as
+``tb_ifu: FENCE`` lines, with each event's cycle counted from the fence.i, and the five most
+frequent round shapes follow at the end of the run.
 
 Directed cases
 --------------

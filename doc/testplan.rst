@@ -149,12 +149,23 @@ trace has been matched. The kernels are described with the golden path.
      - Flips under Sv39 on ``vm_sv39``. The set comes from the delivered virtual PC and the line
        from the translations seen on the L2 TLB port. At least one flip under Sv39 must be
        detected and refilled
-   * - ``top_parity_redirect``, ``top_parity_fence``
+   * - ``top_parity_redirect``, ``top_parity_fence_cycle``
      - A tag bit of the newest delivered line is flipped just before a cycle in which the back
-       end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence.S`` (a fence.i, a
-       jump and a loop in one line, so fetch runs the loop from the cache while the fence.i
-       resolves). A read in that cycle finds the flip. Each run requires one flip whose event
-       came in the cycle after the redirect and whose line was then refilled
+       end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence_cycle.S`` (a
+       fence.i, a jump and a loop in one line, so fetch runs the loop from the cache while the
+       fence.i resolves). A read in that cycle finds the flip. Each run requires one flip whose
+       event came in the cycle after the redirect and whose line was then refilled, and the
+       fence.i run also five flips detected and refilled in all. Whether a read falls in the
+       fence.i cycle depends on timing, and at seed 46 only 3 of 600 flips did
+   * - ``top_parity_fence``
+     - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
+       jump to the next line. Fetch runs past the fence.i into the next line, which the previous
+       fence.i invalidated and nothing fetched since, so its miss is outstanding when the fence.i
+       redirect drops it (``RESOLVE=30``, ``L2_LAT=100``). Each fence.i arms the lines it cut, the
+       first one refilled after it gets a tag flip, and the loop in that line then reads it. Five
+       such flips must be detected and refilled. The count depends on the ring and on fills
+       outstanding for longer than the fence.i takes to resolve, not on the cycle the fence.i
+       lands in
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
@@ -444,10 +455,12 @@ Corner cases
      - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
        (sfence.vma), ``icache_fence``
      - Covered. ``top_sfence_walk_full`` requires the full FTQ and a fill in flight
-   * - Parity errors under Sv39, in the cycle of a back-end redirect or a fence.i, and a multiple
-       hit, at the top level
-     - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence``, ``top_parity_multi``
-     - Covered
+   * - Parity errors under Sv39, in the cycle of a back-end redirect or a fence.i, on a line
+       whose fill a fence.i dropped, and a multiple hit, at the top level
+     - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence_cycle``,
+       ``top_parity_fence``, ``top_parity_multi``
+     - Covered, except that a read in the fence.i cycle itself is reached only by timing
+       (``top_parity_fence_cycle``, 3 of 600 flips at seed 46, fewer than its five)
    * - A CSR write and a back-end redirect in the first cycle after reset
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
