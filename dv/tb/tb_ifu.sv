@@ -145,10 +145,11 @@ module tb_ifu;
       .i_p2_pred(u_dut.u_ftq.i_p2_pred)
   );
 
-  // Direction mispredictions per branch, for the end-of-run report
+  // Mispredictions per branch, for the end-of-run report
   lk_branch_prof u_branch_prof (
       .i_clk           (ports.clk),
       .i_rst_n         (ports.rst_n),
+      .i_measure       (u_be.rate_start_cycle >= 0),
       .i_uop           (ports.uop),
       .i_uop_valid     (ports.uop_valid),
       .i_uop_ready     (ports.uop_ready),
@@ -262,6 +263,7 @@ module tb_ifu;
       .i_sel_upd      (u_dut.u_hist.o_sel_upd),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (u_dut.u_ftq.o_stall),
+      .i_restart      (u_dut.u_hist.o_restart),
       .o_dropped_be   (dropped_be),
       .o_dropped_align(dropped_align)
   );
