@@ -15,9 +15,10 @@ mutants-draw:
 # Deliberate test bugs, one per directed test, that show each test can fail. They are not rows
 # of the mutant draw, and only copies under $(BUILD)/test_bugs ever hold them.
 TEST_BUG_JOBS ?= 2
+TEST_BUG_UNITS ?=
 
 .PHONY: test-bugs
 
 test-bugs:
 	MUTANT_TABLE=dv/mutants/test_bugs.tsv MUTANT_BUILD=$(BUILD)/test_bugs MUTANT_WAIVERS=/dev/null \
-	  MUTANT_EQUIVALENTS=/dev/null MUTANT_JOBS=$(TEST_BUG_JOBS) bash dv/mutants/run.sh
+	  MUTANT_EQUIVALENTS=/dev/null MUTANT_JOBS=$(TEST_BUG_JOBS) bash dv/mutants/run.sh $(TEST_BUG_UNITS)
