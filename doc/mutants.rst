@@ -444,3 +444,48 @@ its unit. Their test column names the unit or cluster test that catches them: th
 testbenches (m03, m05, m08, m15, m26), the interpreter kernel (m23), the update and L0 checks of
 the predictor-cluster testbench (m19 and m29, both gone since), and the align testbench (m20,
 m21).
+
+Deliberate test bugs
+--------------------
+
+The faults in this section are deliberate test bugs. They are not part of the mutant draw, they
+are not rows of ``dv/mutants/mutants.tsv``, and they count toward no mutant figure. Each one breaks
+exactly the behaviour that one directed test was written for, to show that the test can fail at
+all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mutant table, and
+``make test-bugs`` runs them with ``dv/mutants/run.sh`` on copies under ``build/test_bugs/``
+(``TEST_BUG_JOBS`` copies at a time, two by default, and ``TEST_BUG_UNITS`` to pick rows by
+unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
+testbench counts. A build error or a wall-clock time-out never does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 22 16 18 20
+
+   * - Bug
+     - Line
+     - Old text
+     - New text
+     - Test
+     - What the test reported
+   * - t01
+     - ``lk_hist.sv:276``, L0-off bit ignored
+     - ``assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];``
+     - ``assign o_l0_enable       = 1'b1;``
+     - ``top_fectl_mid_l0``
+     - Failed: "block 00800002c0 written without a correction while the L0 is off" at cycle
+       2233, 231 such errors (``lk_meet_mon``)
+   * - t02
+     - ``lk_hist.sv:278``, prefetch-off bit ignored
+     - ``assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];``
+     - ``assign o_prefetch_enable = 1'b1;``
+     - ``top_fectl_mid_prefetch``
+     - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2929, 63 such
+       errors (``lk_meet_mon``)
+   * - t03
+     - ``lk_itlb.sv:377``, every sfence.vma flushes every entry
+     - ``if (sfence_kill[e] || fill_kill[e]) begin``
+     - ``if (sfence || fill_kill[e]) begin``
+     - ``top_sfence_spare``
+     - Failed: the L2 TLB model refused a request for VPN 0040601 ASID 5 that its newest leaf
+       covers (180 errors), and ``spared_by_va``, ``spared_by_asid`` and ``spared_by_both``,
+       all required, stayed at 0

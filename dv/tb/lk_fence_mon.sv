@@ -10,7 +10,9 @@ module lk_fence_mon
     input  logic                      i_measure,
     input  longint                    i_matched,
     input  redirect_t                 i_win_redirect,
-    input  int_redirect_t             i_align_redirect
+    input  int_redirect_t             i_align_redirect,
+    input  pred_block_t         [1:0] i_p2_pred,
+    input  ftq_idx_t                  i_wr_idx
 );
 
   localparam int IDS = 1 << AXI_ID_W;
@@ -66,6 +68,7 @@ module lk_fence_mon
   longint round_matched;
   longint round_count[FIELDS];
   string round_events[$];
+  longint round_event_at[$];
   pline_t round_refill_line[$];
   longint round_refill_cycle[$];
   longint line_first_use[pline_t];
@@ -73,6 +76,9 @@ module lk_fence_mon
   int rounds;
   longint totals[FIELDS];
   int patterns[string];
+
+  // Block starts as written into the FTQ, to name the block of an align redirect
+  pc_t block_start[FTQ_ENTRIES][2];
 
   // Port state
   bit refill_busy[IDS];
@@ -102,21 +108,27 @@ module lk_fence_mon
     endcase
   endfunction
 
+  task automatic note_at(longint at, string text);
+    if (rounds < trace_rounds) begin
+      round_events.push_back($sformatf("+%0d %s", at - round_start, text));
+      round_event_at.push_back(at);
+    end
+  endtask
+
   task automatic note(string text);
-    if (rounds < trace_rounds)
-      round_events.push_back($sformatf("+%0d %s", cycle - round_start, text));
+    note_at(cycle, text);
   endtask
 
   // Consecutive bank-conflict cycles go into one trace line
   task automatic flush_bank_run();
     if (bank_run_start < 0) return;
-    if (bank_run_end == bank_run_start) note($sformatf("bank conflict"));
+    if (bank_run_end == bank_run_start) note_at(bank_run_start, "bank conflict");
     else
-      note($sformatf(
-           "bank conflict for %0d cycles, to +%0d",
-           bank_run_end - bank_run_start + 1,
-           bank_run_end - round_start
-           ));
+      note_at(bank_run_start, $sformatf(
+              "bank conflict for %0d cycles, to +%0d",
+              bank_run_end - bank_run_start + 1,
+              bank_run_end - round_start
+              ));
     bank_run_start = -1;
   endtask
 
@@ -153,18 +165,24 @@ module lk_fence_mon
         round_count[F_BANK]
     );
     if (rounds < trace_rounds) begin
+      foreach (round_refill_line[i])
+        note_at(round_refill_cycle[i], $sformatf(
+                "refill of line %h, %s",
+                {round_refill_line[i], 6'b0},
+                used_after(round_refill_line[i], round_refill_cycle[i]) ? $sformatf(
+                    "used from +%0d to +%0d",
+                    line_first_use[round_refill_line[i]] - round_start,
+                    line_last_use[round_refill_line[i]] - round_start
+                ) : "not used after it in the round"
+                ));
       $display("tb_ifu: FENCE %s round %0d at cycle %0d, %0d cycles, %0d instructions: %s",
                prog_name, rounds, round_start, round_count[F_CYCLES], round_count[F_INSTS], key);
-      foreach (round_events[i])
-        $display("tb_ifu: FENCE %s round %0d %s", prog_name, rounds, round_events[i]);
-      foreach (round_refill_line[i])
-        $display("tb_ifu: FENCE %s round %0d refill of line %h at +%0d %s", prog_name, rounds,
-                 {round_refill_line[i], 6'b0}, round_refill_cycle[i] - round_start,
-                 used_after(round_refill_line[i], round_refill_cycle[i]) ? $sformatf(
-                     "used from +%0d to +%0d",
-                     line_first_use[round_refill_line[i]] - round_start,
-                     line_last_use[round_refill_line[i]] - round_start
-                 ) : "not used after it in the round");
+      // Bank-conflict runs are noted when they end, so events are put in cycle order here
+      for (longint at = round_start; at <= cycle; at++) begin
+        foreach (round_events[i])
+        if (round_event_at[i] == at)
+          $display("tb_ifu: FENCE %s round %0d %s", prog_name, rounds, round_events[i]);
+      end
     end
     if (patterns.exists(key)) patterns[key]++;
     else patterns[key] = 1;
@@ -179,6 +197,7 @@ module lk_fence_mon
     round_matched = i_matched;
     foreach (round_count[f]) round_count[f] = 0;
     round_events.delete();
+    round_event_at.delete();
     round_refill_line.delete();
     round_refill_cycle.delete();
     line_first_use.delete();
@@ -212,13 +231,24 @@ module lk_fence_mon
     if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN) begin
       round_count[F_ALIGN]++;
       note($sformatf(
-           "align redirect to %h, block %0d.%0d slot %0d%s",
+           "align redirect to %h, block %h slot %0d%s",
            i_win_redirect.target,
-           i_win_redirect.ftq.entry,
-           i_win_redirect.ftq.pos,
+           block_start[i_win_redirect.ftq.entry][i_win_redirect.ftq.pos],
            i_win_redirect.slot,
            i_win_redirect.refetch ? ", refetch" : ""
            ));
+    end
+
+    // Blocks P2 writes, as predicted
+    for (int k = 0; k < 2; k++) begin
+      if (i_p2_pred[k].valid)
+        note($sformatf(
+             "P2 writes block %h, %s",
+             i_p2_pred[k].start,
+             i_p2_pred[k].exit_valid ? $sformatf(
+                 "exit at slot %0d to %h", i_p2_pred[k].exit_slot, i_p2_pred[k].next
+             ) : $sformatf("falls through to %h", i_p2_pred[k].next)
+             ));
     end
     if (i_win_redirect.valid && i_win_redirect.src == SRC_DEC) begin
       round_count[F_DEC]++;
@@ -254,6 +284,14 @@ module lk_fence_mon
     end
   endtask
 
+  task automatic watch_blocks();
+    ftq_idx_t idx;
+    idx = i_wr_idx;
+    for (int k = 0; k < 2; k++) begin
+      if (i_p2_pred[k].valid) block_start[idx.entry][k] = i_p2_pred[k].start;
+    end
+  endtask
+
   task automatic watch_ports();
     if (ports.arvalid && ports.arready) refill_busy[int'(ports.ar.id)] = 1;
     if (ports.rvalid && ports.rready) begin
@@ -283,6 +321,7 @@ module lk_fence_mon
     end else begin
       watch();
       watch_ports();
+      watch_blocks();
     end
   end
 

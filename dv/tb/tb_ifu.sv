@@ -311,7 +311,9 @@ module tb_ifu;
       .i_measure       (u_be.rate_start_cycle >= 0),
       .i_matched       (u_be.matched),
       .i_win_redirect  (u_dut.u_hist.o_redirect),
-      .i_align_redirect(u_dut.u_hist.i_align_redirect)
+      .i_align_redirect(u_dut.u_hist.i_align_redirect),
+      .i_p2_pred       (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx        (u_dut.u_ftq.o_wr_idx)
   );
 
   final begin
