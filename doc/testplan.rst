@@ -328,6 +328,66 @@ because the interpreter only reads constant data. The short build therefore inte
 program once, as the earlier program did, and the marker call after the first run keeps every
 later run in the long build.
 
+fence.i rounds
+~~~~~~~~~~~~~~
+
+``selfmod`` runs at a fetch rate of 0.31 after the marker, and nearly all of its time goes to the
+rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
+the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
+of an average round (``lk_fence_mon``, described in the testbench document). The figures below
+come from ``RATE_KERNELS=selfmod make rates`` on the design of ``a262f60``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Per fence.i round (5,999 rounds)
+     - Average
+     - Total
+   * - Cycles, instructions matched
+     - 64.7, 20.0
+     - 388,305, 120,000
+   * - Back-end redirects (the fence.i itself)
+     - 1.00
+     - 6,007 (8 of another kind)
+   * - Align redirects
+     - 2.00
+     - 12,006
+   * - Refills
+     - 8.83
+     - 52,982
+   * - Refills whose line delivered after the request
+     - 3.00
+     - 18,001
+   * - Refills whose line delivered nothing in the round
+     - 5.83
+     - 34,981
+   * - Refills in flight at the fence.i, dropped by it
+     - 1.08
+     - 6,490
+   * - Bank-conflict cycles
+     - 4.62
+     - 27,715
+   * - Bank-conflict cycles within four cycles of an R beat
+     - 4.16
+     - 24,933
+
+The specification requires the fence.i redirect and one refill of each line that delivers
+after it, here the three lines of the loop and of ``sm_bump``. The round traces
+(``+FENCE_TRACE=4`` on the short build) show where the rest comes from. The block that holds
+the fence.i is cut there by every fence.i redirect, and the restart block starts at the next
+instruction, so the block that follows it on the predicted path (32 bytes on, two bytes past the
+restart PC in the short build) never retires and its ``jal`` to ``sm_bump`` is never learned.
+Fetch runs past the unresolved fence.i into that block, align redirects on the ``jal``, the loop
+comes round once more, and align redirects again before the fence.i redirect flushes both. The
+reference model predicts the same blocks, so these two align redirects follow from the predictor
+rules as written. In the first cycles after the restart P2 also writes some 60 blocks that fall
+through from that block until the FTQ is full. The lines refilled without delivering anything
+are the lines of that run (0x80000340 to 0x80000480 in the short build) and the line after
+``sm_bump`` (0x80000240). Most bank conflicts come right after an
+R beat, when a fill write takes the bank. Neither these refills nor the bank conflicts are
+required by the specification.
+
 Soak runs
 ---------
 
