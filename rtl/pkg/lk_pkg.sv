@@ -75,9 +75,12 @@ package lk_pkg;
   localparam int RAS_PTR_W = 5;
   localparam int RAS_NODES = 64;
   localparam int RAS_NODE_W = 6;
-  localparam int IND_ROWS = 512;
-  localparam int IND_IDX_W = 9;
+  localparam int IND_SETS = 256;
+  localparam int IND_SET_W = 8;
+  localparam int IND_WAYS = 2;
   localparam int IND_TAG_W = 10;
+  localparam int IND_HASH_W = 8;
+  localparam int IPATH_W = 20;
 
   // Translation and protection
   localparam int ITLB_ENTRIES = 32;
@@ -247,7 +250,32 @@ package lk_pkg;
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] fold_tag;
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-2:0] fold_tag2;
     logic [PHIST_W-1:0]                     phist;
+    logic [IPATH_W-1:0]                     ipath;
   } hist_snap_t;
+
+  // What one taken target adds to the path histories
+  typedef struct packed {
+    logic [IND_HASH_W-1:0] hash;
+    logic [1:0]            path;
+  } hist_target_t;
+
+  typedef logic [IND_HASH_W-1:0] ind_link_t;
+
+  function automatic ind_link_t ind_hash_of(logic [16:1] target);
+    return target[8:1] ^ target[16:9];
+  endfunction
+
+  function automatic hist_target_t hist_target_of(logic [16:1] target);
+    hist_target_t bits;
+    bits.hash = ind_hash_of(target);
+    bits.path = target[2:1];
+    return bits;
+  endfunction
+
+  // Indirect-table term for the block before the looked-up one, zero for a restart block
+  function automatic ind_link_t ind_link_of(logic valid, logic [16:1] prior_start);
+    return valid ? ind_hash_of(prior_start) : '0;
+  endfunction
 
   typedef logic [TAGE_IDX_W-1:0] dir_link_t;
 
@@ -431,6 +459,19 @@ package lk_pkg;
     hist_upd_t  sel_upd;
   } p2_correct_t;
 
+  // Second block of a restart pair, given by the restart select entry one
+  // cycle after the restart
+  typedef struct packed {
+    logic      valid;
+    pc_t       start;
+    hist_upd_t upd;
+  } restart_c2_t;
+
+  // Restart select entry of a restart target: its own key with no history
+  function automatic sel_key_t restart_key_of(logic [22:2] start);
+    return sel_key_of(start, '0, '0);
+  endfunction
+
   // Table update operations from the retire update queue
   typedef struct packed {
     logic             valid;
@@ -460,7 +501,8 @@ package lk_pkg;
   typedef struct packed {
     logic               valid;
     pc_t                start;
-    logic [PHIST_W-1:0] phist;
+    logic [IPATH_W-1:0] ipath;
+    ind_link_t          link;
     pc_t                target;
   } ind_update_t;
 
@@ -470,12 +512,14 @@ package lk_pkg;
     logic [WALK_ROW_W-1:0] row;
   } walk_t;
 
-  // FTQ pair handed to the fetch pipeline
+  // FTQ pair handed to the fetch pipeline. The second block of a restart
+  // entry goes alone, as block 0 of the request with first_pos set.
   typedef struct packed {
     logic                   valid;
     logic [FTQ_ENTRY_W-1:0] entry;
     logic [1:0]             blk_valid;
     pc_t [1:0]              start;
+    logic                   first_pos;
   } fetch_req_t;
 
   // Prediction of one block as align and decode read it from the FTQ

@@ -108,6 +108,7 @@ module tb_pred;
   // Events
   logic                ev_override;
   logic                ev_misselect;
+  restart_c2_t     restart_c2;
   logic                ev_redirect_be;
   logic                ev_redirect_dec;
   logic                ev_redirect_align;
@@ -143,6 +144,7 @@ module tb_pred;
       .i_p2_correct       (p2_correct),
       .i_p2_pred          (p2_pred),
       .i_sel_hold         (sel_hold),
+      .i_restart_c2   (restart_c2),
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
@@ -213,6 +215,8 @@ module tb_pred;
       .i_rst_n       (rst_n),
       .i_p0          (p0),
       .i_p0_snap     (p0_snap),
+      .i_restart     (restart),
+      .o_restart_c2(restart_c2),
       .i_p1          (p1),
       .i_p2          (p2),
       .i_p2_snap     (p2_snap),
@@ -626,7 +630,7 @@ module tb_pred;
         fail($sformatf("fetch request for entry %0d before the restart", fetch_req.entry));
       end else begin
         if (!fetch_req.blk_valid[0]) fail("fetch request without its first block");
-        void'(new_block(fetch_req.start[0], fetch_req.entry, 1'b0, 1'b0));
+        void'(new_block(fetch_req.start[0], fetch_req.entry, fetch_req.first_pos, 1'b0));
         if (fetch_req.blk_valid[1])
           void'(new_block(fetch_req.start[1], fetch_req.entry, 1'b1, 1'b0));
       end
@@ -925,8 +929,8 @@ module tb_pred;
           $display("  dir %0b cond %h taken %h", dir_upd.valid, dir_upd.cond, dir_upd.taken);
           $display("  target %0b hit %0b/%0d known %h long %0b/%0d %h", btb.valid, btb.hit,
                    btb.way, btb.known, btb.long_valid, btb.long_slot, btb.long_target);
-          $display("  indirect %0b target %h phist %h", ind_upd.valid, ind_upd.target,
-                   ind_upd.phist);
+          $display("  indirect %0b target %h ipath %h link %h", ind_upd.valid, ind_upd.target,
+                   ind_upd.ipath, ind_upd.link);
         end
       end
       case (t)
