@@ -489,3 +489,10 @@ testbench counts. A build error or a wall-clock time-out never does.
      - Failed: the L2 TLB model refused a request for VPN 0040601 ASID 5 that its newest leaf
        covers (180 errors), and ``spared_by_va``, ``spared_by_asid`` and ``spared_by_both``,
        all required, stayed at 0
+   * - t04
+     - ``lk_ras_ind_table.sv:180``, the indirect table never hits
+     - ``p2_result_r[k].hit <= p1_read_r[k] && (match != '0);``
+     - ``p2_result_r[k].hit <= 1'b0;``
+     - ``top_dispatch_pairs``
+     - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may be,
+       and the reference model found 2,661 of 19,521 lookups different

@@ -165,7 +165,8 @@ trace has been matched. The kernels are described with the golden path.
        first one refilled after it gets a tag flip, and the loop in that line then reads it. Five
        such flips must be detected and refilled. The count depends on the ring and on fills
        outstanding for longer than the fence.i takes to resolve, not on the cycle the fence.i
-       lands in
+       lands in. On the design of ``a262f60`` the run reached 42 such flips, and 41 with seed 5,
+       ``STALL=20`` and ``+AXI_R_GAP=30``
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
