@@ -457,6 +457,11 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
+``make test-bugs`` on the tree of the predictor with the two-way indirect table and the restart
+pair (``1818e01``) passed all four tests on unchanged copies and failed each of them on its bug,
+in 272 s. Every test failed through its own check, and ``top_dispatch_pairs`` also through the
+reference model.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 18 22 16 18 20
@@ -468,31 +473,35 @@ testbench counts. A build error or a wall-clock time-out never does.
      - Test
      - What the test reported
    * - t01
-     - ``lk_hist.sv:276``, L0-off bit ignored
+     - ``lk_hist.sv:278``, the L0-off bit ignored
      - ``assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];``
      - ``assign o_l0_enable       = 1'b1;``
      - ``top_fectl_mid_l0``
-     - Failed: "block 00800002c0 written without a correction while the L0 is off" at cycle
-       2233, 231 such errors (``lk_meet_mon``)
+     - Failed: "block 00800002e0 written without a correction while the L0 is off" at cycle
+       2234, 230 such errors (``lk_meet_mon``)
    * - t02
-     - ``lk_hist.sv:278``, prefetch-off bit ignored
+     - ``lk_hist.sv:280``, the prefetch-off bit ignored
      - ``assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];``
      - ``assign o_prefetch_enable = 1'b1;``
      - ``top_fectl_mid_prefetch``
-     - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2929, 63 such
+     - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2926, 63 such
        errors (``lk_meet_mon``)
    * - t03
      - ``lk_itlb.sv:377``, every sfence.vma flushes every entry
      - ``if (sfence_kill[e] || fill_kill[e]) begin``
      - ``if (sfence || fill_kill[e]) begin``
      - ``top_sfence_spare``
-     - Failed: the L2 TLB model refused a request for VPN 0040601 ASID 5 that its newest leaf
-       covers (180 errors), and ``spared_by_va``, ``spared_by_asid`` and ``spared_by_both``,
-       all required, stayed at 0
+     - Failed: ``spared_by_va``, ``spared_by_asid`` and ``spared_by_both``, each required, were
+       reached 0 times, and the L2 TLB model refused 180 requests such as one for VPN 0040601
+       ASID 5, which its newest leaf covers
    * - t04
      - ``lk_ras_ind_table.sv:180``, the indirect table never hits
      - ``p2_result_r[k].hit <= p1_read_r[k] && (match != '0);``
      - ``p2_result_r[k].hit <= 1'b0;``
      - ``top_dispatch_pairs``
-     - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may be,
-       and the reference model found 2,661 of 19,521 lookups different
+     - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may
+       be, and the reference model found 2,661 of 19,530 lookups different
+
+The first three bugs were also run on the design of ``a262f60`` (lines 276, 278 and 377) and
+failed there in the same way. The fourth was also run on a copy of the indirect-table work alone,
+with the same result.
