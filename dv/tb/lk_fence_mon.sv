@@ -6,13 +6,13 @@
 module lk_fence_mon
   import lk_pkg::*;
 (
-           lk_ifu_ports.monitor       ports,
-    input  logic                      i_measure,
-    input  longint                    i_matched,
-    input  redirect_t                 i_win_redirect,
-    input  int_redirect_t             i_align_redirect,
-    input  pred_block_t         [1:0] i_p2_pred,
-    input  ftq_idx_t                  i_wr_idx
+          lk_ifu_ports.monitor       ports,
+    input logic                      i_measure,
+    input longint                    i_matched,
+    input redirect_t                 i_win_redirect,
+    input int_redirect_t             i_align_redirect,
+    input pred_block_t         [1:0] i_p2_pred,
+    input ftq_idx_t                  i_wr_idx
 );
 
   localparam int IDS = 1 << AXI_ID_W;
@@ -155,7 +155,7 @@ module lk_fence_mon
       seen[line] = 1;
     end
     round_count[F_CYCLES] = cycle - round_start;
-    round_count[F_INSTS]  = i_matched - round_matched;
+    round_count[F_INSTS] = i_matched - round_matched;
     key = $sformatf(
         "be %0d align %0d refills %0d (used %0d) bank %0d",
         round_count[F_BE],
@@ -166,15 +166,19 @@ module lk_fence_mon
     );
     if (rounds < trace_rounds) begin
       foreach (round_refill_line[i])
-        note_at(round_refill_cycle[i], $sformatf(
-                "refill of line %h, %s",
-                {round_refill_line[i], 6'b0},
-                used_after(round_refill_line[i], round_refill_cycle[i]) ? $sformatf(
-                    "used from +%0d to +%0d",
-                    line_first_use[round_refill_line[i]] - round_start,
-                    line_last_use[round_refill_line[i]] - round_start
-                ) : "not used after it in the round"
-                ));
+      note_at(round_refill_cycle[i], $sformatf(
+              "refill of line %h, %s",
+              {
+                round_refill_line[i], 6'b0
+              },
+              used_after(
+                  round_refill_line[i], round_refill_cycle[i]
+              ) ? $sformatf(
+                  "used from +%0d to +%0d",
+                  line_first_use[round_refill_line[i]] - round_start,
+                  line_last_use[round_refill_line[i]] - round_start
+              ) : "not used after it in the round"
+              ));
       $display("tb_ifu: FENCE %s round %0d at cycle %0d, %0d cycles, %0d instructions: %s",
                prog_name, rounds, round_start, round_count[F_CYCLES], round_count[F_INSTS], key);
       // Bank-conflict runs are noted when they end, so events are put in cycle order here
@@ -220,10 +224,13 @@ module lk_fence_mon
       if (!fence) round_count[F_BE_OTHER]++;
       note($sformatf(
            "back-end %s redirect to %h%s",
-           kind_name(ports.redirect.kind),
+           kind_name(
+               ports.redirect.kind
+           ),
            ports.redirect.target,
            fence ? $sformatf(
-               ", %0d refills in flight", busy_refills()) : ""
+               ", %0d refills in flight", busy_refills()
+           ) : ""
            ));
       if (fence) round_count[F_CUT] = busy_refills();
     end
@@ -247,7 +254,9 @@ module lk_fence_mon
              i_p2_pred[k].start,
              i_p2_pred[k].exit_valid ? $sformatf(
                  "exit at slot %0d to %h", i_p2_pred[k].exit_slot, i_p2_pred[k].next
-             ) : $sformatf("falls through to %h", i_p2_pred[k].next)
+             ) : $sformatf(
+                 "falls through to %h", i_p2_pred[k].next
+             )
              ));
     end
     if (i_win_redirect.valid && i_win_redirect.src == SRC_DEC) begin
@@ -263,8 +272,7 @@ module lk_fence_mon
     end
     if (ports.events.bank_conflict) begin
       round_count[F_BANK]++;
-      if (last_beat_cycle >= 0 && cycle - last_beat_cycle <= FILL_NEAR)
-        round_count[F_BANK_FILL]++;
+      if (last_beat_cycle >= 0 && cycle - last_beat_cycle <= FILL_NEAR) round_count[F_BANK_FILL]++;
       if (bank_run_start >= 0 && bank_run_end == cycle - 1) bank_run_end = cycle;
       else begin
         flush_bank_run();
@@ -305,9 +313,9 @@ module lk_fence_mon
     void'($value$plusargs("PROG=%s", prog_name));
     trace_rounds = 3;
     void'($value$plusargs("FENCE_TRACE=%d", trace_rounds));
-    cycle = 0;
+    cycle  = 0;
     rounds = 0;
-    open = 0;
+    open   = 0;
     foreach (totals[f]) totals[f] = 0;
   end
 
@@ -327,7 +335,7 @@ module lk_fence_mon
 
   final begin
     string line;
-    string keys[$];
+    string keys [$];
     line = $sformatf("tb_ifu: RATE %s fence_rounds %0d:", prog_name, rounds);
     foreach (field_names[f]) line = {line, $sformatf(" %s %0d", field_names[f], totals[f])};
     $display("%s", line);

@@ -867,7 +867,10 @@ module lk_parity_inject
       if (mode == MODE_FENCE)
         $display(
             "tb_ifu: PARITY FENCE %0d fence.i cut a fill and armed its line, %0d lapsed at the next fence.i (%0d of them installed but not yet flipped)",
-            cut_arms, cut_lapsed, cut_unflipped);
+            cut_arms,
+            cut_lapsed,
+            cut_unflipped
+        );
       if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
         fail("no pair had its error in each of its two blocks detected and refilled");
       if (special_refilled < special_min)
