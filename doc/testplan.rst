@@ -156,7 +156,8 @@ trace has been matched. The kernels are described with the golden path.
        fence.i resolves). A read in that cycle finds the flip. Each run requires one flip whose
        event came in the cycle after the redirect and whose line was then refilled, and the
        fence.i run also five flips detected and refilled in all. Whether a read falls in the
-       fence.i cycle depends on timing, and at seed 46 only 3 of 600 flips did
+       fence.i cycle depends on timing, and at seed 46 only 3 of 600 flips did on the design of
+       ``a262f60`` and 2 on that of ``1818e01``, so the fence.i run fails
    * - ``top_parity_fence``
      - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
        jump to the next line. Fetch runs past the fence.i into the next line, which the previous
@@ -166,7 +167,7 @@ trace has been matched. The kernels are described with the golden path.
        such flips must be detected and refilled. The count depends on the ring and on fills
        outstanding for longer than the fence.i takes to resolve, not on the cycle the fence.i
        lands in. On the design of ``a262f60`` the run reached 42 such flips, and 41 with seed 5,
-       ``STALL=20`` and ``+AXI_R_GAP=30``
+       ``STALL=20`` and ``+AXI_R_GAP=30``. On that of ``1818e01`` it reached 42
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
@@ -356,7 +357,9 @@ fence.i rounds
 rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
 the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
 of an average round (``lk_fence_mon``, described in the testbench document). The figures below
-come from ``RATE_KERNELS=selfmod make rates`` on the design of ``a262f60``.
+come from ``RATE_KERNELS=selfmod make rates`` on the design of ``a262f60``. The same run on the
+predictor with the two-way indirect table and the restart pair (``1818e01``) gave the same
+averages (27,722 bank-conflict cycles in the rounds instead of 27,715).
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +546,7 @@ Corner cases
      - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence_cycle``,
        ``top_parity_fence``, ``top_parity_multi``
      - Covered, except that a read in the fence.i cycle itself is reached only by timing
-       (``top_parity_fence_cycle``, 3 of 600 flips at seed 46, fewer than its five)
+       (``top_parity_fence_cycle``, 2 or 3 of 600 flips at seed 46, fewer than its five)
    * - A CSR write and a back-end redirect in the first cycle after reset
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
