@@ -1,7 +1,7 @@
 // A ring of four lines, each a short loop that ends in fence.i and a jump to the next line.
-// Fetch runs past the fence.i into the next line, which no fetch has touched since the fence.i
-// before, so its fill is outstanding when the fence.i redirect arrives and is dropped. The
-// restart misses on that line again, and the testbench flips its tag once the fresh fill is in.
+// Fetch and prefetch run past the fence.i into ring lines that the fence.i before invalidated,
+// so a fill is outstanding when the fence.i redirect arrives and drops it. The line is missed
+// again after the restart, and the testbench flips its tag once the fresh fill is in.
 
 #define ROUNDS 80
 #define TURNS 24
