@@ -191,11 +191,11 @@ flip. The run fails unless at least five flips were detected and refilled, and p
 ``+PARITY_MODE`` picks a directed kind of flip instead, and the run then also requires flips of
 that kind to be detected and refilled (one unless ``+PARITY_SPECIAL_MIN`` says otherwise). With
 ``fence`` no flip is timed by ``PARITY_EVERY``. Each fence.i arms the lines whose fills are
-outstanding in its cycle, which the fence.i drops. The first of those lines that a fill
-requested after the fence.i installs gets a tag flip as soon as its set is no longer being
-written, and the flip must then be detected and the line refilled as above. Lines that no later
-fill installed lapse at the next fence.i, which arms its own. This mode requires as many such
-flips as ``PARITY_MIN`` (five). With ``fence_cycle`` the tag of the newest delivered line is
+outstanding in its cycle, which the fence.i drops, and a line stays armed until it is flipped.
+An armed line gets a tag flip once a fill requested after the latest fence.i has installed it,
+fetch delivers from it and its set is no longer being written, so the reads that follow find the
+flip. The flip must then be detected and the line refilled as above. This mode requires as many
+such flips as ``PARITY_MIN`` (five). With ``fence_cycle`` the tag of the newest delivered line is
 flipped just before a cycle in which the back end sends a fence.i, as ``redirect`` does for
 other redirects, and the flip counts only when its event comes in the cycle after the fence.i.
 

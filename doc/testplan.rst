@@ -162,15 +162,11 @@ trace has been matched. The kernels are described with the golden path.
      - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
        jump to the next line. Fetch and prefetch run past the unresolved fence.i into lines of
        the ring that the previous fence.i invalidated, so a fill is outstanding when the fence.i
-       redirect drops it (``RESOLVE=30``, ``L2_LAT=100``). Each fence.i arms the lines it cut,
-       the first one refilled after it gets a tag flip, and the loop in that line then reads it.
-       Five such flips must be detected and refilled. When prefetch has already brought in the
-       next line, the cut fill is of the line after it, which no fetch needs before the next
-       fence.i, so that arming lapses (15 of 58 at seed 46). The count depends on the front end
-       running ahead of a fence.i and on fills lasting longer than the fence.i takes to resolve,
-       not on the cycle the fence.i lands in. On the design of ``a262f60`` the run reached 42
-       such flips, and 41 with seed 5, ``STALL=20`` and ``+AXI_R_GAP=30``. On that of
-       ``1818e01`` it reached 42
+       redirect drops it (``RESOLVE=30``, ``L2_LAT=100``). Each fence.i arms the lines it cut.
+       When such a line is refilled after a later fence.i and fetch delivers from it, its tag is
+       flipped, and the loop in that line then reads the flip. Five such flips must be detected
+       and refilled. The count depends on the front end running ahead of a fence.i and on fills
+       lasting longer than the fence.i takes to resolve, not on the cycle the fence.i lands in
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an

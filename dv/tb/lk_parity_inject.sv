@@ -88,16 +88,13 @@ module lk_parity_inject
   longint cycle;
   lk_tlb_shadow tlb;
 
-  // Lines whose fills were outstanding at a fence.i, armed by that fence.i. The first of them
-  // that a fill requested after the fence.i installs is flipped.
-  bit cut_armed;
-  bit cut_ready;
+  // Lines whose fills a fence.i cut, each armed by that fence.i until it is flipped. Such a
+  // line is flipped once a fill requested after the latest fence.i has installed it and fetch
+  // delivers from it, so the reads that follow find the flip.
   bit cut_lines[pline_t];
-  pline_t cut_line;
-  int cut_epoch;
+  bit cut_installed[pline_t];
   int cut_arms;
-  int cut_lapsed;
-  int cut_unflipped;
+  int cut_flips;
 
   // The newest pair whose blocks share a bank
   bit pair_fresh;
@@ -268,10 +265,7 @@ module lk_parity_inject
     end
     installed_at[line] = cycle;
     checks_due.push_back('{line: line, due: cycle + longint'(INSTALL_CHECK_DELAY), data: data});
-    if (cut_armed && !cut_ready && cut_lines.exists(line) && fences >= cut_epoch) begin
-      cut_ready = 1;
-      cut_line  = line;
-    end
+    if (cut_lines.exists(line)) cut_installed[line] = 1;
   endfunction
 
   // Installed lines must be found where the specification places them
@@ -479,31 +473,31 @@ module lk_parity_inject
     return newest >= 0;
   endfunction
 
-  // Arm on the fills outstanding at a fence.i, which the fence.i drops. Armed lines that no
-  // later fill installed before the next fence.i lapse, and that fence.i arms its own.
+  // Arm the lines of the fills outstanding at a fence.i, which the fence.i drops. Installs from
+  // before the fence.i no longer count.
   function automatic void arm_cut();
-    if (cut_armed) begin
-      cut_lapsed++;
-      if (cut_ready) cut_unflipped++;
-      cut_armed = 0;
+    cut_installed.delete();
+    foreach (fill_busy[id]) begin
+      if (fill_busy[id] && !fills[id].bad && !cut_lines.exists(fills[id].line)) begin
+        cut_lines[fills[id].line] = 1;
+        cut_arms++;
+      end
     end
-    cut_ready = 0;
-    cut_lines.delete();
-    if (state != INJ_IDLE || orphans != 0) return;
-    foreach (fill_busy[id]) if (fill_busy[id] && !fills[id].bad) cut_lines[fills[id].line] = 1;
-    if (cut_lines.size() == 0) return;
-    cut_armed = 1;
-    cut_epoch = fences + 1;
-    cut_arms++;
   endfunction
 
   function automatic void inject_cut();
+    pline_t line;
     int set;
-    set = set_of(cut_line);
-    if (installing(set) || !surely_cached(cut_line) || !inject(cut_line, set, 1)) return;
-    cut_armed = 0;
-    forget_checks(cut_line);
-    inj_line = cut_line;
+    if (!last_pc_valid) return;
+    line = line_of_pc(last_pc);
+    set  = set_of(line);
+    if (!cut_installed.exists(line) || installing(set)) return;
+    if (!surely_cached(line) || !inject(line, set, 1)) return;
+    cut_lines.delete(line);
+    cut_installed.delete(line);
+    cut_flips++;
+    forget_checks(line);
+    inj_line = line;
     inj_cycle = cycle;
     inj_special = 1;
     redirect_since = 0;
@@ -532,8 +526,8 @@ module lk_parity_inject
     meet_redirect = 0;
     meet_fence = 0;
     inj_special = 0;
-    cut_armed = 0;
-    cut_ready = 0;
+    cut_lines.delete();
+    cut_installed.delete();
     tlb.clear();
     next_inject = cycle + longint'(every);
   endtask
@@ -584,8 +578,7 @@ module lk_parity_inject
     special_met = 0;
     special_refilled = 0;
     cut_arms = 0;
-    cut_lapsed = 0;
-    cut_unflipped = 0;
+    cut_flips = 0;
     pair_block_refilled = '{0, 0};
     pair_block = 0;
     pair_next = 0;
@@ -771,7 +764,7 @@ module lk_parity_inject
       end
 
       if (mode == MODE_FENCE) begin
-        if (enabled && cut_armed && cut_ready && state == INJ_IDLE && orphans == 0 && bare())
+        if (enabled && cut_installed.size() != 0 && state == INJ_IDLE && orphans == 0 && bare())
           inject_cut();
       end else if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
                    (!sv39_seen || sv39_allowed)) begin
@@ -866,10 +859,10 @@ module lk_parity_inject
           special_refilled, positions);
       if (mode == MODE_FENCE)
         $display(
-            "tb_ifu: PARITY FENCE %0d fence.i cut a fill and armed its line, %0d lapsed at the next fence.i (%0d of them installed but not yet flipped)",
+            "tb_ifu: PARITY FENCE %0d lines armed by a fence.i that cut their fill, %0d of them flipped after a later fill and fetch, %0d still armed",
             cut_arms,
-            cut_lapsed,
-            cut_unflipped
+            cut_flips,
+            cut_lines.size()
         );
       if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
         fail("no pair had its error in each of its two blocks detected and refilled");
