@@ -166,7 +166,10 @@ trace has been matched. The kernels are described with the golden path.
        When such a line is refilled after a later fence.i and fetch delivers from it, its tag is
        flipped, and the loop in that line then reads the flip. Five such flips must be detected
        and refilled. The count depends on the front end running ahead of a fence.i and on fills
-       lasting longer than the fence.i takes to resolve, not on the cycle the fence.i lands in
+       lasting longer than the fence.i takes to resolve, not on the cycle the fence.i lands in.
+       At ``b6fd3f4`` the run reached 43 such flips, and 40 with seed 5, ``STALL=20`` and
+       ``+AXI_R_GAP=30``. With the aligner stopping at a fence.i (the RTL of ``e08a6da``) the
+       same two runs reached 23 and 22
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
