@@ -34,8 +34,8 @@ module lk_parity_inject
 
   // What a run flips: single bits anywhere, a second way given the tag of a valid one
   // (multiple hit), a tag bit just before a back-end redirect or a fence.i, a tag bit of a line
-  // whose fill a fence.i cut once its fresh fill is installed, or the half-line of one block of a
-  // pair whose blocks share a bank
+  // whose fill a fence.i cut once a later fill has installed it and fetch delivers from it, or
+  // the half-line of one block of a pair whose blocks share a bank
   typedef enum int {
     MODE_FLIP,
     MODE_MULTI,
