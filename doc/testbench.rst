@@ -200,6 +200,17 @@ counts as read only when an instruction of its own half-line is delivered. A fen
 flip. The run fails unless at least five flips were detected and refilled, and prints a
 ``tb_ifu: PARITY`` line with the counts.
 
+``+PARITY_MODE`` picks a directed kind of flip instead, and the run then also requires flips of
+that kind to be detected and refilled (one unless ``+PARITY_SPECIAL_MIN`` says otherwise). With
+``fence`` no flip is timed by ``PARITY_EVERY``. Each fence.i arms the lines whose fills are
+outstanding in its cycle, which the fence.i drops, and a line stays armed until it is flipped.
+An armed line gets a tag flip once a fill requested after the latest fence.i has installed it,
+fetch delivers from it and its set is no longer being written, so the reads that follow find the
+flip. The flip must then be detected and the line refilled as above. This mode requires as many
+such flips as ``PARITY_MIN`` (five). With ``fence_cycle`` the tag of the newest delivered line is
+flipped just before a cycle in which the back end sends a fence.i, as ``redirect`` does for
+other redirects, and the flip counts only when its event comes in the cycle after the fence.i.
+
 Monitors and stops
 ------------------
 
@@ -338,6 +349,9 @@ refill or the install overwrites the flip.
    * - Dispatch misprediction share
      - After the warm-up, mispredictions of the indirect jump executed most often, per execution
        (``lk_branch_prof``)
+   * - fence.i rounds
+     - After the warm-up, per round from one fence.i redirect to the next: back-end, align and
+       decode redirects, refills and bank-conflict cycles (``lk_fence_mon``, below)
 
 ``lk_rate_mon`` gives every cycle with no micro-op taken one cause. It follows the blocks as P2
 writes them into the FTQ (``u_ftq.i_p2_pred`` and ``u_ftq.o_wr_idx``) and the FTQ index and
@@ -391,6 +405,38 @@ causes are defined in the test plan). A figure that was not measured, a breakdow
 not add up to its total, a kernel without an override line and a kernel with an unnamed override
 are listed as misses with their reason.
 ``make top-tests`` lists the CI runs, each started as ``make run-NAME``.
+
+``lk_fence_mon`` splits a run at its fence.i redirects. A round starts in the cycle of a fence.i
+redirect and ends in the cycle before the next one, and only rounds whose fence.i comes after
+the warm-up count. It uses the top ports (redirects, AR handshakes, R beats, micro-ops taken and
+``o_events.bank_conflict``) and ``u_hist.o_redirect`` and ``u_hist.i_align_redirect`` for the
+align and decode redirects. The run log gets one line with the totals over all rounds::
+
+    tb_ifu: RATE selfmod fence_rounds <n>: be_redirects <n> be_other <n> align_redirects <n> ...
+
+and ``make rates`` divides them by the number of rounds for every kernel that has rounds. The
+refills of a round are sorted as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Count
+     - Refills of the round
+   * - ``refills_used``
+     - The line delivered a micro-op (its first or last halfword) after the AR, in the round
+   * - ``refills_unused``
+     - The line delivered nothing after the AR before the next fence.i
+   * - ``refills_repeat``
+     - A second or later AR for a line in the same round
+   * - ``refills_cut``
+     - Refills outstanding in the fence.i cycle, which the fence.i drops (counted in the round
+       that fence.i starts, though their ARs came before it)
+
+``bank_near_fill`` counts the bank-conflict cycles that come four cycles or fewer after an R
+beat. The first ``+FENCE_TRACE`` rounds (three by default) are printed event by event as
+``tb_ifu: FENCE`` lines, with each event's cycle counted from the fence.i, and the five most
+frequent round shapes follow at the end of the run.
 
 Directed cases
 --------------

@@ -152,12 +152,27 @@ trace has been matched. The kernels are described with the golden path.
      - Flips under Sv39 on ``vm_sv39``. The set comes from the delivered virtual PC and the line
        from the translations seen on the L2 TLB port. At least one flip under Sv39 must be
        detected and refilled
-   * - ``top_parity_redirect``, ``top_parity_fence``
+   * - ``top_parity_redirect``, ``top_parity_fence_cycle``
      - A tag bit of the newest delivered line is flipped just before a cycle in which the back
-       end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence.S`` (a fence.i, a
-       jump and a loop in one line, so fetch runs the loop from the cache while the fence.i
-       resolves). A read in that cycle finds the flip. Each run requires one flip whose event
-       came in the cycle after the redirect and whose line was then refilled
+       end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence_cycle.S`` (a
+       fence.i, a jump and a loop in one line, so fetch runs the loop from the cache while the
+       fence.i resolves). A read in that cycle finds the flip. Each run requires one flip whose
+       event came in the cycle after the redirect and whose line was then refilled, and the
+       fence.i run also five flips detected and refilled in all. Whether a read falls in the
+       fence.i cycle depends on timing, and at seed 46 only 3 of 600 flips did on the design of
+       ``a262f60`` and 2 on that of ``1818e01``, so the fence.i run fails
+   * - ``top_parity_fence``
+     - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
+       jump to the next line. Fetch and prefetch run past the unresolved fence.i into lines of
+       the ring that the previous fence.i invalidated, so a fill is outstanding when the fence.i
+       redirect drops it (``RESOLVE=30``, ``L2_LAT=100``). Each fence.i arms the lines it cut.
+       When such a line is refilled after a later fence.i and fetch delivers from it, its tag is
+       flipped, and the loop in that line then reads the flip. Five such flips must be detected
+       and refilled. The count depends on the front end running ahead of a fence.i and on fills
+       lasting longer than the fence.i takes to resolve, not on the cycle the fence.i lands in.
+       At ``b6fd3f4`` the run reached 43 such flips, and 40 with seed 5, ``STALL=20`` and
+       ``+AXI_R_GAP=30``. With the aligner stopping at a fence.i (the RTL of ``e08a6da``) the
+       same two runs reached 23 and 22
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
@@ -340,6 +355,68 @@ because the interpreter only reads constant data. The short build therefore inte
 program once, as the earlier program did, and the marker call after the first run keeps every
 later run in the long build.
 
+fence.i rounds
+~~~~~~~~~~~~~~
+
+``selfmod`` runs at a fetch rate of 0.31 after the marker, and nearly all of its time goes to the
+rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
+the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
+of an average round (``lk_fence_mon``, described in the testbench document). The figures below
+come from ``RATE_KERNELS=selfmod make rates`` on the design of ``a262f60``. The same run on the
+predictor with the two-way indirect table and the restart pair (``1818e01``) gave the same
+averages (27,722 bank-conflict cycles in the rounds instead of 27,715).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Per fence.i round (5,999 rounds)
+     - Average
+     - Total
+   * - Cycles, instructions matched
+     - 64.7, 20.0
+     - 388,305, 120,000
+   * - Back-end redirects (the fence.i itself)
+     - 1.00
+     - 6,007 (8 of another kind)
+   * - Align redirects
+     - 2.00
+     - 12,006
+   * - Refills
+     - 8.83
+     - 52,982
+   * - Refills whose line delivered after the request
+     - 3.00
+     - 18,001
+   * - Refills whose line delivered nothing in the round
+     - 5.83
+     - 34,981
+   * - Refills in flight at the fence.i, dropped by it
+     - 1.08
+     - 6,490
+   * - Bank-conflict cycles
+     - 4.62
+     - 27,715
+   * - Bank-conflict cycles within four cycles of an R beat
+     - 4.16
+     - 24,933
+
+The specification requires the fence.i redirect and one refill of each line that delivers
+after it, here the three lines of the loop and of ``sm_bump``. The round traces
+(``+FENCE_TRACE=4`` on the short build) show where the rest comes from. The block that holds
+the fence.i is cut there by every fence.i redirect, and the restart block starts at the next
+instruction, so the block that follows it on the predicted path (32 bytes on, two bytes past the
+restart PC in the short build) never retires and its ``jal`` to ``sm_bump`` is never learned.
+Fetch runs past the unresolved fence.i into that block, align redirects on the ``jal``, the loop
+comes round once more, and align redirects again before the fence.i redirect flushes both. The
+reference model predicts the same blocks, so these two align redirects follow from the predictor
+rules as written. In the first cycles after the restart P2 also writes some 60 blocks that fall
+through from that block until the FTQ is full. The lines refilled without delivering anything
+are the lines of that run (0x80000340 to 0x80000480 in the short build) and the line after
+``sm_bump`` (0x80000240). Most bank conflicts come right after an
+R beat, when a fill write takes the bank. Neither these refills nor the bank conflicts are
+required by the specification.
+
 Soak runs
 ---------
 
@@ -505,10 +582,12 @@ Corner cases
      - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
        (sfence.vma), ``icache_fence``
      - Covered. ``top_sfence_walk_full`` requires the full FTQ and a fill in flight
-   * - Parity errors under Sv39, in the cycle of a back-end redirect or a fence.i, and a multiple
-       hit, at the top level
-     - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence``, ``top_parity_multi``
-     - Covered
+   * - Parity errors under Sv39, in the cycle of a back-end redirect or a fence.i, on a line
+       whose fill a fence.i dropped, and a multiple hit, at the top level
+     - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence_cycle``,
+       ``top_parity_fence``, ``top_parity_multi``
+     - Covered, except that a read in the fence.i cycle itself is reached only by timing
+       (``top_parity_fence_cycle``, 2 or 3 of 600 flips at seed 46, fewer than its five)
    * - A CSR write and a back-end redirect in the first cycle after reset
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block

@@ -33,12 +33,14 @@ module lk_parity_inject
   } inj_state_e;
 
   // What a run flips: single bits anywhere, a second way given the tag of a valid one
-  // (multiple hit), a tag bit just before a back-end redirect or a fence.i, or the half-line
-  // of one block of a pair whose blocks share a bank
+  // (multiple hit), a tag bit just before a back-end redirect or a fence.i, a tag bit of a line
+  // whose fill a fence.i cut once a later fill has installed it and fetch delivers from it, or
+  // the half-line of one block of a pair whose blocks share a bank
   typedef enum int {
     MODE_FLIP,
     MODE_MULTI,
     MODE_REDIRECT,
+    MODE_FENCE_CYCLE,
     MODE_FENCE,
     MODE_PAIR
   } mode_e;
@@ -85,6 +87,14 @@ module lk_parity_inject
   bit sv39_seen;
   longint cycle;
   lk_tlb_shadow tlb;
+
+  // Lines whose fills a fence.i cut, each armed by that fence.i until it is flipped. Such a
+  // line is flipped once a fill requested after the latest fence.i has installed it and fetch
+  // delivers from it, so the reads that follow find the flip.
+  bit cut_lines[pline_t];
+  bit cut_installed[pline_t];
+  int cut_arms;
+  int cut_flips;
 
   // The newest pair whose blocks share a bank
   bit pair_fresh;
@@ -255,6 +265,7 @@ module lk_parity_inject
     end
     installed_at[line] = cycle;
     checks_due.push_back('{line: line, due: cycle + longint'(INSTALL_CHECK_DELAY), data: data});
+    if (cut_lines.exists(line)) cut_installed[line] = 1;
   endfunction
 
   // Installed lines must be found where the specification places them
@@ -462,6 +473,38 @@ module lk_parity_inject
     return newest >= 0;
   endfunction
 
+  // Arm the lines of the fills outstanding at a fence.i, which the fence.i drops. Installs from
+  // before the fence.i no longer count.
+  function automatic void arm_cut();
+    cut_installed.delete();
+    foreach (fill_busy[id]) begin
+      if (fill_busy[id] && !fills[id].bad && !cut_lines.exists(fills[id].line)) begin
+        cut_lines[fills[id].line] = 1;
+        cut_arms++;
+      end
+    end
+  endfunction
+
+  function automatic void inject_cut();
+    pline_t line;
+    int set;
+    if (!last_pc_valid) return;
+    line = line_of_pc(last_pc);
+    set  = set_of(line);
+    if (!cut_installed.exists(line) || installing(set)) return;
+    if (!surely_cached(line) || !inject(line, set, 1)) return;
+    cut_lines.delete(line);
+    cut_installed.delete(line);
+    cut_flips++;
+    forget_checks(line);
+    inj_line = line;
+    inj_cycle = cycle;
+    inj_special = 1;
+    redirect_since = 0;
+    state = INJ_WAIT;
+    special_injections++;
+  endfunction
+
   task automatic reset_state();
     forget_all();
     foreach (fill_busy[id]) fill_busy[id] = 0;
@@ -483,6 +526,8 @@ module lk_parity_inject
     meet_redirect = 0;
     meet_fence = 0;
     inj_special = 0;
+    cut_lines.delete();
+    cut_installed.delete();
     tlb.clear();
     next_inject = cycle + longint'(every);
   endtask
@@ -503,12 +548,14 @@ module lk_parity_inject
       "flip": mode = MODE_FLIP;
       "multi": mode = MODE_MULTI;
       "redirect": mode = MODE_REDIRECT;
+      "fence_cycle": mode = MODE_FENCE_CYCLE;
       "fence": mode = MODE_FENCE;
       "pair": mode = MODE_PAIR;
       default: $fatal(1, "lk_parity_inject: unknown +PARITY_MODE=%s", mode_name);
     endcase
     sv39_allowed = $test$plusargs("PARITY_SV39");
     special_min  = mode != MODE_FLIP || sv39_allowed ? 1 : 0;
+    if (mode == MODE_FENCE) special_min = refilled_min;
     void'($value$plusargs("PARITY_SPECIAL_MIN=%d", special_min));
     enabled = every > 0;
     pending_limit = 20 * every > PENDING_LIMIT_MIN ? 20 * every : PENDING_LIMIT_MIN;
@@ -530,6 +577,8 @@ module lk_parity_inject
     special_injections = 0;
     special_met = 0;
     special_refilled = 0;
+    cut_arms = 0;
+    cut_flips = 0;
     pair_block_refilled = '{0, 0};
     pair_block = 0;
     pair_next = 0;
@@ -545,6 +594,8 @@ module lk_parity_inject
       bit fence_now;
       fence_now = ports.redirect_valid && ports.redirect.kind == RD_FENCE_I;
 
+      if (mode == MODE_FENCE && enabled && fence_now) arm_cut();
+
       // Parity events, ahead of a refill they start in the same cycle
       if (meet_step > 0) meet_step++;
       if (ports.events.parity) begin
@@ -553,7 +604,7 @@ module lk_parity_inject
           state = INJ_DETECTED;
           redirect_since = 0;
           // Flipped at step 1, read by the check in the redirect cycle (step 3), event at step 4
-          if (inj_special && (mode == MODE_REDIRECT || mode == MODE_FENCE)) begin
+          if (inj_special && (mode == MODE_REDIRECT || mode == MODE_FENCE_CYCLE)) begin
             if (meet_step == 4 && meet_redirect) special_met++;
             else inj_special = 0;
           end else if (inj_special) special_met++;
@@ -645,7 +696,7 @@ module lk_parity_inject
       if (ports.redirect_valid) begin
         priv = ports.redirect.priv;
         redirect_since = 1;
-        if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE);
+        if (meet_step == 3) meet_redirect = fence_now == (mode == MODE_FENCE_CYCLE);
         if (fence_now) begin
           fences++;
           ar_backlog = ports.arvalid;
@@ -712,8 +763,11 @@ module lk_parity_inject
         check_install(checks_due.pop_front());
       end
 
-      if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
-          (!sv39_seen || sv39_allowed)) begin
+      if (mode == MODE_FENCE) begin
+        if (enabled && cut_installed.size() != 0 && state == INJ_IDLE && orphans == 0 && bare())
+          inject_cut();
+      end else if (enabled && state == INJ_IDLE && orphans == 0 && cycle >= next_inject &&
+                   (!sv39_seen || sv39_allowed)) begin
         try_inject();
       end
     end
@@ -728,8 +782,8 @@ module lk_parity_inject
     done = 0;
     inj_special = 0;
     case (mode)
-      MODE_REDIRECT, MODE_FENCE: begin
-        if (!tb_ifu.u_be.redirect_next(kind) || (kind == RD_FENCE_I) != (mode == MODE_FENCE))
+      MODE_REDIRECT, MODE_FENCE_CYCLE: begin
+        if (!tb_ifu.u_be.redirect_next(kind) || (kind == RD_FENCE_I) != (mode == MODE_FENCE_CYCLE))
           return;
         if (pick_line(line, set) && inject(line, set, 1)) begin
           done = 1;
@@ -803,6 +857,13 @@ module lk_parity_inject
           "tb_ifu: PARITY %s%s: %0d flips of the kind, %0d met their case, %0d of those refilled%s",
           mode.name(), sv39_allowed ? " under Sv39" : "", special_injections, special_met,
           special_refilled, positions);
+      if (mode == MODE_FENCE)
+        $display(
+            "tb_ifu: PARITY FENCE %0d lines armed by a fence.i that cut their fill, %0d of them flipped after a later fill and fetch, %0d still armed",
+            cut_arms,
+            cut_flips,
+            cut_lines.size()
+        );
       if (mode == MODE_PAIR && (pair_block_refilled[0] == 0 || pair_block_refilled[1] == 0))
         fail("no pair had its error in each of its two blocks detected and refilled");
       if (special_refilled < special_min)
