@@ -834,20 +834,20 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100% (42/42)
      - 100% (58/58)
    * - lk_bp_sel
-     - 100% (163/163)
-     - 97.9% (139/142)
+     - 100% (171/171)
+     - 98.1% (155/158)
    * - lk_btb
      - 100% (36/36)
      - 100% (54/54)
    * - lk_ras_ind
-     - 100% (48/48)
+     - 100% (55/55)
      - 100% (44/44)
    * - lk_hist
-     - 100% (85/85)
+     - 100% (86/86)
      - 98.0% (147/150)
    * - lk_ftq
      - 100% (82/82)
-     - 96.8% (120/124)
+     - 96.9% (124/128)
    * - lk_itlb
      - 98.3% (57/58)
      - 98.4% (63/64)
@@ -855,8 +855,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 99.0% (96/97)
      - 98.8% (162/164)
    * - lk_align
-     - 100% (119/119)
-     - 100% (116/116)
+     - 100% (125/125)
+     - 100% (120/120)
    * - lk_dec
      - 100% (122/122)
      - 100% (54/54)
@@ -867,8 +867,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100% (1/1)
      - 100% (2/2)
    * - Total
-     - 99.8% (881/883)
-     - 98.6% (1006/1020)
+     - 99.8% (903/905)
+     - 98.7% (1030/1044)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
@@ -878,8 +878,8 @@ state, one arm of the fetch queue in ``lk_icache_queue``, replacement through th
 ``lk_ftq_redirect`` and one of the prefetch pointer in ``lk_ftq_probe``, three arms of the
 per-table queue counts in ``lk_hist_updq``, one arm of the exit logic in ``lk_bp_sel_fp``, two
 arms of the select write buffer and its cover point for a deep hold in ``lk_bp_sel_table``, and one
-arm of the read bypass in ``lk_ram_2copy_wbuf``. These figures come from ``.ci/run`` on a clean
-clone of commit ``4898ec1``.
+arm of the read bypass in ``lk_ram_2copy_wbuf``. These figures come from ``make test`` on the
+merged restart, indirect, select and update changes, before the README's final edits.
 ``make coverage`` lists them in
 ``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
 

@@ -50,21 +50,26 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
   block address XOR global and path history, and is checked one stage later: a misselect rewrites
   the entry and refetches. A changed select code names a second block only after a second pass
-  confirms it.
+  confirms it, and only while every conditional of the first block up to its exit has a firm
+  counter. A restart pair takes its second block from a select entry keyed by the restart target
+  alone, read in the redirect cycle.
 - Target array of 4,096 entries in four ways with per-slot types, near-block targets formed by
   line-index adds in P1, and long targets. A set never holds one tag twice.
 - Direction from a base table of 4,096 entries with a two-bit counter per halfword slot and four
   tagged tables of 1,024 entries on global histories of 10, 25, 64 and 160 bits, each entry with a
   tag, a three-bit counter and valid bit per slot, and a usefulness counter. The indices of the
   three longest tables also take a link that stands for the two history updates the lagged
-  history lacks, so two passes through a one-block loop body no longer share an entry. Provider
+  history lacks, so two passes through a one-block loop body no longer share an entry. The link
+  rides with the block into the FTQ, so an update trains exactly the entries its lookup read. Provider
   and alternate are chosen per slot in P1, and retired blocks allocate and age entries.
 - Global history shifted once per block, two blocks a cycle, path history, folded index and tag
   histories for the tagged tables on a two-block lag, and a recovery entry for every in-flight
   block in register files, with the history after the last conditional's other direction
   precomputed and a replacement selector written back when that branch changes its mind.
 - 32-entry return stack with per-block checkpoints and exact recovery, including the redirected
-  instruction's own push or pop. 512-entry indirect table indexed by block start and path history.
+  instruction's own push or pop. 512-entry indirect table in 256 sets of two ways, indexed by block
+  start, a 20-bit indirect path history of eight-bit target hashes and the start of the block
+  before, so an interpreter's dispatch is told apart by the handlers that ran before it.
 - 32-entry FTQ of pairs with prefetch up to four lines ahead, restart held when no entry is free,
   two blocks retired a cycle, and the youngest retired block kept for interrupts with no
   instruction in flight. What retire and redirects read sits in register files.
@@ -84,7 +89,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   page, a leaf installed from a register one cycle after its response, sfence.vma, PMP (16
   entries) and PMA checks, and canonical-address faults on a 40-bit internal PC.
 - Aligner with stitching across blocks, lines and pages, misfetch redirects (unpredicted jump,
-  false exit, unknown conditionals, changed stack action) and a 24-instruction buffer.
+  false exit, unknown conditionals, changed stack action) and a 24-instruction buffer. After a
+  fence.i it takes no block until the next redirect.
 - Eight-wide RV64GC decode with compressed expansion, illegal-instruction marking and the
   direct-target check, whose result is kept in the output register and whose redirect leaves one
   cycle after the bundle.
@@ -93,26 +99,29 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops (dense counted loops) | >= 6.5 | 7.19 | `make rates` |
+| Fetch rate, loops (dense counted loops) | >= 6.5 | 7.18 | `make rates` |
 | Fetch rate, straight | >= 6.5 | 7.88 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 | 3.64 | `make rates` |
-| Fetch rate, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.35 / 2.35 / 4.77 / 1.35 / 0.98 / 0.31 / 3.54 | `make rates` |
-| Misselects, share of second blocks after warm-up, over the set | < 4% | 2.87% (10,462 of 364,682) | `make rates` |
-| Misselects per kernel | < 4% | loops 3.88, loops_bits 6.35, straight 0.41, interp 0.03, recurse 2.68, ptrchase 6.59, sort 10.77, selfmod 0.00, vm_sv39 13.98 | `make rates` |
+| Fetch rate, average over the nine kernels | >= 4.0 | 4.35 | `make rates` |
+| Fetch rate, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.29 / 7.65 / 4.79 / 1.73 / 0.98 / 0.32 / 4.36 | `make rates` |
+| Misselects per kernel, share of second blocks after warm-up | < 4% on every kernel | loops 3.84, loops_bits 6.10, straight 0.37, interp 0.13, recurse 2.40, ptrchase 13.17, sort 10.45, selfmod 0.00, vm_sv39 23.05 (four kernels miss) | `make rates` |
+| Misselects pooled over the set (information only) | | 3.04% (8,260 of 272,049) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
-| Predictor cycles lost to table updates after warm-up (table_update) | | loops 306 of 14,967, recurse 671 of 21,468, vm_sv39 531 of 32,268, sort 334, loops_bits 13, others 0 | `make rates` |
-| Predictor lookups that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run that passes | `make test` |
-| Kernels and directed programs matching the golden path to the end | all | every kernel in its short build (`make test`) and long build (`make rates`), and every top-level run but the six listed in the known issues | `make test` |
-| Cells, registers, area | | 643,574 cells, 70,177 registers, 294,823 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 21 ps beyond the 75 ps kept for layout, so 96 ps at 2,500 ps (latest path from the recovery register of lk_hist into its history buffer) | `make synth` |
-| RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 4 of 256 x 64, 32 of 512 x 8, 78 register files of 32 x 46 | `make synth` |
-| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | lk_itlb on the present RTL with derived port budgets, the other nine rows on earlier RTL (table below) | `make pnr` |
-| Gate-level run of the synthesized netlist from X | passes one test, control outputs known out of reset | not run on the present design; the last run was on the design before the predictor and timing changes (see the known issues) | `make gls` |
-| Equivalence of the synthesized netlists | proved | not run on the present design; lk_itlb's routed netlist is proved (see the known issues) | `make equiv` |
-| Line points covered | >= 90% | 99.8% (881 of 883) | `make coverage` |
-| Branch points covered | >= 90% | 98.6% (1,006 of 1,020) | `make coverage` |
+| interp's dispatch jump mispredicted after warm-up | < 5% | 0.18% (10 of 5,412) | `make rates` |
+| Restart cost | | 3 cycles from every restart to its FTQ write, 0.20 to 1.00 lone-block pairs per restart | `make rates` |
+| Predictor cycles lost to table updates after warm-up (table_update) | | loops 288 of 14,992, recurse 685 of 21,375, vm_sv39 481 of 26,193, sort 108, loops_bits 2, others 0 | `make rates` |
+| Predictor lookups and updates that differ from the reference model | 0 | 0 in every predictor-cluster and top-level run that passes, link of every direction update checked | `make test` |
+| Kernels and directed programs matching the golden path to the end | all | every kernel in its short build (`make test`) and long build (`make rates`), and every top-level run but the seven listed in the known issues | `make test` |
+| Cells, registers, area | | 659,915 cells, 71,324 registers, 297,203 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 4 ps beyond the 75 ps kept for layout, so 79 ps at 2,500 ps (latest path from the redirect input into the select table's read registers) | `make synth` |
+| RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34, 32 of 512 x 8, 82 register files of 32 x 46 | `make synth` |
+| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | lk_itlb and lk_dec on their present unit files, lk_bp_dir on the RTL before the link was carried to updates, the other seven rows on earlier RTL (table below) | `make pnr` |
+| Gate-level run of the kept-hierarchy netlist from X | passes one test, control outputs known out of reset | passes top_straight and top_reset_mid with the golden path and the predictor checks on the netlist alone, every register and RAM read port unknown at the start, 0 of 20 control output bits unknown at the end of each reset, on the design before the restart, indirect and update changes. Not run on the present design | `make gls` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | not decided: the top with its ten units as boxes and eight units proved, lk_btb and lk_hist ended without an answer within 1,800 s each, on the design before the restart, indirect and update changes. Not run on the present design | `make equiv` |
+| Line points covered | >= 90% | 99.8% (903 of 905) | `make coverage` |
+| Branch points covered | >= 90% | 98.7% (1,030 of 1,044) | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 killed, 1 waived, 1 proved equivalent | `make mutants` |
-| Formal proofs | all | fill-buffer ownership and progress, ITLB miss tracking and FTQ ordering of pairs, all proved unbounded by k-induction | `make formal` |
+| Deliberate test bugs caught (L0-off ignored, prefetch-off ignored, sfence.vma flushing all, indirect table never hitting) | all | 4 of 4, each by its own test (doc/mutants.rst) | `make test-bugs` |
+| Formal proofs | all | fill-buffer ownership and progress, ITLB miss tracking and FTQ ordering of pairs with the restart entry's second block, all proved unbounded by k-induction | `make formal` |
 
 The rate figures come from the long build of each kernel, with RESOLVE=14 and a back end that
 never stalls. Each kernel repeats its work in passes, and the figures count from a marker called
@@ -120,8 +129,9 @@ after the first pass, over at least 100,000 instructions (the rule and each kern
 [doc/testplan.rst](doc/testplan.rst)). The dense loops kernel holds counted loops only. The
 earlier loops program, with its data-dependent bit count, runs as loops_bits and counts in the
 average. `make rates` also prints, per kernel, where the cycles without a micro-op and the cycles
-without a predicted block go, the bank conflicts, the P2 overrides by cause and the cost of each
-restart.
+without a predicted block go, the bank conflicts, the P2 overrides by cause, the cost of each
+restart, the indirect mispredictions with the dispatch share, and for selfmod the cost of each
+fence.i round.
 
 Place and route runs each unit through the stock flow from one configuration and one constraint
 template (`syn/pnr/`), because the whole IFU is far past the flow's size. The port budgets of each
@@ -137,9 +147,9 @@ every row has no open net and no router DRC violation (`make pnr`):
 | Unit | Routed cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Routed netlist | Minutes | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | lk_itlb | 38,530 | 0 | 76 | 89 | 364 | 44 | proved | 4 | present, derived budgets |
-| lk_bp_dir | 21,912 | 24 | 205 | 95 | 868 | 43 | proved | 4 | earlier |
+| lk_dec | 19,574 | 0 | 62 | 69 | 122 | 32 | proved | 5 | unit files present, shared package changed since, derived budgets |
+| lk_bp_dir | 53,073 | 24 | 122 | 75 | 840 | 42 | proved | 6 | before the link was carried to updates, derived budgets |
 | lk_bp_sel | 40,906 | 32 | 12 | 100 | 499 | 49 | proved | 10 | earlier |
-| lk_dec | 20,304 | 0 | 71 | 62 | 373 | 35 | proved | 3 | earlier |
 | lk_ras_ind | 36,105 | 4 | 378 | 63 | 966 | 41 | proved | 8 | earlier |
 | lk_btb | 74,737 | 32 | 121 | 70 | 572 | 38 | proved | 5 | earlier |
 | lk_icache | 107,035 | 36 | 132 | 71 | 657 | 36 | proved | 41 | earlier |
@@ -158,71 +168,81 @@ needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`).
 
 ## Known issues
 
-- Fetch rate misses its target on average (3.64 against 4.0 over the nine kernels). interp
-  (2.35), ptrchase (1.35), sort (0.98) and selfmod (0.31) hold it down. On these, most cycles
-  without a micro-op wait for back-end redirects of mispredicted branches, resolved 14 cycles
-  after rename, or for the predictor, whose idle cycles go mostly to P2 overrides (15,852 on
-  ptrchase and 19,028 on sort, mostly a wrong next start from an L0 that keeps only the last
-  successor) and, on selfmod, to a full FTQ behind the fence.i of every round (112,036 of
-  388,517 cycles). On ptrchase, 19,733 of 83,462 cycles follow a wrong-path micro-op with a fetch
-  fault, after which decode waits for the back end, and where the faulting target comes from was
-  not traced.
-- interp fell from 2.69 to 2.35 with the update write buffers: its dispatch jump is mispredicted
-  about a third more often and the indirect table takes about as many more updates. Delaying
-  updates to cycles without lookups, holding lookups after each update, and keeping updates out of
-  redirect cycles did not move it, and the cause is not found.
-- Misselects are below 4% over the set (2.87%) but not on every kernel: loops_bits 6.35%,
-  ptrchase 6.59%, sort 10.77% and vm_sv39 13.98%. The set figure is weighted by selfmod's 211,335
-  second blocks, with almost no misselects. Two select-key refinements measured worse or missed
-  timing: the start of the block before X in the key gave 4.09% on the earlier kernel set but
-  lengthened the P0 path to the select RAM address to a 50 ps miss in unit synthesis, and a
-  hysteresis bit gave 5.66%.
-- Confirmed select codes cost second blocks: a pass that waits for confirmation holds B1 alone
-  and mostly misses the L0 as well, so it costs an override where a misselect cost a refetch.
-  An all-zero select entry (after reset or an indirect exit) matches the code of a block that
-  falls through with no conditional, so that code gives a second block from its first fill.
-- The L0 rules cut override cycles by about 14% over the earlier kernel set. The remaining
-  overrides are mostly a wrong next start (the L0 keeps only the last successor) and keys that
-  were written and later replaced. Every restart costs three cycles to its first FTQ write and
-  one lone-block pair (`make rates` prints both), because the history recovery reads a register
-  file in the redirect cycle and computes in the next. That was measured and not changed.
-- Updates still cost lookups on recurse (671 of 21,468 cycles) and vm_sv39 (531 of 32,268),
-  because an update needs a cycle without a pair lookup and these kernels look up pairs in most
-  cycles, so their queues pass 12 writes and hold lookups.
+- Misselects miss the required 4% of second blocks on four kernels: loops_bits 6.10%, ptrchase
+  13.17%, sort 10.45% and vm_sv39 23.05% (`make rates`; loops is at 3.84%). Two attempts were
+  measured. The first block's firmness rule (a select write sets the valid bit only when no
+  conditional of the first block up to its exit has a weak counter) is kept. Adding agreement of
+  provider and alternate gave 5.38%, 11.44%, 8.31% and 15.04% on those four and was not kept. On
+  sort's short build, 252 of 464 misselects came from a firm first block whose exit changed (a
+  loop exit the lagged select row cannot see), 155 from a first block that became weak after the
+  entry was written, and 57 from the same code with another update or target. The indirect and
+  fault-target fixes raised ptrchase from 6.59% to 13.17% by predicting more of its indirect calls,
+  and why vm_sv39 rose from 13.98% with the restart pair was not traced.
+- The restart still takes three cycles to its first FTQ write, where one was asked for. A restart
+  lookup in the redirect cycle, with the snapshot before every block in flops beside the recovery
+  entries (about 9,600 registers), was synthesized twice at full size and missed 2,500 ps by 98 ps
+  and then 54 ps, on the path from the redirect input through arbitration, the snapshot mux and
+  the select key into a select-table RAM address. The restart pair now holds a second block from
+  the restart select entry, which cut lone-block pairs to 0.20 to 0.83 per restart on every kernel
+  but selfmod (1.00).
+- vm_sv39 rose from 3.54 to 5.09 with the restart pair alone (4.36 on the merged design): its
+  branch at 0x40000020 is mispredicted 392 times instead of 865, with no difference from the
+  reference model. Why the restart pair has that effect on the direction tables was not traced.
+- P2 overrides are unchanged in kind: on sort 17,578 cycles (wrong_start 8,116, sel_invalid 6,351,
+  l0_miss 2,747) and on ptrchase 15,444. Two L0 rules were measured and not kept: a history term in
+  the L0 key raised sort's overrides from 6,643 to 11,871 in its directed run, because 64 entries
+  cannot hold a key per history, and a strike bit that holds a key's pair until a second wrong
+  write gave an average of 3.73 and 3.788 in two forms against 3.792 without it.
+- selfmod spends 62.6 cycles per fence.i round of 20 instructions (`make rates`): about 40 from the
+  fence.i redirect to the first micro-op, of which the three refills the round needs take the
+  L2 latency and R beats shared with unneeded bursts, about 7 to deliver up to the fence.i, and 14
+  for the back end to resolve it. 7.63 of its 10.63 refills per round deliver nothing: prefetch
+  probes run down the fall-through path of the block behind the fence.i, which never retires and
+  never trains. Stopping prefetch at a fence.i, not fetching a block's half-line past its exit and
+  giving fetch reads priority over install writes were not done.
+- An indirect exit whose lookup misses the indirect table falls back on the target array's long
+  target. That target is now also written when the lookup fell back on a zero (which removed every
+  wrong-path fetch fault on ptrchase, 19,733 cycles before), but otherwise only when the block
+  writes the target array for another reason, so a fallback can keep a target written once in
+  warm-up. The zero test uses what the lookup saw: when several passes of a block with a long
+  conditional and an indirect exit are looked up before the first update, a later pass can
+  overwrite the conditional's new long target with the indirect target (review row 31).
 - ``top_counted_loops`` fails: after warm-up, 2 of 128 loop exits in ``counted_loops.S``
   are mispredicted. The first measured pass follows the mispredicted exit of the warm-up loop, a
   history seen only once, so every tagged table misses and the base table says taken. It is
   listed in ``dv/tests/known_failures.txt``.
-- ``top_parity_fence`` fails: only 3 of the 5 required parity flips met the fence.i cycle and
-  were refilled at seed 46 after the predictor and timing changes moved the fence.i cycles (597 of
-  600 flips were dropped by the fence.i, as the specification allows). Every instruction matched
-  the golden path. It is listed in ``dv/tests/known_failures.txt``.
+- ``top_parity_fence_cycle`` fails: it is the earlier fence.i parity check, which requires 5 parity
+  flips read in the fence.i cycle itself, and at seed 46 only 2 of 600 flips were (every
+  instruction matched). Whether a flip meets that cycle depends on timing. ``top_parity_fence`` now
+  arms its flips from the fence.i and passes (43 flips on lines whose fill a fence.i dropped, 5
+  required), but it relies on fetch running ahead of an unresolved fence.i with fills outstanding.
 - ``top_pair_sel_repl`` fails and is listed in ``dv/tests/known_failures.txt``. It requires a
   pair with a second block right after an update-queue select write, but such a write now leaves
   the entry without a second block until a fill confirms the code, and no run counts a fill that
   confirms a replacement's code.
-- ``top_pair_dropped_misselect_align`` fails and is listed in ``dv/tests/known_failures.txt``.
-  With the L0 confirm and used-bit rules, no align redirect met a pair due in P2 that would have
-  misselected in seeds 70 to 73 (1,881 meetings at seed 71). Whether that follows from the L0
-  rules or from a gap in the monitor's follow logic is not settled. The back-end run still counts
-  such meetings.
+- ``top_pair_dropped_misselect_align`` and ``top_pair_dropped_misselect_be`` fail and are listed
+  in ``dv/tests/known_failures.txt``. No align redirect met a pair due in P2 that would have
+  misselected in seeds 70 to 73, and with restart pairs that hold a second block no back-end
+  redirect did at seed 69 (1,115 back-end redirects met a pair in P2). Whether that follows from
+  the L0 and restart rules or from a gap in the monitor's follow logic is not settled.
 - A misselect in the same cycle as a back-end or align redirect cannot occur: the specification
   lets the redirect win and drops the pair in P2. ``top_pair_misselect_be`` and
   ``top_pair_misselect_align`` require such a misselect and fail, and are listed in
   ``dv/tests/known_failures.txt``.
-- 0.1 to 0.5% of direction updates carry a link different from their lookup's, because the update
-  queue forms the link from actual outcomes, and those updates land in a different entry from the
-  one read. The specification does not yet say whether the two may differ, and the monitor counts
-  them without failing.
 - The 75 ps kept for layout comes from the synthesis constraints (a setup uncertainty of 3% of the
-  period), not from RTL changes alone: the RTL fixes gave 7 ps without it, because synthesis spends
-  spare slack on area. Unit synthesis of lk_bp_sel, lk_btb and lk_hist misses 2,500 ps on
-  port-to-port paths whose budgets the unit constraints set, as it did before these changes.
-- Only lk_itlb has a layout on the present RTL. The other nine layout rows, the gate-level run and
-  the equivalence proofs are from earlier RTL, and every unit's port budgets changed, so every row
-  needs a new run. The earlier gate-level run also started only 4 of 19 control output bits unknown
-  and let the testbench's predictor checks and cache-array accesses reach RTL beside the netlist,
-  and the earlier whole-design equivalence was a composition of eleven proofs, not one run.
+  period), and the merged design keeps only 4 ps beyond it. Small RTL changes moved unrelated paths
+  by about 25 ps either way in synthesis runs of the separate changes, one of which missed by
+  22 ps. Unit synthesis of lk_bp_sel, lk_btb, lk_hist, lk_ras_ind, lk_ftq and lk_align misses
+  2,500 ps on port-to-port paths whose budgets the unit constraints set, as it did before.
+- Layout on the present RTL exists for lk_itlb and lk_dec only. lk_bp_dir was laid out on the RTL
+  before the link was carried to updates, and the other seven rows are from earlier RTL, so a
+  release needs new runs of eight units. The gate-level run and the equivalence run are on the
+  design before the restart, indirect and update changes, and no `make equiv` has decided the whole
+  netlist: lk_btb and lk_hist ended without an answer within their 1,800 s budget on a loaded
+  machine. The gate-level run leaves out the parity injector, which reaches the cache arrays by RTL
+  names, and the rate and profile monitors, and no longer runs the flat netlist of `make synth`.
+  Its testbench repeats the reset and interrupt logic of tb_ifu. `make -n` on the sign-off targets
+  runs their inner make calls and rewrites their results.
 - Port budgets: 76 of 175 data ports keep fixed shares because their worst path crosses a fan-out
   that synthesis leaves unbuffered, the budget timing uses no wires and an ideal clock, and the
   kept-hierarchy netlist behind it misses the clock by 537 ps in its own estimate.
@@ -242,8 +262,15 @@ needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`).
   at marker nops. The predictor and dual-block bits are still written only at reset. Prefetch
   refills are not told apart from demand refills at the AXI port, so the prefetch-off check rests
   on the cache's probe port, which the specification's table of observation points does not list.
-  No planted fault has shown that the new fectl and sfence.vma checks catch a design that ignores
-  the bit or flushes too much.
+  The deliberate test bugs of `make test-bugs` show these checks, ``top_sfence_spare`` and
+  ``top_dispatch_pairs`` failing on a design that ignores the bit, flushes too much or never hits
+  the indirect table.
+- The override monitor fails a run on an override whose cause it cannot name, but no planted fault
+  has reached that check. The monitor sees the L0 write that P2 tries, not whether the entry took
+  it, so that decision is checked only through later claims. A direction update is matched to its
+  lookup by start, snapshot and link, which is ambiguous when two lookups share all three.
+- The rate monitor may charge the one-block fetch group of a restart pair's second block to
+  align_pair.
 - The interrupt handler of the testbench must be straight-line code ending in mret, because the
   golden trace carries no register values. For the same reason sfence.vma operands are sent as a
   full flush except in ``top_sfence_ops`` and ``top_sfence_spare``, whose programs name them.
@@ -252,6 +279,9 @@ needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`).
   confirms the count after the marker.
 - `make sw-check` (the CI test `sw_golden_check`) makes the golden traces of the nine long builds,
   about 1.5 million instructions through QEMU's per-instruction log, which takes several minutes.
+  On a machine loaded with other runs, interp's long build once passed the former 300 s limit per
+  program (now 900 s), and once a register line of QEMU's log arrived cut in two and the trace
+  failed to parse. Both runs passed again alone.
 - No formal cover reaches a full FTQ or a pointer wrap, although the unbounded proofs include
   those states. The ITLB property proof takes the unit's own page match as given, and simulation
   checks that match against the checker's. The FTQ and cache unit testbenches do not bind the
@@ -263,4 +293,4 @@ needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`).
   resulting function takes the compiler over ten minutes at -O1.
 - Coverage counts Verilator's line and branch points (one line point per block of statements),
   over the unit and top-level tests. The points never hit are listed in doc/testplan.rst.
-- lk_bp_sel_fp.sv has 621 lines with its assertions.
+- lk_bp_sel_fp.sv has 621 lines and lk_bp_sel.sv 678 lines, each with its assertions.
