@@ -114,7 +114,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 | Cells, registers, area | | 659,915 cells, 71,324 registers, 297,203 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 4 ps beyond the 75 ps kept for layout, so 79 ps at 2,500 ps (latest path from the redirect input into the select table's read registers) | `make synth` |
 | RAM and register-file macros | | 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34, 32 of 512 x 8, 82 register files of 32 x 46 | `make synth` |
-| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | lk_itlb and lk_dec on their present unit files, lk_bp_dir on the RTL before the link was carried to updates, the other seven rows on earlier RTL (table below) | `make pnr` |
+| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC | met by lk_itlb and lk_dec on their present unit files; lk_bp_dir (hold at BC, -20 ps), lk_ras_ind (setup at WC, -152 ps), lk_bp_sel (setup, -424 ps at WC) and lk_hist (setup, -866 ps at WC) miss on the present RTL with the derived port budgets; four rows on earlier RTL (table below) | `make pnr` |
 | Gate-level run of the kept-hierarchy netlist from X | passes one test, control outputs known out of reset | passes top_straight and top_reset_mid with the golden path and the predictor checks on the netlist alone, every register and RAM read port unknown at the start, 0 of 20 control output bits unknown at the end of each reset, on the design before the restart, indirect and update changes. Not run on the present design | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | not decided: the top with its ten units as boxes and eight units proved, lk_btb and lk_hist ended without an answer within 1,800 s each, on the design before the restart, indirect and update changes. Not run on the present design | `make equiv` |
 | Line points covered | >= 90% | 99.8% (903 of 905) | `make coverage` |
@@ -142,19 +142,20 @@ arrival of the receiving unit's input and the deadline of the driving unit's out
 path the two budgets add up to no more than the period. The table is `syn/pnr/budgets.tcl`. Ports
 whose worst path crosses a fan-out that synthesis leaves unbuffered (76 of 175 data ports) keep
 fixed shares, and the rule is not established for their paths. Slack is in ps, at 2,500 ps, and
-every row has no open net and no router DRC violation (`make pnr`):
+every row has no open net and no router DRC violation (`make pnr`). Rows on the present RTL were
+run with two router cores while other runs loaded the machine, so their minutes are long.
 
 | Unit | Routed cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Routed netlist | Minutes | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | lk_itlb | 38,530 | 0 | 76 | 89 | 364 | 44 | proved | 4 | present, derived budgets |
 | lk_dec | 19,574 | 0 | 62 | 69 | 122 | 32 | proved | 5 | unit files present, shared package changed since, derived budgets |
-| lk_bp_dir | 53,073 | 24 | 122 | 75 | 840 | 42 | proved | 6 | before the link was carried to updates, derived budgets |
-| lk_bp_sel | 40,906 | 32 | 12 | 100 | 499 | 49 | proved | 10 | earlier |
-| lk_ras_ind | 36,105 | 4 | 378 | 63 | 966 | 41 | proved | 8 | earlier |
+| lk_bp_dir | 51,647 | 24 | 34 | 13 | 787 | -20 | proved | 28 | present, derived budgets |
+| lk_ras_ind | 40,442 | 6 | -152 | 49 | 104 | 32 | proved | 25 | present, derived budgets |
+| lk_bp_sel | 44,130 | 32 | -424 | 93 | -81 | 48 | proved | 31 | present, derived budgets |
+| lk_hist | 169,588 | 18 | -866 | 52 | -829 | 36 | not finished when recorded | 28 | present, derived budgets |
 | lk_btb | 74,737 | 32 | 121 | 70 | 572 | 38 | proved | 5 | earlier |
 | lk_icache | 107,035 | 36 | 132 | 71 | 657 | 36 | proved | 41 | earlier |
 | lk_align | 144,200 | 0 | 36 | 65 | 299 | 33 | proved | 48 | earlier |
-| lk_hist | 142,992 | 16 | 100 | 50 | 566 | 33 | proved | 10 | earlier |
 | lk_ftq | 106,072 | 62 | 102 | 41 | 557 | 36 | proved | 58 | unit files unchanged, shared package changed, fixed budgets |
 
 Each row comes from that unit's own run, not from one pass of `make pnr` over all ten. Rows
@@ -234,9 +235,17 @@ needs its input pins two tracks apart (`syn/pnr/lk_bp_sel.mk`).
   by about 25 ps either way in synthesis runs of the separate changes, one of which missed by
   22 ps. Unit synthesis of lk_bp_sel, lk_btb, lk_hist, lk_ras_ind, lk_ftq and lk_align misses
   2,500 ps on port-to-port paths whose budgets the unit constraints set, as it did before.
-- Layout on the present RTL exists for lk_itlb and lk_dec only. lk_bp_dir was laid out on the RTL
-  before the link was carried to updates, and the other seven rows are from earlier RTL, so a
-  release needs new runs of eight units. The gate-level run and the equivalence run are on the
+- Layout on the present RTL meets for lk_itlb and lk_dec only. lk_bp_dir, lk_ras_ind, lk_bp_sel
+  and lk_hist were laid out on the present RTL with the port budgets derived on the design before
+  these changes, and all four miss: lk_bp_dir on hold at BC by 20 ps from the reset walk input
+  i_walk into a tagged-table macro (it met on the earlier RTL with 42 ps), lk_ras_ind on setup at
+  WC by 152 ps from the input i_recover, whose budget lets it arrive at 2,178 ps, lk_bp_sel by
+  424 ps on the feed-through from i_btb to o_sel_write, and lk_hist by 866 ps on a feed-through
+  from i_rst_n to o_p1. Each is a port-to-port or input path whose budget is the derived share,
+  and unit synthesis already showed misses of the same kind on the earlier design. The budgets
+  were not derived again for the present RTL, lk_hist's routed netlist proof had not finished
+  when this list was written, and lk_btb, lk_icache, lk_align and lk_ftq have rows from earlier
+  RTL only, so a release needs the budgets and eight layouts again. The gate-level run and the equivalence run are on the
   design before the restart, indirect and update changes, and no `make equiv` has decided the whole
   netlist: lk_btb and lk_hist ended without an answer within their 1,800 s budget on a loaded
   machine. The gate-level run leaves out the parity injector, which reaches the cache arrays by RTL
