@@ -392,7 +392,7 @@ module lk_hist
 
   always_comb begin
     o_p0       = candidate;
-    o_p0.valid = issue && i_rst_n;
+    o_p0.valid = issue;
     for (int k = 0; k < 2; k++) o_p0_snap[k] = candidate_state[k].snap;
   end
 
@@ -433,11 +433,13 @@ module lk_hist
     end
   end
 
+  // The stage valids are reset, so reset is kept off these outputs. Gating them
+  // with i_rst_n made a path from the reset input through every predictor unit.
   always_comb begin
     o_p1       = p1_r;
-    o_p1.valid = p1_r.valid && !winner.valid && i_rst_n;
+    o_p1.valid = p1_r.valid && !winner.valid;
     o_p2       = p2_r;
-    o_p2.valid = p2_r.valid && !winner.valid && i_rst_n;
+    o_p2.valid = p2_r.valid && !winner.valid;
   end
 
   always_comb begin
@@ -586,6 +588,11 @@ module lk_hist
   a_first_block_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])
   else $error("lk_hist: lookup without a first block");
+
+  a_no_lookup_in_reset :
+  assert property (@(posedge i_clk) $past(!i_rst_n) && !i_rst_n |->
+      !o_p0.valid && !o_p1.valid && !o_p2.valid)
+  else $error("lk_hist: predictor stage valid while reset is held");
 
   a_p2_write_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_pred[0].valid |-> o_p2.valid)
