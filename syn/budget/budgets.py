@@ -117,7 +117,8 @@ def main():
             if entry["direction"] == "input":
                 times[key] = None if entry["port"] == "i_clk" else ifu_input
             else:
-                times[key] = ifu_output
+                # An output that nothing in the IFU reads keeps the IFU's output deadline
+                times[key] = period - ifu_output
             notes[key] = "untimed"
             continue
         slowest = max((delay for delay, _, pin in entry["lines"]
