@@ -4,96 +4,123 @@
 set port_times {
   lk_align {
     i_rst_n {input 1000}
-    i_redirect {input 1585}
-    o_block_ready {output 1807}
-    o_ftq_rd_idx {output 463}
-    i_ftq_rd {input 1052}
-    o_inst {output 577}
+    i_redirect {input 1482}
+    i_block {input 847}
+    o_block_ready {output 1632}
+    o_ftq_rd_idx {output 532}
+    i_ftq_rd {input 1090}
+    o_inst {output 582}
     o_inst_valid {output 1132}
-    i_inst_ready {input 1175}
+    i_inst_ready {input 1202}
   }
   lk_bp_dir {
     i_rst_n {input 1000}
+    i_p0 {input 2276}
+    i_p0_snap {input 2303}
+    i_upd {input 2286}
+    o_upd_room {output 1043}
+    i_walk {input 990}
   }
   lk_bp_sel {
     i_rst_n {input 1000}
-    i_p1 {input 1675}
-    i_p2_snap {input 813}
-    i_p2_claim {input 75}
-    i_dual_enable {input 356}
-    i_ftq_wr_idx {input 892}
-    i_sel_upd {input 1288}
-    i_walk {input 1076}
-    o_sel {output 1000}
-    o_sel_write {output 1000}
-    o_sel_hold {output 891}
+    i_p0 {input 1985}
+    i_p0_snap {input 2036}
+    o_restart_c2 {output 1369}
+    i_p1 {input 1646}
+    i_p2_snap {input 788}
+    i_dual_enable {input 338}
+    i_ftq_wr_idx {input 894}
+    i_sel_upd {input 1271}
+    i_walk {input 1034}
+    o_correct {output 1884}
+    o_l0_claim {output 1842}
+    o_sel {output 1500}
+    o_sel_write {output 1500}
+    o_sel_hold {output 834}
     o_ev_override {output 1500}
     o_ev_misselect {output 1500}
   }
   lk_btb {
     i_rst_n {input 1000}
-    i_p1 {input 205}
-    i_l0_enable {input 417}
-    o_l0 {output 1942}
+    i_p0 {input 2066}
+    i_p1 {input 140}
+    i_l0_enable {input 360}
+    o_l0 {output 1780}
+    i_l0_claim {input 1842}
+    i_corrected {input 2185}
+    i_upd {input 2178}
+    o_upd_room {output 830}
+    i_walk {input 900}
   }
   lk_dec {
     i_rst_n {input 1000}
-    i_redirect {input 1571}
-    i_sv39 {input 1626}
-    i_inst {input 577}
+    i_redirect {input 1596}
+    i_sv39 {input 1289}
+    i_inst {input 582}
     i_inst_valid {input 1132}
-    o_inst_ready {output 1175}
+    o_inst_ready {output 1202}
     o_uop {output 1500}
     o_uop_valid {output 1500}
     i_uop_ready {input 1000}
   }
   lk_ftq {
     i_rst_n {input 1000}
-    o_stall {output 919}
-    i_hist_rd_idx {input 209}
-    o_hist_rd {output 751}
-    o_retire {output 1203}
-    i_prefetch_enable {input 1095}
-    i_align_rd_idx {input 463}
-    o_align_rd {output 1052}
+    o_stall {output 878}
+    i_hist_rd_idx {input 125}
+    o_hist_rd {output 623}
+    o_retire {output 1128}
+    i_prefetch_enable {input 1078}
+    i_align_rd_idx {input 532}
+    o_align_rd {output 1090}
     i_retire_valid {input 1000}
     i_retire_ftq {input 1000}
   }
   lk_hist {
     i_rst_n {input 1000}
     i_boot_pc {input 1000}
-    o_priv {output 166}
-    o_p1 {output 205}
-    o_p2_snap {output 813}
-    o_p2_claim {output 75}
-    o_l0_enable {output 417}
-    o_dual_enable {output 356}
-    o_prefetch_enable {output 1095}
-    i_l0 {input 1942}
-    i_sel_hold {input 891}
-    i_ftq_stall {input 919}
-    o_ftq_rd_idx {output 209}
-    i_ftq_rd {input 751}
-    i_retire {input 1203}
-    o_sel_upd {output 1288}
-    o_ras_recover {output 366}
+    o_priv {output 190}
+    o_p0 {output 1985}
+    o_p0_snap {output 2036}
+    o_p1 {output 140}
+    o_p2_snap {output 788}
+    o_l0_enable {output 360}
+    o_dual_enable {output 338}
+    o_prefetch_enable {output 1078}
+    i_l0 {input 1780}
+    i_p2_correct {input 1884}
+    i_sel_hold {input 834}
+    i_restart_c2 {input 1369}
+    i_ftq_stall {input 878}
+    o_ftq_rd_idx {output 125}
+    i_ftq_rd {input 623}
+    i_retire {input 1128}
+    o_dir_upd {output 2286}
+    o_btb_upd {output 2178}
+    o_ind_upd {output 2262}
+    i_dir_room {input 1043}
+    i_btb_room {input 830}
+    i_ind_room {input 750}
+    o_sel_upd {output 1271}
+    o_walk {output 900}
+    o_ras_recover {output 338}
     o_ras_commit {output 1262}
-    o_ev_redirect_be {output 2409}
-    o_ev_redirect_dec {output 2413}
+    o_ev_redirect_be {output 2419}
+    o_ev_redirect_dec {output 2427}
     o_ev_redirect_align {output 2442}
   }
   lk_icache {
     i_rst_n {input 1000}
-    i_redirect {input 1558}
-    o_tlb_lookup {output 256}
-    i_tlb_result {input 1821}
-    i_tlb_miss_ready {input 2083}
-    i_block_ready {input 1807}
+    i_redirect {input 1512}
+    o_tlb_lookup {output 262}
+    i_tlb_result {input 1823}
+    i_tlb_miss_ready {input 2055}
+    o_block {output 847}
+    i_block_ready {input 1632}
     o_axi_arvalid {output 1500}
     i_axi_arready {input 1000}
     o_axi_ar {output 1500}
     i_axi_rvalid {input 1000}
-    o_axi_rready {output 1000}
+    o_axi_rready {output 1500}
     i_axi_r {input 1000}
     o_ev_miss {output 1500}
     o_ev_conflict {output 1500}
@@ -103,12 +130,12 @@ set port_times {
     i_rst_n {input 1000}
     i_csr_valid {input 1000}
     i_csr {input 1000}
-    i_priv {input 166}
-    i_redirect {input 1567}
-    o_sv39 {output 1626}
-    i_lookup {input 256}
-    o_result {output 1821}
-    o_miss_ready {output 2083}
+    i_priv {input 190}
+    i_redirect {input 1574}
+    o_sv39 {output 1289}
+    i_lookup {input 262}
+    o_result {output 1823}
+    o_miss_ready {output 2055}
     o_l2_req_valid {output 1500}
     i_l2_req_ready {input 1000}
     o_l2_req {output 1500}
@@ -118,7 +145,12 @@ set port_times {
   }
   lk_ras_ind {
     i_rst_n {input 1000}
-    i_recover {input 2178}
+    i_p0 {input 2281}
+    i_p0_snap {input 2307}
+    i_recover {input 2175}
     i_commit {input 1262}
+    i_ind_upd {input 2262}
+    o_ind_upd_room {output 750}
+    i_walk {input 1077}
   }
 }
