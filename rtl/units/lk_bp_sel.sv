@@ -227,6 +227,7 @@ module lk_bp_sel
 
   lk_bp_sel_ras u_ras (
       .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_valid             (block_valid[1]),
       .i_ras_top           (i_ras_top),
       .i_sel               (sel_r),
@@ -265,6 +266,7 @@ module lk_bp_sel
         .CLAIMS(CLAIMS)
     ) u_fp (
         .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
         .i_valid          (block_valid[k]),
         .i_start          (i_p2.start[k]),
         .i_clear_slots    (i_p2.clear_slots[k]),

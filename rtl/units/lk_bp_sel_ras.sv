@@ -7,6 +7,7 @@ module lk_bp_sel_ras
   import lk_pkg::*;
 (
     input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     input  logic                                    i_valid,
     input  ras_top_t                                i_ras_top,
     input  sel_entry_t [       1:0]                 i_sel,
@@ -202,7 +203,7 @@ module lk_bp_sel_ras
 
 `ifndef SYNTHESIS
   a_ret_c2_match :
-  assert property (@(posedge i_clk) i_valid && (i_first_ras_op inside {RAS_PUSH, RAS_POP_PUSH})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (i_first_ras_op inside {RAS_PUSH, RAS_POP_PUSH})
       |-> ret_c2_match == (ret_c2 == i_claim_second))
   else $error("lk_bp_sel_ras: parallel compare of the block after a return disagrees");
 `endif

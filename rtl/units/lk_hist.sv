@@ -590,7 +590,7 @@ module lk_hist
   else $error("lk_hist: lookup without a first block");
 
   a_no_lookup_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) && !i_rst_n |->
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
       !o_p0.valid && !o_p1.valid && !o_p2.valid)
   else $error("lk_hist: predictor stage valid while reset is held");
 
