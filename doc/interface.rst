@@ -245,6 +245,12 @@ Reset is synchronous. While ``i_rst_n`` is low, no port accepts a transfer: ``o_
 TLB are in the same reset domain and drop what they hold. Redirect, retire and CSR inputs are ignored
 while reset is low.
 
+The predictor's stage valids (P0, P1 and P2) are registers that reset clears, and reset is not gated
+into them again, so that it adds no path through the predictor units. In the first cycle of a reset,
+a lookup or a P2 write already in the predictor may therefore still read and write its tables. Every
+control register is reset at the edge that ends that cycle and the walk rewrites every table row
+after reset, so nothing of it remains. From the second reset cycle on, no lookup is made.
+
 In the first cycle after reset the cache valid bits are all clear. The predictor tables are cleared
 by a walk that writes every row, one row a cycle, 1,024 cycles in all. Fetch starts at ``i_boot_pc``
 (in M-mode, Bare) in the cycle after the walk ends. A back-end redirect during the walk is taken (it

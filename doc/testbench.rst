@@ -475,8 +475,7 @@ Directed cases
        the first cycle after it
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
      - The design starts from random two-state contents. The last two use seeds whose state
-       enabled a read and a write of one RAM in the first reset cycle before the enables were
-       held low in reset
+       enabled a read and a write of one RAM in the first reset cycle
    * - ``top_parity_loops``, ``top_parity_interp``, ``top_parity_selfmod``
      - Parity flips every 300, 400 and 250 cycles (``top_parity_interp`` with 25% backpressure,
        ``top_parity_selfmod`` with lines patched under fence.i). The golden path must still

@@ -117,7 +117,8 @@ def main():
             if entry["direction"] == "input":
                 times[key] = None if entry["port"] == "i_clk" else ifu_input
             else:
-                # An output that nothing in the IFU reads keeps the IFU's output deadline
+                # An output with no timed path (nothing reads it, or only the untimed reset
+                # drives it) keeps the IFU's output deadline
                 times[key] = period - ifu_output
             notes[key] = "untimed"
             continue
