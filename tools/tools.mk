@@ -88,7 +88,8 @@ empty :=
 space := $(empty) $(empty)
 quoted_list = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
 
-.PHONY: tools-check-vars tools-sim tools-sim-build tools-elab tools-synth tools-eqcheck tools-versions
+.PHONY: tools-check-vars tools-sim tools-sim-build tools-elab tools-synth tools-eqcheck tools-prove \
+  tools-versions
 
 tools-check-vars:
 	@test -n "$(TOP)" || { echo "TOP is not set"; exit 1; }
@@ -114,6 +115,9 @@ tools-synth: tools-check-vars
 	  exit $$status
 
 # The checker wants its inputs one folder below its working folder, not behind a link
+# The neutral name that files outside tools/ call
+tools-prove: tools-eqcheck
+
 tools-eqcheck: tools-check-vars
 	test -f $(SYN_DIR)/out/net.v
 	$(REF_CMD) > $(SYN_DIR)/ref.log 2>&1 || { cat $(SYN_DIR)/ref.log; exit 1; }
