@@ -84,7 +84,7 @@ waived      Survived, and listed with a reason in ``dv/mutants/waivers.tsv`` (at
 equivalent  Survived, listed with a reason in ``dv/mutants/equivalent.tsv``, and proved equal
             in this run: the faulty module is synthesized as its own top with its default
             parameters (``tools-synth``) and its netlist is checked against the RTL of an
-            unchanged copy (``tools-eqcheck``)
+            unchanged copy (``tools-prove``)
 not_built   The copy does not build, so the row leaves the table
 line_gone   The old text is no longer in the file, so the row leaves the table
 timeout     No result within ``MUTANT_TIMEOUT`` seconds (900 by default), never a kill

@@ -180,7 +180,7 @@ prove_equal() {
   copy_tree "$clean"
   (cd "$dir" && make --no-print-directory tools-synth TOP="$top" FILELIST=rtl/lk_ifu.f \
     SYN_DIR="$syn" SYNTH_THREADS=1) &&
-    (cd "$clean" && make --no-print-directory tools-eqcheck TOP="$top" FILELIST=rtl/lk_ifu.f \
+    (cd "$clean" && make --no-print-directory tools-prove TOP="$top" FILELIST=rtl/lk_ifu.f \
       SYN_DIR="$syn")
   status=$?
   rm -rf "$clean"
