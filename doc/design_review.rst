@@ -202,8 +202,8 @@ merged, by a reviewer who had no part in them. The review worked cases by hand a
        a confirm or used bit was not stated.
      - low
      - Only pairs that P2 writes into the FTQ set or clear confirm and used bits.
-     - ``top_pair_dropped_misselect_be`` and the ``pred_cluster_*`` runs with redirects against
-       pairs in P2
+     - The ``pred_cluster_*`` runs with redirects against pairs in P2. ``top_pair_dropped_misselect_be``
+       asks for the case but does not reach it (a known failure)
    * - 22
      - After reset, or after an indirect exit, a select entry is all zero, and the first fill of a
        falling-through block writes the same all-zero code, so the compare could set the valid

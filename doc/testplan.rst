@@ -602,7 +602,10 @@ Corner cases
    * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
      - ``top_pair_dropped_misselect_be`` (``dropped_misselect_be``),
        ``top_pair_dropped_misselect_align`` (``dropped_misselect_align``)
-     - Covered. The pair is followed from the cycles before and judged by the reference model
+     - Not reached. Both runs follow the pair from the cycles before and judge it by the reference
+       model, but no back-end redirect (seed 69) and no align redirect (seeds 70 to 73) met a pair
+       that would have misselected, so both fail on their required count and are listed as known
+       failures
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
      - Covered
@@ -1017,8 +1020,8 @@ Not covered
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
 * ``top_pair_misselect_be`` and ``top_pair_misselect_align`` require a misselect in a redirect
-  cycle, which the specification rules out, and fail. The meeting it does allow is counted by
-  the two ``top_pair_dropped_misselect`` runs.
+  cycle, which the specification rules out, and fail. The meeting it does allow is what the two
+  ``top_pair_dropped_misselect`` runs require, and neither reaches it.
 * A mid-run fectl write of the predictor and dual-block bits is not made. fectl bits set at a
   marker count from the redirect that follows the write, not from the cycle after it.
 * Prefetch refills are not told apart from demand refills at the AXI port, because one
