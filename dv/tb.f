@@ -4,14 +4,7 @@ rtl/pkg/lk_pkg.sv
 -f rtl/pred.f
 -f rtl/fetch.f
 rtl/top/lk_ifu.sv
-dv/bfm/lk_axi_mem_bfm.sv
-dv/bfm/lk_l2tlb_bfm.sv
-dv/models/lk_pred_model.sv
-dv/models/lk_pred_monitor.sv
-dv/tb/lk_tb_pkg.sv
-dv/tb/lk_be_bfm.sv
-dv/tb/lk_ifu_mon.sv
-dv/tb/lk_meet_mon.sv
+-f dv/tb_common.f
 dv/tb/lk_branch_prof.sv
 dv/tb/lk_icache_arrays.sv
 dv/tb/lk_parity_inject.sv

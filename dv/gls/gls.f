@@ -1,10 +1,3 @@
-dv/bfm/lk_axi_mem_bfm.sv
-dv/bfm/lk_l2tlb_bfm.sv
-dv/models/lk_pred_model.sv
-dv/models/lk_pred_monitor.sv
-dv/tb/lk_tb_pkg.sv
-dv/tb/lk_be_bfm.sv
-dv/tb/lk_ifu_mon.sv
-dv/tb/lk_meet_mon.sv
+-f dv/tb_common.f
 dv/gls/lk_gate_x_mon.sv
 dv/gls/tb_ifu_gate.sv
