@@ -78,6 +78,7 @@ module tb_ifu_gate;
   btb_update_t         btb_upd;
   ind_update_t         ind_upd;
   sel_write_t          sel_upd;
+  restart_t            restart;
   int_redirect_t       align_redirect;
   int_redirect_t       dec_redirect;
   l0_write_t           l0_write;
@@ -101,6 +102,7 @@ module tb_ifu_gate;
   `LK_GATE_PORT(btb_upd, u_dut.u_hist.o_btb_upd)
   `LK_GATE_PORT(ind_upd, u_dut.u_hist.o_ind_upd)
   `LK_GATE_PORT(sel_upd, u_dut.u_hist.o_sel_upd)
+  `LK_GATE_PORT(restart, u_dut.u_hist.o_restart)
   `LK_GATE_PORT(align_redirect, u_dut.u_hist.i_align_redirect)
   `LK_GATE_PORT(dec_redirect, u_dut.u_hist.i_dec_redirect)
   `LK_GATE_PORT(l0_write, u_dut.u_btb.i_l0_write)
@@ -159,6 +161,7 @@ module tb_ifu_gate;
       .i_refill_last       (ports.rvalid && ports.r.last),
       .i_refill_last_taken (ports.rvalid && ports.rready && ports.r.last),
       .i_refill_outstanding(refill_outstanding),
+      .i_ftq_full          (ftq_stall),
       .i_p2_pred           (p2_pred[0]),
       .i_ras_top           (ras_top),
       .i_meet_ok           (meet_ok)
@@ -216,6 +219,7 @@ module tb_ifu_gate;
       .i_sel_upd      (sel_upd),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (ftq_stall),
+      .i_restart      (restart),
       .o_dropped_be   (dropped_be),
       .o_dropped_align(dropped_align)
   );
