@@ -68,8 +68,11 @@ module lk_bp_sel_table
   logic       [COPIES-1:0][BANK_W-1:0] rd_bank_r;
   logic       [COPIES-1:0]             rd_valid_r;
   logic       [COPIES-1:0]             rd_repeat_r;
-  logic       [COPIES-1:0]             rd_killed_r;
-  logic       [COPIES-1:0]             rd_covered_r;
+  logic       [COPIES-1:0]             ram_read_r;
+  logic       [ BANKS-1:0]             drain_r;
+  logic                                walk_write_r;
+  logic       [COPIES-1:0]             rd_killed;
+  logic       [COPIES-1:0]             rd_covered;
   sel_entry_t [COPIES-1:0]             rd_covered_entry_r;
   sel_entry_t [COPIES-1:0]             rd_last_r;
   logic       [COPIES-1:0][BANK_W-1:0] rd_bank;
@@ -78,7 +81,7 @@ module lk_bp_sel_table
 
   for (genvar k = 0; k < COPIES; k++) begin : g_repeat
     assign rd_bank[k]   = i_rd_key[k].row[BANK_W-1:0];
-    assign rd_repeat[k] = rd_valid_r[k] && !rd_killed_r[k] && (i_rd_key[k] == rd_key_r[k]);
+    assign rd_repeat[k] = rd_valid_r[k] && !rd_killed[k] && (i_rd_key[k] == rd_key_r[k]);
     assign ram_read[k]  = i_rd_valid[k] && !rd_repeat[k];
   end
 
@@ -211,26 +214,29 @@ module lk_bp_sel_table
   end
 
   // Read data: the buffered entry of the key, else the drained, kept or RAM
-  // entry
-  logic [COPIES-1:0] covered;
-  logic [COPIES-1:0] killed;
-
+  // entry. A RAM read whose bank drained took the drained entry, because a
+  // bank only drains when every read of it wants that entry, and a read in a
+  // walk write is lost. Both are decided in the cycle after the read from
+  // registers, since the lookup key arrives too late to decide them before
+  // the edge.
   for (genvar k = 0; k < COPIES; k++) begin : g_covered
-    assign covered[k] = ram_read[k] && drain[rd_bank[k]] && (i_rd_key[k] == cand_key[rd_bank[k]]);
-    assign killed[k]  = ram_read[k] && bank_we[rd_bank[k]] && !covered[k];
+    assign rd_covered[k] = ram_read_r[k] && drain_r[rd_bank_r[k]];
+    assign rd_killed[k]  = ram_read_r[k] && walk_write_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r   <= '0;
       rd_repeat_r  <= '0;
-      rd_killed_r  <= '0;
-      rd_covered_r <= '0;
+      ram_read_r   <= '0;
+      drain_r      <= '0;
+      walk_write_r <= 1'b0;
     end else begin
       rd_valid_r   <= i_rd_valid;
       rd_repeat_r  <= rd_repeat & i_rd_valid;
-      rd_killed_r  <= killed;
-      rd_covered_r <= covered;
+      ram_read_r   <= ram_read;
+      drain_r      <= drain;
+      walk_write_r <= walk_write;
     end
     for (int k = 0; k < COPIES; k++) begin
       rd_covered_entry_r[k] <= pend_r[cand_idx[rd_bank[k]]].entry;
@@ -244,11 +250,11 @@ module lk_bp_sel_table
     for (int k = 0; k < COPIES; k++) begin
       o_rd_entry[k] = sel_entry_t'(bank_rd_data[rd_bank_r[k]][k]);
       if (rd_repeat_r[k]) o_rd_entry[k] = rd_last_r[k];
-      if (rd_covered_r[k]) o_rd_entry[k] = rd_covered_entry_r[k];
+      if (rd_covered[k]) o_rd_entry[k] = rd_covered_entry_r[k];
       for (int e = 0; e < PEND; e++) begin
         if (pend_r[e].valid && (pend_r[e].key == rd_key_r[k])) o_rd_entry[k] = pend_r[e].entry;
       end
-      if (!rd_valid_r[k] || rd_killed_r[k]) o_rd_entry[k] = '0;
+      if (!rd_valid_r[k] || rd_killed[k]) o_rd_entry[k] = '0;
     end
   end
 
@@ -285,7 +291,18 @@ module lk_bp_sel_table
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pend_count >= CNT_W'(FORCE_AT));
 
   c_covered_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) covered != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_covered != '0);
+
+  // The read a drain covers wants the drained entry
+  a_covered_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_read[0] && drain[rd_bank[0]] |->
+      i_rd_key[0] == cand_key[rd_bank[0]])
+  else $error("lk_bp_sel_table: bank %0d drained under a read of another key", rd_bank[0]);
+
+  a_covered_key_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_read[1] && drain[rd_bank[1]] |->
+      i_rd_key[1] == cand_key[rd_bank[1]])
+  else $error("lk_bp_sel_table: bank %0d drained under a read of another key", rd_bank[1]);
 
   c_repeat_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (rd_repeat & i_rd_valid) != '0);
