@@ -5,7 +5,8 @@ set clock_port i_clk
 
 # Port budgets come from the whole IFU synthesized with the units kept (make budgets, which
 # writes budgets.tcl beside this file). Along the worst path through each unit port, the slack
-# is shared equally among the units the path crosses. An input is set to arrive at that time,
+# is shared out in proportion to delay, so the time at a border is the arrival there plus the
+# slack times the share of the path's delay before it. An input is set to arrive at that time,
 # and an output must be valid by it. An output takes the earliest time of its paths, an input
 # the latest, and no input is assumed earlier than a port that drives it. So on every path
 # between two units, the driver's budget up to the border and the receiver's budget after it
