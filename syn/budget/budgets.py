@@ -3,12 +3,13 @@
 
 Usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT IFU_OUTPUT OUT_TCL OUT_TABLE INSTANCE=MODULE...
 
-PORTS_REPORT is what ports.tcl prints. Along the worst path through a unit port, the slack is
-shared out in proportion to delay: the time at each border is the arrival there plus the slack
-times the share of the path's delay that lies before the border. An output port gets the earliest such
-time of its paths, and an input port the latest, and an input port is never given a time
-earlier than any port that drives it. So for every path between two units the driver meets
-its time, the receiver assumes it, and the two budgets add up to the period.
+PORTS_REPORT is what ports.tcl prints. Along the worst path through a unit port, a positive
+slack is shared equally among the unit segments the path crosses, and a negative one in
+proportion to their delay. The time at each border is the arrival there plus the shares before
+it. An output port gets the earliest such time of its paths, and an input port the latest, and
+an input port is never given a time earlier than any port that drives it. So for every path
+between two units the driver meets its time, the receiver assumes it, and the two budgets add up
+to the period.
 """
 
 import re
@@ -38,13 +39,11 @@ def border_times(lines, slack, instances):
     points = [(label(pin, instances), time) for _, time, pin in lines]
     last = len(points) - 1
 
-    # A segment gets slack in proportion to its delay, so that where the kept-module netlist
-    # misses the clock, a short segment is not left a deficit larger than itself
+    # A deficit is shared in proportion to delay, so that where the kept-module netlist misses
+    # the clock, a short segment is not left a deficit larger than itself. Spare time is shared
+    # equally, so that a segment that only leaves a register still gets its part for wires.
     start, end = points[0][1], points[last][1]
     length = end - start
-
-    def shared(time):
-        return time + (slack * (time - start) / length if length > 0 else 0.0)
 
     # Unit segments in path order, each with the time at which the path enters it (None when
     # it starts at a register inside) and leaves it (None when it ends at a register inside)
@@ -57,9 +56,18 @@ def border_times(lines, slack, instances):
         if index < last and points[index + 1][0] != unit:
             segments[-1][2] = time
 
-    return [(unit, None if entry is None else shared(entry),
-             None if exit_time is None else shared(exit_time))
-            for unit, entry, exit_time in segments]
+    count = len(segments)
+    times = []
+    for number, (unit, entry, exit_time) in enumerate(segments, start=1):
+        if slack < 0 and length > 0:
+            entry_time = None if entry is None else entry + slack * (entry - start) / length
+            leave_time = (None if exit_time is None
+                          else exit_time + slack * (exit_time - start) / length)
+        else:
+            entry_time = None if entry is None else entry + slack * (number - 1) / count
+            leave_time = None if exit_time is None else exit_time + slack * number / count
+        times.append((unit, entry_time, leave_time))
+    return times
 
 
 def parse(path):

@@ -4,10 +4,10 @@ set clock_period 2500
 set clock_port i_clk
 
 # Port budgets come from the whole IFU synthesized with the units kept (make budgets, which
-# writes budgets.tcl beside this file). Along the worst path through each unit port, the slack
-# is shared out in proportion to delay, so the time at a border is the arrival there plus the
-# slack times the share of the path's delay before it. An input is set to arrive at that time,
-# and an output must be valid by it. An output takes the earliest time of its paths, an input
+# writes budgets.tcl beside this file). Along the worst path through each unit port, a positive
+# slack is shared equally among the units the path crosses, and a negative one (the kept-module
+# netlist misses the clock on some paths) in proportion to each unit's delay on it. An input is
+# set to arrive at the border time that results, and an output must be valid by it. An output takes the earliest time of its paths, an input
 # the latest, and no input is assumed earlier than a port that drives it. So on every path
 # between two units, the driver's budget up to the border and the receiver's budget after it
 # add up to no more than the period. A port path to or from the IFU's own ports keeps the IFU's
