@@ -114,10 +114,10 @@ tools-synth: tools-check-vars
 	    echo "constraints not fully read: timing was not checked"; exit 1; fi; \
 	  exit $$status
 
-# The checker wants its inputs one folder below its working folder, not behind a link
 # The neutral name that files outside tools/ call
 tools-prove: tools-eqcheck
 
+# The checker wants its inputs one folder below its working folder, not behind a link
 tools-eqcheck: tools-check-vars
 	test -f $(SYN_DIR)/out/net.v
 	$(REF_CMD) > $(SYN_DIR)/ref.log 2>&1 || { cat $(SYN_DIR)/ref.log; exit 1; }
