@@ -4,40 +4,40 @@
 set port_times {
   lk_align {
     i_rst_n {input 1000}
-    i_redirect {input 1191}
-    i_block {input 777}
-    o_block_ready {output 1612}
-    o_ftq_rd_idx {output 497}
-    i_ftq_rd {input 981}
-    o_inst {output 171}
-    o_inst_valid {output 866}
-    i_inst_ready {input 1050}
+    i_redirect {input 1490}
+    i_block {input 813}
+    o_block_ready {output 1601}
+    o_ftq_rd_idx {output 525}
+    i_ftq_rd {input 1037}
+    o_inst {output 578}
+    o_inst_valid {output 1130}
+    i_inst_ready {input 1197}
   }
   lk_bp_dir {
     i_rst_n {input 1000}
     i_p0 {input 2219}
     i_p0_snap {input 2205}
     i_upd {input 2168}
-    o_upd_room {output 1236}
-    i_walk {input 641}
+    o_upd_room {output 1046}
+    i_walk {input 1010}
   }
   lk_bp_sel {
     i_rst_n {input 1000}
     i_p0 {input 1902}
     i_p0_snap {input 1915}
-    o_restart_c2 {output 1454}
-    i_p1 {input 1542}
-    i_p2_snap {input 539}
+    o_restart_c2 {output 1348}
+    i_p1 {input 1671}
+    i_p2_snap {input 783}
     i_p2_claim {input 142}
-    i_dual_enable {input 158}
-    i_ftq_wr_idx {input 1035}
-    i_sel_upd {input 1364}
-    i_walk {input 704}
+    i_dual_enable {input 425}
+    i_ftq_wr_idx {input 890}
+    i_sel_upd {input 1271}
+    i_walk {input 1051}
     o_correct {output 1659}
-    o_l0_claim {output 1800}
+    o_l0_claim {output 1916}
     o_sel {output 1500}
     o_sel_write {output 1500}
-    o_sel_hold {output 726}
+    o_sel_hold {output 769}
     o_ev_override {output 1500}
     o_ev_misselect {output 1500}
   }
@@ -45,79 +45,79 @@ set port_times {
     i_rst_n {input 1000}
     i_p0 {input 1976}
     i_p1 {input 217}
-    i_l0_enable {input 145}
+    i_l0_enable {input 368}
     o_l0 {output 1644}
-    i_l0_claim {input 1800}
+    i_l0_claim {input 1916}
     i_corrected {input 2198}
     i_upd {input 2048}
-    o_upd_room {output 797}
-    i_walk {input 559}
+    o_upd_room {output 809}
+    i_walk {input 944}
   }
   lk_dec {
     i_rst_n {input 1000}
-    i_redirect {input 1426}
-    i_sv39 {input 1571}
-    i_inst {input 171}
-    i_inst_valid {input 866}
-    o_inst_ready {output 1050}
+    i_redirect {input 1619}
+    i_sv39 {input 1289}
+    i_inst {input 578}
+    i_inst_valid {input 1130}
+    o_inst_ready {output 1197}
     o_uop {output 1500}
     o_uop_valid {output 1500}
     i_uop_ready {input 1000}
   }
   lk_ftq {
     i_rst_n {input 1000}
-    o_stall {output 896}
+    o_stall {output 864}
     i_hist_rd_idx {input 216}
     o_hist_rd {output 733}
     o_retire {output 1042}
-    i_prefetch_enable {input 337}
-    i_align_rd_idx {input 497}
-    o_align_rd {output 981}
+    i_prefetch_enable {input 720}
+    i_align_rd_idx {input 525}
+    o_align_rd {output 1037}
     i_retire_valid {input 1000}
     i_retire_ftq {input 1000}
   }
   lk_hist {
     i_rst_n {input 1000}
     i_boot_pc {input 1000}
-    o_priv {output 106}
+    o_priv {output 189}
     o_p0 {output 1902}
     o_p0_snap {output 1915}
     o_p1 {output 217}
-    o_p2_snap {output 539}
+    o_p2_snap {output 783}
     o_p2_claim {output 142}
-    o_l0_enable {output 145}
-    o_dual_enable {output 158}
-    o_prefetch_enable {output 337}
+    o_l0_enable {output 368}
+    o_dual_enable {output 425}
+    o_prefetch_enable {output 720}
     i_l0 {input 1644}
     i_p2_correct {input 1659}
-    i_sel_hold {input 726}
-    i_restart_c2 {input 1454}
-    i_ftq_stall {input 896}
+    i_sel_hold {input 769}
+    i_restart_c2 {input 1348}
+    i_ftq_stall {input 864}
     o_ftq_rd_idx {output 216}
     i_ftq_rd {input 733}
     i_retire {input 1042}
     o_dir_upd {output 2168}
     o_btb_upd {output 2048}
     o_ind_upd {output 2208}
-    i_dir_room {input 1236}
-    i_btb_room {input 797}
-    i_ind_room {input 662}
-    o_sel_upd {output 1364}
-    o_walk {output 559}
-    o_ras_recover {output 346}
-    o_ras_commit {output 1832}
-    o_ev_redirect_be {output 2069}
-    o_ev_redirect_dec {output 1911}
-    o_ev_redirect_align {output 2242}
+    i_dir_room {input 1046}
+    i_btb_room {input 809}
+    i_ind_room {input 753}
+    o_sel_upd {output 1271}
+    o_walk {output 944}
+    o_ras_recover {output 407}
+    o_ras_commit {output 1262}
+    o_ev_redirect_be {output 2414}
+    o_ev_redirect_dec {output 2423}
+    o_ev_redirect_align {output 2443}
   }
   lk_icache {
     i_rst_n {input 1000}
-    i_redirect {input 1330}
-    o_tlb_lookup {output 252}
-    i_tlb_result {input 1825}
-    i_tlb_miss_ready {input 2105}
-    o_block {output 777}
-    i_block_ready {input 1612}
+    i_redirect {input 1470}
+    o_tlb_lookup {output 261}
+    i_tlb_result {input 1822}
+    i_tlb_miss_ready {input 1945}
+    o_block {output 813}
+    i_block_ready {input 1601}
     o_axi_arvalid {output 1500}
     i_axi_arready {input 1000}
     o_axi_ar {output 1500}
@@ -132,12 +132,12 @@ set port_times {
     i_rst_n {input 1000}
     i_csr_valid {input 1000}
     i_csr {input 1000}
-    i_priv {input 106}
-    i_redirect {input 1430}
-    o_sv39 {output 1571}
-    i_lookup {input 252}
-    o_result {output 1825}
-    o_miss_ready {output 2105}
+    i_priv {input 189}
+    i_redirect {input 1560}
+    o_sv39 {output 1289}
+    i_lookup {input 261}
+    o_result {output 1822}
+    o_miss_ready {output 1945}
     o_l2_req_valid {output 1500}
     i_l2_req_ready {input 1000}
     o_l2_req {output 1500}
@@ -149,10 +149,10 @@ set port_times {
     i_rst_n {input 1000}
     i_p0 {input 2181}
     i_p0_snap {input 2221}
-    i_recover {input 2239}
-    i_commit {input 1832}
+    i_recover {input 2157}
+    i_commit {input 1262}
     i_ind_upd {input 2208}
-    o_ind_upd_room {output 662}
-    i_walk {input 749}
+    o_ind_upd_room {output 753}
+    i_walk {input 1075}
   }
 }
