@@ -318,3 +318,30 @@ worked cases by hand and ran nothing.
      - low
      - The table gives R + 2 for an L0 hit and R + 3 for an override or an L0 miss.
      - ``top_restart_pairs`` checks the FTQ write of every restart pair against the model
+   * - 34
+     - With reset no longer gated into the predictor's stage valids, a pair that misselects in the
+       first reset cycle shows its correction, select write, L0 write and FTQ write at the
+       observation points, and the specification did not say whether those count.
+     - low
+     - The observation points and ``o_events`` have no meaning while ``i_rst_n`` is low, and the
+       reference model takes its reset values from the first cycle with ``i_rst_n`` high.
+     - ``top_reset_mid`` and ``top_reset_first``, whose monitors are disabled in reset. No run
+       places the reset on a cycle with a misselect in P2
+   * - 35
+     - The new reset paragraph called every P0 source a register, but P0 also takes a P2
+       correction or the L0 pair of P1 in the same cycle, so P0 can read for a pair that was not
+       in the predictor before the first reset cycle.
+     - low
+     - The paragraph names the registers that reset clears and says that P0 may still take a
+       correction or an L0 pair in the first reset cycle. Nothing of it survives the reset edge.
+     - ``top_reset_mid`` and the ``a_no_lookup_in_reset`` assertion for the cycles after the first
+   * - 36
+     - The cycle in which ``i_boot_pc`` is sampled and the first walk cycle were not stated, so a
+       back-end redirect in the 1,025th cycle after reset could be read as during the walk or
+       after it.
+     - low
+     - ``i_boot_pc`` is sampled in the first cycle with ``i_rst_n`` high (a back-end redirect in
+       that cycle replaces it), and the walk writes row 0 in that cycle and row 1,023 in the
+       1,024th, so fetch starts in the 1,025th.
+     - ``top_reset_mid`` holds a redirect through reset into the first cycle after it. No run
+       changes ``i_boot_pc`` at release or sends a redirect in the 1,024th or 1,025th cycle

@@ -43,8 +43,8 @@ Top-level ports
      - Clock and synchronous active-low reset
    * - ``i_boot_pc[63:0]``
      - in
-     - First fetch address after reset. Sampled in the cycle reset is released and held by the
-       unit from then on.
+     - First fetch address after reset. Sampled in the first cycle with ``i_rst_n`` high and held
+       by the unit from then on. A back-end redirect taken in that cycle replaces it.
    * - ``i_redirect_valid``, ``i_redirect``
      - in
      - Back-end redirect (``be_redirect_t``), one cycle, no handshake
@@ -245,14 +245,19 @@ Reset is synchronous. While ``i_rst_n`` is low, no port accepts a transfer: ``o_
 TLB are in the same reset domain and drop what they hold. Redirect, retire and CSR inputs are ignored
 while reset is low.
 
-The predictor's stage valids (P0, P1 and P2) are registers that reset clears, and reset is not gated
-into them again, so that it adds no path through the predictor units. In the first cycle of a reset,
-a lookup or a P2 write already in the predictor may therefore still read and write its tables. Every
-control register is reset at the edge that ends that cycle and the walk rewrites every table row
-after reset, so nothing of it remains. From the second reset cycle on, no lookup is made.
+The P1 and P2 stage valids and every source of P0 (the restart, the held restart and the held
+lookup) are registers that reset clears, and reset is not gated into them again, so that it adds no
+path through the predictor units. In the first cycle of a reset, a lookup or a P2 write already in
+the predictor may therefore still read and write its tables, and P0 may still take a P2 correction
+or the L0 pair of P1. Every control register is reset at the edge that ends that cycle and the walk
+rewrites every table row after reset, so nothing of it remains. From the second reset cycle on, no
+lookup is made. The observation points and ``o_events`` have no meaning while ``i_rst_n`` is low: a
+correction or write shown then is not counted, and the reference model takes its reset and walk
+values from the first cycle with ``i_rst_n`` high, whatever was shown before it.
 
 In the first cycle after reset the cache valid bits are all clear. The predictor tables are cleared
-by a walk that writes every row, one row a cycle, 1,024 cycles in all. Fetch starts at ``i_boot_pc``
+by a walk that writes every row, one row a cycle, 1,024 cycles in all: row 0 in the first cycle
+with ``i_rst_n`` high and row 1,023 in the 1,024th. Fetch starts at ``i_boot_pc``
 (in M-mode, Bare) in the cycle after the walk ends. A back-end redirect during the walk is taken (it
 replaces the boot address and privilege) and fetch starts at its target when the walk ends. A CSR
 write is taken in any cycle after reset, the first one included.
