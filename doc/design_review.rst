@@ -325,8 +325,8 @@ worked cases by hand and ran nothing.
      - low
      - The observation points and ``o_events`` have no meaning while ``i_rst_n`` is low, and the
        reference model takes its reset values from the first cycle with ``i_rst_n`` high.
-     - ``top_reset_mid`` and ``top_reset_first``, whose monitors are disabled in reset. No run
-       places the reset on a cycle with a misselect in P2
+     - ``top_reset_mid`` and ``top_reset_first``, whose monitors clear their state and check
+       nothing while reset is low. No run places the reset on a cycle with a misselect in P2
    * - 35
      - The new reset paragraph called every P0 source a register, but P0 also takes a P2
        correction or the L0 pair of P1 in the same cycle, so P0 can read for a pair that was not
