@@ -184,9 +184,36 @@ def draw_cases(seed, rounds, first):
     return lines
 
 
+# Every pressure at once: interrupts after every branch redirect and every 60 to 200 cycles,
+# the slowest back end and bus, and on selfmod and vm_sv39 fences held up to three cycles or long
+def draw_extreme(seed, count, first):
+    rng = random.Random(seed)
+    lines = []
+    for index in range(first, first + count):
+        kernel = KERNELS[(index - first) % len(KERNELS)]
+        settings = {
+            "PROG": f"sw/{kernel}.c",
+            "SEED": rng.randint(1000, 99999),
+            "STALL": rng.choice([0, 60]),
+            "RESOLVE": rng.choice([4, 30]),
+            "ITLB_LAT": rng.choice([1, 80]),
+            "L2_LAT": rng.choice([1, 80]),
+            "IRQ_EVERY": rng.randint(60, 200),
+        }
+        plusargs = ["+FOLLOW_EVERY=1", f"+FOLLOW_GAP={rng.randint(1, 3)}",
+                    f"+AXI_AR_STALL={rng.choice([0, 90])}", f"+AXI_R_GAP={rng.choice([0, 80])}"]
+        if kernel in ("selfmod", "vm_sv39"):
+            plusargs.append(f"+FENCE_HOLD={rng.choice([1, 2, 3, 150])}")
+        if kernel == "vm_sv39":
+            plusargs += [VM_SFENCE_ASID, f"+TLB_JITTER={rng.randint(1, 60)}",
+                         f"+TLB_REQ_STALL={rng.randint(0, 80)}"]
+        lines.append(line(index, settings, plusargs))
+    return lines
+
+
 def draw_all():
     return (draw_broad(2026, 1, 1) + draw_broad(2027, 20, 10) + draw_stress(7, 120, 200) +
-            draw_corners(500) + draw_cases(11, 2, 700))
+            draw_corners(500) + draw_cases(11, 2, 700) + draw_extreme(13, 54, 800))
 
 
 def judge(log_path, status):
