@@ -37,7 +37,7 @@ $(BUILD)/sw/%.elf: dv/tests/cases/%.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/l
 
 .PRECIOUS: $(BUILD)/sw/%.elf
 
-.PHONY: run rates top-tests soak sweep
+.PHONY: run rates top-tests soak
 
 run: TOP = $(TB_TOP)
 run: FILELIST = $(TB_LIST)
@@ -85,19 +85,14 @@ rate-%:
 SOAK_RUNS ?= 40
 SOAK_SEED ?= 1
 SOAK_JOBS ?= 2
+# soak, ranges or extreme, and 1 to add the directed programs the default draws leave out
+SOAK_DRAW ?= soak
+SOAK_MORE_CASES ?=
 SOAK_PROGS := $(SW_KERNELS) $(CASES) sv39_top_straddle bare_high_alias
 
 soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
-	python3 dv/tb/soak.py --build $(BUILD) --runs $(SOAK_RUNS) --seed $(SOAK_SEED) --jobs $(SOAK_JOBS)
-
-# Seeds, backpressure, resolve delays, latencies, interrupts and late fences across their ranges,
-# SWEEP_JOBS runs at a time. Runs already in $(BUILD)/sweep/table.tsv are not run again.
-SWEEP_JOBS ?= 1
-
-sweep: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
-	@mkdir -p $(BUILD)/sweep
-	python3 dv/tb/sweep.py draw > $(BUILD)/sweep/runs.tsv
-	python3 dv/tb/sweep.py run $(BUILD)/sweep/runs.tsv --build $(BUILD) --jobs $(SWEEP_JOBS)
+	python3 dv/tb/soak.py --build $(BUILD) --runs $(SOAK_RUNS) --seed $(SOAK_SEED) --jobs $(SOAK_JOBS) \
+	  --draw $(SOAK_DRAW) $(if $(filter 1,$(SOAK_MORE_CASES)),--more-cases)
 
 # Short fixed-seed runs for CI, each called as make run-NAME
 TOP_TESTS := \

@@ -16,15 +16,20 @@ CASES = ("traps", "callret", "straddle", "straddle_itlb", "false_half", "two_exi
          "redirect_meet_dec", "pair_callret", "pair_bank", "pair_mix", "sel_phase", "multi_hit",
          "parity_fence", "parity_fence_cycle", "sfence_ops")
 FAULT_CASES = ("sv39_top", "sv39_top_straddle", "bare_high", "bare_high_alias", "pmp_straddle")
+# Drawn only with --more-cases, so that the default draws of a seed stay as they were
+MORE_CASES = ("restart_pairs", "dispatch_pairs", "counted_loops", "sfence_spare", "fectl_mid")
 
 # Programs that turn on Sv39, so flips need +PARITY_SV39 to go on after the satp write
 SV39 = ("vm_sv39", "sv39_top", "sv39_top_straddle", "sfence_walk", "straddle_itlb",
         "pmp_straddle", "synonym", "sfence_ops")
 # Programs with fence.i or sfence.vma, for the late-fence setting
 FENCES = ("selfmod", "vm_sv39", "fence_stale", "sfence_walk", "parity_fence", "parity_fence_cycle",
-          "false_half", "jump_to_call", "redirect_meet_dec", "synonym", "sfence_ops")
+          "false_half", "jump_to_call", "redirect_meet_dec", "synonym", "sfence_ops", "sfence_spare")
 # Plusargs a program always needs
-PROGRAM_ARGS = {"sfence_ops": ["+SFENCE_RS1=40601000", "+SFENCE_RS2=5"]}
+PROGRAM_ARGS = {"sfence_ops": ["+SFENCE_RS1=40601000", "+SFENCE_RS2=5"],
+                "sfence_spare": ["+SFENCE_RS1=40602000", "+SFENCE_RS2=6"]}
+# vm_sv39's only sfence.vma register operand holds ASID 6, so the back end may name it
+OPTIONAL_ARGS = {"vm_sv39": ["+SFENCE_RS2=6"]}
 
 RE_PASS = re.compile(r"^tb_ifu: PASS ")
 RE_PRED = re.compile(r"^tb_ifu: PRED (\d+) lookups compared with the reference model, (\d+) mismatched")
@@ -93,6 +98,79 @@ def draw(rng, index, programs):
     settings["RUN_ARGS"] = " ".join(plusargs)
     settings["RUN_NAME"] = f"soak_{index:04d}"
     return settings
+
+
+# Each setting uniform over its range, with interrupts after branch redirects and late fences
+# counted out
+def draw_ranges(rng, index, programs):
+    prog = rng.choice(programs)
+    fault = prog in FAULT_CASES
+    seed = rng.randint(1, 99999)
+    settings = {
+        "PROG": program_path(prog),
+        "SEED": seed,
+        "STALL": rng.randint(0, 60),
+        "RESOLVE": rng.randint(4, 30),
+        "ITLB_LAT": rng.randint(1, 80),
+        "L2_LAT": rng.randint(1, 80),
+        "IRQ_EVERY": 0,
+    }
+    plusargs = list(PROGRAM_ARGS.get(prog, []))
+    if not fault and rng.random() < 0.6:
+        settings["IRQ_EVERY"] = rng.randint(100, 2500)
+    if not fault and rng.random() < 0.4:
+        plusargs += [f"+FOLLOW_EVERY={rng.randint(1, 6)}", f"+FOLLOW_GAP={rng.randint(1, 10)}"]
+    if prog in FENCES and rng.random() < 0.5:
+        plusargs.append(f"+FENCE_HOLD={rng.choice((1, 2, 3, rng.randint(4, 150)))}")
+        if rng.random() < 0.4:
+            plusargs.append(f"+FENCE_HOLD_COUNT={rng.randint(1, 40)}")
+    if rng.random() < 0.5:
+        plusargs += OPTIONAL_ARGS.get(prog, [])
+    if rng.random() < 0.2:
+        hold = rng.randint(20, 150)
+        plusargs += [f"+RETIRE_HOLD={hold}", f"+RETIRE_HOLD_EVERY={hold + rng.randint(20, 200)}"]
+    if rng.random() < 0.2:
+        plusargs.append(f"+AXI_AR_STALL={rng.randint(5, 90)}")
+    if rng.random() < 0.2:
+        plusargs.append(f"+AXI_R_GAP={rng.randint(5, 80)}")
+    if rng.random() < 0.2:
+        plusargs.append(f"+TLB_REQ_STALL={rng.randint(5, 80)}")
+    if rng.random() < 0.2:
+        plusargs.append(f"+TLB_JITTER={rng.randint(1, 60)}")
+    settings["RUN_ARGS"] = " ".join(plusargs)
+    settings["RUN_NAME"] = f"soak_ranges_{index:04d}"
+    return settings
+
+
+# Every pressure at once: interrupts every 60 to 200 cycles and after every branch redirect,
+# each latency and stall at an end of its range, and fences held one to three cycles or long
+def draw_extreme(rng, index, programs):
+    prog = rng.choice(programs)
+    fault = prog in FAULT_CASES
+    seed = rng.randint(1, 99999)
+    settings = {
+        "PROG": program_path(prog),
+        "SEED": seed,
+        "STALL": rng.choice((0, 60)),
+        "RESOLVE": rng.choice((4, 30)),
+        "ITLB_LAT": rng.choice((1, 80)),
+        "L2_LAT": rng.choice((1, 80)),
+        "IRQ_EVERY": 0 if fault else rng.randint(60, 200),
+    }
+    plusargs = list(PROGRAM_ARGS.get(prog, [])) + OPTIONAL_ARGS.get(prog, [])
+    if not fault:
+        plusargs += ["+FOLLOW_EVERY=1", f"+FOLLOW_GAP={rng.randint(1, 3)}"]
+    plusargs += [f"+AXI_AR_STALL={rng.choice((0, 90))}", f"+AXI_R_GAP={rng.choice((0, 80))}"]
+    if prog in FENCES:
+        plusargs.append(f"+FENCE_HOLD={rng.choice((1, 2, 3, 150))}")
+    if prog in SV39:
+        plusargs += [f"+TLB_JITTER={rng.randint(1, 60)}", f"+TLB_REQ_STALL={rng.randint(0, 80)}"]
+    settings["RUN_ARGS"] = " ".join(plusargs)
+    settings["RUN_NAME"] = f"soak_extreme_{index:04d}"
+    return settings
+
+
+DRAWS = {"soak": draw, "ranges": draw_ranges, "extreme": draw_extreme}
 
 
 def command(settings, build, extra):
@@ -164,18 +242,26 @@ def main():
                         help="extra NAME=VALUE for every make call")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
     parser.add_argument("--programs", default="", help="comma-separated subset")
+    parser.add_argument("--draw", choices=sorted(DRAWS), default="soak",
+                        help="soak: the settings above; ranges: each setting over its range; "
+                        "extreme: every pressure at once")
+    parser.add_argument("--more-cases", action="store_true",
+                        help="also draw " + ", ".join(MORE_CASES))
     args = parser.parse_args()
 
     programs = list(KERNELS + CASES + FAULT_CASES)
+    if args.more_cases:
+        programs += MORE_CASES
     if args.programs:
         programs = args.programs.split(",")
     rng = random.Random(args.seed)
-    drawn = [draw(rng, index, programs) for index in range(args.first + args.runs)]
+    drawn = [DRAWS[args.draw](rng, index, programs) for index in range(args.first + args.runs)]
     drawn = drawn[args.first:]
 
     out = os.path.join(args.build, "soak")
     os.makedirs(out, exist_ok=True)
-    summary = os.path.join(out, f"summary_s{args.seed}.tsv")
+    tag = "" if args.draw == "soak" else f"{args.draw}_"
+    summary = os.path.join(out, f"summary_{tag}s{args.seed}.tsv")
     failures = 0
     with open(summary, "a") as table, concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         jobs = [pool.submit(run_one, settings, args.build, args.make_arg, args.timeout)
