@@ -434,11 +434,12 @@ of 1 to 80 cycles, interrupts every 100 to 2,500 cycles), and runs also get inte
 branch redirects (``+FOLLOW_EVERY``), fences held from one cycle to 150 with a limited count
 (``+FENCE_HOLD_COUNT``) and retire holds of varied length. With ``extreme`` every pressure is on
 at once: interrupts every 60 to 200 cycles and after every branch redirect, each latency, stall
-and resolve delay at an end of its range, and fences held one to three cycles or 150. In both,
-vm_sv39 names its sfence.vma ASID operand in half of the runs or more, so the back end sends an
-ASID flush rather than a full one. ``SOAK_MORE_CASES=1`` adds restart_pairs, dispatch_pairs,
-counted_loops, sfence_spare and fectl_mid, which the default draws leave out so that a seed
-still draws what it drew before. Their summaries go to ``summary_<draw>_s<SEED>.tsv``.
+and resolve delay at an end of its range, and fences held one to three cycles or 150. vm_sv39
+names its sfence.vma ASID operand in half of the ``ranges`` runs and in every ``extreme`` run,
+so the back end sends an ASID flush rather than a full one. ``SOAK_MORE_CASES=1`` adds
+restart_pairs, dispatch_pairs, counted_loops, sfence_spare and fectl_mid, which the default
+draws leave out so that a seed still draws what it drew before. Their summaries go to
+``summary_<draw>_s<SEED>.tsv``.
 
 Sixty-two soak runs were made while the settings above were added, with the testbench as it
 stood at each run. Six failed, five of them traced to a fault of the testbench and none to
