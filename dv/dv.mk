@@ -85,10 +85,14 @@ rate-%:
 SOAK_RUNS ?= 40
 SOAK_SEED ?= 1
 SOAK_JOBS ?= 2
+# soak, ranges or extreme, and 1 to add the directed programs the default draws leave out
+SOAK_DRAW ?= soak
+SOAK_MORE_CASES ?=
 SOAK_PROGS := $(SW_KERNELS) $(CASES) sv39_top_straddle bare_high_alias
 
 soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
-	python3 dv/tb/soak.py --build $(BUILD) --runs $(SOAK_RUNS) --seed $(SOAK_SEED) --jobs $(SOAK_JOBS)
+	python3 dv/tb/soak.py --build $(BUILD) --runs $(SOAK_RUNS) --seed $(SOAK_SEED) --jobs $(SOAK_JOBS) \
+	  --draw $(SOAK_DRAW) $(if $(filter 1,$(SOAK_MORE_CASES)),--more-cases)
 
 # Short fixed-seed runs for CI, each called as make run-NAME
 TOP_TESTS := \
