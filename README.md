@@ -37,41 +37,50 @@ make synth                                # full-size synthesis at the slow corn
 make budgets pnr gls equiv                # sign-off: port budgets, unit layouts, gate level, equivalence
 ```
 
-Spike is served by no package registry these machines reach, so `make spike` runs QEMU's riscv64
-system emulator (Debian's qemu-system-misc) and turns its instruction log into the golden path, as
+Spike is not packaged for Debian, so `make spike` runs QEMU's riscv64 system emulator (Debian's
+qemu-system-misc) and turns its instruction log into the golden path, as
 [doc/golden_path.rst](doc/golden_path.rst) describes. The kernels are built with Debian's
 gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 ## Features
 
-- A pair of fetch blocks of up to 32 bytes each predicted per cycle through a three-stage predictor
-  (P0, P1, P2), each block on its own copy of every table, with a zero-bubble 64-entry L0 keyed by
-  block and path and a one-bubble P2 override. An L0 entry that P2 has found right carries a
-  confirm bit and survives one wrong write, and replacement takes the lowest entry not used since
-  the used bits were last cleared. The second block comes from eight select tables of 512 entries
+- A pair of fetch blocks predicted per cycle through a three-stage predictor (P0, P1, P2). A block
+  starts at any halfword (self-aligned) and holds up to 32 bytes, and each block of the pair reads
+  its own copy of every table. A zero-bubble 64-entry L0 keyed by block and path gives the next
+  pair, and P2 overrides it with one bubble. An L0 entry that P2 has found right carries a confirm
+  bit and survives one wrong write, and replacement takes the lowest entry not used since the used
+  bits were last cleared. The second block comes from eight select tables of 512 entries
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
-  block address XOR global and path history, and is checked one stage later: a misselect rewrites
+  block address XOR global and path history, and is checked one stage later. A misselect rewrites
   the entry and refetches. A changed select code names a second block only after a second pass
-  confirms it, and only while every conditional of the first block up to its exit has a firm
+  confirms it, and only while each conditional of the first block up to its exit has a firm
   counter. A restart pair takes its second block from a select entry keyed by the restart target
   alone, read in the redirect cycle.
-- Target array of 4,096 entries in four ways with per-slot types, near-block targets formed by
-  line-index adds in P1, and long targets. A set never holds one tag twice.
+- Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
+  targets formed by line-index adds in P1, a long target for the block's exit and a separate
+  second-block target. A set never holds one tag twice.
 - Direction from a base table of 4,096 entries with a two-bit counter per halfword slot and four
   tagged tables of 1,024 entries on global histories of 10, 25, 64 and 160 bits, each entry with a
   tag, a three-bit counter and valid bit per slot, and a usefulness counter. The indices of the
   three longest tables also take a link that stands for the two history updates the lagged
-  history lacks, so two passes through a one-block loop body no longer share an entry. The link
-  rides with the block into the FTQ, so an update trains exactly the entries its lookup read. Provider
-  and alternate are chosen per slot in P1, and retired blocks allocate and age entries.
-- Global history shifted once per block, two blocks a cycle, path history, folded index and tag
-  histories for the tagged tables on a two-block lag, and a recovery entry for every in-flight
-  block in register files, with the history after the last conditional's other direction
-  precomputed and a replacement selector written back when that branch changes its mind.
-- 32-entry return stack with per-block checkpoints and exact recovery, including the redirected
-  instruction's own push or pop. 512-entry indirect table in 256 sets of two ways, indexed by block
-  start, a 20-bit indirect path history of eight-bit target hashes and the start of the block
-  before, so an interpreter's dispatch is told apart by the handlers that ran before it.
+  history lacks, so two passes through a one-block loop body do not share an entry. The link
+  rides with the block into the FTQ, and an update trains the same entries its lookup read.
+  Provider and alternate are chosen per slot in P1, and retired blocks allocate and age entries.
+- Global history shifted once per block by the count of its not-taken conditionals and then its
+  exit outcome, two blocks a cycle, path history, folded index and tag histories for the tagged
+  tables on a two-block lag, and a recovery entry for each in-flight block in register files,
+  with the history after the last conditional's other direction precomputed. The block also
+  carries that branch's alternate target and a replacement selector, which the update queue
+  writes back when the branch changes its mind. The written code names a second block only after
+  a fill confirms it.
+  Redirects are arbitrated by age (back end, then decode, then align), and a redirect wins over a
+  misselect or override in P2.
+- 32-entry return stack with per-block checkpoints and recovery that includes the redirected
+  instruction's push or pop. A call in the first block of a pair and a return in the second meet
+  in the stack in the same cycle, and the return predicts the call's return address. 512-entry
+  indirect table in 256 sets of two ways, indexed by block start, a 20-bit indirect path history
+  of eight-bit target hashes and the start of the block before, so an interpreter's dispatch is
+  told apart by the handlers that ran before it.
 - 32-entry FTQ of pairs with prefetch up to four lines ahead, restart held when no entry is free,
   two blocks retired a cycle, and the youngest retired block kept for interrupts with no
   instruction in flight. What retire and redirects read sits in register files.
@@ -79,48 +88,63 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   writes of different blocks, read-modify-write only for blocks that change a table, and
   second-block target and select replacement writes. Updates read through the second RAM copy in
   any cycle without a second lookup and write back through a merging write buffer in front of
-  every target, direction and indirect RAM, which all reads compare against. Lookups are held
+  each target, direction and indirect RAM, which all reads compare against. Lookups are held
   only while a queue has more than 12 writes waiting, and the first lookup after a redirect is
   never held.
-- 64 KiB four-way VIPT instruction cache in eight half-line banks (32 macros of 64 x 256), eight
-  fill buffers on AXI4 with one ID each, hit under miss, synonyms, fence.i drop rules and AXI
-  error faults. Parity over every 32 data bits and every tag, kept in the tag rows and checked
-  for every valid way read: bad ways and multiple hits are invalidated and the line is refilled.
-  A bank-conflict event counts the cycles in which a half-line waits for its bank.
-- 32-entry ITLB with 4 KiB, 2 MiB and 1 GiB pages, ASID, two L2 TLB misses with one request per
-  page, a leaf installed from a register one cycle after its response, sfence.vma, PMP (16
-  entries) and PMA checks, and canonical-address faults on a 40-bit internal PC.
+- 64 KiB four-way VIPT instruction cache in eight half-line banks (32 macros of 64 x 256). A pair
+  reads up to four half-lines a cycle, two per block, and a half-line whose bank is taken by
+  another half-line of the pair, a fill write or a probe waits for a later cycle. A bank-conflict
+  event counts the cycles in which a half-line waits for its bank. Eight fill buffers refill over
+  AXI4 at 128 bits with one ID each, with hit under miss, synonyms, fence.i drop rules and AXI
+  error faults. Parity covers each 32 data bits and each tag, is kept in the tag rows and is
+  checked for each valid way read. Bad ways and multiple hits are invalidated and the line is
+  refilled.
+- 32-entry fully associative ITLB with 4 KiB, 2 MiB and 1 GiB pages, ASID, two L2 TLB misses with
+  one request per page, a leaf installed from a register one cycle after its response, sfence.vma
+  by address, by ASID or by both, PMP (16 entries) and PMA checks, and canonical-address faults on
+  a 40-bit internal PC. The CSRs that the unit decodes (satp, the PMP registers and the front-end
+  control register fectl) are given for software in `include/lk_ifu_csr.h`.
 - Aligner with stitching across blocks, lines and pages, misfetch redirects (unpredicted jump,
   false exit, unknown conditionals, changed stack action) and a 24-instruction buffer. After a
   fence.i it takes no block until the next redirect.
 - Eight-wide RV64GC decode with compressed expansion, illegal-instruction marking and the
   direct-target check, whose result is kept in the output register and whose redirect leaves one
-  cycle after the bundle.
+  cycle after the bundle. Each micro-op carries its PC, predicted next PC, FTQ index and slot, and
+  exception cause, and a bundle moves under valid/ready.
 
 ## Measured results
 
-All figures are of the released RTL. The rate figures come from the long build of each kernel,
-with RESOLVE=14 and a back end that never stalls, counted after a warm-up pass (the rule and each
-kernel's class are in [doc/testplan.rst](doc/testplan.rst)).
+The table is of the released RTL. The rate figures come from the long build of each kernel, with
+RESOLVE=14 and a back end that does not stall, counted after a warm-up pass (the rule and each
+kernel's class are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
+gives the details and also reports measurements on designs that were not kept, each marked as
+such.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops (dense counted loops) | >= 6.5 | 7.18 | `make rates` |
-| Fetch rate, straight | >= 6.5 | 7.88 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 | 4.35 | `make rates` |
-| Fetch rate, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.29 / 7.65 / 4.79 / 1.73 / 0.98 / 0.32 / 4.36 | `make rates` |
+| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 7.18 | `make rates` |
+| Fetch rate, straight | >= 6.5 instructions per cycle | 7.88 | `make rates` |
+| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.35 | `make rates` |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.29 / 7.65 / 4.79 / 1.73 / 0.98 / 0.32 / 4.36 | `make rates` |
 | Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 3.84, loops_bits 6.10, straight 0.37, interp 0.13, recurse 2.40, ptrchase 13.17, sort 10.45, selfmod 0.00, vm_sv39 23.05 (four kernels miss) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
-| interp's dispatch jump mispredicted after warm-up | < 5% | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups and updates that differ from the reference model | 0 | 0 in every run that passes | `make test` |
+| interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
+| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | PRED_ROW | `make test` |
 | Runs matching the golden path to the end | all | TEST_ROW | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | INV_ROW | `make test` |
+| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`), both blocks in one bank with a parity error in one (`icache_parity_pair_bank`, `top_pair_bank_parity`), a call and a return in one cycle (`top_pair_callret`), a redirect with the refill return of a squashed line (`icache_redirect_rlast`, `top_rlast_redirect`), fence.i or sfence.vma with the FTQ full and fills outstanding (`top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | all five hit | CORNER_ROW | `make test` |
+| Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | RESET_ROW | `make test` |
+| Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | LINT_ROW | `make lint` |
+| Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | ELAB_ROW | `make elab` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | CI_ROW | `make ci`, `make coverage formal mutants` |
+| A test that has passed keeps passing | all | Not met. Four of the known failures passed on designs that were not kept: `top_pair_sel_repl`, `top_parity_fence_cycle` (named `top_parity_fence` there), `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` | `make test` |
 | Cells, registers, area | | 656,008 cells, 71,331 registers, 296,672 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps (83 ps at 2,500 ps) | `make synth` |
-| Place and route, unit by unit at full size | no open net, no router DRC, no negative slack at WC and BC, routed netlist proved | PNR_ROW | `make pnr` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), at the stated clock of 2,500 ps with separate minimum and maximum delays on all ports, and each routed netlist proved equal to its RTL | PNR_ROW | `make pnr` |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone, 0 of 20 control output bits unknown at the end of each reset or after it | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_ROW | `make equiv` |
-| Line and branch points covered | >= 90% each | COV_ROW | `make coverage` |
-| Mutants | 30, at most two waived | MUT_ROW | `make mutants` |
+| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | COV_ROW | `make coverage` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | MUT_ROW | `make mutants` |
 | Deliberate test bugs caught | all | 4 of 4, each by its own test ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | FORMAL_ROW | `make formal` |
 
@@ -131,13 +155,16 @@ Missed targets:
 - Misselects are above 4% on loops_bits (6.10%), ptrchase (13.17%), sort (10.45%) and vm_sv39
   (23.05%), because the select row lags one block and cannot see a loop exit or a first block
   that turns weak. Two rules were measured ([doc/results.rst](doc/results.rst)).
-- A restart takes three cycles to its first FTQ write, where one was asked for, because a lookup
-  in the redirect cycle missed 2,500 ps by 98 and then 54 ps in two full syntheses.
+- The test plan's cover points `misselect_be`, `misselect_align`, `dropped_misselect_be`,
+  `dropped_misselect_align` and `sel_upd_hit` are not hit, for the reasons given below for the
+  tests that require them.
+- A test that has passed must keep passing, and four of the failing tests below passed on
+  designs that were not kept (named in the table).
 PNR_KNOWN
+
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
-golden path and fails on a required count of a meeting that the design no longer reaches. Five of
-them passed on earlier designs, so the rule that a test that has passed keeps passing is not met
-for them.
+golden path. Six of them fail because a count they require is not reached, and
+`top_counted_loops` fails because a back-end redirect names a loop exit after warm-up.
 
 - `top_pair_misselect_be` and `top_pair_misselect_align` require a misselect in the cycle of a
   back-end or align redirect, which the specification rules out (the redirect drops the pair).
@@ -154,6 +181,14 @@ for them.
 
 Weaknesses:
 
+- A restart takes three cycles to its first FTQ write. A lookup in the redirect cycle itself
+  missed 2,500 ps by 98 and then 54 ps in two full syntheses and was not kept. The
+  redirect-latency target (at most 7 cycles) is met.
+- At the top level the history invariant is checked on the first block written into the FTQ
+  after each redirect and after reset, by its start, path history, index and tag folds and the
+  three top return-stack entries. The full global history and the stack below its top three
+  entries are not compared there, because the specification's observation points show only
+  these.
 - The kept-module netlist behind the port budgets misses the clock by about 1,200 ps in its own
   estimate, 57 of 180 data ports keep fixed shares, and a port takes the time of its worst bit,
   so the budget of a late field also binds the early fields of one port.
@@ -167,13 +202,22 @@ Weaknesses:
   and 24), and no checker requires an update in every cycle the write-buffer room rule allows
   (row 25). The update hold threshold and the rule that the first lookup after a redirect is
   never held are not checked by the monitor.
+- Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
+  direction update and got none is not detected (`tb_pred` detects it).
+- Two back-end branch redirects in a row, and a back-end redirect right after an align or decode
+  redirect, are not forced. Only an interrupt in the cycle after a back-end branch redirect is
+  required.
+- A redirect in the cycle of the refill return of a squashed line is required only in the unit
+  test (`icache_redirect_rlast`). At the top level a redirect meets a taken last beat, but
+  whether that line was squashed is not confirmed.
 - selfmod spends 62.6 cycles on each fence.i round of 20 instructions, because prefetch runs down
   the fall-through path of the block behind the fence.i (7.63 unneeded refills a round).
 - Why vm_sv39's fetch rate and misselects changed with the restart pair was not traced.
 - In the first cycle of a reset, a lookup already in the predictor may still read and write its
   tables. Control registers are reset at the end of that cycle and the walk rewrites every row.
 - The history buffer stalls the predictor when more than 256 speculative history bits lie beyond
-  the oldest block a redirect can name.
+  the oldest block a redirect can name. It ends as the blocks in flight retire, which never waits
+  on the predictor, so it cannot hang fetch. No run counts how often it happens.
 - The rate monitor charges an empty cycle to a cache miss, ITLB miss or bank conflict that pulsed
   while the next block waited, which may belong to a later pair, and it does not attribute the
   bandwidth lost to a pair taken in two cycles.
@@ -189,8 +233,8 @@ Weaknesses:
 - interp's short build interprets once, because the compiler merges its repeated calls. The long
   build keeps its passes through the marker call.
 - `sw_golden_check` builds about 1.5 million instructions of golden trace through QEMU, which takes
-  several minutes; under heavy load one run once passed the old 300 s limit and one QEMU log line
-  once arrived cut in two. Both passed again alone.
+  several minutes. Under heavy load one run took more than 300 s, so QEMU is given 900 s per
+  program, and one QEMU log line arrived cut in two. Both runs passed again when run alone.
 - No formal cover reaches a full FTQ or a pointer wrap, the ITLB proof takes the unit's page match
   as given, and the FTQ and cache unit testbenches do not bind the formal checkers.
 - The gate-level run leaves out the parity injector and the rate and profile monitors, which reach
