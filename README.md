@@ -194,7 +194,7 @@ Weaknesses:
   so the budget of a late field also binds the early fields of one port.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, and that test uses the lookup's view, so a later pass can
-  overwrite a conditional's new long target (review row 31).
+  overwrite a conditional's new long target (review row 30).
 - An all-zero select entry matches a fall-through code with update zero, so the first fill of
   such a block can give a second block one pass early (review row 22). No run counts it.
 - No run counts a redirect meeting a bundle whose wrong direct target is first shown at decode
