@@ -358,19 +358,24 @@ later run in the long build.
 fence.i rounds
 ~~~~~~~~~~~~~~
 
-``selfmod`` runs at a fetch rate of 0.31 after the marker, and nearly all of its time goes to the
+``selfmod`` runs at a fetch rate of 0.32 after the marker, and nearly all of its time goes to the
 rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
 the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
-of an average round (``lk_fence_mon``, described in the testbench document). The figures below
-come from ``RATE_KERNELS=selfmod make rates`` on the design of ``a262f60``. The same run on the
-predictor with the two-way indirect table and the restart pair (``1818e01``) gave the same
-averages (27,722 bank-conflict cycles in the rounds instead of 27,715).
+of an average round (``lk_fence_mon``, described in the testbench document). On the release a
+round of 20 instructions takes 62.6 cycles and 10.63 refills, and 7.63 of those refills deliver
+nothing, because prefetch probes run down the fall-through path of the block behind the fence.i
+(see the measured results).
+
+The specification requires the fence.i redirect and one refill of each line that delivers after
+it, here the three lines of the loop and of ``sm_bump``. The table below is a record of the
+design of ``a262f60``, from ``RATE_KERNELS=selfmod make rates``, before the aligner stopped at a
+fence.i.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
 
-   * - Per fence.i round (5,999 rounds)
+   * - Per fence.i round (5,999 rounds), design of ``a262f60``
      - Average
      - Total
    * - Cycles, instructions matched
@@ -385,37 +390,22 @@ averages (27,722 bank-conflict cycles in the rounds instead of 27,715).
    * - Refills
      - 8.83
      - 52,982
-   * - Refills whose line delivered after the request
-     - 3.00
-     - 18,001
    * - Refills whose line delivered nothing in the round
      - 5.83
      - 34,981
-   * - Refills in flight at the fence.i, dropped by it
-     - 1.08
-     - 6,490
    * - Bank-conflict cycles
      - 4.62
      - 27,715
-   * - Bank-conflict cycles within four cycles of an R beat
-     - 4.16
-     - 24,933
 
-The specification requires the fence.i redirect and one refill of each line that delivers
-after it, here the three lines of the loop and of ``sm_bump``. The round traces
-(``+FENCE_TRACE=4`` on the short build) show where the rest comes from. The block that holds
-the fence.i is cut there by every fence.i redirect, and the restart block starts at the next
-instruction, so the block that follows it on the predicted path (32 bytes on, two bytes past the
-restart PC in the short build) never retires and its ``jal`` to ``sm_bump`` is never learned.
-Fetch runs past the unresolved fence.i into that block, align redirects on the ``jal``, the loop
-comes round once more, and align redirects again before the fence.i redirect flushes both. The
-reference model predicts the same blocks, so these two align redirects follow from the predictor
-rules as written. In the first cycles after the restart P2 also writes some 60 blocks that fall
-through from that block until the FTQ is full. The lines refilled without delivering anything
-are the lines of that run (0x80000340 to 0x80000480 in the short build) and the line after
-``sm_bump`` (0x80000240). Most bank conflicts come right after an
-R beat, when a fill write takes the bank. Neither these refills nor the bank conflicts are
-required by the specification.
+On that design the round traces (``+FENCE_TRACE=4`` on the short build) showed where the rest
+came from. Every fence.i redirect cuts the block that holds the fence.i and restarts at the next
+instruction, so the block that follows the fence.i block on the predicted path (two bytes past
+the restart PC in the short build) never retired and its ``jal`` to ``sm_bump`` was never
+learned. Fetch ran past the unresolved fence.i into that block and align redirected on the
+``jal`` twice a round. The lines refilled without delivering anything were those of the blocks
+that P2 wrote falling through from that block until the FTQ was full, and the line after
+``sm_bump``. Most bank conflicts came right after an R beat, when a fill write takes the bank.
+Neither these refills nor the bank conflicts are required by the specification.
 
 Soak runs
 ---------
@@ -839,7 +829,7 @@ if one of those points was hit. The RAM wrappers choose their macro shape in the
 ``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
 for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
-.. list-table:: Coverage measured by ``make coverage``
+.. list-table:: Coverage measured by ``make coverage`` on the released RTL
    :header-rows: 1
    :widths: 30 35 35
 
@@ -847,57 +837,54 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100% (42/42)
-     - 100% (58/58)
+     - @COV_BP_DIR_LINE@
+     - @COV_BP_DIR_BRANCH@
    * - lk_bp_sel
-     - 100% (171/171)
-     - 98.1% (155/158)
+     - @COV_BP_SEL_LINE@
+     - @COV_BP_SEL_BRANCH@
    * - lk_btb
-     - 100% (36/36)
-     - 100% (54/54)
+     - @COV_BTB_LINE@
+     - @COV_BTB_BRANCH@
    * - lk_ras_ind
-     - 100% (55/55)
-     - 100% (44/44)
+     - @COV_RAS_IND_LINE@
+     - @COV_RAS_IND_BRANCH@
    * - lk_hist
-     - 100% (86/86)
-     - 98.0% (147/150)
+     - @COV_HIST_LINE@
+     - @COV_HIST_BRANCH@
    * - lk_ftq
-     - 100% (82/82)
-     - 96.9% (124/128)
+     - @COV_FTQ_LINE@
+     - @COV_FTQ_BRANCH@
    * - lk_itlb
-     - 98.3% (57/58)
-     - 98.4% (63/64)
+     - @COV_ITLB_LINE@
+     - @COV_ITLB_BRANCH@
    * - lk_icache
-     - 99.0% (96/97)
-     - 98.8% (162/164)
+     - @COV_ICACHE_LINE@
+     - @COV_ICACHE_BRANCH@
    * - lk_align
-     - 100% (125/125)
-     - 100% (120/120)
+     - @COV_ALIGN_LINE@
+     - @COV_ALIGN_BRANCH@
    * - lk_dec
-     - 100% (122/122)
-     - 100% (54/54)
+     - @COV_DEC_LINE@
+     - @COV_DEC_BRANCH@
    * - ``rtl/common``
-     - 100% (30/30)
-     - 97.9% (47/48)
+     - @COV_COMMON_LINE@
+     - @COV_COMMON_BRANCH@
    * - ``rtl/top``
-     - 100% (1/1)
-     - 100% (2/2)
+     - @COV_TOP_LINE@
+     - @COV_TOP_BRANCH@
    * - Total
-     - 99.8% (903/905)
-     - 98.7% (1030/1044)
+     - @COV_TOTAL_LINE@
+     - @COV_TOTAL_BRANCH@
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
-The points never hit are the ``case`` default of ``lk_icache_fill`` and one arm of its buffer
-state, one arm of the fetch queue in ``lk_icache_queue``, replacement through the victim counter in
-``lk_itlb`` and one arm of its install, three arms of the truncated-block functions in
-``lk_ftq_redirect`` and one of the prefetch pointer in ``lk_ftq_probe``, three arms of the
-per-table queue counts in ``lk_hist_updq``, one arm of the exit logic in ``lk_bp_sel_fp``, two
-arms of the select write buffer and its cover point for a deep hold in ``lk_bp_sel_table``, and one
-arm of the read bypass in ``lk_ram_2copy_wbuf``. These figures come from ``make test`` on the
-merged restart, indirect, select and update changes, before the README's final edits.
-``make coverage`` lists them in
-``$(BUILD)/cov/report/missed.txt`` and writes the annotated sources beside it.
+The figures above are measured by ``make coverage``, which runs the test list under Verilator,
+on the released RTL. The points never hit are these:
+
+@COV_MISSED@
+
+``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
+sources beside it.
 
 Override and restart counts
 ---------------------------
