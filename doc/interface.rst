@@ -968,9 +968,9 @@ a 256-bit half-line with its byte k in bits 8k+7:8k. The tag row of set S (addre
 ``u_icache.u_data.g_tag_bank[S[1:0]].u_ram.g_macros.g_row[0].g_col[0].g_fakeram7_64x256.u_macro.mem[S[7:2]]``,
 laid out as in the table above. Testbenches reach both through the functions ``data_read``,
 ``data_write``, ``tag_read`` and ``tag_write`` of dv/tb/lk_icache_arrays.sv, which is bound into
-``lk_icache``. In the gate-level run the same functions reach the RTL cache that runs beside the
-netlist (dv/gls/lk_gls_arrays.sv), not the gates. A flipped bit of a valid way's tag, data, tag parity or data parity is an error,
-and a flipped bit in 191:180 is not. For example, flipping bit 192+16+9 of the tag row of set S
+``lk_icache``. The gate-level run has no parity injection, because synthesis replaces these
+arrays by macro instances. A flipped bit of a valid way's tag, data, tag parity or data parity is
+an error, and a flipped bit in 191:180 is not. For example, flipping bit 192+16+9 of the tag row of set S
 makes way 1 bad for a read of half-line 1 of set S, and for no read of half-line 0.
 
 Observation points
