@@ -457,10 +457,9 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
-``make test-bugs`` on the tree of the predictor with the two-way indirect table and the restart
-pair (``1818e01``) passed all four tests on unchanged copies and failed each of them on its bug,
-in 272 s. Every test failed through its own check, and ``top_dispatch_pairs`` also through the
-reference model.
+``make test-bugs`` on the released RTL passed all four tests on unchanged copies and failed each
+of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
+also through the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -473,18 +472,18 @@ reference model.
      - Test
      - What the test reported
    * - t01
-     - ``lk_hist.sv:278``, the L0-off bit ignored
+     - ``lk_hist.sv:287``, the L0-off bit ignored
      - ``assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];``
      - ``assign o_l0_enable       = 1'b1;``
      - ``top_fectl_mid_l0``
      - Failed: "block 00800002e0 written without a correction while the L0 is off" at cycle
-       2234, 230 such errors (``lk_meet_mon``)
+       2233, 228 such errors (``lk_meet_mon``)
    * - t02
-     - ``lk_hist.sv:280``, the prefetch-off bit ignored
+     - ``lk_hist.sv:289``, the prefetch-off bit ignored
      - ``assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];``
      - ``assign o_prefetch_enable = 1'b1;``
      - ``top_fectl_mid_prefetch``
-     - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2926, 63 such
+     - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2925, 63 such
        errors (``lk_meet_mon``)
    * - t03
      - ``lk_itlb.sv:377``, every sfence.vma flushes every entry
@@ -502,6 +501,6 @@ reference model.
      - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may
        be, and the reference model found 2,661 of 19,530 lookups different
 
-The first three bugs were also run on the design of ``a262f60`` (lines 276, 278 and 377) and
-failed there in the same way. The fourth was also run on a copy of the indirect-table work alone,
-with the same result.
+The four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
+``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
+on a copy of the indirect-table work alone, with the same result.
