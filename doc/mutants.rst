@@ -328,6 +328,7 @@ the test it names.
      - ``== to !=``
      - dec_seed1
      - killed
+
 The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
 table, so the table again holds 15 control and 15 data rows.
