@@ -168,7 +168,7 @@ Second review
        P1 registers, so the second block is picked with the exit's select signals.
      - ``make synth`` of the release at 2,500 ps
 
-       SYNTH_MARGIN
+       Met with 8 ps beyond the 75 ps kept for layout, so 83 ps at 2,500 ps.
 
 Review of the predictor and timing changes
 ------------------------------------------

@@ -163,7 +163,129 @@ deadline of the driving unit's output, so on such a path the two budgets add up 
 the period. The table is ``syn/pnr/budgets.tcl``. 57 of 180 data ports keep fixed shares, because
 their worst path crosses a fan-out that synthesis leaves unbuffered.
 
-LAYOUT_TABLE
+``make pnr`` gives the table below on the released RTL. Slacks are the worst negative or least
+positive slack in ps, at the slow corner (WC) and the fast corner (BC). Every unit has every net
+routed, no router DRC violation and its routed netlist proved equal to its RTL, and hold is met
+at both corners. Two units meet setup. Eight miss it, each on a path that enters or leaves
+through a port, and three of them miss at the fast corner as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Worst path
+     - Result
+   * - lk_dec
+     - 18,748
+     - 0
+     - 115.5
+     - 52.5
+     - 157.2
+     - 30.9
+     -
+     - pass
+   * - lk_itlb
+     - 38,893
+     - 0
+     - 19.4
+     - 86.8
+     - 269.6
+     - 46.8
+     -
+     - pass
+   * - lk_bp_sel
+     - 40,150
+     - 32
+     - -107.9
+     - 75.3
+     - 271.0
+     - 34.7
+     - ``i_btb`` to ``o_correct``, a path through the unit on the fixed shares
+     - miss
+   * - lk_bp_dir
+     - 45,551
+     - 24
+     - -137.1
+     - 47.3
+     - 77.4
+     - 24.6
+     - ``i_p0_snap`` into a tagged-table RAM address
+     - miss
+   * - lk_ras_ind
+     - 38,260
+     - 6
+     - -184.5
+     - 72.4
+     - 80.4
+     - 20.5
+     - ``i_recover`` into the stack's live bits
+     - miss
+   * - lk_ftq
+     - 111,187
+     - 64
+     - -237.4
+     - 53.5
+     - 130.7
+     - 35.3
+     - ``i_hist_rd_idx`` to ``o_hist_rd``, a register-file read through the unit
+     - miss
+   * - lk_btb
+     - 91,310
+     - 32
+     - -256.5
+     - 56.4
+     - -168.7
+     - 34.6
+     - ``i_upd`` into a way's RAM
+     - miss
+   * - lk_align
+     - 136,967
+     - 0
+     - -362.3
+     - 55.6
+     - -322.6
+     - 33.8
+     - ``i_block`` to ``o_ftq_rd_idx``, a path through the unit
+     - miss
+   * - lk_icache
+     - 110,749
+     - 36
+     - -396.7
+     - 67.9
+     - 2.0
+     - 36.6
+     - ``i_tlb_result`` into the fill buffer's line register
+     - miss
+   * - lk_hist
+     - 163,568
+     - 18
+     - -858.9
+     - 58.8
+     - -824.3
+     - 34.2
+     - ``i_rst_n`` to the valid bit of ``o_p1``, through redirect arbitration
+     - miss
+
+The misses come from the budgets more than from the units. The whole IFU synthesized flat meets
+2,500 ps with 83 ps to spare, but the kept-module netlist that the budgets are taken from misses
+by 1,206 ps, and its deficit is handed out to the units on its paths. A path that only passes
+through a unit (lk_align, lk_ftq, lk_bp_sel) gets an input arrival and an output deadline from two
+different worst paths, so its own window can be far shorter than it would be on the whole die.
+lk_hist's worst path starts at reset, which gates the stage valids of the back-end, decode and
+align redirects before they reach arbitration, and the reset input arrives 1,000 ps into the
+cycle, the budget of every IFU input. We did not
+build per-path budgets, registers on these ports, or a redirect arbitration without the reset
+term, so the layout target is not met for these eight units.
+
+For three outputs of lk_hist (``o_ev_redirect_align`` and two more) the deadline leaves less than
+the clock latency, so the minimum output delay lies above the maximum, and the timer warns that it
+takes both as given.
 
 Gate-level run and equivalence
 ------------------------------
@@ -174,4 +296,63 @@ the predictor checks (3,639 and 8,315 lookups, none differing from the reference
 of the 20 control output bits is unknown in the last cycle of each reset, in the first cycle after
 it, or in any cycle out of reset.
 
-EQUIV_TEXT
+``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
+proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
+compared at their pins, so the run decides the whole netlist. All eleven proofs ended equivalent
+from power-up, with registers free, none needing the retry after reset, in 2,637 s with two proofs
+at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Seconds
+     - Result
+   * - lk_btb
+     - 57,304
+     - 119
+     - proved
+   * - lk_hist
+     - 135,695
+     - 1,222
+     - proved
+   * - lk_icache
+     - 85,105
+     - 1,545
+     - proved
+   * - lk_bp_sel
+     - 43,265
+     - 181
+     - proved
+   * - lk_ftq
+     - 77,287
+     - 407
+     - proved
+   * - lk_bp_dir
+     - 32,179
+     - 87
+     - proved
+   * - lk_align
+     - 118,874
+     - 881
+     - proved
+   * - lk_itlb
+     - 33,553
+     - 124
+     - proved
+   * - lk_ras_ind
+     - 31,536
+     - 216
+     - proved
+   * - lk_dec
+     - 12,040
+     - 29
+     - proved
+   * - lk_ifu, ten boxes
+     - 19
+     - 2
+     - proved
+
+The seconds include synthesizing each unit alone for the proof's hints. The routed netlist of each
+unit layout is proved against its RTL by ``make pnr`` as well (the table above).

@@ -159,8 +159,9 @@ trace has been matched. The kernels are described with the golden path.
        fence.i resolves). A read in that cycle finds the flip. Each run requires one flip whose
        event came in the cycle after the redirect and whose line was then refilled, and the
        fence.i run also five flips detected and refilled in all. Whether a read falls in the
-       fence.i cycle depends on timing, and at seed 46 only 3 of 600 flips did on the design of
-       ``a262f60`` and 2 on that of ``1818e01``, so the fence.i run fails
+       fence.i cycle depends on timing. At seed 46 only 3 of 600 flips did on the design of
+       ``a262f60``, 2 on that of ``1818e01`` and none on the released design, where a fence.i
+       drops every flipped line before a read finds it, so the fence.i run fails
    * - ``top_parity_fence``
      - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
        jump to the next line. Fetch and prefetch run past the unresolved fence.i into lines of
@@ -590,7 +591,7 @@ Corner cases
      - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence_cycle``,
        ``top_parity_fence``, ``top_parity_multi``
      - Covered, except that a read in the fence.i cycle itself is reached only by timing
-       (``top_parity_fence_cycle``, 2 or 3 of 600 flips at seed 46, fewer than its five)
+       (``top_parity_fence_cycle``, none of 600 flips at seed 46 on the released design)
    * - A CSR write and a back-end redirect in the first cycle after reset
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
@@ -837,51 +838,71 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - Line points
      - Branch points
    * - lk_bp_dir
-     - @COV_BP_DIR_LINE@
-     - @COV_BP_DIR_BRANCH@
+     - 100.0% (42 of 42)
+     - 100.0% (58 of 58)
    * - lk_bp_sel
-     - @COV_BP_SEL_LINE@
-     - @COV_BP_SEL_BRANCH@
+     - 100.0% (171 of 171)
+     - 98.1% (155 of 158)
    * - lk_btb
-     - @COV_BTB_LINE@
-     - @COV_BTB_BRANCH@
+     - 100.0% (36 of 36)
+     - 100.0% (54 of 54)
    * - lk_ras_ind
-     - @COV_RAS_IND_LINE@
-     - @COV_RAS_IND_BRANCH@
+     - 100.0% (55 of 55)
+     - 100.0% (44 of 44)
    * - lk_hist
-     - @COV_HIST_LINE@
-     - @COV_HIST_BRANCH@
+     - 100.0% (86 of 86)
+     - 98.0% (147 of 150)
    * - lk_ftq
-     - @COV_FTQ_LINE@
-     - @COV_FTQ_BRANCH@
+     - 100.0% (82 of 82)
+     - 96.9% (124 of 128)
    * - lk_itlb
-     - @COV_ITLB_LINE@
-     - @COV_ITLB_BRANCH@
+     - 98.3% (57 of 58)
+     - 98.4% (63 of 64)
    * - lk_icache
-     - @COV_ICACHE_LINE@
-     - @COV_ICACHE_BRANCH@
+     - 99.0% (96 of 97)
+     - 98.8% (162 of 164)
    * - lk_align
-     - @COV_ALIGN_LINE@
-     - @COV_ALIGN_BRANCH@
+     - 100.0% (125 of 125)
+     - 100.0% (120 of 120)
    * - lk_dec
-     - @COV_DEC_LINE@
-     - @COV_DEC_BRANCH@
+     - 100.0% (122 of 122)
+     - 100.0% (54 of 54)
    * - ``rtl/common``
-     - @COV_COMMON_LINE@
-     - @COV_COMMON_BRANCH@
+     - 100.0% (30 of 30)
+     - 97.9% (47 of 48)
    * - ``rtl/top``
-     - @COV_TOP_LINE@
-     - @COV_TOP_BRANCH@
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
    * - Total
-     - @COV_TOTAL_LINE@
-     - @COV_TOTAL_BRANCH@
+     - 99.8% (903 of 905)
+     - 98.7% (1030 of 1044)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-on the released RTL. The points never hit are these:
+on the released RTL. The seven runs listed as known failures give no data, so the figures come
+from the other 118 simulations. No point is excluded, and the six cover-point pairs of the Cover points
+section are all hit. The points never hit are these:
 
-@COV_MISSED@
+::
+
+   rtl/common/lk_ram_2copy_wbuf.sv:236 branch else
+   rtl/units/lk_bp_sel_fp.sv:558 branch if
+   rtl/units/lk_bp_sel_table.sv:160 branch if
+   rtl/units/lk_bp_sel_table.sv:291 user c_hold_deep
+   rtl/units/lk_bp_sel_table.sv:313 branch if
+   rtl/units/lk_ftq_probe.sv:118 branch if
+   rtl/units/lk_ftq_redirect.sv:69 branch if
+   rtl/units/lk_ftq_redirect.sv:75 branch if
+   rtl/units/lk_ftq_redirect.sv:80 branch if
+   rtl/units/lk_hist_updq.sv:95 branch if
+   rtl/units/lk_hist_updq.sv:96 branch if
+   rtl/units/lk_hist_updq.sv:97 branch if
+   rtl/units/lk_icache_fill.sv:284 branch else
+   rtl/units/lk_icache_fill.sv:286 line case
+   rtl/units/lk_icache_queue.sv:114 branch if
+   rtl/units/lk_itlb.sv:336 line else
+   rtl/units/lk_itlb.sv:386 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
 sources beside it.

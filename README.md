@@ -129,24 +129,24 @@ such.
 | Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 3.84, loops_bits 6.10, straight 0.37, interp 0.13, recurse 2.40, ptrchase 13.17, sort 10.45, selfmod 0.00, vm_sv39 23.05 (four kernels miss) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | PRED_ROW | `make test` |
-| Runs matching the golden path to the end | all | TEST_ROW | `make test` |
-| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | INV_ROW | `make test` |
-| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`), both blocks in one bank with a parity error in one (`icache_parity_pair_bank`, `top_pair_bank_parity`), a call and a return in one cycle (`top_pair_callret`), a redirect with the refill return of a squashed line (`icache_redirect_rlast`, `top_rlast_redirect`), fence.i or sfence.vma with the FTQ full and fills outstanding (`top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | all five hit | CORNER_ROW | `make test` |
-| Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | RESET_ROW | `make test` |
-| Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | LINT_ROW | `make lint` |
-| Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | ELAB_ROW | `make elab` |
+| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,468,018 lookups in the 75 `top_*` runs, the 7 known failures included, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
+| Tests of the list that pass (golden path, reference model and every checker) | all | 122 of 129 tests pass. The 7 failures are the known failures listed below, each on a count it requires | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant error in any run. The 69 `top_*` runs that end in PASS matched 1,831,928 instructions with 36,691 history checks, and no known failure stops on an invariant check | `make test` |
+| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`), both blocks in one bank with a parity error in one (`icache_parity_pair_bank`, `top_pair_bank_parity`), a call and a return in one cycle (`top_pair_callret`), a redirect with the refill return of a squashed line (`icache_redirect_rlast`, `top_rlast_redirect`), fence.i or sfence.vma with the FTQ full and fills outstanding (`top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | all five hit | all five hit, every named test passes | `make test` |
+| Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | all named tests pass, with reset at the start of every run | `make test` |
+| Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
+| Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | CI_ROW | `make ci`, `make coverage formal mutants` |
 | A test that has passed keeps passing | all | Not met. Four of the known failures passed on designs that were not kept: `top_pair_sel_repl`, `top_parity_fence_cycle` (named `top_parity_fence` there), `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` | `make test` |
 | Cells, registers, area | | 656,008 cells, 71,331 registers, 296,672 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps (83 ps at 2,500 ps) | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), at the stated clock of 2,500 ps with separate minimum and maximum delays on all ports, and each routed netlist proved equal to its RTL | PNR_ROW | `make pnr` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), at the stated clock of 2,500 ps with separate minimum and maximum delays on all ports, and each routed netlist proved equal to its RTL | Not met. All ten units: every net routed, 0 router DRC, hold met at both corners, routed netlist proved. lk_dec and lk_itlb meet setup; eight units miss it at WC by 107.9 (lk_bp_sel) to 858.9 ps (lk_hist), three of them also at BC ([doc/results.rst](doc/results.rst)) | `make pnr` |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone, 0 of 20 control output bits unknown at the end of each reset or after it | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_ROW | `make equiv` |
-| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | COV_ROW | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | MUT_ROW | `make mutants` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | proved: the ten unit modules against their RTL and the top with the ten units as boxes, 11 of 11 in one run of 2,637 s | `make equiv` |
+| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.8% (903 of 905), branch 98.7% (1,030 of 1,044), no exclusion, the six cover-point pairs of the test plan hit. The meetings that the failing runs require are not reached (Known issues) | `make coverage` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived | `make mutants` |
 | Deliberate test bugs caught | all | 4 of 4, each by its own test ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
-| Formal proofs | all proved | FORMAL_ROW | `make formal` |
+| Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 ## Known issues
 
@@ -155,12 +155,18 @@ Missed targets:
 - Misselects are above 4% on loops_bits (6.10%), ptrchase (13.17%), sort (10.45%) and vm_sv39
   (23.05%), because the select row lags one block and cannot see a loop exit or a first block
   that turns weak. Two rules were measured ([doc/results.rst](doc/results.rst)).
-- The test plan's cover points `misselect_be`, `misselect_align`, `dropped_misselect_be`,
-  `dropped_misselect_align` and `sel_upd_hit` are not hit, for the reasons given below for the
-  tests that require them.
+- The meeting counters `misselect_be`, `misselect_align`, `dropped_misselect_be`,
+  `dropped_misselect_align` and `sel_upd_hit`, which the test plan requires of five runs, are
+  not reached, for the reasons given below for those runs.
 - A test that has passed must keep passing, and four of the failing tests below passed on
   designs that were not kept (named in the table).
-PNR_KNOWN
+- Place and route: eight of ten units miss setup in layout, on paths that enter or leave through
+  a port: lk_hist by 858.9 ps (reset into the redirect winner's valid), lk_icache 396.7, lk_align
+  362.3, lk_btb 256.5, lk_ftq 237.4, lk_ras_ind 184.5, lk_bp_dir 137.1 and lk_bp_sel 107.9 at the
+  slow corner. The port budgets come from a kept-module netlist that misses the clock by 1,206 ps,
+  a path through a unit takes its two ends from different paths, and reset gates the redirect
+  valids in lk_hist. Per-path budgets, registers at these ports and a redirect arbitration without
+  reset were not built ([doc/results.rst](doc/results.rst)).
 
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
 golden path. Six of them fail because a count they require is not reached, and
@@ -175,12 +181,20 @@ golden path. Six of them fail because a count they require is not reached, and
   write, but such a write leaves the entry without a second block until a fill confirms it.
 - `top_counted_loops` sees 2 of 128 loop exits mispredicted after warm-up, because the first
   measured pass follows the mispredicted exit of the warm-up loop, a history seen only once.
-- `top_parity_fence_cycle` requires 5 parity flips read in the fence.i cycle itself and gets 2 of
-  600 at seed 46, because whether a flip meets that cycle depends on timing. `top_parity_fence`
-  arms its flips from the fence.i and passes.
+- `top_parity_fence_cycle` requires a parity flip read in the fence.i cycle itself and five
+  flips detected in all. At seed 46 the released design reads none of its 600 flips, because
+  every flipped line is dropped by the fence.i first, and whether a read meets that cycle
+  depends on timing. `top_parity_fence` arms its flips from the fence.i and passes.
 
 Weaknesses:
 
+- Synthesis meets 2,500 ps with only 8 ps beyond the 75 ps kept for layout, so a layout of the
+  whole IFU that parts from the estimate by more than 3.3% would miss the clock.
+- For three outputs of lk_hist (`o_ev_redirect_align` and two more) the budget leaves less than
+  the clock latency, so the minimum output delay of the unit layout lies above the maximum and
+  the timer warns that it takes both as given.
+- The seven known failures give no coverage data, so the coverage figures come from the other
+  118 simulations.
 - A restart takes three cycles to its first FTQ write. A lookup in the redirect cycle itself
   missed 2,500 ps by 98 and then 54 ps in two full syntheses and was not kept. The
   redirect-latency target (at most 7 cycles) is met.
