@@ -148,6 +148,17 @@ such.
 | Deliberate test bugs caught | all | 4 of 4, each by its own test ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
+Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
+constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size. The
+port budgets come from `make budgets`, which times the IFU synthesized with its ten units kept.
+Along the worst path through each unit port, a positive slack is shared equally among the units
+the path crosses and a negative one in proportion to each unit's delay on it. The time at each
+border is both the driver's output deadline and the receiver's input arrival, so on every path
+between two units the two budgets add up to no more than the period. The rule holds for the 123
+data ports in `syn/pnr/budgets.tcl`. The other 57 keep the fixed shares of the template, because
+their worst path crosses a fan-out that synthesis leaves unbuffered, and for them it is not
+established (Known issues).
+
 ## Known issues
 
 Missed targets:
@@ -204,8 +215,9 @@ Weaknesses:
   entries are not compared there, because the specification's observation points show only
   these.
 - The kept-module netlist behind the port budgets misses the clock by about 1,200 ps in its own
-  estimate, 57 of 180 data ports keep fixed shares, and a port takes the time of its worst bit,
-  so the budget of a late field also binds the early fields of one port.
+  estimate, 57 of 180 data ports keep fixed shares, on whose paths two budgets can add up to
+  more than the period, and a port takes the time of its worst bit, so the budget of a late
+  field also binds the early fields of one port.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, and that test uses the lookup's view, so a later pass can
   overwrite a conditional's new long target (review row 30).
