@@ -4,7 +4,9 @@ langkawi-ifu is the decoupled instruction fetch unit of an eight-wide out-of-ord
 branch predictor runs ahead of a 64 KiB, four-way, eight-bank instruction cache and a 32-entry ITLB,
 and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue. The aligner cuts
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
-rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. This is release 1.0.
+rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. This is release 1.0. It has every
+feature of the requirements, and it misses the targets in [Known issues](#known-issues), among
+them the unit layouts of `make pnr`.
 
 ```
             redirect, retire, CSR                                  micro-ops to rename
@@ -178,6 +180,7 @@ Missed targets:
   a path through a unit takes its two ends from different paths, and reset gates the redirect
   valids in lk_hist. Per-path budgets, registers at these ports and a redirect arbitration without
   reset were not built ([doc/results.rst](doc/results.rst)).
+  Release 1.0 therefore does not pass `make pnr`, which a release is required to pass.
 
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
 golden path. Six of them fail because a count they require is not reached, and
