@@ -138,7 +138,7 @@ such.
 | Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | all named tests pass, with reset at the start of every run | `make test` |
 | Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | CI_ROW | `make ci`, `make coverage formal mutants` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 21.5 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine, with the golden-trace check alone taking 16 minutes; the two parts were not timed apart. With two test jobs on a loaded machine `make test` took 57 minutes | `make ci`, `make coverage formal mutants` |
 | A test that has passed keeps passing | all | Not met. Four of the known failures passed on designs that were not kept: `top_pair_sel_repl`, `top_parity_fence_cycle` (named `top_parity_fence` there), `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` | `make test` |
 | Cells, registers, area | | 656,008 cells, 71,331 registers, 296,672 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps (83 ps at 2,500 ps) | `make synth` |
