@@ -49,7 +49,12 @@ truncates it has been sent. A block cut by a trap is named only with a younger b
 Interrupts come every ``IRQ_EVERY`` cycles when no redirect is pending. The trap names the oldest
 accepted instruction that has not retired, and everything from it on is replayed after the
 handler. When the back end holds nothing it names the youngest retired instruction with ``after``
-set. With ``+FOLLOW_EVERY=N`` an interrupt also follows every N-th branch redirect,
+set. With ``+IRQ_PROGRESS`` the interval counts from the handler's mret, and an interrupt also
+waits until an instruction of the program has retired since the previous one. Without it an
+interval shorter than the handler's round trip takes the interrupt again at the same
+instruction before it retires, and the run makes no progress (seen with ``IRQ_EVERY`` 62 to 72,
+``RESOLVE=30`` and ``L2_LAT=80``). The extreme soak draws set it. With ``+FOLLOW_EVERY=N`` an
+interrupt also follows every N-th branch redirect,
 ``FOLLOW_GAP`` cycles after it (default 1), when no redirect is pending and no handler runs. The
 branch has then retired, so the interrupt names it with ``after`` set, and the runs count these
 on the ``COVER`` line (``follow_irqs``). The handler is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four

@@ -78,6 +78,7 @@ module lk_be_bfm
   int stall_pct;
   int resolve;
   int irq_every;
+  bit irq_progress;
   int watchdog;
   longint max_cycles;
   int warmup;
@@ -169,6 +170,8 @@ module lk_be_bfm
   longint last_accept;
   longint matched;
   longint handler_matched;
+  longint retired_trace;
+  longint retired_at_irq;
   longint wrong_path;
   longint redirects;
   longint irqs;
@@ -310,6 +313,7 @@ module lk_be_bfm
     void'($value$plusargs("STALL=%d", stall_pct));
     void'($value$plusargs("RESOLVE=%d", resolve));
     void'($value$plusargs("IRQ_EVERY=%d", irq_every));
+    irq_progress = $test$plusargs("IRQ_PROGRESS");
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("WARMUP=%d", warmup));
@@ -517,6 +521,8 @@ module lk_be_bfm
     rate_end_cycle = -1;
     rate_start_matched = 0;
     irq_next = irq_every;
+    retired_trace = 0;
+    retired_at_irq = -1;
     lat_armed = 0;
     fault_seen = 0;
     loop_window_open = 0;
@@ -649,7 +655,10 @@ module lk_be_bfm
         cand_valid = 1;
         cand_ftq   = pend.rd.ftq;
       end
-      if (pend.act == ACT_XRET && pend.e.handler) in_handler = 0;
+      if (pend.act == ACT_XRET && pend.e.handler) begin
+        in_handler = 0;
+        if (irq_progress) irq_next = cycle + irq_every;
+      end
       if (pend.act inside {ACT_FENCE_I, ACT_SFENCE} && i_ftq_full) begin
         fence_full_count++;
         if (i_refill_outstanding) fence_full_fill_count++;
@@ -933,6 +942,7 @@ module lk_be_bfm
   task automatic retire_one(rob_t r);
     logic [63:0] fall;
     fall = r.e.pc + 64'(inst_len(r.e.enc));
+    if (!r.e.handler && r.act != ACT_TRAP) retired_trace++;
     if (r.window && !r.e.handler && is_loop_exit(r.e.pc) && r.e.next_pc == fall) begin
       loop_exits_seen++;
       loop_seen_at[r.e.pc]++;
@@ -1071,13 +1081,15 @@ module lk_be_bfm
         rd_src_q <= SRC_IRQ;
         follows++;
       end
-    end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler) begin
+    end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler &&
+                 (!irq_progress || retired_trace > retired_at_irq)) begin
       try_interrupt(irq_sent, irq_rd);
       if (irq_sent) begin
         irq_q <= 1'b1;
         rd_q <= irq_rd;
         rd_src_q <= SRC_IRQ;
         irq_next = next + irq_every;
+        retired_at_irq = retired_trace;
       end
     end
 

@@ -143,7 +143,9 @@ def draw_ranges(rng, index, programs):
 
 
 # Every pressure at once: interrupts every 60 to 200 cycles and after every branch redirect,
-# each latency and stall at an end of its range, and fences held one to three cycles or long
+# each latency and stall at an end of its range, and fences held one to three cycles or long.
+# A handler round trip with a slow resolve and refill can outlast 60 cycles, so the timer
+# counts from the handler's mret and waits for a retired instruction (+IRQ_PROGRESS).
 def draw_extreme(rng, index, programs):
     prog = rng.choice(programs)
     fault = prog in FAULT_CASES
@@ -159,7 +161,7 @@ def draw_extreme(rng, index, programs):
     }
     plusargs = list(PROGRAM_ARGS.get(prog, [])) + OPTIONAL_ARGS.get(prog, [])
     if not fault:
-        plusargs += ["+FOLLOW_EVERY=1", f"+FOLLOW_GAP={rng.randint(1, 3)}"]
+        plusargs += ["+FOLLOW_EVERY=1", f"+FOLLOW_GAP={rng.randint(1, 3)}", "+IRQ_PROGRESS"]
     plusargs += [f"+AXI_AR_STALL={rng.choice((0, 90))}", f"+AXI_R_GAP={rng.choice((0, 80))}"]
     if prog in FENCES:
         plusargs.append(f"+FENCE_HOLD={rng.choice((1, 2, 3, 150))}")
