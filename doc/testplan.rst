@@ -1038,6 +1038,21 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
+* ``top_sfence_fault_gaps`` runs ``sfence_ops.S`` with gaps of up to 50 cycles between R beats
+  and ``RESOLVE=1``, the settings a soak run drew. Blocks whose translation faults reach the
+  aligner with halfwords that the cache never read, which are unknown in simulation. The
+  aligner's room count and ready, the cache's fetch ready and the prefetch queue count turn
+  unknown, the cache's assertions on the probe queue and on invalidated ways fire, and the run
+  fails, although the golden path and the model match. It is a known failure. In silicon the
+  halfwords hold old data, and the room count and the writes come from the same parse, so we
+  expect no lost or extra instruction, but no run shows it. Zeroing or masking faulted
+  halfwords before the parse was not done.
+* The soak's parity draws on ``straddle_itlb.S`` require a flip under Sv39 to be read and
+  refilled, but the program reads a line again only after the injector's 2,000-cycle limit, so
+  all three such draws in 798 soak runs failed on the count. On ``synonym.S`` the injector
+  checks refills by physical line, so a refill of the same line into another set counts as a
+  refill without a parity event (one soak run). Both are faults of the draw or the injector.
+
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
 * ``top_pair_misselect_be`` and ``top_pair_misselect_align`` require a misselect in a redirect

@@ -8,7 +8,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
-  top_fectl_pred_off top_sfence_ops top_traps top_counted_loops top_pair_dropped_misselect_be \
+  top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops top_pair_dropped_misselect_be \
   top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows
 
@@ -247,6 +247,13 @@ run-top_sfence_ops:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_ops.S SEED=91 \
 	  ITLB_LAT=20 RUN_ARGS="+SFENCE_RS1=40601000 +SFENCE_RS2=5 +REQUIRE_SFENCE_BY_VA \
 	  +REQUIRE_SFENCE_BY_ASID +REQUIRE_SFENCE_BY_BOTH"
+
+# The same program with gaps between R beats and a back end that resolves in one cycle, where
+# blocks whose translation faults reach the aligner
+run-top_sfence_fault_gaps:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sfence_ops.S \
+	  SEED=51041 STALL=25 RESOLVE=1 ITLB_LAT=5 L2_LAT=10 IRQ_EVERY=1499 \
+	  RUN_ARGS="+SFENCE_RS1=40601000 +SFENCE_RS2=5 +AXI_R_GAP=50"
 
 # Traps taken and resumed in rounds, with backpressure
 run-top_traps:

@@ -183,8 +183,9 @@ Missed targets:
   Release 1.0 therefore does not pass `make pnr`, which a release is required to pass.
 
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
-golden path. Six of them fail because a count they require is not reached, and
-`top_counted_loops` fails because a back-end redirect names a loop exit after warm-up.
+golden path. Six of them fail because a count they require is not reached,
+`top_counted_loops` fails because a back-end redirect names a loop exit after warm-up, and
+`top_sfence_fault_gaps` fails on the cache's assertions.
 
 - `top_pair_misselect_be` and `top_pair_misselect_align` require a misselect in the cycle of a
   back-end or align redirect, which the specification rules out (the redirect drops the pair).
@@ -199,6 +200,13 @@ golden path. Six of them fail because a count they require is not reached, and
   flips detected in all. At seed 46 the released design reads none of its 600 flips, because
   every flipped line is dropped by the fence.i first, and whether a read meets that cycle
   depends on timing. `top_parity_fence` arms its flips from the fence.i and passes.
+- `top_sfence_fault_gaps`, drawn by a soak run, sends blocks whose translation faults to the
+  aligner with halfwords the cache never read, which are unknown in simulation. The unknown
+  room count reaches the aligner's ready, the cache's fetch ready and the prefetch queue for a
+  cycle, and the cache's assertions on the probe queue and on invalidated ways fire. The golden
+  path and the model match. In silicon the room count and the writes come from the same parse of
+  old data, so we expect no lost or extra instruction, but no run shows it. Zeroing or masking
+  faulted halfwords before the parse was not done.
 
 Weaknesses:
 
