@@ -210,6 +210,13 @@ golden path. Six of them fail because a count they require is not reached,
 
 Weaknesses:
 
+- Of 798 soak runs (`make soak`, all draws, settings seeds 5000 to 5071), 785 passed. Eight
+  stopped at the cycle limit because timer interrupts 60 to 73 cycles apart with `RESOLVE=30`
+  came faster than the handler's round trip and were taken again at one instruction. The back-end
+  model now counts the interval from the handler's mret in those draws (`+IRQ_PROGRESS`), and
+  the three of them rerun with it pass. Four failed on the parity injector's counts or its check
+  by physical line (test plan, Not covered), and one is `top_sfence_fault_gaps`.
+
 - Synthesis meets 2,500 ps with only 8 ps beyond the 75 ps kept for layout, so a layout of the
   whole IFU that parts from the estimate by more than 3.3% would miss the clock.
 - For three outputs of lk_hist (`o_ev_redirect_align` and two more) the budget leaves less than
