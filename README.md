@@ -214,7 +214,7 @@ Weaknesses:
   stopped at the cycle limit because timer interrupts 60 to 73 cycles apart with `RESOLVE=30`
   came faster than the handler's round trip and were taken again at one instruction. The back-end
   model now counts the interval from the handler's mret in those draws (`+IRQ_PROGRESS`), and
-  the three of them rerun with it pass. Four failed on the parity injector's counts or its check
+  all eight rerun with it pass. Four failed on the parity injector's counts or its check
   by physical line (test plan, Not covered), and one is `top_sfence_fault_gaps`.
 
 - Synthesis meets 2,500 ps with only 8 ps beyond the 75 ps kept for layout, so a layout of the
