@@ -880,8 +880,9 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-on the released RTL. The seven runs listed as known failures give no data, so the figures come
-from the other 118 simulations. No point is excluded, and the six cover-point pairs of the Cover points
+on the released RTL. Seven of the runs listed as known failures fail there too and give no data,
+so the figures come from the other 119 simulations (``top_sfence_fault_gaps`` passes, because
+Verilator has no unknown values). No point is excluded, and the six cover-point pairs of the Cover points
 section are all hit. The points never hit are these:
 
 ::

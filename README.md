@@ -131,14 +131,14 @@ such.
 | Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 3.84, loops_bits 6.10, straight 0.37, interp 0.13, recurse 2.40, ptrchase 13.17, sort 10.45, selfmod 0.00, vm_sv39 23.05 (four kernels miss) | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,468,018 lookups in the 75 `top_*` runs, the 7 known failures included, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
-| Tests of the list that pass (golden path, reference model and every checker) | all | 122 of 129 tests pass. The 7 failures are the known failures listed below, each on a count it requires | `make test` |
-| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant error in any run. The 69 `top_*` runs that end in PASS matched 1,831,928 instructions with 36,691 history checks, and no known failure stops on an invariant check | `make test` |
+| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,472,211 lookups in the 76 `top_*` runs, the 8 known failures included, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
+| Tests of the list that pass (golden path, reference model and every checker) | all | 122 of 130 tests pass. The 8 failures are the known failures listed below | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 70 `top_*` runs matched their whole trace (1,833,618 instructions) with 36,988 history checks, and none of the 8 known failures stops on an invariant check | `make test` |
 | Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`), both blocks in one bank with a parity error in one (`icache_parity_pair_bank`, `top_pair_bank_parity`), a call and a return in one cycle (`top_pair_callret`), a redirect with the refill return of a squashed line (`icache_redirect_rlast`, `top_rlast_redirect`), fence.i or sfence.vma with the FTQ full and fills outstanding (`top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | all five hit | all five hit, every named test passes | `make test` |
 | Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | all named tests pass, with reset at the start of every run | `make test` |
 | Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 21.5 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine, with the golden-trace check alone taking 16 minutes; the two parts were not timed apart. With two test jobs on a loaded machine `make test` took 57 minutes | `make ci`, `make coverage formal mutants` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 15.5 minutes (928 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine, and 21.5 minutes in an earlier run on the same machine under load. The two parts were not timed apart. With two test jobs on a loaded machine `make test` took 57 minutes | `make ci`, `make coverage formal mutants` |
 | A test that has passed keeps passing | all | Not met. Four of the known failures passed on designs that were not kept: `top_pair_sel_repl`, `top_parity_fence_cycle` (named `top_parity_fence` there), `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` | `make test` |
 | Cells, registers, area | | 656,008 cells, 71,331 registers, 296,672 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps (83 ps at 2,500 ps) | `make synth` |
@@ -222,8 +222,9 @@ Weaknesses:
 - For three outputs of lk_hist (`o_ev_redirect_align` and two more) the budget leaves less than
   the clock latency, so the minimum output delay of the unit layout lies above the maximum and
   the timer warns that it takes both as given.
-- The seven known failures give no coverage data, so the coverage figures come from the other
-  118 simulations.
+- Seven of the eight known failures also fail in the coverage simulator and give no coverage
+  data, so the coverage figures come from the other 119 simulations. `top_sfence_fault_gaps`
+  passes there, because that simulator has no unknown values.
 - A restart takes three cycles to its first FTQ write. A lookup in the redirect cycle itself
   missed 2,500 ps by 98 and then 54 ps in two full syntheses and was not kept. The
   redirect-latency target (at most 7 cycles) is met.
