@@ -151,7 +151,8 @@ such.
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
-constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size. The
+constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size.
+Only lk_bp_sel adds settings of its own, a wider pin spacing ([doc/results.rst](doc/results.rst)). The
 port budgets come from `make budgets`, which times the IFU synthesized with its ten units kept.
 Along the worst path through each unit port, a positive slack is shared equally among the units
 the path crosses and a negative one in proportion to each unit's delay on it. The time at each
