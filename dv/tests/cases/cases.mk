@@ -8,8 +8,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
-  top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops top_pair_dropped_misselect_be \
-  top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
+  top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
+  top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows
 
 CASE_DIR := dv/tests/cases
