@@ -1019,6 +1019,63 @@ specification.
    * - ``u_hist.i_align_redirect``, ``u_hist.i_dec_redirect``
      - The align and decode redirects as raised, before arbitration
 
+Recovered state
+~~~~~~~~~~~~~~~
+
+The whole global history, both path histories and every return-stack entry can be read from the
+signals below, which the testbench compares after each redirect with the values recomputed from
+the committed path (see History and Return stack). The two views are simulation-only signals,
+which synthesis leaves out, so the gate-level run has neither of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Signal
+     - Bits
+     - Content
+   * - ``u_hist.u_ghist.history_view``
+     - 160
+     - The global history that the tagged tables use. Bit 0 is the newest history bit and bit
+       159 the oldest, so bit i is the i-th bit before the newest, in the order of History. Every
+       bit is meaningful. Bits not yet shifted in since reset read zero
+   * - ``u_hist.u_ghist.ptr_r``
+     - 9
+     - The number of history bits shifted in since reset, modulo 512 (0 after reset). It equals
+       ``snap.ptr`` of the restart block
+   * - ``u_hist.u_ghist.held_r.snap.phist``
+     - 32
+     - The whole path history, newest target bits in bits 1:0
+   * - ``u_hist.u_ghist.held_r.snap.ipath``
+     - 20
+     - The whole indirect path history
+   * - ``u_ras_ind.u_stack.stack_view[p]``
+     - 32 x 40
+     - Entry p of the circular return stack, p = 0 to 31, with the actions of every in-flight
+       block applied
+   * - ``u_ras_ind.u_stack.spec_ptr_r``
+     - 5
+     - The top pointer, the position of the top entry (0 after reset)
+
+A redirect shown on ``u_hist.o_redirect`` in cycle t recovers history and stack at the end of
+cycle t + 1. From cycle t + 2 the signals hold the recovered values, and they hold them up to and
+including the cycle in which the first block after the redirect is written into the FTQ
+(``u_ftq.i_p2_pred[0]``), because they change only at a recovery and at an FTQ write from P2
+(whose stack actions are applied at the end of the write cycle). A later redirect that arrives
+before that write replaces them from its own cycle t + 2. A redirect during the reset walk
+recovers nothing, so the signals keep their reset values, which are all zero.
+
+The recovered values are those of the committed path up to and including the instruction the
+redirect names, when it executes (see Back-end redirect and Internal redirects). For the stack
+this is the circular array of Return stack itself: the pointer starts at 0, a push advances it by
+one and then writes, a pop moves it back by one and a pop-then-push writes at the pointer. The
+stack has no depth count, so all 32 entries and the pointer are compared, and an entry that was
+popped keeps its value until a push overwrites it. Entry d below the top is
+``stack_view[(spec_ptr_r - d) mod 32]``, which for d below 3 equals ``u_ras_ind.o_ras_top.top[d]``
+in the FTQ write cycle. For example, after reset and three calls that retire, followed by a
+return whose redirect names it, ``spec_ptr_r`` is 2 and ``stack_view[1]`` to ``stack_view[3]``
+hold the three return addresses.
+
 Unit rules
 ----------
 

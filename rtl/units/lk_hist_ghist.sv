@@ -258,6 +258,13 @@ module lk_hist_ghist
   end
 
 `ifndef SYNTHESIS
+  // History bits the tables reach, newest first
+  logic [MAX_HIST_LEN-1:0] history_view;
+
+  always_comb begin
+    for (int i = 0; i < MAX_HIST_LEN; i++) history_view[i] = buffer_r[ptr_r-GHIST_PTR_W'(i)];
+  end
+
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_recover.valid && i_p2_valid))
   else $error("lk_hist_ghist: recovery and P2 write in one cycle");

@@ -324,6 +324,16 @@ module lk_ras_ind_stack
     end
   end
 
+  // Whole speculative stack by position
+  pc_t [RAS_DEPTH-1:0] stack_view;
+
+  always_comb begin
+    for (int p = 0; p < RAS_DEPTH; p++) begin
+      stack_view[p] =
+          read_view(ras_ptr_t'(p), live, below_alloc, node_pos_r, node_addr_r, commit_entry_r);
+    end
+  end
+
   a_node_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_count <= SEQ_W'(RAS_NODES))
   else $error("lk_ras_ind_stack: %0d live nodes", live_count);
