@@ -1118,6 +1118,13 @@ Fetch
   not update it.
 * An ITLB fault sets every slot of the block to that fault. An AXI error sets ``FAULT_ACCESS`` on
   the valid slots that come from the bad line.
+* While ``o_block[k].valid`` is high, every halfword ``o_block[k].half[i]`` is known. It holds the
+  memory contents when its half-line was read from a valid way or taken from a fill without an AXI
+  error, and zero otherwise: in the slots that come from a half-line whose ITLB lookup faulted,
+  from a line whose fill returned an AXI error, or from past the end of the page (``half_valid[i]``
+  low). For example, a block at 0x4000_0ff8 has four valid slots and zero in slots 4 to 15, and a
+  block whose ITLB lookup faults has zero in all 16. Align therefore never parses an unknown
+  halfword. The halfwords of a block whose valid is low are not defined.
 * Probes are dropped on a redirect. A probe never joins or waits on a fill buffer.
 * The parity check runs in the cycle the arrays' read data arrives (F1), for fetch reads and probe
   tag reads alike, and does not wait for the translation: a read whose ITLB lookup misses or

@@ -220,6 +220,13 @@ trace has been matched. The kernels are described with the golden path.
        or by both. The run tells the back end the operand values, so the redirects carry them.
        An ITLB entry of page 1 kept past its sfence.vma fetches the other root's code, which
        the golden path catches. Each kind of sfence.vma is required
+   * - ``top_sfence_fault_gaps``
+     - ``sfence_ops.S`` with gaps of up to 50 cycles between R beats and ``RESOLVE=1``, the
+       settings a soak run drew. Blocks whose translation faults reach the aligner, and every
+       halfword of a valid block the cache hands over must be known (the cache's assertion
+       ``a_half_known``). With the half-lines the cache never read left as they were, the run
+       failed on that assertion and on the cache's assertions on the probe queue and on
+       invalidated ways
    * - ``top_counted_loops``
      - ``counted_loops.S``: counted loops of 3, 8, 21 and 64 trips, each with a body of one
        fetch block and of two, run for 24 passes and then for 16 measured passes from the label
@@ -1039,15 +1046,8 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
-* ``top_sfence_fault_gaps`` runs ``sfence_ops.S`` with gaps of up to 50 cycles between R beats
-  and ``RESOLVE=1``, the settings a soak run drew. Blocks whose translation faults reach the
-  aligner with halfwords that the cache never read, which are unknown in simulation. The
-  aligner's room count and ready, the cache's fetch ready and the prefetch queue count turn
-  unknown, the cache's assertions on the probe queue and on invalidated ways fire, and the run
-  fails, although the golden path and the model match. It is a known failure. In silicon the
-  halfwords hold old data, and the room count and the writes come from the same parse, so we
-  expect no lost or extra instruction, but no run shows it. Zeroing or masking faulted
-  halfwords before the parse was not done.
+* No run checks that the halfwords the cache did not read reach align as zeros (Fetch rules).
+  ``a_half_known`` requires only that they are known.
 * The soak's parity draws on ``straddle_itlb.S`` require a flip under Sv39 to be read and
   refilled, but the program reads a line again only after the injector's 2,000-cycle limit, so
   all three such draws in 798 soak runs failed on the count. On ``synonym.S`` the injector

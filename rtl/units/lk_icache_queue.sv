@@ -49,6 +49,7 @@ module lk_icache_queue
   logic [IC_ENTRIES-1:0][1:0][1:0][IC_HALF_BITS-1:0] data_r;
   logic [IC_ENTRIES-1:0][1:0][1:0] data_we_read;
   logic [IC_ENTRIES-1:0][1:0][1:0] data_we_fill;
+  logic [IC_ENTRIES-1:0] clear_r;
   logic [IC_ENTRY_W-1:0] head_r;
   logic [IC_ENTRY_W-1:0] head_nxt;
   logic [IC_ENTRY_W:0] count_r;
@@ -412,6 +413,19 @@ module lk_icache_queue
     end
   end
 
+  // A new entry's half-lines are cleared in the cycle after it is taken, below any read or fill,
+  // so a half-line that is never read, faults in the ITLB or comes from a fill with an AXI error
+  // reaches align as zeros. The clear waits a cycle to keep the late take off the data enables.
+  // The first read of the entry lands in that cycle at the earliest and wins, and the entry
+  // cannot leave before the next one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= '0;
+    end else begin
+      for (int e = 0; e < IC_ENTRIES; e++) clear_r[e] <= grp_new && (new_id == IC_ENTRY_W'(e));
+    end
+  end
+
   // Block fields are only read under ent_valid_r
   always_ff @(posedge i_clk) begin
     blk_r <= blk_nxt;
@@ -420,9 +434,13 @@ module lk_icache_queue
         for (int j = 0; j < 2; j++) begin
           if (data_we_read[e][k][j]) begin
             data_r[e][k][j] <= i_half_data[2*k+j];
+          end else if (data_we_fill[e][k][j] && i_fill_fwd.err) begin
+            data_r[e][k][j] <= '0;
           end else if (data_we_fill[e][k][j]) begin
             data_r[e][k][j] <= (blk_r[e][k].start[5] ^ 1'(j)) ?
                 i_fill_fwd_line[IC_LINE_BITS-1:IC_HALF_BITS] : i_fill_fwd_line[IC_HALF_BITS-1:0];
+          end else if (clear_r[e]) begin
+            data_r[e][k][j] <= '0;
           end
         end
       end
@@ -526,6 +544,14 @@ module lk_icache_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fetch_req.valid && o_fetch_ready |-> grp_new)
   else $error("lk_icache_queue: fetch pair accepted without an entry");
+
+  for (genvar k = 0; k < 2; k++) begin : g_out_check
+    a_half_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block[k].valid |-> !$isunknown(
+        o_block[k].half
+    ))
+    else $error("lk_icache_queue: block %0d leaves with unknown halfwords", k);
+  end
 
   a_ev_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
