@@ -231,7 +231,15 @@ trace has been matched. The kernels are described with the golden path.
      - ``counted_loops.S``: counted loops of 3, 8, 21 and 64 trips, each with a body of one
        fetch block and of two, run for 24 passes and then for 16 measured passes from the label
        ``counted_window``. Once that label is accepted, no back-end branch redirect may name a
-       loop-exit branch (the ``counted_exit_*`` labels), and at least one exit must be seen
+       loop-exit branch (the ``counted_exit_*`` labels), and at least one exit must be seen.
+       The run fails on 2 of 128 exits, ``counted_exit_one_3`` and ``counted_exit_one_8`` in
+       the first measured pass, whose tagged lookups see history from before that pass, which
+       occurs once per run, so no tagged table holds it and the strongly taken base counter
+       predicts both. At the 8-trip exit even T1, the shortest table, reaches back that far,
+       because its 10 bits are taken two blocks before the lookup. They differ from those of the
+       warm-up passes in the oldest bit alone (the return's taken bit in place of the not-taken
+       exit of the 64-trip two-block loop). Learning such a history before it first occurs is
+       not possible for a history-indexed table, so the predictor is left as it is
    * - ``top_dispatch_pairs``
      - ``dispatch_pairs.S``: one ``jr`` dispatches a fixed program over twelve handlers and a
        wrap handler, 0 to 11, then the odd and the even handlers. Every handler has two
