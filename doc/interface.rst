@@ -1023,9 +1023,10 @@ Recovered state
 ~~~~~~~~~~~~~~~
 
 The whole global history, both path histories and every return-stack entry can be read from the
-signals below, which the testbench compares after each redirect with the values recomputed from
-the committed path (see History and Return stack). The two views are simulation-only signals,
-which synthesis leaves out, so the gate-level run has neither of them.
+signals below, so that a testbench can compare them after each redirect with the values
+recomputed from the committed path (see History and Return stack). The two views are
+simulation-only signals, which synthesis leaves out. The gate-level netlist keeps only the unit
+boundaries, so the gate-level run has none of these signals.
 
 .. list-table::
    :header-rows: 1
