@@ -247,6 +247,12 @@ write has priority over a read of its bank.
 Fetch stays in program order. A block that misses waits in F2 and younger blocks wait behind it.
 Prefetch probes and lines already in the fill buffers keep the misses overlapped.
 
+A fetch queue entry clears its four half-lines in the cycle after it is taken, with a lower
+priority than any read or fill write. A half-line that is never read (past the end of a page, or
+behind an ITLB fault) or that comes from a fill with an AXI error therefore reaches the aligner
+as zeros, so the aligner's parse never sees an old or unknown value. The clear is enabled from a
+register, which keeps the late fetch and restart valids off the enables of the data registers.
+
 Instruction cache
 -----------------
 
