@@ -341,6 +341,14 @@ instruction.
 
 The three histories are reset to zero.
 
+The speculative global history is kept in a circular buffer of 512 bits. A redirect can name any
+block not yet retired, so the 160 bits before the oldest such block must stay in the buffer. P0
+therefore issues no lookup other than a restart lookup while more than 256 history bits have been
+shifted in since the history point of the last retired block. At most six blocks of 16 bits are
+past P0 when the hold starts, so no more than 352 speculative bits ever lie beyond that point,
+and the 160 bits that the longest table reads are never overwritten. The hold ends as blocks
+retire, which never waits on the predictor.
+
 The folded history of a tagged table with history length L and folded width W is the XOR of the
 W-bit chunks of the newest L history bits, ``fold = h[W-1:0] ^ h[2W-1:W] ^ ...``, the last chunk
 taking the remaining bits. Index folds use W = 10, tag folds W = 9 and a second tag fold W = 8.
