@@ -386,12 +386,17 @@ module lk_ifu
   // Event pulses. The redirect events leave from registers, one cycle after arbitration,
   // because the back-end redirect valid fans out to thousands of flops and, taken straight to
   // an output, left no margin for the path through the IFU.
+  // They are reset from a register, like every unit, so that a redirect that arrives
+  // while the units are in reset and is ignored by them shows no event.
+  logic rst_n_r;
   logic redirect_be_r;
   logic redirect_dec_r;
   logic redirect_align_r;
 
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       redirect_be_r    <= 1'b0;
       redirect_dec_r   <= 1'b0;
       redirect_align_r <= 1'b0;

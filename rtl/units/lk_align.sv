@@ -24,6 +24,19 @@ module lk_align
     input  logic                          i_inst_ready
 );
 
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
   localparam int BUF_COUNT_W = $clog2(IBUF_DEPTH + 1);
   localparam int WRITE_W = $clog2(SLOTS + 1);
 
@@ -112,7 +125,7 @@ module lk_align
 
   // The last block taken into A1 is what the next one may continue. A redirect forgets it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       prev_valid_r <= 1'b0;
     end else if (i_redirect.valid) begin
       prev_valid_r <= 1'b0;
@@ -233,11 +246,11 @@ module lk_align
   end
 
   // Input handshake, kept off the redirect so no loop forms through the arbiter
-  assign o_block_ready = i_rst_n && !fence_hold_r && (halt_r || finish);
+  assign o_block_ready = open_r && !fence_hold_r && (halt_r || finish);
   assign accept = o_block_ready && i_block[0].valid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       a2_valid_r <= '0;
     end else if (i_redirect.valid || halt_r) begin
       a2_valid_r <= '0;
@@ -267,7 +280,7 @@ module lk_align
 
   // Carried first half, stop after a cut and the registered redirect
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       pending_r    <= 1'b0;
       halt_r       <= 1'b0;
       fence_hold_r <= 1'b0;
@@ -312,7 +325,7 @@ module lk_align
   // Actual slot contents reach the FTQ the cycle after the write, with the redirect
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         actual_r[k].valid <= 1'b0;
       end else begin
         actual_r[k] <= actual[k];
@@ -328,7 +341,7 @@ module lk_align
   // block, which keeps the cut and the redirect off the entry muxes.
   lk_align_buf u_buf (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_flush      (i_redirect.valid && (i_redirect.src != SRC_ALIGN)),
       .i_write_valid(|a2_valid_r),
       .i_write_count(write_count),
@@ -340,19 +353,29 @@ module lk_align
   );
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_pair_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block[1].valid |-> i_block[0].valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_block[1].valid |-> i_block[0].valid)
   else $error("fetch block 1 valid without block 0");
 
   for (genvar k = 0; k < 2; k++) begin : g_assert
     a_half_valid_prefix :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         i_block[k].valid |-> (i_block[k].half_valid[0] &&
         ((i_block[k].half_valid & (i_block[k].half_valid + 1'b1)) == '0)))
     else $error("half_valid of block %0d is not a prefix", k);
 
     a_pred_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (a2_valid_r[k] && pred[k].valid) |-> (pred[k].start == a2_r[k].start))
     else
       $error(
@@ -360,48 +383,48 @@ module lk_align
       );
 
     a_exit_in_block :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (write[k] && pred[k].exit_valid) |-> (pred[k].exit_slot <= a2_r[k].last))
     else $error("predicted exit slot past the fetched slots of block %0d", k);
 
     a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) write[k] |-> (count[k] <= room[k]))
+    assert property (@(posedge i_clk) disable iff (checks_off) write[k] |-> (count[k] <= room[k]))
     else $error("block %0d keeps more instructions than it had room for", k);
 
     a_uncut_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (write[k] && !cut[k]) |-> (count[k] == count_whole[k]))
     else $error("uncut block %0d keeps a count other than its whole count", k);
   end
 
   a_early_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (a2_valid_r[0] && !pred_wait[0]) |-> (pend[0] == fall_straddle))
   else $error("block 0 carry from the register differs from the check");
 
   a_lane_offset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (write[1] && a2_valid_r[0]) |-> (lane_offset == count_whole[0]))
   else $error("block 1 lanes placed at %0d behind %0d of block 0", lane_offset, count_whole[0]);
 
   a_write_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       {1'b0, write_count0} + {1'b0, write_count1} <= (COUNT_W + 1)'(SLOTS))
   else $error("more than %0d instructions written in one cycle", SLOTS);
 
   a_redirect_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_redirect.valid |-> ((o_redirect.clear_slots <= 2'd2) &&
       (o_redirect.refetch ? (!o_redirect.taken && (o_redirect.ras_op == RAS_NONE) &&
       (o_redirect.target[0] == 1'b0)) : (o_redirect.clear_slots == 2'd0))))
   else $error("illegal align redirect");
 
   a_redirect_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_redirect.valid |=> !o_redirect.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) o_redirect.valid |=> !o_redirect.valid)
   else $error("align redirect held for two cycles");
 
   a_halt_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> (write == 2'b00))
+  assert property (@(posedge i_clk) disable iff (checks_off) halt_r |-> (write == 2'b00))
   else $error("instructions written while fetch is stopped");
 `endif
 

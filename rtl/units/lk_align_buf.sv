@@ -82,7 +82,7 @@ module lk_align_buf
   always_comb begin
     for (int lane = 0; lane < READ; lane++) begin
       o_inst[lane] = entry_r[lane];
-      o_inst_valid[lane] = i_rst_n && (count_r > COUNT_W'(lane));
+      o_inst_valid[lane] = count_r > COUNT_W'(lane);
     end
   end
 

@@ -20,6 +20,11 @@ module lk_bp_dir
     input  walk_t             i_walk
 );
 
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   localparam int LOOKUPS = 2;
   localparam int BASE_IDX_W = BASE_ROW_W + $clog2(BASE_PER_ROW);
   localparam int ENTRY_SEL_W = $clog2(BASE_PER_ROW);
@@ -138,7 +143,7 @@ module lk_bp_dir
   dir_link_t   [LOOKUPS-1:0]                                     p1_link_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       p1_valid_r <= '0;
     end else begin
       p1_valid_r <= lookup_en;
@@ -169,7 +174,7 @@ module lk_bp_dir
   logic        [      SLOTS-1:0] upd_pred_taken_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       upd_wr_r <= 1'b0;
     end else begin
       upd_wr_r <= i_upd.valid;
@@ -209,17 +214,17 @@ module lk_bp_dir
       .ENTRIES(WBUF_ENTRIES)
   ) u_base (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+      .i_rst_n    (rst_n_r),
+      .i_rd_en    (rd_en),
       .i_rd_addr  (rd_addr),
       .o_rd_data  (rd_data),
-      .i_upd_en   (i_upd.valid && i_rst_n),
+      .i_upd_en   (i_upd.valid),
       .i_upd_addr (upd_idx[BASE_IDX_W-1:ENTRY_SEL_W]),
       .o_upd_data (upd_rd_data),
-      .i_wr_en    (wr_en && i_rst_n),
+      .i_wr_en    (wr_en),
       .i_wr_addr  (upd_row_r),
       .i_wr_data  (upd_row),
-      .i_fill_en  (i_walk.valid && i_rst_n),
+      .i_fill_en  (i_walk.valid),
       .i_fill_addr(i_walk.row),
       .i_fill_data(walk_row),
       .o_count    (base_count)
@@ -264,17 +269,17 @@ module lk_bp_dir
         .ENTRIES(WBUF_ENTRIES)
     ) u_table (
         .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+        .i_rst_n    (rst_n_r),
+        .i_rd_en    (rd_en),
         .i_rd_addr  (tagged_addr[t]),
         .o_rd_data  (tagged_rd_data[t]),
-        .i_upd_en   (i_upd.valid && i_rst_n),
+        .i_upd_en   (i_upd.valid),
         .i_upd_addr (upd_tagged_idx[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
         .o_upd_data (upd_rd_data_t),
-        .i_wr_en    (wr_en_t && i_rst_n),
+        .i_wr_en    (wr_en_t),
         .i_wr_addr  (upd_tagged_idx_r[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
         .i_wr_data  (upd_row_t),
-        .i_fill_en  (i_walk.valid && i_rst_n),
+        .i_fill_en  (i_walk.valid),
         .i_fill_addr(i_walk.row[TAGGED_ROW_IDX_W-1:0]),
         .i_fill_data('0),
         .o_count    (tagged_count[t])
@@ -313,9 +318,10 @@ module lk_bp_dir
     assign tagged_upd[t].u          = upd_new_u[t];
   end
 
+  // i_check only arms the submodules' assertions, so the reset may stay on it
   lk_bp_dir_update u_update (
       .i_clk       (i_clk),
-      .i_check     (upd_wr_r && i_rst_n),
+      .i_check     (upd_wr_r && rst_n_r),
       .i_cond      (upd_cond_r),
       .i_taken     (upd_taken_r),
       .i_pred_taken(upd_pred_taken_r),
@@ -358,7 +364,7 @@ module lk_bp_dir
 
     lk_bp_dir_resolve u_resolve (
         .i_clk           (i_clk),
-        .i_check         (p1_valid_r[k] && i_rst_n),
+        .i_check         (p1_valid_r[k] && rst_n_r),
         .i_base          (rd_row[k][p1_sel_r[k]]),
         .i_lookup_tag    (p1_tag_r[k]),
         .i_tag           (rd_tag),
@@ -386,16 +392,26 @@ module lk_bp_dir
   assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_no_second_lookup_in_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !lookup_en[1])
   else $error("lk_bp_dir: second lookup in the read cycle of an update");
 
   a_update_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> o_upd_room)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> o_upd_room)
   else $error("lk_bp_dir: update issued without write buffer room");
 
   a_walk_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
     i_walk.valid |-> !i_p0.valid && !i_upd.valid && !upd_wr_r)
   else $error("lk_bp_dir: lookup or update during the walk");
 `endif

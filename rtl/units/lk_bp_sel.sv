@@ -42,6 +42,11 @@ module lk_bp_sel
     output logic               o_ev_misselect
 );
 
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   localparam int BLOCKS = 2;
   localparam int CLAIMS = 2;
   localparam int EXT_LINES = 4;
@@ -72,7 +77,7 @@ module lk_bp_sel
 
   lk_bp_sel_table u_table (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n_r),
       .i_rd_valid(rd_valid),
       .i_rd_key  (rd_key),
       .o_rd_entry(rd_entry),
@@ -101,7 +106,7 @@ module lk_bp_sel
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       sel_r <= '0;
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
@@ -143,7 +148,7 @@ module lk_bp_sel
   line_t                          restart_line;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       restart_read_r <= 1'b0;
     end else begin
       restart_read_r <= restart_go;
@@ -227,7 +232,7 @@ module lk_bp_sel
 
   lk_bp_sel_ras u_ras (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (rst_n_r),
       .i_valid             (block_valid[1]),
       .i_ras_top           (i_ras_top),
       .i_sel               (sel_r),
@@ -266,7 +271,7 @@ module lk_bp_sel
         .CLAIMS(CLAIMS)
     ) u_fp (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
+        .i_rst_n          (rst_n_r),
         .i_valid          (block_valid[k]),
         .i_start          (i_p2.start[k]),
         .i_clear_slots    (i_p2.clear_slots[k]),
@@ -437,7 +442,7 @@ module lk_bp_sel
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       from_key_r      <= '0;
       from_indirect_r <= 1'b0;
       from_hit_r      <= 1'b0;
@@ -519,7 +524,7 @@ module lk_bp_sel
   logic misselect_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       override_r  <= 1'b0;
       misselect_r <= 1'b0;
     end else begin
@@ -545,87 +550,97 @@ module lk_bp_sel
   };
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   function automatic logic [SLOT_CNT_W-1:0] spec_nslots(logic [PAGE_OFF_W-1:1] offset);
     return (offset[PAGE_OFF_W-1:5] != '1) ? SLOT_CNT_W'(SLOTS) : SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(
         offset[4:1]);
   endfunction
 
   a_blk_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2.valid |-> i_p2.blk_valid inside {
+  assert property (@(posedge i_clk) disable iff (checks_off) i_p2.valid |-> i_p2.blk_valid inside {
     2'b01, 2'b11})
   else $error("lk_bp_sel: blk_valid %b in P2", i_p2.blk_valid);
 
   a_second_predicted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid ||
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[1] |-> i_p2.pred_valid ||
       (i_p2.sel_key == restart_key_of(
       i_p2.start[0][22:2]
   )))
   else $error("lk_bp_sel: second block without the block it was predicted from");
 
   a_restart_read_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_go |-> !i_p0.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) restart_go |-> !i_p0.valid)
   else $error("lk_bp_sel: lookup in a restart cycle");
 
   a_correct_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(misselect && override))
+  assert property (@(posedge i_clk) disable iff (checks_off) !(misselect && override))
   else $error("lk_bp_sel: misselect and override at once");
 
   a_correct_needs_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |-> block_valid[0])
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid |-> block_valid[0])
   else $error("lk_bp_sel: correction without a pair in P2");
 
   a_misselect_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid |->
       (o_correct.misselect == misselect))
   else $error("lk_bp_sel: misselect flag disagrees");
 
   a_second_block_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred[1].valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_pred[1].valid |->
       (block_valid[1] && !misselect && o_pred[0].valid && (i_p2.start[1] == next[0]) &&
       (i_p2.sel_upd == upd[0])))
   else $error("lk_bp_sel: second block written without matching FP(B1)");
 
   a_misselect_differs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) misselect |->
       (i_p2.start[1] != next[0]) || (i_p2.sel_upd != upd[0]))
   else $error("lk_bp_sel: misselect although B2 matches FP(B1)");
 
   a_sel_write_in_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |-> i_p2.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |-> i_p2.valid)
   else $error("lk_bp_sel: select write without a pair in P2");
 
   a_sel_write_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |->
       (code[0].valid ? (o_sel_write.entry.upd == upd[0]) :
       ((o_sel_write.entry == '0) && exit_valid[0] &&
       (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
   else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
 
   a_l0_write_in_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
+  assert property (@(posedge i_clk) disable iff (checks_off) o_l0_write.valid |-> block_valid[0] &&
       (override || (i_p2.pred_valid && (misselect || fill))))
   else $error("lk_bp_sel: L0 write without a correction or fill");
 
   a_override_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> $past(
+  assert property (@(posedge i_clk) disable iff (checks_off) o_ev_override |-> $past(
       o_correct.valid && !o_correct.misselect
   ))
   else $error("lk_bp_sel: override event without an override");
 
   a_misselect_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_misselect |-> $past(
+  assert property (@(posedge i_clk) disable iff (checks_off) o_ev_misselect |-> $past(
       o_correct.valid && o_correct.misselect
   ))
   else $error("lk_bp_sel: misselect event without a misselect");
 
   a_claim_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && !misselect |->
       claim_first_by_last[last] == ((i_p2_claim.pair.start[0] == next[last]) &&
       (i_p2_claim.pair.upd[0] == upd[last])))
   else $error("lk_bp_sel: parallel claim compare disagrees with FP");
 
   a_override_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && !misselect |->
       override == !(i_p2_claim.hit && i_p2_claim.pair.blk_valid[0] &&
       (i_p2_claim.pair.start[0] == next_pair[last].start[0]) &&
       (i_p2_claim.pair.upd[0] == next_pair[last].pred_upd) && (!i_p2_claim.pair.blk_valid[1] ||
@@ -640,36 +655,36 @@ module lk_bp_sel
   end
 
   a_l0_from_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && i_p2.pred_valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && i_p2.pred_valid |->
       i_p2.pred_start == from_start_r)
   else $error("lk_bp_sel: pair from %h after block %h", i_p2.pred_start, from_start_r);
 
   a_l0_write_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (checks_off) $onehot0(
       {override_first, override_second, misselect}
   ))
   else $error("lk_bp_sel: two L0 write sources");
 
   a_no_second_when_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid && !i_dual_enable |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid && !i_dual_enable |->
       o_correct.blk_valid == 2'b01)
   else $error("lk_bp_sel: second block while dual-block prediction is off");
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_btb_check
     a_nslots :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> i_btb[k].nslots ==
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |-> i_btb[k].nslots ==
         spec_nslots(
         i_p2.start[k][PAGE_OFF_W-1:1]
     ))
     else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, i_btb[k].nslots, i_p2.start[k]);
 
     a_fall_through :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |->
         i_btb[k].fall_through == i_p2.start[k] + PC_W'({i_btb[k].nslots, 1'b0}))
     else $error("lk_bp_sel: block %0d fall-through %h", k, i_btb[k].fall_through);
 
     a_lines :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |->
         (i_btb[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
         (lines_ext_r[k][0] == i_p2.start[k][PC_W-1:LINE_OFF_W] - LINE_W'(2)) &&
         (lines_ext_r[k][1] == i_btb[k].lines[4] + LINE_W'(1)))

@@ -25,6 +25,11 @@ module lk_btb
     input  walk_t             i_walk
 );
 
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   localparam int LOOKUPS = 2;
   localparam int LINES = 5;
   localparam int LONG_W = PC_W - 1;
@@ -80,7 +85,7 @@ module lk_btb
   pc_t  [LOOKUPS-1:0] p1_start_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       p1_valid_r <= '0;
     end else begin
       p1_valid_r <= lookup_en;
@@ -111,7 +116,7 @@ module lk_btb
   logic       [   LONG_W-1:0]                 upd_second_target_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       upd_wr_r <= 1'b0;
     end else begin
       upd_wr_r <= i_upd.valid;
@@ -150,17 +155,17 @@ module lk_btb
         .ENTRIES(WBUF_ENTRIES)
     ) u_way (
         .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+        .i_rst_n    (rst_n_r),
+        .i_rd_en    (rd_en),
         .i_rd_addr  (rd_addr),
         .o_rd_data  (rd_data[w]),
-        .i_upd_en   (i_upd.valid && i_rst_n),
+        .i_upd_en   (i_upd.valid),
         .i_upd_addr (btb_set(i_upd.start[20:1])),
         .o_upd_data (upd_rd_data[w]),
-        .i_wr_en    (wr_en[w] && i_rst_n),
+        .i_wr_en    (wr_en[w]),
         .i_wr_addr  (upd_set_r),
         .i_wr_data  (upd_entry),
-        .i_fill_en  (i_walk.valid && i_rst_n),
+        .i_fill_en  (i_walk.valid),
         .i_fill_addr(i_walk.row[BTB_SET_W-1:0]),
         .i_fill_data('0),
         .o_count    (way_count[w])
@@ -249,7 +254,7 @@ module lk_btb
   // Only the hit bits are reset, so P2 sees no stale hit out of reset
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LOOKUPS; k++) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         result_r[k].hit <= 1'b0;
       end else if (p1_valid_r[k]) begin
         result_r[k] <= result_nxt[k];
@@ -332,7 +337,7 @@ module lk_btb
 
   // Round-robin victim, used only when every way of the set is valid
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       victim_r <= '0;
     end else if (upd_wr_r && !upd_second_valid_r && !upd_merge && !upd_any_free) begin
       victim_r <= victim_r + BTB_WAY_W'(1);
@@ -350,7 +355,7 @@ module lk_btb
 
   lk_btb_l0 u_l0 (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n_r),
       .i_flush     (i_walk.valid),
       .i_p1        (i_p1),
       .i_enable    (i_l0_enable),
@@ -361,36 +366,46 @@ module lk_btb
   );
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_no_second_lookup_in_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !lookup_en[1])
   else $error("lk_btb: second lookup in the read cycle of an update");
 
   a_update_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> o_upd_room)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> o_upd_room)
   else $error("lk_btb: update issued without write buffer room");
 
   a_walk_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
     i_walk.valid |-> !i_p0.valid && !i_upd.valid && !upd_wr_r && !i_l0_write.valid)
   else $error("lk_btb: lookup, update or L0 write during the walk");
 
   a_update_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !$isunknown(
       {i_upd.start, i_upd.hit, i_upd.way, i_upd.known, i_upd.long_valid, i_upd.second_valid}
   ))
   else $error("lk_btb: update with unknown control fields");
 
   a_update_writes_one_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_write |-> $onehot(wr_en))
+  assert property (@(posedge i_clk) disable iff (checks_off) upd_write |-> $onehot(wr_en))
   else $error("lk_btb: update write-back not to exactly one way");
 
   a_second_target_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid && i_upd.second_valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid && i_upd.second_valid |->
       (i_upd.known == '0) && !i_upd.long_valid)
   else $error("lk_btb: second-target update with known slots or a long target");
 
   a_second_target_no_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r && upd_second_valid_r |->
+  assert property (@(posedge i_clk) disable iff (checks_off) upd_wr_r && upd_second_valid_r |->
       (wr_en & ~upd_tag_match) == '0)
   else $error("lk_btb: second-target update writes a way without its tag");
 
@@ -413,13 +428,13 @@ module lk_btb
   end
 
   a_update_one_way_per_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_wr_r |-> !upd_after_dup)
+  assert property (@(posedge i_clk) disable iff (checks_off) upd_wr_r |-> !upd_after_dup)
   else
     $error("lk_btb: update write-back leaves tag %h in two ways of set %0d", upd_tag_r, upd_set_r);
 
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_hit_check
     a_lookup_one_way :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r[k] |-> $onehot0(
+    assert property (@(posedge i_clk) disable iff (checks_off) p1_valid_r[k] |-> $onehot0(
         g_p1[k].way_hit
     ))
     else $error("lk_btb: lookup %0d hit more than one way", k);

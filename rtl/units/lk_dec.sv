@@ -22,6 +22,19 @@ module lk_dec
     input  logic                          i_uop_ready
 );
 
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
   // Lanes
   uop_t [DEC_WIDTH-1:0] lane_uop;
   logic [DEC_WIDTH-1:0] lane_mismatch;
@@ -61,7 +74,7 @@ module lk_dec
 
   // Output register empty or moving
   assign room = !(|valid_r) || i_uop_ready;
-  assign o_inst_ready = i_rst_n && room;
+  assign o_inst_ready = open_r && room;
 
   // Bad restart: one faulting micro-op once older ones have left
   assign bad_pending = (i_restart.valid && i_restart.bad) || (bad_valid_r && !flush);
@@ -151,7 +164,7 @@ module lk_dec
 
   // Output register
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       valid_r    <= '0;
       mismatch_r <= '0;
       fault_r    <= 1'b0;
@@ -188,7 +201,7 @@ module lk_dec
 
   // Control state
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       redirect_r  <= '0;
       stop_r      <= 1'b0;
       bad_valid_r <= 1'b0;
@@ -206,20 +219,30 @@ module lk_dec
   end
 
   assign o_uop       = uop_r;
-  assign o_uop_valid = i_rst_n ? shown : '0;
-  assign o_redirect  = i_rst_n ? redirect_r : '0;
+  assign o_uop_valid = shown & {DEC_WIDTH{open_r}};
+  assign o_redirect  = redirect_r;
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   // Valid lanes are contiguous from lane 0
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((valid_r & (valid_r + 1'b1)) == '0))
+  assert property (@(posedge i_clk) disable iff (checks_off) ((valid_r & (valid_r + 1'b1)) == '0))
   else $error("micro-op lanes not contiguous: %b", valid_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    ((i_inst_valid & (i_inst_valid + 1'b1)) == '0))
   else $error("instruction lanes from align not contiguous: %b", i_inst_valid);
 
   // A bundle holds still until rename takes it or the back end flushes it
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    (|o_uop_valid) && !i_uop_ready && !flush |=>
                    $stable(
       o_uop_valid
@@ -229,22 +252,22 @@ module lk_dec
   else $error("micro-op bundle changed while stalled");
 
   // A decode redirect comes back in the cycle it is raised
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    i_redirect.valid && i_redirect.src == SRC_DEC |-> redirect_r.valid)
   else $error("decode redirect arrived that decode did not raise");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) redirect_r.valid |-> !$past(
+  assert property (@(posedge i_clk) disable iff (checks_off) redirect_r.valid |-> !$past(
       redirect_r.valid
   ))
   else $error("decode redirect held for two cycles");
 
   // A shown mismatch is redirected unless the back end flushes first
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r && found && !flush |=>
+  assert property (@(posedge i_clk) disable iff (checks_off) fresh_r && found && !flush |=>
                    redirect_r.valid)
   else $error("mismatch shown without a decode redirect");
 
   // Nothing is taken while a cut bundle waits for its redirect
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |-> !take)
+  assert property (@(posedge i_clk) disable iff (checks_off) hold |-> !take)
   else $error("bundle taken behind a cut");
 `endif
 

@@ -40,6 +40,20 @@ module lk_ftq
     input ftq_idx_t i_retire_ftq
 );
 
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The store reads every cycle out of reset. Its enable is a register of its own, low in
+  // exactly the cycles in which rst_n_r is low, so that the reset tree stays off the reads.
+  logic store_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) store_read_r <= 1'b0;
+    else store_read_r <= 1'b1;
+  end
+
   typedef logic [FTQ_ENTRY_W-1:0] entry_t;
 
   // Per-block state
@@ -98,7 +112,7 @@ module lk_ftq
   // their names here for the testbenches and the bound property checker.
   lk_ftq_ptr u_ptr (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_p2_valid      (i_p2_pred[0].valid),
       .i_redirect_valid(i_redirect.valid),
       .i_named_entry   (i_redirect.ftq.entry),
@@ -125,7 +139,7 @@ module lk_ftq
   // Which blocks an entry holds and whether align reported their actual slots.
   // Position 1 goes with a redirect at position 0.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int e = 0; e < FTQ_ENTRIES; e++) begin
         written_r[e] <= '0;
         for (int p = 0; p < 2; p++) seen_r[e][p] <= 1'b0;
@@ -169,7 +183,7 @@ module lk_ftq
 
   lk_ftq_redirect u_redirect (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_p2_write     (p2_write),
       .i_wr_entry     (wr_r[FTQ_ENTRY_W-1:0]),
       .i_bad_write    (bad_write),
@@ -220,7 +234,8 @@ module lk_ftq
 
   lk_ftq_store u_store (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
+      .i_read_en     (store_read_r),
       .i_late_write  (late_write),
       .i_late_entry  (late_entry),
       .i_late_mask   (late_mask),
@@ -251,7 +266,7 @@ module lk_ftq
 
   lk_ftq_retire u_retire (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_retire_valid (i_retire_valid),
       .i_retire_ftq   (i_retire_ftq),
       .i_retire_ready (i_retire_ready),
@@ -299,7 +314,7 @@ module lk_ftq
 
   lk_ftq_probe u_probe (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_flush      (i_restart.valid || redirect_live),
       .i_hold       (i_redirect.valid || i_restart.valid),
       .i_flush_entry(probe_from),
@@ -324,48 +339,58 @@ module lk_ftq
   assign unused_views = ^{ret_r, ret_end_r, count};
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_restart_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       i_restart.valid |-> (i_restart.ftq.entry == wr_base[FTQ_ENTRY_W-1:0]) && !i_restart.ftq.pos)
   else $error("lk_ftq: restart entry %0d is not the next free entry", i_restart.ftq.entry);
 
   a_no_write_on_redirect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       !(i_p2_pred[0].valid && (i_redirect.valid || i_restart.valid)))
   else $error("lk_ftq: P2 write in a redirect or restart cycle");
 
   a_fetch_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (o_fetch_req.valid && !i_fetch_ready && !i_redirect.valid && !i_restart.valid) |=>
       o_fetch_req.valid || i_redirect.valid || i_restart.valid)
   else $error("lk_ftq: fetch request withdrawn without a redirect");
 
   // Pairs: position 1 only with position 0
   a_p2_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       i_p2_pred[1].valid |-> i_p2_pred[0].valid)
   else $error("lk_ftq: P2 block 1 without block 0");
 
   for (genvar e = 0; e < FTQ_ENTRIES; e++) begin : g_pair_check
     a_pair_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) written_r[e][1] |-> written_r[e][0])
+    assert property (@(posedge i_clk) disable iff (checks_off) written_r[e][1] |-> written_r[e][0])
     else $error("lk_ftq: entry %0d holds position 1 without position 0", e);
   end
 
   a_fetch_second_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_fetch_req.valid && fetch_second |-> written_r[fetch_r[FTQ_ENTRY_W-1:0]][1])
   else
     $error("lk_ftq: second block of restart entry %0d fetched but not written", o_fetch_req.entry);
 
   a_fetch_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_fetch_req.valid |-> o_fetch_req.blk_valid[0])
   else $error("lk_ftq: fetch of entry %0d without position 0", o_fetch_req.entry);
 
   for (genvar k = 0; k < 2; k++) begin : g_block_check
     a_actual_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_actual[k].valid |->
+    assert property (@(posedge i_clk) disable iff (checks_off) i_align_actual[k].valid |->
         written_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos])
     else
       $error(
@@ -382,11 +407,11 @@ module lk_ftq
 
   always_ff @(posedge i_clk) begin
     ahead_entry_r <= ahead_entry;
-    read_r        <= i_rst_n;
+    read_r        <= rst_n_r;
   end
 
   a_ahead_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (read_r && move0_valid) |-> (move0.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r))
   else
     $error(
@@ -394,7 +419,7 @@ module lk_ftq
     );
 
   a_ahead_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_r && move1_valid) |->
+  assert property (@(posedge i_clk) disable iff (checks_off) (read_r && move1_valid) |->
       (move1.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r) ||
       (move1.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r + FTQ_ENTRY_W'(1)))
   else
@@ -414,7 +439,7 @@ module lk_ftq
   logic                                   shadow_rec_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int e = 0; e < FTQ_ENTRIES; e++) begin
         for (int p = 0; p < 2; p++) begin
           shadow_seen_r[e][p]  <= 1'b0;
@@ -496,7 +521,7 @@ module lk_ftq
 
   for (genvar k = 0; k < 2; k++) begin : g_read_check
     a_retire_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (read_r && o_retire[k].valid) |-> shadow_retire_ok[k])
     else
       $error(
@@ -507,7 +532,7 @@ module lk_ftq
   end
 
   a_rec_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_r && (i_hist_rd_idx == $past(
+  assert property (@(posedge i_clk) disable iff (checks_off) (read_r && (i_hist_rd_idx == $past(
       i_redirect.ftq
   ))) |-> shadow_rec_ok)
   else

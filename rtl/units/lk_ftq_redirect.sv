@@ -152,7 +152,7 @@ module lk_ftq_redirect
 `ifndef SYNTHESIS
   a_rec_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_redirect.valid
+      i_redirect.valid && i_rst_n
   ) |-> (i_hist_rd_idx == $past(
       i_redirect.ftq
   )))

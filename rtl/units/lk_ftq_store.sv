@@ -9,6 +9,7 @@ module lk_ftq_store
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_read_en,
 
     // P2 write and the placeholder of a faulting restart
     input logic                        i_late_write,
@@ -133,7 +134,7 @@ module lk_ftq_store
         .WIDTH(2 * LATE_W)
     ) u_late (
         .i_clk    (i_clk),
-        .i_rd_en  (i_rst_n),
+        .i_rd_en  (i_read_en),
         .i_rd_addr(read_row[b]),
         .o_rd_data(o_late[b]),
         .i_wr_en  (i_late_write && (i_late_entry[0] == 1'(b))),
@@ -147,7 +148,7 @@ module lk_ftq_store
         .WIDTH(2 * ACTUAL_W)
     ) u_actual (
         .i_clk    (i_clk),
-        .i_rd_en  (i_rst_n),
+        .i_rd_en  (i_read_en),
         .i_rd_addr(read_row[b]),
         .o_rd_data(o_actual[b]),
         .i_wr_en  (bank_write[b]),
@@ -163,7 +164,7 @@ module lk_ftq_store
       .WIDTH(2 * REC_W)
   ) u_rec (
       .i_clk    (i_clk),
-      .i_rd_en  (i_rst_n),
+      .i_rd_en  (i_read_en),
       .i_rd_addr(i_rec_entry),
       .o_rd_data(rec_read),
       .i_wr_en  (rec_write),

@@ -82,6 +82,9 @@ module lk_hist
     logic [4:0]      bad_cause;
   } held_restart_t;
 
+  // Reset register
+  logic                            rst_n_r;
+
   // Control registers
   priv_e                           priv_r;
   logic           [           3:0] fectl_r;
@@ -146,10 +149,14 @@ module lk_hist
   ftq_idx_t                        bad_idx_r;
   logic                            unused_internal;
 
+  // The reset input drives this one register, and the unit's registers are reset
+  // from it. No stage valid, redirect valid or table enable is gated with it.
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   // Source arbitration: back end, then decode, then align
-  assign be_valid = i_rst_n && i_be_redirect_valid;
-  assign dec_valid = i_rst_n && i_dec_redirect.valid;
-  assign align_valid = i_rst_n && i_align_redirect.valid;
+  assign be_valid = i_be_redirect_valid;
+  assign dec_valid = i_dec_redirect.valid;
+  assign align_valid = i_align_redirect.valid;
   assign internal = dec_valid ? i_dec_redirect : i_align_redirect;
   assign unused_internal = ^{internal.valid, i_p2_correct.misselect};
 
@@ -244,7 +251,7 @@ module lk_hist
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       held_r           <= '0;
       held_r.valid     <= 1'b1;
       held_r.pc        <= i_boot_pc[PC_W-1:0];
@@ -273,7 +280,7 @@ module lk_hist
 
   // Privilege and front-end control
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       priv_r  <= PRIV_M;
       fectl_r <= '0;
     end else begin
@@ -290,7 +297,7 @@ module lk_hist
 
   // Reset walk over every table row
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       walk_r     <= 1'b1;
       walk_row_r <= '0;
     end else if (walk_r) begin
@@ -299,13 +306,14 @@ module lk_hist
     end
   end
 
-  // No table access while reset is low, whatever the registers held before it
-  assign o_walk.valid = walk_r && i_rst_n;
+  // The walk row stays at 0 through reset, so the tables see row 0 written while
+  // the unit is in reset and again in the first cycle after it
+  assign o_walk.valid = walk_r;
   assign o_walk.row   = walk_row_r;
 
   // Redirect registered for recovery
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       recover_r <= '0;
     end else begin
       recover_r.valid       <= winner.valid && !walk_r;
@@ -397,7 +405,7 @@ module lk_hist
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       restart_p0_r <= 1'b0;
       hold_r       <= '0;
       p1_r         <= '0;
@@ -434,7 +442,7 @@ module lk_hist
   end
 
   // The stage valids are reset, so reset is kept off these outputs. Gating them
-  // with i_rst_n made a path from the reset input through every predictor unit.
+  // with the reset made a path from the reset input through every predictor unit.
   always_comb begin
     o_p1       = p1_r;
     o_p1.valid = p1_r.valid && !winner.valid;
@@ -452,7 +460,7 @@ module lk_hist
   assign p2_write   = o_p2.valid && i_p2_pred[0].valid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       bad_write_r <= 1'b0;
       bad_idx_r   <= '0;
     end else begin
@@ -466,7 +474,7 @@ module lk_hist
 
   lk_hist_ghist u_ghist (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_rec_read     (direct_valid),
       .i_rec_read_idx (winner.ftq),
       .i_recover      (recover_r),
@@ -502,7 +510,7 @@ module lk_hist
   logic [            1:0] retire_first;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       restart_entry_r <= '0;
     end else if (p2_write) begin
       restart_entry_r[i_ftq_wr_idx.entry] <= !p2_r.pred_valid;
@@ -519,7 +527,7 @@ module lk_hist
 
   lk_hist_updq u_updq (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
       .i_retire      (i_retire),
       .i_first       (retire_first),
       .o_retire_ready(o_retire_ready),
@@ -539,63 +547,73 @@ module lk_hist
   );
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_walk_no_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !o_p0.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) walk_r |-> !o_p0.valid)
   else $error("lk_hist: lookup during the reset walk");
 
   a_update_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_hold && o_p0.valid |-> from_restart)
+  assert property (@(posedge i_clk) disable iff (checks_off) upd_hold && o_p0.valid |-> from_restart)
   else $error("lk_hist: lookup while the update queue holds lookups");
 
   a_sel_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       i_sel_hold && o_p0.valid |-> from_restart)
   else $error("lk_hist: lookup while the select tables hold");
 
   a_restart_lookup_goes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (restart_p0_r && !winner.valid) |-> o_p0.valid)
   else $error("lk_hist: restart lookup did not issue");
 
   a_restart_pipeline_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       restart_p0_r |-> !(p1_r.valid || p2_r.valid || hold_r.valid))
   else $error("lk_hist: restart lookup with older lookups in flight");
 
   a_l0_hold_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_r.valid && hold_r.valid))
+  assert property (@(posedge i_clk) disable iff (checks_off) !(p1_r.valid && hold_r.valid))
   else $error("lk_hist: held lookup and a block in P1 at once");
 
   a_restart_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart.valid |-> i_ftq_restart_ok)
+  assert property (@(posedge i_clk) disable iff (checks_off) o_restart.valid |-> i_ftq_restart_ok)
   else $error("lk_hist: restart without a free FTQ entry");
 
   a_dual_off_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (o_p0.valid && !o_dual_enable) |-> !o_p0.blk_valid[1])
   else $error("lk_hist: second block looked up with the dual-block mode off");
 
   a_restart_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       from_restart |-> o_p0.blk_valid[0] && !o_p0.pred_valid && (o_p0.start[0] == restart_pc_r))
   else $error("lk_hist: restart pair without the restart block first");
 
   a_restart_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (o_restart.valid && !o_restart.bad) |-> o_restart_read.valid && (o_restart_read.pc == o_restart.pc))
   else $error("lk_hist: restart without its restart select read");
 
   a_first_block_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p0.valid |-> o_p0.blk_valid[0])
+  assert property (@(posedge i_clk) disable iff (checks_off) o_p0.valid |-> o_p0.blk_valid[0])
   else $error("lk_hist: lookup without a first block");
 
   a_no_lookup_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
+  assert property (@(posedge i_clk) !rst_n_r ##1 !rst_n_r |->
       !o_p0.valid && !o_p1.valid && !o_p2.valid)
   else $error("lk_hist: predictor stage valid while reset is held");
 
   a_p2_write_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_pred[0].valid |-> o_p2.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_p2_pred[0].valid |-> o_p2.valid)
   else $error("lk_hist: P2 prediction without a block in P2");
 `endif
 

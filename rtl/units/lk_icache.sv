@@ -35,6 +35,19 @@ module lk_icache
     output logic                          o_ev_parity
 );
 
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
   localparam int HALVES = IC_PAIR_HALVES;
 
   logic flush;
@@ -86,17 +99,28 @@ module lk_icache
   logic [IC_WAY_W-1:0] victim_way;
   logic [IC_TAG_RAM_W-1:0] install_tag_row;
 
+  // Handshakes, closed while the unit is in reset
+  logic fetch_ready;
+  logic probe_ready;
+  logic axi_arvalid;
+  logic axi_rready;
+
+  assign o_fetch_ready = open_r && fetch_ready;
+  assign o_probe_ready = open_r && probe_ready;
+  assign o_axi_arvalid = open_r && axi_arvalid;
+  assign o_axi_rready = open_r && axi_rready;
+
   // Redirect and restart
   assign flush = i_redirect.valid || i_restart.valid;
   assign fence = i_redirect.valid && (i_redirect.kind == RD_FENCE_I) && (i_redirect.src == SRC_BE);
 
   lk_icache_queue u_queue (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_flush         (flush),
       .i_restart       (i_restart),
       .i_fetch_req     (i_fetch_req),
-      .o_fetch_ready   (o_fetch_ready),
+      .o_fetch_ready   (fetch_ready),
       .i_tag_busy      (tag_busy),
       .o_rd_en         (rd_en),
       .o_rd_row        (rd_row),
@@ -125,11 +149,11 @@ module lk_icache
 
   lk_icache_miss u_miss (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n_r),
       .i_flush            (flush),
       .i_fence            (fence),
       .i_probe            (i_probe),
-      .o_probe_ready      (o_probe_ready),
+      .o_probe_ready      (probe_ready),
       .o_pf1_valid        (pf1_valid),
       .o_pf1_line         (pf1_line),
       .i_queue_tag_en     (queue_tag_en),
@@ -150,13 +174,13 @@ module lk_icache
 
   lk_icache_data u_data (
       .i_clk        (i_clk),
-      .i_rd_en      (rd_en & {IC_BANKS{i_rst_n}}),
+      .i_rd_en      (rd_en),
       .i_rd_row     (rd_row),
       .o_rd_data    (ram_data),
-      .i_tag_rd_en  (tag_rd_en & {IC_TAG_BANKS{i_rst_n}}),
+      .i_tag_rd_en  (tag_rd_en),
       .i_tag_rd_row (tag_rd_row),
       .o_tag_rd_data(ram_tags),
-      .i_wr_en      (install && i_rst_n),
+      .i_wr_en      (install),
       .i_wr_set     (fill_done.set),
       .i_wr_way     (victim_way),
       .i_wr_line    (fill_line),
@@ -165,7 +189,7 @@ module lk_icache
 
   lk_icache_check u_check (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n_r),
       .i_flush     (flush),
       .i_f1_valid  (f1_valid),
       .i_f1_read   (f1_read),
@@ -191,7 +215,7 @@ module lk_icache
 
   lk_icache_meta u_meta (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_clear      (fence),
       .i_rd_set     (meta_set),
       .o_rd_valid   (meta_valid),
@@ -206,7 +230,7 @@ module lk_icache
 
   lk_icache_fill u_fill (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
       .i_fence       (fence),
       .i_alloc_enable(!flush),
       .i_req         (fill_req),
@@ -218,11 +242,11 @@ module lk_icache
       .o_fwd_line    (fill_fwd_line),
       .o_done        (fill_done),
       .o_done_line   (fill_line),
-      .o_axi_arvalid (o_axi_arvalid),
+      .o_axi_arvalid (axi_arvalid),
       .i_axi_arready (i_axi_arready),
       .o_axi_ar      (o_axi_ar),
       .i_axi_rvalid  (i_axi_rvalid),
-      .o_axi_rready  (o_axi_rready),
+      .o_axi_rready  (axi_rready),
       .i_axi_r       (i_axi_r)
   );
 
@@ -233,14 +257,29 @@ module lk_icache
                            i_redirect.priv, i_redirect.sfence};
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   logic [IC_BANKS-1:0] data_busy;
   for (genvar b = 0; b < IC_BANKS; b++) begin : g_data_busy
     assign data_busy[b] = tag_busy[b>>1];
   end
 
   a_read_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(rd_en & data_busy)))
+  assert property (@(posedge i_clk) disable iff (checks_off) !(|(rd_en & data_busy)))
   else $error("lk_icache: bank read while the install writes it");
+
+  a_no_handshake_in_reset :
+  assert property (@(posedge i_clk) !rst_n_r |->
+      !o_axi_arvalid && !o_axi_rready && !o_fetch_ready && !o_probe_ready)
+  else $error("lk_icache: handshake open while the unit is in reset");
 `endif
 
 endmodule

@@ -236,8 +236,9 @@ module lk_icache_check
     else inval_r <= o_inval;
   end
 
+  // Judged only from a cycle out of reset, as in lk_icache_fill's a_ar_stable
   a_parity_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |way_bad |=> o_ev_parity)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && |way_bad |=> o_ev_parity)
   else $error("lk_icache_check: invalidation without a parity event");
 
   a_parity_event_cause :

@@ -194,7 +194,7 @@ module lk_icache_fill
   end
 
   assign ar_id = ar_lock_r ? ar_lock_id_r : first_one(ar_cand);
-  assign o_axi_arvalid = i_rst_n && |ar_cand;
+  assign o_axi_arvalid = |ar_cand;
   assign ar_fire = o_axi_arvalid && i_axi_arready;
   assign o_axi_ar = '{
           id: ar_id,
@@ -204,9 +204,10 @@ module lk_icache_fill
           burst: 2'b01
       };
 
-  // Read data channel, always accepted out of reset
-  assign o_axi_rready = i_rst_n;
-  assign r_fire = i_axi_rvalid && i_rst_n;
+  // Read data channel, always accepted. lk_icache closes both channels while
+  // the unit is in reset.
+  assign o_axi_rready = 1'b1;
+  assign r_fire = i_axi_rvalid;
 
   // Install engine, started by the last beat itself
   for (genvar b = 0; b < BUFS; b++) begin : g_full
@@ -316,9 +317,12 @@ module lk_icache_fill
   end
 
 `ifndef SYNTHESIS
+  // The antecedent is judged only out of reset. Reset reaches this module through a register
+  // that changes at the clock edge, so after a one-cycle reset the attempt that starts in the
+  // reset cycle would otherwise be armed, and it would meet the reset state one cycle later.
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_ar
   ))
   else $error("lk_icache_fill: AR changed while waiting for arready");
@@ -333,10 +337,6 @@ module lk_icache_fill
       i_axi_rvalid && (state_r[i_axi_r.id] == BUF_DATA) |->
       i_axi_r.last == (beat_r[i_axi_r.id] == BEAT_W'(AXI_BEATS - 1)))
   else $error("lk_icache_fill: rlast out of place for ID %0d", i_axi_r.id);
-
-  a_no_handshake_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_rready)
-  else $error("lk_icache_fill: AXI handshake enabled in reset");
 
   for (genvar b = 0; b < BUFS; b++) begin : g_check
     a_one_alloc_per_buf :

@@ -74,7 +74,7 @@ module lk_icache_miss
   assign probe_bank = probe_head_line[1:0];
   assign probe_go = (probe_count_r != 2'd0) && !o_tag_busy[probe_bank] &&
       !i_queue_tag_en[probe_bank];
-  assign o_probe_ready = i_rst_n && !i_flush && !probe_full;
+  assign o_probe_ready = !i_flush && !probe_full;
   assign probe_accept = i_probe.valid && o_probe_ready;
 
   always_ff @(posedge i_clk) begin

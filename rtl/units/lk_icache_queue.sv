@@ -146,7 +146,7 @@ module lk_icache_queue
   assign room          = (count_r < (IC_ENTRY_W + 1)'(IC_ENTRIES)) || leaving;
   assign fetch_take    = !pend_any && room && i_fetch_req.valid;
   assign fetch_go      = !i_flush && fetch_take;
-  assign o_fetch_ready = i_rst_n && !i_flush && !pend_any && room;
+  assign o_fetch_ready = !i_flush && !pend_any && room;
   assign queue_go      = !i_flush && (pend_any || fetch_take);
 
   // F0 group: a restart, the oldest entry with pending reads, or a new pair
@@ -295,7 +295,7 @@ module lk_icache_queue
   end
 
   assign o_tlb_miss = '{
-          valid: i_rst_n && !i_flush && tlb_wait_any,
+          valid: !i_flush && tlb_wait_any,
           vpn: blk_r[tlb_wait_id][tlb_wait_blk].start[PC_W-2:PAGE_OFF_W]
       };
   assign tlb_ack = o_tlb_miss.valid && i_tlb_miss_ready;

@@ -27,6 +27,19 @@ module lk_itlb
     output logic                         o_ev_miss
 );
 
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
   localparam int ENTRY_W = $clog2(ITLB_ENTRIES);
   localparam int MISSES = 2;
   localparam int LEVEL_W = 2;
@@ -100,7 +113,7 @@ module lk_itlb
   logic              satp_sv39;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       satp_mode_r <= '0;
       asid_r      <= '0;
     end else if (i_csr_valid && i_csr.addr == CSR_SATP) begin
@@ -199,7 +212,7 @@ module lk_itlb
 
   lk_itlb_pmp u_pmp (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n_r),
       .i_csr_valid(i_csr_valid),
       .i_csr      (i_csr),
       .i_priv     (i_priv),
@@ -244,7 +257,7 @@ module lk_itlb
   logic   install;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       install_r <= 1'b0;
     end else begin
       install_r <= fill;
@@ -288,13 +301,13 @@ module lk_itlb
     free_id = slot_r[0].busy ? 1'b1 : 1'b0;
   end
 
-  assign o_miss_ready = i_rst_n && !sfence &&
+  assign o_miss_ready = open_r && !sfence &&
                         (miss_known || (slot_free && (!req_valid_r || i_l2_req_ready)));
   assign miss_new = i_miss.valid && o_miss_ready && !miss_known;
 
   // Request register
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       req_valid_r <= 1'b0;
       req_r       <= '0;
     end else if (miss_new) begin
@@ -307,7 +320,7 @@ module lk_itlb
     end
   end
 
-  assign o_l2_req_valid = req_valid_r && i_rst_n;
+  assign o_l2_req_valid = req_valid_r && open_r;
   assign o_l2_req       = req_r;
   assign o_ev_miss      = o_l2_req_valid && i_l2_req_ready;
 
@@ -369,7 +382,7 @@ module lk_itlb
 
   // Entries
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       entry_r  <= '0;
       victim_r <= '0;
     end else begin
@@ -391,7 +404,7 @@ module lk_itlb
 
   // Outstanding misses
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       slot_r <= '0;
     end else begin
       for (int m = 0; m < MISSES; m++) begin
@@ -413,7 +426,7 @@ module lk_itlb
 
   // Fault records, one per ID, cleared by any redirect or a fill of the same page
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       fault_r <= '0;
     end else begin
       for (int m = 0; m < MISSES; m++) begin
@@ -431,14 +444,24 @@ module lk_itlb
   end
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   // L2 TLB request handshake
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid && $stable(
       o_l2_req
   ))
   else $error("L2 TLB request changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> slot_r[req_r.id].busy)
+  assert property (@(posedge i_clk) disable iff (checks_off) req_valid_r |-> slot_r[req_r.id].busy)
   else $error("L2 TLB request without an outstanding slot");
 
   // One request per page. A request in its first cycle names no page that a live request
@@ -449,7 +472,7 @@ module lk_itlb
   logic [ITLB_ENTRIES-1:0] req_entry_match;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       req_wait_r <= 1'b0;
     end else begin
       req_wait_r <= o_l2_req_valid && !i_l2_req_ready;
@@ -468,7 +491,7 @@ module lk_itlb
   end
 
   a_req_page_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_first |-> !(|req_entry_match))
+  assert property (@(posedge i_clk) disable iff (checks_off) req_first |-> !(|req_entry_match))
   else
     $error("L2 TLB request for VPN %h ASID %h, which an ITLB entry covers", req_r.vpn, req_r.asid);
 
@@ -476,38 +499,38 @@ module lk_itlb
   assign other_slot = slot_r[req_r.id^1'b1];
 
   a_req_page_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    req_first |-> !(other_slot.busy && !other_slot.drop &&
                                    other_slot.vpn == req_r.vpn && other_slot.asid == req_r.asid))
   else
     $error("L2 TLB request for VPN %h ASID %h, which a live request names", req_r.vpn, req_r.asid);
 
   a_live_pages_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    !(slot_r[0].busy && !slot_r[0].drop && slot_r[1].busy && !slot_r[1].drop &&
                      slot_r[0].vpn == slot_r[1].vpn && slot_r[0].asid == slot_r[1].asid))
   else $error("two outstanding L2 TLB requests for one page");
 
   // Responses only for sent requests
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
                    i_l2_resp_valid |-> resp_slot.busy && !(req_valid_r && req_r.id == i_l2_resp.id))
   else $error("L2 TLB response with ID %0d not outstanding", i_l2_resp.id);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_new |-> !slot_r[free_id].busy)
+  assert property (@(posedge i_clk) disable iff (checks_off) miss_new |-> !slot_r[free_id].busy)
   else $error("miss allocated a busy ID");
 
   // One entry per lookup
   for (genvar k = 0; k < ITLB_PORTS; k++) begin : g_hit_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup[k].valid |-> $onehot0(
+    assert property (@(posedge i_clk) disable iff (checks_off) i_lookup[k].valid |-> $onehot0(
         port_match[k]
     ))
     else $error("ITLB port %0d hit more than one entry", k);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill |-> !sfence)
+  assert property (@(posedge i_clk) disable iff (checks_off) fill |-> !sfence)
   else $error("fill in an sfence cycle");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) install |-> $onehot(fill_select))
+  assert property (@(posedge i_clk) disable iff (checks_off) install |-> $onehot(fill_select))
   else $error("install writes %0d entries", $countones(fill_select));
 `endif
 

@@ -114,9 +114,10 @@ module lk_itlb_pmp
   end
 
 `ifndef SYNTHESIS
-  // A locked entry keeps its configuration
+  // A locked entry keeps its configuration, judged from a cycle out of reset as in
+  // lk_icache_fill's a_ar_stable
   for (genvar i = 0; i < PMP_ENTRIES; i++) begin : g_lock_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r[i].lock |=> $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && cfg_r[i].lock |=> $stable(
         cfg_r[i]
     ) && $stable(
         addr_r[i]

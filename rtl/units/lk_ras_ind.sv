@@ -16,9 +16,14 @@ module lk_ras_ind
     input  walk_t              i_walk
 );
 
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   lk_ras_ind_stack u_stack (
       .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n  (rst_n_r),
       .o_ras_top(o_ras_top),
       .i_spec_op(i_spec_op),
       .i_recover(i_recover),
@@ -27,7 +32,7 @@ module lk_ras_ind
 
   lk_ras_ind_table u_table (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n_r),
       .i_p0      (i_p0),
       .i_p0_snap (i_p0_snap),
       .o_ind     (o_ind),
