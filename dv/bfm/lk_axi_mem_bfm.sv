@@ -52,11 +52,12 @@ module lk_axi_mem_bfm
     bit              decode_error;
   } burst_t;
 
-  burst_t                 bursts          [IDS];
+  burst_t                 bursts            [IDS];
   int                     latency;
   int                     ar_stall_pct;
   int                     r_gap_pct;
   longint unsigned        cycle;
+  bit                     reset_seen = 1'b0;
   logic            [31:0] rng_state;
   int                     locked_id;
   int                     current_id;
@@ -185,8 +186,10 @@ module lk_axi_mem_bfm
     forever begin
       @(posedge i_clk);
       if (!i_rst_n) begin
-        if (i_arvalid) $error("lk_axi_mem_bfm: arvalid during reset");
-        if (i_rready) $error("lk_axi_mem_bfm: rready during reset");
+        // The IFU closes its channels from the second reset cycle, a register after i_rst_n
+        if (reset_seen && i_arvalid) $error("lk_axi_mem_bfm: arvalid during reset");
+        if (reset_seen && i_rready) $error("lk_axi_mem_bfm: rready during reset");
+        reset_seen = 1;
         clear_bursts();
         ar_waiting <= 1'b0;
         o_arready <= 1'b0;
@@ -194,6 +197,7 @@ module lk_axi_mem_bfm
         o_r <= '0;
         current_id = NO_BEAT;
       end else begin
+        reset_seen = 0;
         cycle++;
 
         // AR stays put until taken

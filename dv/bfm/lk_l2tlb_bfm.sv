@@ -50,13 +50,14 @@ module lk_l2tlb_bfm
     l2tlb_resp_t     resp;
   } walk_slot_t;
 
-  walk_slot_t             walks         [IDS];
+  walk_slot_t             walks             [IDS];
   l2tlb_req_t             req_held;
   logic                   req_waiting;
   int                     latency;
   int                     jitter;
   int                     req_stall_pct;
   longint unsigned        cycle;
+  bit                     reset_seen = 1'b0;
   logic            [31:0] rng_state;
 
   // Counters the testbenches read
@@ -317,7 +318,9 @@ module lk_l2tlb_bfm
     forever begin
       @(posedge i_clk);
       if (!i_rst_n) begin
-        if (i_req_valid) $error("lk_l2tlb_bfm: request during reset");
+        // The IFU withdraws its request from the second reset cycle, a register after i_rst_n
+        if (reset_seen && i_req_valid) $error("lk_l2tlb_bfm: request during reset");
+        reset_seen = 1;
         foreach (walks[i]) walks[i].valid = 1'b0;
         rule_clear();
         req_waiting <= 1'b0;
@@ -326,6 +329,7 @@ module lk_l2tlb_bfm
         o_resp <= '0;
       end else begin
         int pick;
+        reset_seen = 0;
         cycle++;
 
         // request stays put until taken

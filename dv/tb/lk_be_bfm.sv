@@ -563,7 +563,7 @@ module lk_be_bfm
       boot_q <= 1'b1;
       rd_src_q <= SRC_BOOT;
     end
-    // A CSR write is taken in the first cycle after reset, and ignored while reset is low
+    // A CSR write is taken in the first cycle after reset, and ignored while the IFU is in reset
     if (reset_csr_valid) begin
       csr_q <= reset_csr;
       csr_valid_q <= 1'b1;
@@ -1148,8 +1148,13 @@ module lk_be_bfm
            "MAX_CYCLES reached with %0d of %0d instructions matched", matched, trace.size()));
   endtask
 
+  // The IFU leaves reset one cycle after i_rst_n rises, so the first cycle with
+  // i_rst_n high is still a reset cycle for the back end's plans
+  logic ifu_rst_n_q = 1'b0;
+
   always @(posedge i_clk) begin
-    if (!i_rst_n) reset_state();
+    ifu_rst_n_q <= i_rst_n;
+    if (!i_rst_n || !ifu_rst_n_q) reset_state();
     else if (!done) begin
       cycle++;
       observe();

@@ -18,7 +18,7 @@ module lk_ifu_mon
   logic [AXI_ADDR_W-1:0] refill_line[IDS];
   int refill_beats[IDS];
   bit walk_busy[TLB_IDS];
-  bit was_reset;
+  bit reset_seen;
   logic [DEC_WIDTH-1:0] held_valid;
   uop_t [DEC_WIDTH-1:0] held_uop;
   bit held;
@@ -34,7 +34,7 @@ module lk_ifu_mon
     max_walks = 0;
     refills = 0;
     walks = 0;
-    was_reset = 0;
+    reset_seen = 0;
     o_refill_outstanding = 1'b0;
     o_tlb_outstanding = 1'b0;
   end
@@ -92,20 +92,24 @@ module lk_ifu_mon
     if (refill_beats[id] == AXI_BEATS) refill_busy[id] = 0;
   endtask
 
+  // Every port is closed while the IFU's reset register is low: from the second cycle in
+  // which i_rst_n is sampled low through the first cycle in which it is sampled high
+  task automatic check_closed();
+    if (ports.arvalid) $error("lk_ifu_mon: arvalid during reset");
+    if (ports.rready) $error("lk_ifu_mon: rready during reset");
+    if (ports.tlb_req_valid) $error("lk_ifu_mon: L2 TLB request during reset");
+    if (|ports.uop_valid) $error("lk_ifu_mon: micro-op valid during reset");
+  endtask
+
   always @(posedge ports.clk) begin
+    if (reset_seen) check_closed();
     if (!ports.rst_n) begin
-      // Outputs are judged once reset has been seen at one edge already
-      if (was_reset) begin
-        if (ports.arvalid) $error("lk_ifu_mon: arvalid during reset");
-        if (ports.rready) $error("lk_ifu_mon: rready during reset");
-        if (ports.tlb_req_valid) $error("lk_ifu_mon: L2 TLB request during reset");
-        if (|ports.uop_valid) $error("lk_ifu_mon: micro-op valid during reset");
-      end
-      was_reset = 1;
+      reset_seen = 1;
       foreach (refill_busy[i]) refill_busy[i] = 0;
       foreach (walk_busy[i]) walk_busy[i] = 0;
       held = 0;
     end else begin
+      reset_seen = 0;
       if (ports.arvalid && ports.arready) check_ar();
       if (ports.rvalid && ports.rready) check_r();
 

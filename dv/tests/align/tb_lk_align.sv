@@ -126,6 +126,7 @@ module tb_lk_align;
   int last_progress;
   int present_since;
   int reset_cycles_seen;
+  bit releasing;
   int first_cycle_after_reset;
   bit restart_pending;
   pc_t restart_pc;
@@ -1038,11 +1039,15 @@ module tb_lk_align;
     logic [1:0] actual_ftq_seen;
     ftq_idx_t actual_ftq[2];
 
-    if (rst_n !== 1'b1) begin
+    // The aligner's reset register lags rst_n by a cycle, so the aligner is in reset from the
+    // second cycle with rst_n low through the first with it high (releasing). The ready is
+    // low in those cycles, and the other outputs, registers that reset clears, a cycle later.
+    if (rst_n !== 1'b1 || releasing) begin
       head_held = 0;
       reset_cycles_seen++;
-      if (reset_cycles_seen >= 2) begin
-        if (block_ready !== 1'b0) fail("reset", "o_block_ready high in reset");
+      if (reset_cycles_seen >= 2 && block_ready !== 1'b0)
+        fail("reset", "o_block_ready high in reset");
+      if (reset_cycles_seen >= 3) begin
         if (inst_valid !== '0) fail("reset", "o_inst_valid high in reset");
         if (align_redirect.valid !== 1'b0) fail("reset", "o_redirect valid in reset");
         if (actual[0].valid !== 1'b0 || actual[1].valid !== 1'b0)
@@ -1319,9 +1324,16 @@ module tb_lk_align;
       #1;
       cycle++;
     end
+    rst_n = 1'b1;
+    releasing = 1;
+    @(negedge clk);
+    evaluate();
+    @(posedge clk);
+    #1;
+    cycle++;
+    releasing = 0;
     reset_model();
     forget_predictions();
-    rst_n = 1'b1;
     fetch_pc = random_start();
     fetch_entry = 0;
     gen_carry = '0;

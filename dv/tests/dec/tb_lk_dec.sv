@@ -100,6 +100,7 @@ module tb_lk_dec;
   bit blocked;
   int phase;
   int cycle;
+  int reset_cycles;
   int errors;
   int lanes_checked[8];
   int dec_redirects_seen;
@@ -293,10 +294,17 @@ module tb_lk_dec;
       $error("watchdog: %0d cycles", cycle);
       $finish;
     end
+    // Decode is in reset a cycle after rst_n: the micro-op valid is low from the second cycle
+    // with rst_n low through the first with it high, the redirect register from the third
     if (!rst_n) begin
-      if (uop_valid !== '0) fail("reset", "o_uop_valid high in reset");
-      if (dec_redirect.valid !== 1'b0) fail("reset", "o_redirect valid in reset");
+      if (reset_cycles >= 1 && uop_valid !== '0) fail("reset", "o_uop_valid high in reset");
+      if (reset_cycles >= 2 && dec_redirect.valid !== 1'b0)
+        fail("reset", "o_redirect valid in reset");
+      reset_cycles++;
       held = 0;
+    end else if (reset_cycles > 0) begin
+      if (uop_valid !== '0) fail("reset", "o_uop_valid high in the last cycle of reset");
+      reset_cycles = 0;
     end else begin
       // Contiguous valid lanes
       if ((uop_valid & (uop_valid + 1'b1)) !== '0)

@@ -698,6 +698,8 @@ module tb_ftq;
     rec_due = 0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
+    // The FTQ is still in reset in the first cycle with rst_n high
+    @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       drive();

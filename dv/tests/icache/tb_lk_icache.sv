@@ -471,8 +471,10 @@ module tb_lk_icache;
       probe <= '0;
       block_ready <= 1'b0;
       fire_armed = 1'b0;
-    end else begin
+    end else if (!rst_n) begin
+      // The cache is still in reset in the first cycle with rst_n high, so its inputs stay idle
       rst_n <= 1'b1;
+    end else begin
       drive_redirect = 1'b0;
       if (fire_armed && u_axi.fire_plan) begin
         request = fire_rd;

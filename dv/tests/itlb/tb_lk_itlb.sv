@@ -118,6 +118,7 @@ module tb_lk_itlb;
   l2_pending_t pending[$];
   int fills_since_flush;
   int cycle;
+  int reset_cycles;
   int priv_changed;
   int errors;
   int err_by_key[string];
@@ -410,8 +411,15 @@ module tb_lk_itlb;
       $error("watchdog: %0d cycles", cycle);
       $finish;
     end
+    // The ITLB is in reset a cycle after rst_n: the request is low from the second cycle with
+    // rst_n low through the first with it high
     if (!rst_n) begin
-      if (l2_req_valid !== 1'b0) fail("reset", "o_l2_req_valid high in reset");
+      if (reset_cycles >= 1 && l2_req_valid !== 1'b0) fail("reset", "o_l2_req_valid high in reset");
+      reset_cycles++;
+      reset_model();
+    end else if (reset_cycles > 0) begin
+      if (l2_req_valid !== 1'b0) fail("reset", "o_l2_req_valid high in the last cycle of reset");
+      reset_cycles = 0;
       reset_model();
     end else begin
       // Mode outputs

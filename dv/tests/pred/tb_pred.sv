@@ -1521,12 +1521,12 @@ module tb_pred;
     forever begin
       @(posedge clk);
       cycle <= cycle + 1;
-      if (!rst_n) begin
+      if (!rst_n || releasing) begin
         harness_reset();
         drive_idle();
         last_retire_cycle = cycle;
-        if (releasing && reset_redirect_req) begin
-          // Takes effect in the first cycle after reset
+        if (rst_n && releasing && reset_redirect_req) begin
+          // Takes effect in the first cycle after reset, the second with rst_n high
           be_redirect_valid <= 1'b1;
           be_redirect <= '{
               kind: RD_TRAP,
@@ -1566,13 +1566,15 @@ module tb_pred;
       fail($sformatf("fewer than %0d blocks retired in %0d cycles", n, limit));
   endtask
 
-  // The harness sees releasing in the last cycle of reset
+  // The harness sees releasing in the last cycle of reset and in the first cycle with rst_n
+  // high, in which the cluster is still in reset
   task automatic do_reset();
     rst_n <= 1'b0;
     run_cycles(RESET_CYCLES - 1);
     releasing <= 1'b1;
     @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
     releasing <= 1'b0;
     resets_done++;
   endtask
