@@ -345,3 +345,36 @@ alone, by a reviewer who had no part in them. The review worked cases by hand an
        1,024th, so fetch starts in the 1,025th.
      - ``top_reset_mid`` holds a redirect through reset into the first cycle after it. No run
        changes ``i_boot_pc`` at release or sends a redirect in the 1,024th or 1,025th cycle
+
+Review of the registered reset
+------------------------------
+
+Reset now reaches every unit through a reset register, and no unit gates a valid, an enable or an
+output with it. This departs from the plan, which kept ``arvalid``, ``rready``, the L2 TLB request
+and the micro-op valid low in every cycle with reset asserted. The row below is awaiting review by
+a reviewer who had no part in the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - Keeping the four outputs low in the first cycle of reset needs ``i_rst_n`` in their logic in
+       that cycle, and the units also gated redirect valids, stage valids and RAM enables with it.
+       ``i_rst_n`` arrives late as a port and fans out to every register, so the lk_hist layout
+       missed the clock by 858.9 ps at the slow corner on a path from ``i_rst_n`` through the
+       redirect valids into arbitration and ``o_p1``.
+     - high
+     - Each unit registers the reset and resets its registers from that register. The ports are
+       closed from the second cycle of reset (R+1) through the first cycle with ``i_rst_n`` high
+       (E), the cycles in which the logic behind them is in reset, and a transfer in the first
+       reset cycle R is lost on both sides. The specification's reset section gives the cycles.
+       The first cycle with ``i_rst_n`` high in rows 33 and 35 is now E+1, one cycle later.
+     - ``top_reset_mid`` and ``top_reset_first`` (the port monitor checks R+1 to E and the first
+       redirect and CSR write are sent in E+1), the ``a_no_handshake_in_reset`` assertion of
+       lk_icache, and the unit runs with reset

@@ -211,7 +211,8 @@ The tasks are ``load(path)``, ``write_byte(addr, data)``, ``apply_patch(line)`` 
 the golden trace, ``inject_error(addr)`` for an error on the next refill of that line only,
 and ``add_error_line(addr)``. The model reports with ``$error`` a burst that is not a line
 burst, an ID or a line already outstanding, an AR that changes or drops before ``arready``,
-and ``arvalid`` or ``rready`` during reset. Reset drops every burst.
+and ``arvalid`` or ``rready`` from the second cycle of a reset on, when the IFU's own reset
+registers are low. Reset drops every burst.
 
 ``lk_l2tlb_bfm`` answers the ITLB's requests (IDs 0 and 1) after ``ITLB_LAT`` cycles, plus a
 random extra of up to ``JITTER`` cycles, one response a cycle, so a walk that comes due

@@ -43,8 +43,9 @@ Top-level ports
      - Clock and synchronous active-low reset
    * - ``i_boot_pc[63:0]``
      - in
-     - First fetch address after reset. Sampled in the first cycle with ``i_rst_n`` high and held
-       by the unit from then on. A back-end redirect taken in that cycle replaces it.
+     - First fetch address after reset. Sampled in the first cycle after reset (the second with
+       ``i_rst_n`` high, see Reset) and held by the unit from then on. A back-end redirect taken
+       in that cycle replaces it.
    * - ``i_redirect_valid``, ``i_redirect``
      - in
      - Back-end redirect (``be_redirect_t``), one cycle, no handshake
@@ -240,27 +241,66 @@ fill write or a prefetch probe took that bank).
 Reset
 -----
 
-Reset is synchronous. While ``i_rst_n`` is low, no port accepts a transfer: ``o_axi_arvalid``,
-``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` are low. The AXI slave and the L2
-TLB are in the same reset domain and drop what they hold. Redirect, retire and CSR inputs are ignored
-while reset is low.
+Reset is synchronous. Every unit samples ``i_rst_n`` into a reset register of its own and resets
+its registers from that register, so the IFU runs one cycle behind ``i_rst_n``. Reset gates no
+valid, enable or output in the cycle it arrives. Below, R is the first cycle in which ``i_rst_n``
+is sampled low and E the first cycle in which it is sampled high again, so ``i_rst_n`` is low in
+cycles R to E-1. The IFU is in reset in cycles R+1 to E, and E+1 is the first cycle after reset.
+A reset of one cycle (E = R+1) is allowed and puts the IFU in reset for cycle R+1 only.
+
+In cycle R the IFU still works as usual. A transfer made in that cycle (an AR or R beat, an L2 TLB
+request or response, a micro-op bundle, a redirect, retire or CSR write) is lost in the reset that
+follows, and the AXI slave and the L2 TLB, which are in the same reset domain, drop their side of
+it as well. From R+1 to E no port takes part in a transfer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port
+     - Cycles around a reset
+   * - ``o_axi_arvalid``, ``o_axi_rready``
+     - Low from R+1 to E. ``o_axi_rready`` is high again from E+1, ``o_axi_arvalid`` once a miss
+       is found after the walk
+   * - ``o_l2tlb_req_valid``
+     - Low from R+1 to E
+   * - ``o_uop_valid``
+     - Every lane low from R+1 to E
+   * - ``i_l2tlb_resp_valid``
+     - Ignored from R+1 to E. The L2 TLB holds no walk of the IFU after its own reset
+   * - ``i_redirect_valid``, ``i_retire_valid``, ``i_csr_valid``
+     - Ignored from R+1 to E. The first redirect, retire or CSR write taken is the one in E+1
+
+An input without a handshake that arrives while the IFU is in reset still reaches the units, so a
+redirect in that cycle may drive the flushes and read the tables. Every register it would change is
+reset at the end of the cycle, and none of it is kept. ``i_boot_pc`` is sampled in E+1 and held by
+the unit from then on, and a back-end redirect in E+1 replaces it.
 
 The P1 and P2 stage valids and every source of P0 (the restart, the held restart and the held
-lookup) are registers that reset clears, and reset is not gated into them again, so that it adds no
-path through the predictor units. In the first cycle of a reset, a lookup or a P2 write already in
-the predictor may therefore still read and write its tables, and P0 may still take a P2 correction
-or the L0 pair of P1. Every control register is reset at the edge that ends that cycle and the walk
-rewrites every table row after reset, so nothing of it remains. From the second reset cycle on, no
-lookup is made. The observation points and ``o_events`` have no meaning while ``i_rst_n`` is low: a
-correction or write shown then is not counted, and the reference model takes its reset and walk
-values from the first cycle with ``i_rst_n`` high, whatever was shown before it.
+lookup) are registers, so in R+1, the first cycle of the IFU's reset, a lookup or a P2 write
+already in the predictor may still read and write its tables, and P0 may still take a P2
+correction or the L0 pair of P1. The same holds for a table update or an install in flight. Such a
+write is harmless. The walk rewrites every predictor table row after reset, and the cache valid
+bits and the FTQ pointers are reset, so no row written then is read before it is written again.
+The walk register is set from R+2, so row 0 is also written during reset. From R+2 on no lookup is
+made.
+The observation points and ``o_events`` have no meaning from R to E: a correction or write shown
+then is not counted, and the reference model takes its reset and walk values from E+1, whatever
+was shown before it.
 
-In the first cycle after reset the cache valid bits are all clear. The predictor tables are cleared
-by a walk that writes every row, one row a cycle, 1,024 cycles in all: row 0 in the first cycle
-with ``i_rst_n`` high and row 1,023 in the 1,024th. Fetch starts at ``i_boot_pc``
-(in M-mode, Bare) in the cycle after the walk ends. A back-end redirect during the walk is taken (it
-replaces the boot address and privilege) and fetch starts at its target when the walk ends. A CSR
-write is taken in any cycle after reset, the first one included.
+In E+1 the cache valid bits are all clear. The predictor tables are cleared by a walk that writes
+every row, one row a cycle, 1,024 cycles in all: row 0 in cycle E+1 and row 1,023 in cycle
+E+1024. Fetch starts at ``i_boot_pc`` (in M-mode, Bare) in cycle E+1025. A back-end redirect
+during the walk is taken (it replaces the boot address and privilege) and fetch starts at its
+target when the walk ends. A CSR write is taken in any cycle from E+1 on.
+
+Inside the IFU the same rule holds at every unit boundary. The readies between units (fetch,
+probe, block, instruction and ITLB miss) and the unit outputs listed above come from a second
+register per unit that is low in exactly the cycles in which the unit's reset register is low, so
+no unit takes a transfer while it is in reset. The other valids between units (redirects, stage
+valids, updates) come from registers that the reset clears, and are low from R+2. The walk valid is
+set from R+2. A unit tested alone follows the same rule, with R and E counted from its own
+``i_rst_n``.
 
 Requests that meet
 ------------------

@@ -283,6 +283,16 @@ cycle, the budget of every IFU input. We did not
 build per-path budgets, registers on these ports, or a redirect arbitration without the reset
 term, so the layout target is not met for these eight units.
 
+The table above is from the RTL before reset was registered in each unit. Since that change no
+unit gates a valid, an enable or an output with reset, and the layout has not been run again. A
+synthesis of lk_hist alone against ``syn/pnr/unit.sdc``, which times reset as the layout does
+(``make tools-synth TOP=lk_hist FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit.sdc`` with
+``DESIGN_NAME=lk_hist``), shows the change. Before it, the estimate missed the clock by 884 ps and
+the latest path ran from ``i_rst_n`` to ``o_p1``. After it, the estimate misses by 626 ps and the
+latest path runs from the decode redirect (``i_dec_redirect``) through arbitration to ``o_p1``.
+No path from ``i_rst_n`` or from the reset register is among the worst paths of the report.
+lk_hist therefore still misses the unit budget, now on its redirect ports.
+
 For three outputs of lk_hist (``o_ev_redirect_align`` and two more) the deadline leaves less than
 the clock latency, so the minimum output delay lies above the maximum, and the timer warns that it
 takes both as given.
@@ -294,7 +304,8 @@ Gate-level run and equivalence
 register and RAM read port unknown. top_straight and top_reset_mid pass with the golden path and
 the predictor checks (3,639 and 8,315 lookups, none differing from the reference model), and none
 of the 20 control output bits is unknown in the last cycle of each reset, in the first cycle after
-it, or in any cycle out of reset.
+it, or in any cycle out of reset. This run was made before reset was registered in each unit and
+has not been made again since.
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes

@@ -249,7 +249,8 @@ Monitors and stops
      - Valid lanes contiguous from lane 0, and a held bundle keeps each valid lane until it moves
        or a redirect arrives
    * - Reset
-     - No ``arvalid``, ``rready``, L2 TLB request or micro-op valid while reset is low
+     - No ``arvalid``, ``rready``, L2 TLB request or micro-op valid from the second cycle with
+       reset low through the first cycle with it high, when the IFU's reset registers are low
    * - Watchdog
      - No micro-op accepted for ``WATCHDOG`` cycles (default 4,000) fails the run
    * - ``MAX_CYCLES``

@@ -1019,9 +1019,8 @@ following.
        ``lk_meet_mon``
 
 The count of control output bits still unknown before the first clock edge is printed, not
-judged, because some outputs are decided by the inputs while reset is held. For example,
-``lk_dec`` drives ``o_uop_valid`` low and the fill unit drives ``o_axi_arvalid`` and
-``o_axi_rready`` low whenever ``i_rst_n`` is low, whatever their registers hold.
+judged. Every control output comes from registers, and the units reset them from a reset
+register of their own, so the outputs become known at the first or second edge of reset.
 
 Some checks of ``tb_ifu`` are left out of the gate-level run, because they need RTL signals
 that the netlist has not got. The parity injector and its checks write and read the cache
