@@ -22,8 +22,16 @@ module lk_bp_dir
 
   // Reset register
   logic rst_n_r;
+  logic open_r;
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
 
   localparam int LOOKUPS = 2;
   localparam int BASE_IDX_W = BASE_ROW_W + $clog2(BASE_PER_ROW);
@@ -288,7 +296,7 @@ module lk_bp_dir
 
   // Room for the write-back of an update issued now, after the one still to come from the last
   always_comb begin
-    o_upd_room = (int'(base_count) + int'(upd_wr_r)) < WBUF_ENTRIES;
+    o_upd_room = open_r && ((int'(base_count) + int'(upd_wr_r)) < WBUF_ENTRIES);
     for (int t = 0; t < TAGE_TABLES; t++) begin
       if ((int'(tagged_count[t]) + int'(upd_wr_r)) >= WBUF_ENTRIES) o_upd_room = 1'b0;
     end

@@ -27,8 +27,16 @@ module lk_btb
 
   // Reset register
   logic rst_n_r;
+  logic open_r;
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
 
   localparam int LOOKUPS = 2;
   localparam int LINES = 5;
@@ -174,7 +182,7 @@ module lk_btb
 
   // Room for the write-back of an update issued now, after the one still to come from the last
   always_comb begin
-    o_upd_room = 1'b1;
+    o_upd_room = open_r;
     for (int w = 0; w < BTB_WAYS; w++) begin
       if ((int'(way_count[w]) + int'(upd_wr_r)) >= WBUF_ENTRIES) o_upd_room = 1'b0;
     end

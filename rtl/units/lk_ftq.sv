@@ -45,14 +45,18 @@ module lk_ftq
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
-  // The store reads every cycle out of reset. Its enable is a register of its own, low in
-  // exactly the cycles in which rst_n_r is low, so that the reset tree stays off the reads.
-  logic store_read_r;
+  // The restart handshake and the store reads are enabled by a register of their own, low in
+  // exactly the cycles in which rst_n_r is low, so that the reset tree stays off them. The store
+  // reads every cycle out of reset.
+  logic open_r;
+  logic restart_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) store_read_r <= 1'b0;
-    else store_read_r <= 1'b1;
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
   end
+
+  assign o_restart_ok = open_r && restart_ok;
 
   typedef logic [FTQ_ENTRY_W-1:0] entry_t;
 
@@ -133,7 +137,7 @@ module lk_ftq
       .o_bad_write     (bad_write),
       .o_wr_idx        (o_wr_idx),
       .o_stall         (o_stall),
-      .o_restart_ok    (o_restart_ok)
+      .o_restart_ok    (restart_ok)
   );
 
   // Which blocks an entry holds and whether align reported their actual slots.
@@ -235,7 +239,7 @@ module lk_ftq
   lk_ftq_store u_store (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n_r),
-      .i_read_en     (store_read_r),
+      .i_read_en     (open_r),
       .i_late_write  (late_write),
       .i_late_entry  (late_entry),
       .i_late_mask   (late_mask),

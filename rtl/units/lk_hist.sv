@@ -153,6 +153,18 @@ module lk_hist
   // from it. No stage valid, redirect valid or table enable is gated with it.
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
+  // The retire handshake is closed by a register of its own, low in exactly the cycles in
+  // which rst_n_r is low
+  logic open_r;
+  logic retire_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
+  assign o_retire_ready = open_r && retire_ready;
+
   // Source arbitration: back end, then decode, then align
   assign be_valid = i_be_redirect_valid;
   assign dec_valid = i_dec_redirect.valid;
@@ -530,7 +542,7 @@ module lk_hist
       .i_rst_n       (rst_n_r),
       .i_retire      (i_retire),
       .i_first       (retire_first),
-      .o_retire_ready(o_retire_ready),
+      .o_retire_ready(retire_ready),
       .o_retired     (retired),
       .o_retired_idx (retired_idx),
       .o_ras_commit  (o_ras_commit),

@@ -18,8 +18,21 @@ module lk_ras_ind
 
   // Reset register
   logic rst_n_r;
+  logic open_r;
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by a register of their own, low in exactly the
+  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
+  // Update room, closed while the unit is in reset
+  logic upd_room;
+
+  assign o_ind_upd_room = open_r && upd_room;
 
   lk_ras_ind_stack u_stack (
       .i_clk    (i_clk),
@@ -37,7 +50,7 @@ module lk_ras_ind
       .i_p0_snap (i_p0_snap),
       .o_ind     (o_ind),
       .i_ind_upd (i_ind_upd),
-      .o_upd_room(o_ind_upd_room),
+      .o_upd_room(upd_room),
       .i_walk    (i_walk)
   );
 
