@@ -29,7 +29,7 @@ bind lk_icache_fill lk_icache_fill_props u_fill_props (
 
 bind lk_itlb lk_itlb_props u_itlb_props (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n_r),
     .i_csr_valid    (i_csr_valid),
     .i_csr          (i_csr),
     .i_redirect     (i_redirect),
@@ -59,7 +59,7 @@ bind lk_itlb lk_itlb_props u_itlb_props (
 
 bind lk_ftq lk_ftq_props u_ftq_props (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n_r),
     .p2_valid       ({i_p2_pred[1].valid, i_p2_pred[0].valid}),
     .o_wr_idx       (o_wr_idx),
     .o_stall        (o_stall),
