@@ -295,9 +295,9 @@ during the walk is taken (it replaces the boot address and privilege) and fetch 
 target when the walk ends. A CSR write is taken in any cycle from E+1 on.
 
 Inside the IFU the same rule holds at every unit boundary. The readies between units (fetch,
-probe, block, instruction and ITLB miss) and the unit outputs listed above come from a second
-register per unit that is low in exactly the cycles in which the unit's reset register is low, so
-no unit takes a transfer while it is in reset. The other valids between units (redirects, stage
+probe, block, instruction, ITLB miss, retire, restart and the room for table updates) and the
+outputs listed above are closed by a second register per unit that is low in exactly the cycles
+in which the unit's reset register is low, so no unit takes a transfer while it is in reset. The other valids between units (redirects, stage
 valids, updates) come from registers that the reset clears, and are low from R+2. The walk valid is
 set from R+2. A unit tested alone follows the same rule, with R and E counted from its own
 ``i_rst_n``.
