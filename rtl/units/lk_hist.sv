@@ -149,8 +149,8 @@ module lk_hist
   ftq_idx_t                        bad_idx_r;
   logic                            unused_internal;
 
-  // The reset input drives this one register, and the unit's registers are reset
-  // from it. No stage valid, redirect valid or table enable is gated with it.
+  // The unit's registers are reset from this register, and reset gates no stage valid,
+  // redirect valid or table enable. Only it and open_r below load the reset input.
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
   // The retire handshake is closed by a register of its own, low in exactly the cycles in
@@ -454,7 +454,7 @@ module lk_hist
   end
 
   // The stage valids are reset, so reset is kept off these outputs. Gating them
-  // with the reset made a path from the reset input through every predictor unit.
+  // with i_rst_n made a path from the reset input through every predictor unit.
   always_comb begin
     o_p1       = p1_r;
     o_p1.valid = p1_r.valid && !winner.valid;
