@@ -414,98 +414,107 @@ module lk_ftq_props
   end
 `else
   // Simulation: every rule and property is a concurrent assertion. Messages print sampled values.
+  // The reset input is a register that changes at the clock edge, so the checks stay off for a
+  // cycle in which it was sampled low as well as while it is low
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always @(posedge i_clk) rst_n_seen_r <= i_rst_n;
+
+  assign checks_off = !i_rst_n || !rst_n_seen_r;
+
   a_pair_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pair)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_pair)
   else $error("ftq props: P2 wrote block 1 without block 0 at %p", $sampled(wr_expect));
 
   a_p2_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_p2_write)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_p2_write)
   else $error("ftq props: P2 wrote with a restart pending or the queue full");
 
   a_restart_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_restart)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_restart)
   else
     $error("ftq props: restart %p not allowed or not after the named block", $sampled(restart_ftq));
 
   a_redirect_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_redirect)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_redirect)
   else
     $error(
         "ftq props: redirect to %p not fetched or after a retired block", $sampled(redirect_ftq)
     );
 
   a_retire_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_retire)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_retire)
   else $error("ftq props: retire names %p, which was not fetched", $sampled(i_retire_ftq));
 
   a_write_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_write_slot)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_write_slot)
   else
     $error("ftq props: pair written to %p, expected %p", $sampled(o_wr_idx), $sampled(wr_expect));
 
   a_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_write_free)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_write_free)
   else $error("ftq props: pair written over held entry %p", $sampled(o_wr_idx));
 
   a_retire0_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire0_order)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_retire0_order)
   else $error("ftq props: %p left, expected %p", $sampled(retire_ftq[0]), $sampled(first_expect));
 
   a_retire1_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire1_order)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_retire1_order)
   else
     $error(
         "ftq props: %p left second, expected %p", $sampled(retire_ftq[1]), $sampled(second_expect)
     );
 
   a_retire_goes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire_goes)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_retire_goes)
   else $error("ftq props: retired block %p held back", $sampled(first_expect));
 
   a_fetch_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fetch_order)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fetch_order)
   else
     $error(
         "ftq props: fetch of %0d with blocks %b", $sampled(fetch_entry), $sampled(fetch_blk_valid)
     );
 
   a_fetch_goes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fetch_goes)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fetch_goes)
   else $error("ftq props: written pair at entry %0d not offered to fetch", $sampled(fptr_r[W-1:0]));
 
   a_restart_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_restart_ok)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_restart_ok)
   else $error("ftq props: restart_ok differs from the free entries");
 
   a_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_stall)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_stall)
   else $error("ftq props: stall differs from the occupancy %0d", $sampled(occ));
 
   c_pair_leaves :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_pair_leaves_now);
+  cover property (@(posedge i_clk) disable iff (checks_off) c_pair_leaves_now);
 
   c_redirect_pos1 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_pos1_now);
+  cover property (@(posedge i_clk) disable iff (checks_off) c_redirect_pos1_now);
 
   c_redirect_pos0 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_pos0_now);
+  cover property (@(posedge i_clk) disable iff (checks_off) c_redirect_pos0_now);
 
   c_redirect_keep :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_redirect_keep_now);
+  cover property (@(posedge i_clk) disable iff (checks_off) c_redirect_keep_now);
 
   c_bad_restart :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c_bad_restart_now);
+  cover property (@(posedge i_clk) disable iff (checks_off) c_bad_restart_now);
 
   a_view :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_view)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_view)
   else $error("ftq props: our view of the queue lost its order (%b)", $sampled(view));
 
   a_link_ptr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_ptr)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_link_ptr)
   else $error("ftq props: the unit's pointers differ from our view");
 
   a_link_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_entry)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_entry)
   else
     $error("ftq props: the unit's written bits differ from our view (%b)", $sampled(p_link_entry));
 `endif

@@ -372,129 +372,138 @@ module lk_icache_fill_props
   end
 `else
   // Simulation: every rule and property is a concurrent assertion
+  // The reset input is a register that changes at the clock edge, so the checks stay off for a
+  // cycle in which it was sampled low as well as while it is low
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always @(posedge i_clk) rst_n_seen_r <= i_rst_n;
+
+  assign checks_off = !i_rst_n || !rst_n_seen_r;
+
   a_r_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_r_in_flight)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_r_in_flight)
   else $error("fill props: R beat for ID %0d with no AR in flight", i_axi_r.id);
 
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_r_last)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_r_last)
   else $error("fill props: rlast not on the fourth beat of ID %0d", i_axi_r.id);
 
   a_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_one_owner)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_one_owner)
   else $error("fill props: two live buffers hold one line");
 
   a_shadow_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_shadow_unique)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_shadow_unique)
   else $error("fill props: two held buffers were given one line");
 
   a_held_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_held_live)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_held_live)
   else $error("fill props: buffer busy state differs from its allocations");
 
   a_held_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_held_line)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_held_line)
   else $error("fill props: a buffer lost its line");
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_alloc_free)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_alloc_free)
   else $error("fill props: buffer allocated while held");
 
   a_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_progress)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_progress)
   else $error("fill props: buffer not handed over %0d cycles after its last beat", FWD_BOUND);
 
   a_wait_cadence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_cadence)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_wait_cadence)
   else $error("fill props: a waiting buffer missed its turn (%b)", $sampled(p_wait_cadence));
 
   a_wait_passed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_passed)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_wait_passed)
   else
     $error(
         "fill props: a buffer refilled too soon after going first (%b)", $sampled(p_wait_passed)
     );
 
   a_wait_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_beats)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_wait_beats)
   else
     $error("fill props: more buffers went first than R beats allow (%b)", $sampled(p_wait_beats));
 
   a_wait_others :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_wait_others)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_wait_others)
   else $error("fill props: too many buffers went first (%b)", $sampled(p_wait_others));
 
   a_link_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_state)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_state)
   else $error("fill props: buffer state differs from its shadow");
 
   a_link_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_beats)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_beats)
   else $error("fill props: buffer beat count differs from the beats seen");
 
   a_link_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_drop)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_drop)
   else $error("fill props: buffer drop flag differs from the fences seen");
 
   a_link_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_wait)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_wait)
   else $error("fill props: buffer waits for install outside FULL or INST");
 
   a_link_ar :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_ar)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_link_ar)
   else $error("fill props: AR hold register differs from the AR seen");
 
   a_link_install :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_install)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_link_install)
   else $error("fill props: buffer %0d handed over outside INST", i0_id_r);
 
   a_ar_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_unique)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_ar_unique)
   else $error("fill props: AR with ID %0d already in flight", o_axi_ar.id);
 
   a_ar_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_line)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_ar_line)
   else $error("fill props: AR with ID %0d is not for its buffer's line", o_axi_ar.id);
 
   a_ar_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_once)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_ar_once)
   else $error("fill props: second AR for the fill in buffer %0d", o_axi_ar.id);
 
   a_ar_format :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_format)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_ar_format)
   else $error("fill props: AR is not one aligned four-beat INCR line");
 
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ar_stable)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_ar_stable)
   else $error("fill props: AR changed before arready");
 
   a_fwd_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fwd_after_last)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fwd_after_last)
   else $error("fill props: buffer %0d handed over before its last beat", o_fwd.id);
 
   a_fwd_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fwd_drop)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fwd_drop)
   else $error("fill props: buffer %0d drop flag differs from the fences it saw", o_fwd.id);
 
   a_fwd_no_tag_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fwd_no_tag_read)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fwd_no_tag_read)
   else $error("fill props: dropped buffer %0d starts an install", o_fwd.id);
 
   a_done_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_done_drop)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_done_drop)
   else $error("fill props: install of buffer %0d ignores a fence", o_done.id);
 
   // The same bound and handshake written as sequences
   for (genvar b = 0; b < BUFS; b++) begin : g_seq
     a_progress_seq :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         last_beat[b] |-> ##[1:FWD_BOUND] handed[b])
     else
       $error("fill props: buffer %0d not handed over %0d cycles after its last beat", b, FWD_BOUND);
   end
 
   a_ar_stable_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_ar
   ))

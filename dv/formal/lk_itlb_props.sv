@@ -262,65 +262,74 @@ module lk_itlb_props
   end
 `else
   // Simulation: every rule and property is a concurrent assertion
+  // The reset input is a register that changes at the clock edge, so the checks stay off for a
+  // cycle in which it was sampled low as well as while it is low
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always @(posedge i_clk) rst_n_seen_r <= i_rst_n;
+
+  assign checks_off = !i_rst_n || !rst_n_seen_r;
+
   a_resp_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_resp_sent)
+  assert property (@(posedge i_clk) disable iff (checks_off) e_resp_sent)
   else $error("itlb props: L2 TLB response for ID %0d that was not taken", i_l2_resp.id);
 
   a_id_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_id_free)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_id_free)
   else $error("itlb props: request reuses ID %0d before its response", o_l2_req.id);
 
   a_two_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_two_out)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_two_out)
   else $error("itlb props: more than two L2 TLB requests outstanding");
 
   a_page_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_page_once)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_page_once)
   else $error("itlb props: two live L2 TLB requests for one page");
 
   a_covered_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_miss.valid || (unit_covered == covered))
+  assert property (@(posedge i_clk) disable iff (checks_off) !i_miss.valid || (unit_covered == covered))
   else $error("itlb props: the unit's page coverage of a miss differs from the entries");
 
   a_miss_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_miss_request)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_miss_request)
   else $error("itlb props: accepted miss did not become a request of its page");
 
   a_dup_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_dup_quiet)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_dup_quiet)
   else $error("itlb props: miss to an outstanding page sent a second request");
 
   a_stale_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_stale_drop)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_stale_drop)
   else $error("itlb props: response after sfence.vma was used");
 
   a_live_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_live_use)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_live_use)
   else $error("itlb props: live L2 TLB response with ID %0d was lost", i_l2_resp.id);
 
   a_fill_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fill_page)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_fill_page)
   else $error("itlb props: fill written for another request's page");
 
   a_link_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &p_link_slot)
+  assert property (@(posedge i_clk) disable iff (checks_off) &p_link_slot)
   else $error("itlb props: miss slots differ from the requests seen");
 
   a_link_asid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_asid)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_link_asid)
   else $error("itlb props: ASID differs from the last satp write");
 
   a_link_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_link_req)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_link_req)
   else $error("itlb props: waiting request has no open ID");
 
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_req_stable)
+  assert property (@(posedge i_clk) disable iff (checks_off) p_req_stable)
   else $error("itlb props: L2 TLB request changed before it was taken");
 
   // The same rules written as sequences
   a_miss_request_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       miss_take && !miss_dup |=> new_req && o_l2_req.vpn == $past(
       i_miss.vpn
   ) && o_l2_req.asid == $past(
@@ -329,7 +338,7 @@ module lk_itlb_props
   else $error("itlb props: accepted miss did not become a request of its page");
 
   a_req_stable_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid && $stable(
       o_l2_req
   ))
