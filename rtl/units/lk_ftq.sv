@@ -45,9 +45,8 @@ module lk_ftq
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
-  // The restart handshake and the store reads are enabled by a register of their own, low in
-  // exactly the cycles in which rst_n_r is low, so that the reset tree stays off them. The store
-  // reads every cycle out of reset.
+  // The restart handshake and the store reads are enabled by open_r, which is low in exactly
+  // the cycles in which rst_n_r is low. The store reads every cycle out of reset.
   logic open_r;
   logic restart_ok;
 

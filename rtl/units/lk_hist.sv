@@ -153,8 +153,8 @@ module lk_hist
   // redirect valid or table enable. Only it and open_r below load the reset input.
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
-  // The retire handshake is closed by a register of its own, low in exactly the cycles in
-  // which rst_n_r is low
+  // The retire handshake is closed by open_r, which is low in exactly the cycles in which
+  // rst_n_r is low
   logic open_r;
   logic retire_ready;
 

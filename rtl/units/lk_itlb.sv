@@ -33,8 +33,8 @@ module lk_itlb
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
-  // The handshakes are closed by a register of their own, low in exactly the
-  // cycles in which rst_n_r is low, so that the reset tree stays off the outputs
+  // The handshakes are closed by open_r, which is low in exactly the cycles in
+  // which rst_n_r is low
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= 1'b0;
     else open_r <= 1'b1;
