@@ -288,10 +288,11 @@ unit gates a valid, an enable or an output with reset, and the layout has not be
 synthesis of lk_hist alone against ``syn/pnr/unit.sdc``, which times reset as the layout does
 (``make tools-synth TOP=lk_hist FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit.sdc`` with
 ``DESIGN_NAME=lk_hist``), shows the change. Before it, the estimate missed the clock by 884 ps and
-the latest path ran from ``i_rst_n`` to ``o_p1``. After it, the estimate misses by 626 ps and the
-latest path runs from the decode redirect (``i_dec_redirect``) through arbitration to ``o_p1``.
-No path from ``i_rst_n`` or from the reset register is among the worst paths of the report.
-lk_hist therefore still misses the unit budget, now on its redirect ports.
+the latest path ran from ``i_rst_n`` to ``o_p1``. After it, the estimate misses by 640 ps and the
+latest path runs from the align redirect (``i_align_redirect``) through arbitration to ``o_p1``.
+No path from ``i_rst_n`` or from the reset register is among the worst paths of the report, whose
+worst slack is -285 ps (``i_ftq_rd`` to ``o_ras_recover``). lk_hist therefore still misses the
+unit budget, now on its redirect and recovery ports.
 
 For three outputs of lk_hist (``o_ev_redirect_align`` and two more) the deadline leaves less than
 the clock latency, so the minimum output delay lies above the maximum, and the timer warns that it
