@@ -479,6 +479,9 @@ Directed cases
      - A second reset once a refill or walk is outstanding (fails if none is), with all models
        reset, a wrong ``i_boot_pc`` and a redirect to the trace start held through reset into
        the first cycle after it
+   * - ``top_reset_decoy``
+     - The same second reset, with the right ``i_boot_pc`` and a redirect off the trace
+       (``+RESET_DECOY``) in the cycles in which the IFU is in reset, which it must ignore
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
      - The design starts from random two-state contents. The last two use seeds whose state
        enabled a read and a write of one RAM in the first reset cycle

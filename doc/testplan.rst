@@ -115,6 +115,10 @@ trace has been matched. The kernels are described with the golden path.
      - The same, with a write of fectl bit 0 (predictor off) held through both resets into the
        first cycle after each. Every taken conditional branch and indirect jump must then be
        delivered with ``pred_next`` as its fall-through, and the run fails unless one was
+   * - ``top_reset_decoy``
+     - Two resets with a back-end redirect to a wrong target and privilege in every cycle from
+       the second with reset low through the first with it high, while the IFU is in reset. The
+       IFU must ignore it and boot at ``i_boot_pc``, so the golden path fails if it takes one
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
@@ -596,6 +600,10 @@ Corner cases
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
        is predicted during the table walk and no request is outstanding, so no test sends them
+   * - A back-end redirect while the IFU is in reset, in the first cycle with reset high
+       included
+     - ``top_reset_decoy``
+     - Covered for redirects. A CSR write, retire or L2 TLB response in those cycles is not sent
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Not reachable as written. The specification lets the redirect win and drops the pair in

@@ -87,6 +87,7 @@ module lk_be_bfm
   int fence_hold_left;
   bit sync_rlast;
   bit boot_redirect;
+  bit reset_decoy;
   logic [63:0] boot_pc;
   logic [63:0] handler_addr;
   bit handler_installed;
@@ -304,6 +305,7 @@ module lk_be_bfm
     fence_hold_left = -1;
     sync_rlast = 0;
     boot_redirect = 0;
+    reset_decoy = 0;
     boot_pc = BOOT_PC_DEFAULT;
     fault_mode = 0;
     fault_cause = 1;
@@ -331,6 +333,7 @@ module lk_be_bfm
     fault_mode = $value$plusargs("FAULT_PC=%h", fault_pc);
     sync_rlast = $test$plusargs("SYNC_RLAST");
     boot_redirect = $test$plusargs("BOOT_REDIRECT");
+    reset_decoy = $test$plusargs("RESET_DECOY");
     require_fence_full = $test$plusargs("REQUIRE_FENCE_FULL");
     require_fence_fill = $test$plusargs("REQUIRE_FENCE_FILL");
     require_rlast = $test$plusargs("REQUIRE_RLAST_REDIRECT");
@@ -562,6 +565,17 @@ module lk_be_bfm
       rd_q <= rd;
       boot_q <= 1'b1;
       rd_src_q <= SRC_BOOT;
+    end else if (reset_decoy && !i_rst_n) begin
+      // A redirect off the committed path in every cycle from the second with i_rst_n low
+      // through the first with it high. The IFU is in reset then and must boot at i_boot_pc.
+      be_redirect_t rd;
+      rd = '0;
+      rd.kind = RD_TRAP;
+      rd.ftq.entry = FTQ_ENTRY_W'(FTQ_ENTRIES - 1);
+      rd.target = trace.pc[0] + 64'h100;
+      rd.priv = PRIV_U;
+      rd_q <= rd;
+      boot_q <= 1'b1;
     end
     // A CSR write is taken in the first cycle after reset, and ignored while the IFU is in reset
     if (reset_csr_valid) begin
