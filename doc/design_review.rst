@@ -376,5 +376,6 @@ a reviewer who had no part in the change.
        reset cycle R is lost on both sides. The specification's reset section gives the cycles.
        The first cycle with ``i_rst_n`` high in rows 33 and 35 is now E+1, one cycle later.
      - ``top_reset_mid`` and ``top_reset_first`` (the port monitor checks R+1 to E and the first
-       redirect and CSR write are sent in E+1), the ``a_no_handshake_in_reset`` assertion of
-       lk_icache, and the unit runs with reset
+       redirect and CSR write are sent in E+1), ``top_reset_decoy`` (a redirect from R+1 to E
+       must be ignored), the ``a_no_handshake_in_reset`` assertion of lk_icache, and the unit
+       runs with reset
