@@ -248,9 +248,9 @@ is sampled low and E the first cycle in which it is sampled high again, so ``i_r
 cycles R to E-1. The IFU is in reset in cycles R+1 to E, and E+1 is the first cycle after reset.
 A reset of one cycle (E = R+1) is allowed and puts the IFU in reset for cycle R+1 only.
 
-In cycle R the IFU still works as usual. A transfer made in that cycle (an AR or R beat, an L2 TLB
-request or response, a micro-op bundle, a redirect, retire or CSR write) is lost in the reset that
-follows, and the AXI slave and the L2 TLB, which are in the same reset domain, drop their side of
+In cycle R the IFU still works as usual, except that ``o_axi_arvalid`` is gated low with
+``i_rst_n`` at the port. A transfer made in that cycle (an R beat, an L2 TLB request or response, a
+micro-op bundle, a redirect, retire or CSR write) is lost in the reset that follows, and the AXI slave and the L2 TLB, which are in the same reset domain, drop their side of
 it as well. From R+1 to E no port takes part in a transfer:
 
 .. list-table::
@@ -259,9 +259,11 @@ it as well. From R+1 to E no port takes part in a transfer:
 
    * - Port
      - Cycles around a reset
-   * - ``o_axi_arvalid``, ``o_axi_rready``
-     - Low from R+1 to E. ``o_axi_rready`` is high again from E+1, ``o_axi_arvalid`` once a miss
-       is found after the walk
+   * - ``o_axi_arvalid``
+     - Low from R to E, so also in every cycle in which ``i_rst_n`` is low, as AXI requires of a
+       master. It is high again once a miss is found after the walk
+   * - ``o_axi_rready``
+     - Low from R+1 to E, high again from E+1
    * - ``o_l2tlb_req_valid``
      - Low from R+1 to E
    * - ``o_uop_valid``
@@ -297,8 +299,10 @@ target when the walk ends. A CSR write is taken in any cycle from E+1 on.
 Inside the IFU the same rule holds at every unit boundary. The readies between units (fetch,
 probe, block, instruction, ITLB miss, retire, restart and the room for table updates) and the
 outputs listed above are closed by a second register per unit that is low in exactly the cycles
-in which the unit's reset register is low, so no unit takes a transfer while it is in reset. The other valids between units (redirects, stage
-valids, updates) come from registers that the reset clears, and are low from R+2. The walk valid is
+in which the unit's reset register is low, so no unit takes a transfer with a ready while it is
+in reset. The other valids between units (redirects, stage valids, updates) have no ready and come
+from registers that the reset clears. One raised in R may still be taken in R+1, and whatever it
+changed is reset at the end of R+1. They are low from R+2. The walk valid is
 set from R+2. A unit tested alone follows the same rule, with R and E counted from its own
 ``i_rst_n``.
 

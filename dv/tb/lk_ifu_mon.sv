@@ -103,6 +103,7 @@ module lk_ifu_mon
 
   always @(posedge ports.clk) begin
     if (reset_seen) check_closed();
+    if (!ports.rst_n && ports.arvalid) $error("lk_ifu_mon: arvalid while i_rst_n is low");
     if (!ports.rst_n) begin
       reset_seen = 1;
       foreach (refill_busy[i]) refill_busy[i] = 0;

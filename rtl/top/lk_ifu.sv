@@ -51,6 +51,7 @@ module lk_ifu
 
   // Redirect and restart
   redirect_t                      redirect;
+  logic                           icache_arvalid;
   restart_t                       restart;
   priv_e                          priv;
   int_redirect_t                  dec_redirect;
@@ -327,7 +328,7 @@ module lk_ifu
       .i_tlb_miss_ready(tlb_miss_ready),
       .o_block         (fetch_block),
       .i_block_ready   (block_ready),
-      .o_axi_arvalid   (o_axi_arvalid),
+      .o_axi_arvalid   (icache_arvalid),
       .i_axi_arready   (i_axi_arready),
       .o_axi_ar        (axi_ar),
       .i_axi_rvalid    (i_axi_rvalid),
@@ -378,6 +379,11 @@ module lk_ifu
   assign o_axi_arlen        = axi_ar.len;
   assign o_axi_arsize       = axi_ar.size;
   assign o_axi_arburst      = axi_ar.burst;
+
+  // AXI asks a master to hold ARVALID low while ARESETn is low, and the units close it only from
+  // the cycle after i_rst_n is first sampled low. This one gate is the only logic that i_rst_n
+  // reaches without a register.
+  assign o_axi_arvalid      = i_rst_n && icache_arvalid;
   assign axi_r.id           = i_axi_rid;
   assign axi_r.data         = i_axi_rdata;
   assign axi_r.resp         = i_axi_rresp;
