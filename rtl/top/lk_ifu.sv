@@ -91,7 +91,6 @@ module lk_ifu
   logic                           ftq_stall;
   logic                           ftq_restart_ok;
   ftq_idx_t                       ftq_wr_idx;
-  ftq_idx_t                       ftq_hist_rd_idx;
   ftq_recover_t                   ftq_hist_rd;
   retire_block_t [           1:0] retire_block;
   logic                           retire_ready;
@@ -171,7 +170,6 @@ module lk_ifu
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
-      .o_ftq_rd_idx       (ftq_hist_rd_idx),
       .i_ftq_rd           (ftq_hist_rd),
       .i_retire           (retire_block),
       .o_retire_ready     (retire_ready),
@@ -273,7 +271,6 @@ module lk_ifu
       .o_wr_idx         (ftq_wr_idx),
       .o_stall          (ftq_stall),
       .o_restart_ok     (ftq_restart_ok),
-      .i_hist_rd_idx    (ftq_hist_rd_idx),
       .o_hist_rd        (ftq_hist_rd),
       .o_retire         (retire_block),
       .i_retire_ready   (retire_ready),

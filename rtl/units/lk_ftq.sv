@@ -16,7 +16,6 @@ module lk_ftq
     output ftq_idx_t            o_wr_idx,
     output logic                o_stall,
     output logic                o_restart_ok,
-    input  ftq_idx_t            i_hist_rd_idx,
     output ftq_recover_t        o_hist_rd,
     output retire_block_t [1:0] o_retire,
     input  logic                i_retire_ready,
@@ -83,6 +82,7 @@ module lk_ftq
   ftq_late_t   [          1:0][1:0] late_rd;
   ftq_actual_t [          1:0][1:0] actual_rd;
   ftq_rec_t    [          1:0]      rec_rd;
+  ftq_idx_t                         hist_rd_idx_r;
 
   // Fetch and prefetch
   logic                             fetch_take;
@@ -167,6 +167,12 @@ module lk_ftq
     end
   end
 
+  // lk_hist reads the block of last cycle's redirect, so the index is taken here from that
+  // redirect rather than from lk_hist. The read then starts at a register of this unit.
+  always_ff @(posedge i_clk) begin
+    hist_rd_idx_r <= i_redirect.ftq;
+  end
+
   lk_ftq_redirect u_redirect (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -178,7 +184,7 @@ module lk_ftq
       .i_redirect_live(redirect_live),
       .i_blk          (blk_r),
       .i_seen         (seen_r),
-      .i_hist_rd_idx  (i_hist_rd_idx),
+      .i_hist_rd_idx  (hist_rd_idx_r),
       .o_hist_rd      (o_hist_rd),
       .i_rec          (rec_rd),
       .o_cut          (cut_r),
@@ -485,8 +491,8 @@ module lk_ftq
   end
 
   always_comb begin
-    automatic entry_t e = i_hist_rd_idx.entry;
-    automatic logic   p = i_hist_rd_idx.pos;
+    automatic entry_t e = hist_rd_idx_r.entry;
+    automatic logic   p = hist_rd_idx_r.pos;
     shadow_rec_ok = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
       shadow_rec_ok &= o_hist_rd.types[i] === ((shadow_seen_r[e][p] && shadow_known_r[e][p][i]) ?
@@ -507,14 +513,12 @@ module lk_ftq
   end
 
   a_rec_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_r && (i_hist_rd_idx == $past(
-      i_redirect.ftq
-  ))) |-> shadow_rec_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> shadow_rec_ok)
   else
     $error(
         "lk_ftq: recovery types of block %0d.%0d differ from those written",
-        i_hist_rd_idx.entry,
-        i_hist_rd_idx.pos
+        hist_rd_idx_r.entry,
+        hist_rd_idx_r.pos
     );
 `endif
 

@@ -149,25 +149,4 @@ module lk_ftq_redirect
                              i_redirect.clear_slots, i_redirect.ras_op,
                              i_redirect.target[XLEN-1:PC_W]};
 
-`ifndef SYNTHESIS
-  a_rec_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_redirect.valid
-  ) |-> (i_hist_rd_idx == $past(
-      i_redirect.ftq
-  )))
-  else
-    $error(
-        "lk_ftq_redirect: recovery read of %0d.%0d, but the redirect named %0d.%0d",
-        i_hist_rd_idx.entry,
-        i_hist_rd_idx.pos,
-        $past(
-            i_redirect.ftq.entry
-        ),
-        $past(
-            i_redirect.ftq.pos
-        )
-    );
-`endif
-
 endmodule

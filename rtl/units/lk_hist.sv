@@ -46,7 +46,6 @@ module lk_hist
     input  logic                i_ftq_stall,
     input  logic                i_ftq_restart_ok,
     input  ftq_idx_t            i_ftq_wr_idx,
-    output ftq_idx_t            o_ftq_rd_idx,
     input  ftq_recover_t        i_ftq_rd,
     input  retire_block_t [1:0] i_retire,
     output logic                o_retire_ready,
@@ -320,8 +319,6 @@ module lk_hist
       recover_r.target_bits <= path_bits_of(winner.target[16:1]);
     end
   end
-
-  assign o_ftq_rd_idx = recover_r.ftq;
 
   // P0 source mux: restart, P2 correction, L0 hit, held lookup
   assign correct = i_p2_correct.valid && p2_r.valid;

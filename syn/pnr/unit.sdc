@@ -74,6 +74,11 @@ set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : 
 if {[dict exists $port_times $design_name]} {
   dict for {port timing} [dict get $port_times $design_name] {
     lassign $timing direction time
+    # A row of a port that the unit no longer has stays until the table is made again
+    if {[llength [get_ports -quiet $port]] == 0} {
+      puts "unit.sdc: $design_name has no port $port, its budget row is skipped"
+      continue
+    }
     if {$direction eq "input"} {
       set_input_delay -max [expr {$latency + $time}] -clock core_clk [get_ports $port]
     } else {

@@ -43,7 +43,6 @@ module tb_ftq;
   ftq_idx_t            wr_idx;
   logic                stall;
   logic                restart_ok;
-  ftq_idx_t            hist_rd_idx;
   ftq_recover_t        hist_rd;
   retire_block_t [1:0] retire;
   logic                retire_ready;
@@ -69,7 +68,6 @@ module tb_ftq;
       .o_wr_idx         (wr_idx),
       .o_stall          (stall),
       .o_restart_ok     (restart_ok),
-      .i_hist_rd_idx    (hist_rd_idx),
       .o_hist_rd        (hist_rd),
       .o_retire         (retire),
       .i_retire_ready   (retire_ready),
@@ -689,7 +687,6 @@ module tb_ftq;
     probe_ready = 1'b0;
     align_actual = '0;
     align_rd_idx = '0;
-    hist_rd_idx = '0;
     kept_valid = 0;
     foreach (fetched[e]) fetched[e] = 0;
     wr_entry = 0;
@@ -713,7 +710,6 @@ module tb_ftq;
             q.size() > 0 ? q[0].retired : 0, q.size());
       end
       check_and_step();
-      hist_rd_idx <= redirect.ftq;
     end
 
     $display("[tb_ftq] pairs %0d, single blocks %0d, fetches %0d, moves %0d (%0d as second)",

@@ -82,7 +82,6 @@ module tb_pred;
   logic                ftq_stall;
   logic                ftq_restart_ok;
   ftq_idx_t            ftq_wr_idx;
-  ftq_idx_t            ftq_hist_rd_idx;
   ftq_recover_t        ftq_hist_rd;
   retire_block_t [1:0] retire_block;
   logic                retire_ready;
@@ -150,7 +149,6 @@ module tb_pred;
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
-      .o_ftq_rd_idx       (ftq_hist_rd_idx),
       .i_ftq_rd           (ftq_hist_rd),
       .i_retire           (retire_block),
       .o_retire_ready     (retire_ready),
@@ -252,7 +250,6 @@ module tb_pred;
       .o_wr_idx         (ftq_wr_idx),
       .o_stall          (ftq_stall),
       .o_restart_ok     (ftq_restart_ok),
-      .i_hist_rd_idx    (ftq_hist_rd_idx),
       .o_hist_rd        (ftq_hist_rd),
       .o_retire         (retire_block),
       .i_retire_ready   (retire_ready),
