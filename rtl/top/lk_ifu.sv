@@ -119,6 +119,7 @@ module lk_ifu
   logic                           satp_sv39;
   logic                           sv39;
   fetch_block_t  [           1:0] fetch_block;
+  ftq_idx_t      [           1:0] fetch_next_ftq;
   logic                           block_ready;
   inst_t         [ DEC_WIDTH-1:0] inst;
   logic          [ DEC_WIDTH-1:0] inst_valid;
@@ -323,6 +324,7 @@ module lk_ifu
       .o_tlb_miss      (tlb_miss),
       .i_tlb_miss_ready(tlb_miss_ready),
       .o_block         (fetch_block),
+      .o_next_ftq      (fetch_next_ftq),
       .i_block_ready   (block_ready),
       .o_axi_arvalid   (o_axi_arvalid),
       .i_axi_arready   (i_axi_arready),
@@ -340,6 +342,7 @@ module lk_ifu
       .i_rst_n      (i_rst_n),
       .i_redirect   (redirect),
       .i_block      (fetch_block),
+      .i_next_ftq   (fetch_next_ftq),
       .o_block_ready(block_ready),
       .o_ftq_rd_idx (align_rd_idx),
       .i_ftq_rd     (align_rd),

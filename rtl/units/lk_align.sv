@@ -14,6 +14,7 @@ module lk_align
     input  logic                          i_rst_n,
     input  redirect_t                     i_redirect,
     input  fetch_block_t  [          1:0] i_block,
+    input  ftq_idx_t      [          1:0] i_next_ftq,
     output logic                          o_block_ready,
     output ftq_idx_t      [          1:0] o_ftq_rd_idx,
     input  ftq_pred_t     [          1:0] i_ftq_rd,
@@ -37,6 +38,7 @@ module lk_align
   logic          [           15:0]              prev_half_r;
   fault_e                                       prev_fault_r;
   logic                                         accept;
+  ftq_idx_t      [            1:0]              rd_idx_r;
 
   // A2
   a1_block_t     [            1:0]              a2_r;
@@ -158,9 +160,17 @@ module lk_align
   // prediction is written, so a block that took an invalid read into A2 reads again on the same
   // port. It can go in the cycle the read turns valid, checked against the live read and given
   // room for its whole parse, because its exit is not known early enough for the ready.
+  // The read index leaves a register to keep the fetched block off the FTQ's read mux. It holds
+  // the index of the pair at our input, or of the cache's next pair once this one is taken.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      rd_idx_r[k] <= accept ? i_next_ftq[k] : i_block[k].ftq;
+    end
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_pred_read
     assign pred_wait[k] = a2_valid_r[k] && !a2_r[k].pred.valid;
-    assign o_ftq_rd_idx[k] = pred_wait[k] ? a2_r[k].ftq : i_block[k].ftq;
+    assign o_ftq_rd_idx[k] = pred_wait[k] ? a2_r[k].ftq : rd_idx_r[k];
     assign pred[k] = pred_wait[k] ? i_ftq_rd[k] : a2_r[k].pred;
     assign pred_valid[k] = a2_r[k].pred.valid || i_ftq_rd[k].valid;
     assign room[k] = pred_wait[k] ? a2_r[k].parse[carry[k]].count_le[SLOTS-1] : need[k];
@@ -350,6 +360,19 @@ module lk_align
         i_block[k].valid |-> (i_block[k].half_valid[0] &&
         ((i_block[k].half_valid & (i_block[k].half_valid + 1'b1)) == '0)))
     else $error("half_valid of block %0d is not a prefix", k);
+
+    a_read_index :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_block[k].valid && !pred_wait[k]) |-> (rd_idx_r[k] == i_block[k].ftq))
+    else
+      $error(
+          "FTQ read of block %0d at %0d.%0d, fetched %0d.%0d",
+          k,
+          rd_idx_r[k].entry,
+          rd_idx_r[k].pos,
+          i_block[k].ftq.entry,
+          i_block[k].ftq.pos
+      );
 
     a_pred_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,6 +23,7 @@ module lk_icache
     output tlb_miss_t                     o_tlb_miss,
     input  logic                          i_tlb_miss_ready,
     output fetch_block_t [           1:0] o_block,
+    output ftq_idx_t     [           1:0] o_next_ftq,
     input  logic                          i_block_ready,
     output logic                          o_axi_arvalid,
     input  logic                          i_axi_arready,
@@ -118,6 +119,7 @@ module lk_icache
       .o_tlb_miss      (o_tlb_miss),
       .i_tlb_miss_ready(i_tlb_miss_ready),
       .o_block         (o_block),
+      .o_next_ftq      (o_next_ftq),
       .i_block_ready   (i_block_ready),
       .o_ev_miss       (o_ev_miss),
       .o_ev_conflict   (o_ev_conflict)

@@ -34,6 +34,7 @@ module lk_icache_queue
     output tlb_miss_t                                           o_tlb_miss,
     input  logic                                                i_tlb_miss_ready,
     output fetch_block_t [               1:0]                   o_block,
+    output ftq_idx_t     [               1:0]                   o_next_ftq,
     input  logic                                                i_block_ready,
     output logic                                                o_ev_miss,
     output logic                                                o_ev_conflict
@@ -456,6 +457,13 @@ module lk_icache_queue
       assign o_block[k].fault[i] = (blk.fault != FAULT_NONE) ? blk.fault :
           blk.err[second] ? FAULT_ACCESS : FAULT_NONE;
     end
+  end
+
+  // FTQ indices of the entry behind the head, which align reads for once the head leaves. An
+  // entry allocated in this cycle cannot be ready in the next, so the stale fields it replaces
+  // are never used.
+  for (genvar k = 0; k < 2; k++) begin : g_next
+    assign o_next_ftq[k] = blk_r[head_r+1'b1][k].ftq;
   end
 
   // Miss events, one pulse per block that starts or joins a fill. The new

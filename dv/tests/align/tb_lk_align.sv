@@ -32,6 +32,7 @@ module tb_lk_align;
   logic rst_n;
   redirect_t redirect;
   fetch_block_t [1:0] block;
+  ftq_idx_t [1:0] next_ftq;
   logic block_ready;
   ftq_idx_t [1:0] ftq_rd_idx;
   ftq_pred_t [1:0] ftq_rd;
@@ -46,6 +47,7 @@ module tb_lk_align;
       .i_rst_n      (rst_n),
       .i_redirect   (redirect),
       .i_block      (block),
+      .i_next_ftq   (next_ftq),
       .o_block_ready(block_ready),
       .o_ftq_rd_idx (ftq_rd_idx),
       .i_ftq_rd     (ftq_rd),
@@ -692,6 +694,18 @@ module tb_lk_align;
     ftq_tick++;
   endtask
 
+  // Like the cache's queue, the next pair's indices are known a cycle before it is presented, and
+  // an empty input shows them too
+  always_comb begin
+    for (int k = 0; k < 2; k++) next_ftq[k] = '{entry: FTQ_ENTRY_W'(fetch_entry), pos: 1'(k)};
+  end
+
+  function automatic void idle_ftq();
+    for (int k = 0; k < 2; k++) begin
+      if (block[k].valid !== 1'b1) block[k].ftq = '{entry: FTQ_ENTRY_W'(fetch_entry), pos: 1'(k)};
+    end
+  endfunction
+
   function automatic void forget_predictions();
     for (int i = 0; i < FTQ_IDS; i++) pred_written[i] = 0;
   endfunction
@@ -1304,13 +1318,16 @@ module tb_lk_align;
       if (restart_wait == 0 && (blocks_sent < blocks_target) && $urandom_range(99) < 85)
         present_blocks();
     end
+    idle_ftq();
   endtask
 
   task automatic do_reset(int length);
     rst_n = 1'b0;
+    fetch_entry = 0;
     block = '0;
     block[0] = build_block(random_start(), '0);
     block[0].valid = 1'b1;
+    block[1].ftq = '{entry: '0, pos: 1'b1};
     be_active = 0;
     for (int i = 0; i < length; i++) begin
       @(negedge clk);

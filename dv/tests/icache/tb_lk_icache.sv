@@ -55,6 +55,7 @@ module tb_lk_icache;
   tlb_miss_t tlb_miss;
   logic tlb_miss_ready;
   fetch_block_t [1:0] block;
+  ftq_idx_t [1:0] next_ftq;
   logic block_ready = 1'b0;
   logic axi_arvalid;
   logic axi_arready;
@@ -118,6 +119,9 @@ module tb_lk_icache;
   int parity_flips = 0;
   int parity_checks = 0;
   int placement_checks = 0;
+  int next_checks = 0;
+  bit next_armed = 1'b0;
+  ftq_idx_t [1:0] next_seen;
   int parity_every = 0;
   bit parity_free = 1'b0;
   pc_t last_start = '0;
@@ -148,6 +152,7 @@ module tb_lk_icache;
       .o_tlb_miss(tlb_miss),
       .i_tlb_miss_ready(tlb_miss_ready),
       .o_block(block),
+      .o_next_ftq(next_ftq),
       .i_block_ready(block_ready),
       .o_axi_arvalid(axi_arvalid),
       .i_axi_arready(axi_arready),
@@ -411,6 +416,26 @@ module tb_lk_icache;
         check_pair();
         last_progress <= cycle;
       end
+
+      // The indices shown behind a pair as it leaves are those of a pair presented in the next
+      // cycle. An entry allocated as the pair leaves cannot be ready by then.
+      if (next_armed && block[0].valid) begin
+        next_checks++;
+        for (int k = 0; k < 2; k++) begin
+          if (block[k].valid && (block[k].ftq != next_seen[k])) begin
+            report($sformatf(
+                   "block %0d names FTQ %0d.%0d, shown as next %0d.%0d",
+                   k,
+                   block[k].ftq.entry,
+                   block[k].ftq.pos,
+                   next_seen[k].entry,
+                   next_seen[k].pos
+                   ));
+          end
+        end
+      end
+      next_armed <= !redirect.valid && !restart.valid && block[0].valid && block_ready;
+      next_seen  <= next_ftq;
 
       if (redirect.valid) begin
         exp_q.delete();
@@ -1891,6 +1916,8 @@ module tb_lk_icache;
              u_axi.held_hits, u_axi.held_misses);
     $display("tb_lk_icache: last beats in a redirect cycle %0d, in a fence cycle %0d",
              redirect_on_last, fence_on_last);
+    $display("tb_lk_icache: next pair indices checked %0d times", next_checks);
+    if (pairs_checked > 10 && next_checks == 0) report("next pair indices never checked");
     if (fault_page_ars > 0) begin
       $display("tb_lk_icache: note: %0d ARs to pages the translation faults", fault_page_ars);
     end
