@@ -22,7 +22,8 @@ module lk_bp_sel
     input  l0_result_t         i_p2_claim,
     input  logic               i_pred_enable,
     input  logic               i_dual_enable,
-    input  btb_result_t  [1:0] i_btb,
+    input  btb_result_t  [1:0] i_p1_btb,
+    input  logic         [1:0] i_p1_btb_valid,
     input  dir_pred_t    [1:0] i_dir,
     input  ind_result_t  [1:0] i_ind,
     input  ras_top_t           i_ras_top,
@@ -187,6 +188,21 @@ module lk_bp_sel
       {restart_line, restart_entry.offset, 1'b0};
   assign o_restart_c2.upd = restart_entry.upd;
 
+  // Target array result, registered here at the end of P1 so that no path runs from the target
+  // array's port to the correction. Only the hit bits are reset, so P2 sees no stale hit out of
+  // reset.
+  btb_result_t [BLOCKS-1:0] btb_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      if (!i_rst_n) begin
+        btb_r[k].hit <= 1'b0;
+      end else if (i_p1_btb_valid[k]) begin
+        btb_r[k] <= i_p1_btb[k];
+      end
+    end
+  end
+
   // P2: full predictions. Block 1 sees the stack after block 0's action.
   logic       [BLOCKS-1:0]                             block_valid;
   pc_t        [BLOCKS-1:0]                             ras_top;
@@ -234,7 +250,7 @@ module lk_bp_sel
       .i_claim_second      (i_p2_claim.pair.start[1]),
       .i_claim_hi_inc      (claim_hi_inc),
       .i_claim_hi_dec      (claim_hi_dec),
-      .i_first_lines       (i_btb[0].lines),
+      .i_first_lines       (btb_r[0].lines),
       .i_first_line_above  (lines_ext_r[0][1]),
       .i_first_ras_op      (ras_op[0]),
       .i_first_ret_addr    (ret_addr[0]),
@@ -272,7 +288,7 @@ module lk_bp_sel
         .i_clear_slots    (i_p2.clear_slots[k]),
         .i_slot_ok        (slot_ok_r[k]),
         .i_pred_enable    (i_pred_enable),
-        .i_btb            (i_btb[k]),
+        .i_btb            (btb_r[k]),
         .i_lines_ext      (lines_ext_r[k]),
         .i_taken          (i_dir[k].taken),
         .i_ind            (i_ind[k]),
@@ -445,7 +461,7 @@ module lk_bp_sel
     end else if (block_valid[0]) begin
       from_key_r      <= override_write[pair_ok].key;
       from_indirect_r <= !code[pair_ok].valid;
-      from_hit_r      <= i_btb[pair_ok].hit;
+      from_hit_r      <= btb_r[pair_ok].hit;
       from_entry_r    <= sel_r[pair_ok];
     end
   end
@@ -491,7 +507,7 @@ module lk_bp_sel
   for (genvar k = 0; k < BLOCKS; k++) begin : g_out
     assign o_pred[k].valid = write_valid[k];
     assign o_pred[k].start = i_p2.start[k];
-    assign o_pred[k].nslots = i_btb[k].nslots;
+    assign o_pred[k].nslots = btb_r[k].nslots;
     assign o_pred[k].exit_valid = exit_valid[k];
     assign o_pred[k].exit_slot = exit_slot[k];
     assign o_pred[k].next = next[k];
@@ -499,10 +515,10 @@ module lk_bp_sel
     assign o_pred[k].ras_op = ras_op[k];
     assign o_pred[k].types = types[k];
     assign o_pred[k].dir = i_dir[k];
-    assign o_pred[k].btb_hit = i_btb[k].hit;
-    assign o_pred[k].btb_way = i_btb[k].way;
+    assign o_pred[k].btb_hit = btb_r[k].hit;
+    assign o_pred[k].btb_way = btb_r[k].way;
     assign o_pred[k].ind_hit = i_ind[k].hit;
-    assign o_pred[k].second_target = i_btb[k].second_target;
+    assign o_pred[k].second_target = btb_r[k].second_target;
     assign o_pred[k].snap = i_p2_snap[k];
     assign o_pred[k].alt = alt[k];
 
@@ -657,22 +673,22 @@ module lk_bp_sel
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_btb_check
     a_nslots :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> i_btb[k].nslots ==
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> btb_r[k].nslots ==
         spec_nslots(
         i_p2.start[k][PAGE_OFF_W-1:1]
     ))
-    else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, i_btb[k].nslots, i_p2.start[k]);
+    else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, btb_r[k].nslots, i_p2.start[k]);
 
     a_fall_through :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
-        i_btb[k].fall_through == i_p2.start[k] + PC_W'({i_btb[k].nslots, 1'b0}))
-    else $error("lk_bp_sel: block %0d fall-through %h", k, i_btb[k].fall_through);
+        btb_r[k].fall_through == i_p2.start[k] + PC_W'({btb_r[k].nslots, 1'b0}))
+    else $error("lk_bp_sel: block %0d fall-through %h", k, btb_r[k].fall_through);
 
     a_lines :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
-        (i_btb[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
+        (btb_r[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
         (lines_ext_r[k][0] == i_p2.start[k][PC_W-1:LINE_OFF_W] - LINE_W'(2)) &&
-        (lines_ext_r[k][1] == i_btb[k].lines[4] + LINE_W'(1)))
+        (lines_ext_r[k][1] == btb_r[k].lines[4] + LINE_W'(1)))
     else $error("lk_bp_sel: block %0d candidate lines around %h", k, i_p2.start[k]);
   end
 `endif

@@ -2,7 +2,8 @@
 //
 // The main array is 1,024 sets of four ways, each way two RAM copies so both blocks of a pair are
 // looked up every cycle. P0 presents the set address, P1 compares tags, picks the lowest hitting
-// way and forms the block's fall-through and candidate lines, and the result is registered for P2.
+// way and forms the block's fall-through and candidate lines, and lk_bp_sel registers the result
+// for P2.
 // Updates read the set through copy 1 in a cycle without a second lookup and put the merged or
 // newly allocated entry into its way's write buffer in the next cycle. The L0 sits in its own
 // submodule and answers in P1 for the block that ends the pair.
@@ -19,7 +20,8 @@ module lk_btb
     input  logic              i_l0_claim,
     input  logic              i_l0_lone,
     input  logic              i_corrected,
-    output btb_result_t [1:0] o_result,
+    output btb_result_t [1:0] o_p1_result,
+    output logic        [1:0] o_p1_valid,
     input  btb_update_t       i_upd,
     output logic              o_upd_room,
     input  walk_t             i_walk
@@ -243,21 +245,8 @@ module lk_btb
     end
   end
 
-  // P2 result registers
-  btb_result_t [LOOKUPS-1:0] result_r;
-
-  // Only the hit bits are reset, so P2 sees no stale hit out of reset
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LOOKUPS; k++) begin
-      if (!i_rst_n) begin
-        result_r[k].hit <= 1'b0;
-      end else if (p1_valid_r[k]) begin
-        result_r[k] <= result_nxt[k];
-      end
-    end
-  end
-
-  assign o_result = result_r;
+  assign o_p1_result = result_nxt;
+  assign o_p1_valid  = p1_valid_r;
 
   // Update merge or allocation on the set read through copy 0. The update merges into the way
   // its lookup hit while that way still holds the tag, else into the way that holds the tag now

@@ -69,6 +69,7 @@ module tb_pred;
   logic                l0_claim;
   logic                l0_lone;
   btb_result_t   [1:0] btb_result;
+  logic          [1:0] btb_result_valid;
   dir_pred_t     [1:0] dir_pred;
   ind_result_t   [1:0] ind_result;
   ras_top_t            ras_top;
@@ -178,7 +179,8 @@ module tb_pred;
       .i_l0_claim (l0_claim),
       .i_l0_lone  (l0_lone),
       .i_corrected(p2_correct.valid),
-      .o_result   (btb_result),
+      .o_p1_result(btb_result),
+      .o_p1_valid (btb_result_valid),
       .i_upd      (btb_upd),
       .o_upd_room (btb_upd_room),
       .i_walk     (walk)
@@ -223,7 +225,8 @@ module tb_pred;
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
       .i_dual_enable (dual_enable),
-      .i_btb         (btb_result),
+      .i_p1_btb      (btb_result),
+      .i_p1_btb_valid(btb_result_valid),
       .i_dir         (dir_pred),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
