@@ -7,7 +7,8 @@
 #   tools-sim      simulate, exit 1 on $error or a failed assertion
 #   tools-sim-build  compile and elaborate only
 #   tools-elab     refuse latches, loops, undriven and multiply driven nets
-#   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v, worst paths in paths.txt
+#   tools-synth    synthesis at the slow corner into $(SYN_DIR)/out/net.v, worst paths in paths.txt,
+#                  and with SYNTH_THROUGH=1 every input-to-output port pair in through.txt
 #   tools-eqcheck  prove $(SYN_DIR)/out/net.v equal to the RTL
 #   tools-pnr      each unit through synthesis, layout and equivalence (pnr.mk)
 #   tools-versions print the version of each tool
@@ -68,6 +69,7 @@ SYNTH_CMD = $(GATESYN) tools/synth.tcl top=$(TOP) 'param=$(PARAMS)' \
   stages=$(SYN_DIR)/out/st \
   stat=$(SYN_DIR)/stat.txt \
   paths=$(SYN_DIR)/paths.txt \
+  $(if $(SYNTH_THROUGH),through=$(SYN_DIR)/through.txt) \
   netlist=$(SYN_DIR)/out/net.v \
   filelist=$(FILELIST)
 
