@@ -341,6 +341,7 @@ module lk_btb
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_walk.valid),
+      .i_p0        (i_p0),
       .i_p1        (i_p1),
       .i_enable    (i_l0_enable),
       .o_l0        (o_l0),

@@ -2,7 +2,8 @@
 //
 // The last block in P1, keyed with the select key of its pair, is compared against every key at
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
-// without a bubble. A write replaces the entry holding the same key, or else the lowest invalid
+// without a bubble. The key is formed from P0 and registered here, and lk_hist applies the P1
+// valid, the redirect and the enable bit to the hit. A write replaces the entry holding the same key, or else the lowest invalid
 // entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
 // claim P2 found right is confirmed and survives the next write to its key. Writes land at the
 // clock edge, so a lookup in the write cycle sees the old contents.
@@ -13,6 +14,7 @@ module lk_btb_l0
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic       i_flush,
+    input  p0_lookup_t i_p0,
     input  p0_lookup_t i_p1,
     input  logic       i_enable,
     output l0_result_t o_l0,
@@ -34,25 +36,46 @@ module lk_btb_l0
 
   // Lookup CAM
   // The lookup key is the second block of the pair when it is valid. The compare, OR-reduce and
-  // AND-OR data mux are kept flat because this feeds the P0 mux on the L0 loop.
-  key_t                      lookup_key;
+  // AND-OR data mux are kept flat because this feeds the P0 mux on the L0 loop. The key register
+  // copies the key of lk_hist's P1 register, which takes every P0 lookup that issues, so the CAM
+  // starts at a register of this unit.
+  key_t                      lookup_key_r;
+  logic                      lookup_valid_r;
   logic     [L0_ENTRIES-1:0] lookup_match;
   l0_pair_t                  lookup_pair;
-  pc_t                       last_start;
-  pc_t                       last_key;
+  pc_t                       p0_last_start;
+  pc_t                       p0_key;
+  pc_t                       p1_last_start;
+  pc_t                       p1_key;
 
-  assign last_start = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
-  assign last_key   = l0_key_of(last_start, i_p1.pred_start[L0_PATH_W:1]);
-  assign lookup_key = last_key[PC_W-1:1];
+  assign p0_last_start = i_p0.blk_valid[1] ? i_p0.start[1] : i_p0.start[0];
+  assign p0_key        = l0_key_of(p0_last_start, i_p0.pred_start[L0_PATH_W:1]);
+  assign p1_last_start = i_p1.blk_valid[1] ? i_p1.start[1] : i_p1.start[0];
+  assign p1_key        = l0_key_of(p1_last_start, i_p1.pred_start[L0_PATH_W:1]);
 
-  // Inputs outside the key
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r <= i_p0.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p0.valid) lookup_key_r <= p0_key[PC_W-1:1];
+  end
+
+  // Inputs outside the key. The P1 key is only compared with the register in simulation.
   logic unused_inputs;
-  assign unused_inputs = ^{i_p1.clear_slots, i_p1.pred_valid, i_p1.pred_start[PC_W-1:L0_PATH_W+1],
+  assign unused_inputs = ^{i_p0.clear_slots, i_p0.pred_valid, i_p0.pred_start[PC_W-1:L0_PATH_W+1],
+                           i_p0.pred_start[0], i_p0.pred_upd, i_p0.sel_key, i_p0.sel_upd,
+                           i_p0.blk_valid[0], p0_key[0], i_write.key[0], p1_key,
+                           i_p1.clear_slots, i_p1.pred_valid, i_p1.pred_start[PC_W-1:L0_PATH_W+1],
                            i_p1.pred_start[0], i_p1.pred_upd, i_p1.sel_key, i_p1.sel_upd,
-                           i_p1.blk_valid[0], last_key[0], i_write.key[0]};
+                           i_p1.blk_valid[0]};
 
   for (genvar e = 0; e < L0_ENTRIES; e++) begin : g_lookup
-    assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key);
+    assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key_r);
   end
 
   always_comb begin
@@ -62,7 +85,7 @@ module lk_btb_l0
     end
   end
 
-  assign o_l0.hit  = i_p1.valid && i_enable && (|lookup_match);
+  assign o_l0.hit  = lookup_valid_r && (|lookup_match);
   assign o_l0.pair = lookup_pair;
 
   // Write entry choice
@@ -189,9 +212,10 @@ module lk_btb_l0
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_entry_r))
   else $error("lk_btb_l0: claim from more than one entry");
 
-  a_hit_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0.hit |-> i_enable && i_p1.valid)
-  else $error("lk_btb_l0: hit while disabled or idle");
+  a_p1_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p1.valid |-> lookup_valid_r && (lookup_key_r == p1_key[PC_W-1:1]))
+  else $error("lk_btb_l0: lookup key %h, P1 holds key %h", lookup_key_r, p1_key[PC_W-1:1]);
 
   a_no_write_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_write.valid)

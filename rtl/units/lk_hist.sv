@@ -322,7 +322,7 @@ module lk_hist
 
   // P0 source mux: restart, P2 correction, L0 hit, held lookup
   assign correct = i_p2_correct.valid && p2_r.valid;
-  assign l0_hit = i_l0.hit && p1_r.valid && o_l0_enable;
+  assign l0_hit = i_l0.hit && p1_r.valid && !winner.valid && o_l0_enable;
   assign dual_mask = {o_dual_enable, 1'b1};
 
   // The L0 pair is predicted from the last block of the pair in P1
