@@ -2,7 +2,7 @@
 //
 // Each table has one RAM copy per lookup. P0 presents the row addresses and registers the lookup
 // tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
-// alternate per slot, and the block's direction record is registered onto o_dir for P2. The record
+// alternate per slot, and lk_bp_sel registers the block's direction record for P2. The record
 // carries the link of the lookup's tagged indices, which the FTQ keeps so that the block's update
 // indexes the same entries. An update reads its base row and tagged entries through copy 1 in a cycle without a second lookup and puts
 // the rows that change into the RAMs' write buffers in the next cycle. A tagged RAM row holds the
@@ -14,7 +14,8 @@ module lk_bp_dir
     input  logic              i_rst_n,
     input  p0_lookup_t        i_p0,
     input  hist_snap_t  [1:0] i_p0_snap,
-    output dir_pred_t   [1:0] o_dir,
+    output dir_pred_t   [1:0] o_p1_dir,
+    output logic        [1:0] o_p1_valid,
     input  dir_update_t       i_upd,
     output logic              o_upd_room,
     input  walk_t             i_walk
@@ -341,7 +342,6 @@ module lk_bp_dir
   dir_pred_t [LOOKUPS-1:0]                             p1_dir;
   logic      [LOOKUPS-1:0][SLOTS-1:0][TAGE_TABLES-1:0] p1_provider_hot;
   logic      [LOOKUPS-1:0][SLOTS-1:0]                  p1_provider_taken;
-  dir_pred_t [LOOKUPS-1:0]                             dir_r;
 
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p1
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0]      rd_tag;
@@ -372,15 +372,8 @@ module lk_bp_dir
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LOOKUPS; k++) begin
-      if (p1_valid_r[k]) begin
-        dir_r[k] <= p1_dir[k];
-      end
-    end
-  end
-
-  assign o_dir = dir_r;
+  assign o_p1_dir   = p1_dir;
+  assign o_p1_valid = p1_valid_r;
 
   logic unused_p1;
   assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};

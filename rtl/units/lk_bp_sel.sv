@@ -24,7 +24,8 @@ module lk_bp_sel
     input  logic               i_dual_enable,
     input  btb_result_t  [1:0] i_p1_btb,
     input  logic         [1:0] i_p1_btb_valid,
-    input  dir_pred_t    [1:0] i_dir,
+    input  dir_pred_t    [1:0] i_p1_dir,
+    input  logic         [1:0] i_p1_dir_valid,
     input  ind_result_t  [1:0] i_ind,
     input  ras_top_t           i_ras_top,
     input  ftq_idx_t           i_ftq_wr_idx,
@@ -203,6 +204,15 @@ module lk_bp_sel
     end
   end
 
+  // Direction records, registered here at the end of P1 for the same reason
+  dir_pred_t [BLOCKS-1:0] dir_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      if (i_p1_dir_valid[k]) dir_r[k] <= i_p1_dir[k];
+    end
+  end
+
   // P2: full predictions. Block 1 sees the stack after block 0's action.
   logic       [BLOCKS-1:0]                             block_valid;
   pc_t        [BLOCKS-1:0]                             ras_top;
@@ -290,7 +300,7 @@ module lk_bp_sel
         .i_pred_enable    (i_pred_enable),
         .i_btb            (btb_r[k]),
         .i_lines_ext      (lines_ext_r[k]),
-        .i_taken          (i_dir[k].taken),
+        .i_taken          (dir_r[k].taken),
         .i_ind            (i_ind[k]),
         .i_ras_top        (ras_top[k]),
         .i_ras_below      (ras_below[k]),
@@ -419,8 +429,8 @@ module lk_bp_sel
     logic counter_weak;
     logic up_to_exit;
 
-    assign counter_weak = (i_dir[0].provider[i] != '0) ?
-        (i_dir[0].prov_ctr[i] inside {3'd3, 3'd4}) : (i_dir[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
+    assign counter_weak = (dir_r[0].provider[i] != '0) ?
+        (dir_r[0].prov_ctr[i] inside {3'd3, 3'd4}) : (dir_r[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
     assign up_to_exit = !exit_valid[0] || ((exit_hot[0] >> i) != '0);
     assign b1_weak[i] = is_cond(types[0][i]) && counter_weak && up_to_exit;
   end
@@ -514,7 +524,7 @@ module lk_bp_sel
     assign o_pred[k].upd = upd[k];
     assign o_pred[k].ras_op = ras_op[k];
     assign o_pred[k].types = types[k];
-    assign o_pred[k].dir = i_dir[k];
+    assign o_pred[k].dir = dir_r[k];
     assign o_pred[k].btb_hit = btb_r[k].hit;
     assign o_pred[k].btb_way = btb_r[k].way;
     assign o_pred[k].ind_hit = i_ind[k].hit;

@@ -71,6 +71,7 @@ module tb_pred;
   btb_result_t   [1:0] btb_result;
   logic          [1:0] btb_result_valid;
   dir_pred_t     [1:0] dir_pred;
+  logic          [1:0] dir_pred_valid;
   ind_result_t   [1:0] ind_result;
   ras_top_t            ras_top;
   ras_spec_op_t  [1:0] ras_spec_op;
@@ -187,11 +188,12 @@ module tb_pred;
   );
 
   lk_bp_dir u_bp_dir (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_p0     (p0),
-      .i_p0_snap(p0_snap),
-      .o_dir    (dir_pred),
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_p0      (p0),
+      .i_p0_snap (p0_snap),
+      .o_p1_dir  (dir_pred),
+      .o_p1_valid(dir_pred_valid),
       .i_upd     (dir_upd),
       .o_upd_room(dir_upd_room),
       .i_walk    (walk)
@@ -227,7 +229,8 @@ module tb_pred;
       .i_dual_enable (dual_enable),
       .i_p1_btb      (btb_result),
       .i_p1_btb_valid(btb_result_valid),
-      .i_dir         (dir_pred),
+      .i_p1_dir      (dir_pred),
+      .i_p1_dir_valid(dir_pred_valid),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
