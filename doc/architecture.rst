@@ -85,7 +85,9 @@ of every table. In P0 lk_hist picks the next pair and the table units form their
 it. In P1 the tables are read, the target array compares its tags, and the
 line-index adds for near targets are done for the five lines a block's branches can reach (the line
 before, the one or two lines the block touches, and the two after). In P2 lk_bp_sel chooses the exit
-slot and the next start. P2 then only selects among ready candidates.
+slot and the next start. P2 then only selects among ready candidates. The P1 results of the target
+array and of the direction tables are registered in lk_bp_sel, not in the units that read them,
+so that no path runs through lk_bp_sel from a table's port to the correction.
 
 The L0 keeps the loop going without a bubble. It is looked up in P1 with the last block of the pair
 in P1 and names the pair that follows, so P0 can issue it in the same cycle. P2 later checks that

@@ -345,3 +345,70 @@ alone, by a reviewer who had no part in them. The review worked cases by hand an
        1,024th, so fetch starts in the 1,025th.
      - ``top_reset_mid`` holds a redirect through reset into the first cycle after it. No run
        changes ``i_boot_pc`` at release or sends a redirect in the 1,024th or 1,025th cycle
+
+Crossings between units
+-----------------------
+
+The unit layouts of ``make pnr`` showed paths that enter a unit at one port and leave at another,
+so each took one budget at its input and another at its output. The rule taken into the plan is
+that a path between two units starts at a register of the driving unit, or is a combinational
+crossing listed in the results with the path its budget comes from. The cases below are the
+paths that were moved to meet it. None adds a cycle at the top ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - lk_align passed the fetched block's FTQ index from ``i_block`` to ``o_ftq_rd_idx``, and the
+       layout of lk_align missed setup by 362.3 ps on that path.
+     - medium
+     - The read index leaves an align register. The cache shows the indices of the pair behind
+       its head (``o_next_ftq``), which the register takes when align takes a pair. The FTQ is
+       read in the same cycle as before.
+     - ``a_read_index`` in lk_align (the index equals that of every valid input block) in every
+       align and top-level run, the next-pair check of the cache testbench (``icache_*``), and
+       every top-level run's golden path and reference model
+   * - 37
+     - lk_ftq read lk_hist's recovery row with lk_hist's registered redirect index, a path from
+       ``i_hist_rd_idx`` through the FTQ's multiplexers to ``o_hist_rd`` that missed setup by
+       237.4 ps in the FTQ's layout.
+     - medium
+     - The FTQ registers the redirect index itself. lk_hist no longer names the block.
+     - ``a_rec_read`` in lk_ftq (the row equals the flops written for that block) in every run,
+       ``ftq_pairs_*`` (the recovery view after every redirect), and the history checks after
+       every redirect of ``pred_cluster_*`` and every top-level run
+   * - 38
+     - lk_btb registered the target array's result and lk_bp_sel ran it through the P2 checks to
+       the correction, a path from ``i_btb`` to ``o_correct`` that missed setup by 107.9 ps in
+       the select unit's layout.
+     - medium
+     - The P2 result register of the target array moves into lk_bp_sel, and lk_btb gives its P1
+       result.
+     - Every lookup, correction and L0 write compared with the reference model in
+       ``pred_cluster_*`` and every top-level run
+   * - 39
+     - The L0 took its lookup key from lk_hist's P1 register and gave its hit back to lk_hist in
+       the same cycle, a path from ``i_p1`` and ``i_l0_enable`` to ``o_l0`` in lk_btb, found by
+       synthesizing lk_btb alone.
+     - medium
+     - The L0 registers its own copy of the key from lk_hist's ``o_p0``. lk_hist applies its P1
+       valid, the redirect and the enable bit to the hit.
+     - ``a_p1_copy`` in lk_btb_l0 (the key register equals the key of lk_hist's P1 whenever P1 is
+       valid), the L0 off and on case of ``pred_cluster_*``, and every lookup compared with the
+       reference model
+   * - 40
+     - With the target array's result moved, the worst path of lk_bp_sel synthesized alone ran
+       from ``i_dir`` (the direction record registered in lk_bp_dir) to ``o_correct``, and the
+       unit missed its clock by 13 ps in the estimate.
+     - low
+     - The direction records' P2 register moves into lk_bp_sel, and lk_bp_dir gives its P1
+       record (``o_p1_dir``, ``o_p1_valid``). lk_bp_dir's path to ``o_p1_dir`` then misses the
+       fallback output share by 21 ps and needs a budget row.
+     - Every lookup and update compared with the reference model in ``pred_cluster_*`` and every
+       top-level run

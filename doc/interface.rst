@@ -1081,6 +1081,32 @@ Fetch
   set in the response cycle, and it covers no miss as a leaf would. Fault records are kept per request ID, tagged with
   the ASID, and cleared by any redirect or by a fill of the same page.
 
+Ports between units
+~~~~~~~~~~~~~~~~~~~
+
+These rules place a few reads at a unit boundary so that the path leaves a register of the driving
+unit. None of them moves a cycle at the top ports or at the observation points.
+
+* lk_btb gives the target array's result at the end of P1 (``o_p1_result``, one per block, with
+  ``o_p1_valid``), in the cycle after the pair's P0. lk_bp_sel registers each block's result when
+  its valid bit is set and works on the register in P2. Only the hit bits of that register are
+  reset. lk_bp_dir gives its direction records the same way (``o_p1_dir``, ``o_p1_valid``), and
+  lk_bp_sel registers them without a reset.
+* The L0 forms its lookup key from ``o_p0`` of lk_hist and registers it, so the key it compares in
+  P1 is that of the pair in lk_hist's P1. ``o_l0.hit`` is the match of that key, valid in the
+  cycle after any P0 lookup that issued. It does not include the L0 enable bit or a redirect in
+  the P1 cycle, and lk_hist takes a hit only when its P1 is valid, no redirect wins and the L0 is
+  enabled.
+* The FTQ registers the FTQ index of every cycle's redirect (``i_redirect.ftq``, valid or not),
+  and ``o_hist_rd`` shows the block it names in the next cycle, with the truncation that the
+  redirect wrote. lk_hist reads it in the cycle after a redirect.
+* The cache shows the FTQ indices of the entry behind its head (``o_next_ftq``, one per block) in
+  every cycle. When a pair leaves the cache and a pair is presented in the next cycle, that pair
+  carries these indices. Align reads the FTQ in the cycle a pair is at its input, with an index
+  from its own register: the indices of its input pair, loaded in every cycle in which it takes
+  no pair, or the cache's ``o_next_ftq`` after a cycle in which it took one. A block that waits
+  in A2 for its prediction reads with its own index, as before.
+
 Align and decode
 ~~~~~~~~~~~~~~~~
 

@@ -287,6 +287,180 @@ For three outputs of lk_hist (``o_ev_redirect_align`` and two more) the deadline
 the clock latency, so the minimum output delay lies above the maximum, and the timer warns that it
 takes both as given.
 
+Combinational crossings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A path that leaves one unit and enters another should start at a register (or a RAM read) of the
+driving unit, or be a combinational crossing listed here, so that its budget can be split once.
+Since the release, five kinds of path that went straight through a unit were moved, none of them
+adding a cycle (cases 36 to 40 of the design review):
+
+* lk_align reads the FTQ with a registered index (``i_block`` to ``o_ftq_rd_idx`` is gone).
+* lk_ftq reads lk_hist's recovery row with a redirect index it registers itself
+  (``i_hist_rd_idx`` to ``o_hist_rd`` is gone, with the port).
+* lk_bp_sel registers the target array's P1 result (``i_btb`` to ``o_correct`` is gone) and, in
+  the same way, the direction records of lk_bp_dir (``i_dir`` to ``o_correct``, ``o_pred`` and
+  the other P2 outputs is gone).
+* The L0 in lk_btb compares a key registered from ``o_p0`` (``i_p1`` and ``i_l0_enable`` to
+  ``o_l0`` are gone).
+
+We found the remaining paths by synthesizing each unit alone with ``syn/pnr/unit_synth.sdc`` and
+its budgets, with ``SYNTH_THROUGH=1`` (``make tools-synth``, see ``tools/README.rst``), which
+lists every pair of an input and an output port that a path joins. lk_bp_dir, lk_btb and
+lk_ras_ind have none. The table lists the others. Reset is untimed in these constraints, so paths
+from ``i_rst_n`` are not in the list. Reading the RTL, ``i_rst_n`` still gates ``o_block_ready``
+and ``o_inst_valid`` of lk_align, ``o_inst_ready``, ``o_uop_valid`` and ``o_redirect`` of lk_dec,
+``o_walk`` of lk_hist, ``o_fetch_ready``, ``o_probe_ready``, ``o_axi_arvalid`` and
+``o_axi_rready`` of lk_icache, and ``o_miss_ready`` and ``o_l2_req_valid`` of lk_itlb. The unit
+layouts in the table above are of the released RTL. ``make pnr`` and ``make budgets`` were not
+run on these changes, so the budget table has no rows for the new ports and still has rows for
+the two ports that are gone, which ``syn/pnr/unit.sdc`` skips with a message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 18 46
+
+   * - Unit
+     - From
+     - To
+     - Why it stays combinational
+   * - lk_align
+     - ``i_ftq_rd``
+     - ``o_block_ready``
+     - A pair goes only with room for its instructions up to the predicted exit, and a block
+       waiting in A2 for its prediction goes in the cycle the FTQ read turns valid.
+   * - lk_align
+     - ``i_inst_ready``
+     - ``o_block_ready``
+     - The room is worked out for both values of the decoder's ready, which picks one at the end.
+   * - lk_dec
+     - ``i_uop_ready``
+     - ``o_inst_ready``
+     - The output register takes a new bundle in the cycle rename takes the one it holds.
+   * - lk_icache
+     - ``i_block_ready``
+     - ``o_fetch_ready``
+     - A full fetch queue takes a new pair in the cycle its head leaves for align.
+   * - lk_icache
+     - ``i_redirect``, ``i_restart``
+     - ``o_fetch_ready``, ``o_probe_ready``, ``o_tlb_miss``
+     - The specification holds both readies low in a redirect or restart cycle, and a squashed
+       block sends no ITLB miss.
+   * - lk_itlb
+     - ``i_lookup``, ``i_priv``
+     - ``o_result``
+     - The translation and the PMP and PMA checks answer in the F1 cycle of the lookup, under the
+       current privilege.
+   * - lk_itlb
+     - ``i_priv``
+     - ``o_sv39``
+     - Sv39 is on for satp mode 8 in S and U mode only.
+   * - lk_itlb
+     - ``i_miss``, ``i_l2_resp_valid``, ``i_l2_resp``, ``i_l2_req_ready``, ``i_redirect``
+     - ``o_miss_ready``
+     - A miss is accepted when its page is already held, outstanding or filled by this cycle's
+       response, or when a request slot is free and the request register empties in this cycle,
+       and never in an sfence.vma cycle.
+   * - lk_itlb
+     - ``i_l2_req_ready``
+     - ``o_ev_miss``
+     - The miss event pulses when the L2 TLB takes the request. This is also a path from the
+       IFU input ``i_l2tlb_req_ready`` to the output ``o_events``.
+   * - lk_ftq
+     - ``i_align_rd_idx``
+     - ``o_align_rd``
+     - The aligner needs the prediction in the cycle the block enters A1. The index now leaves an
+       align register, so the crossing is that register, the FTQ's read multiplexers and the
+       aligner's room logic.
+   * - lk_ftq
+     - ``i_redirect``, ``i_restart``
+     - ``o_fetch_req``
+     - No fetch request is valid in a redirect or restart cycle.
+   * - lk_ftq
+     - ``i_redirect``
+     - ``o_restart_ok``
+     - The restart is held in the redirect cycle when no FTQ entry is free.
+   * - lk_ftq
+     - ``i_redirect``, ``i_restart``, ``i_fetch_ready``, ``i_prefetch_enable``, ``i_p2_pred``
+     - ``o_probe``
+     - Probes are dropped on a redirect, follow the fetch pointer as it moves and start behind
+       the entry P2 writes.
+   * - lk_bp_sel
+     - ``i_p2``, ``i_p2_claim``, ``i_p2_snap``, ``i_ind``, ``i_ras_top``, ``i_pred_enable``,
+       ``i_dual_enable``
+     - ``o_correct``, ``o_l0_write``, ``o_sel_write``, ``o_l0_lone``, ``o_pred``, ``o_ras_op``
+     - P2 is formed here from the P2 registers of lk_hist (pair, L0 claim, snapshot) and
+       lk_ras_ind (indirect target, stack top), and the correction must reach lk_hist's P0
+       multiplexer in the same cycle for the one-bubble override. The P2 valid also carries a
+       redirect of the same cycle, which drops the pair. ``i_ind`` could move as ``i_dir`` did,
+       but the indirect table's P2 register is reset. ``o_ras_top`` is an observation point.
+   * - lk_bp_sel
+     - ``i_p2``, ``i_p2_claim``
+     - ``o_l0_claim``
+     - The L0 claim of the pair in P2 is taken up in that cycle, and the P2 valid carries the
+       redirect.
+   * - lk_bp_sel
+     - ``i_ftq_wr_idx``
+     - ``o_ras_op``
+     - The stack action leaves with the FTQ index its block is written to in the same cycle.
+   * - lk_bp_sel
+     - ``i_dual_enable``
+     - ``o_restart_c2``
+     - The restart pair has a second block only while dual-block prediction is on.
+   * - lk_hist
+     - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``
+     - ``o_redirect``
+     - Redirects are arbitrated by age in the cycle they arrive, and a back-end redirect flushes
+       the front end in that cycle.
+   * - lk_hist
+     - the four redirect inputs, ``i_csr_valid``, ``i_csr``, ``i_satp_sv39``,
+       ``i_ftq_restart_ok``
+     - ``o_restart``, ``o_restart_read``
+     - Fetch of the target starts in the redirect cycle. Its canonical check follows the mode
+       after the redirect, which a CSR write of the same cycle sets, the restart waits for a free
+       FTQ entry, and the restart select entry is read in that cycle.
+   * - lk_hist
+     - the four redirect inputs
+     - ``o_p1``, ``o_p2``
+     - A winning redirect drops the pairs in P1 and P2 in its own cycle (one valid bit each).
+       For ``o_p1`` this is the worst path of the unit. It could go if the select registers of
+       lk_bp_sel and the L0 claim took the data of a dropped pair, which changes ``o_sel`` in
+       cycles without a pair in P2.
+   * - lk_hist
+     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``,
+       ``i_sel_hold``
+     - ``o_p0``
+     - The P0 multiplexer takes the L0 pair in the cycle after P1, a correction in its own cycle
+       and the restart pair's second block in the cycle after the restart. A held lookup waits
+       for the FTQ and the select tables' write buffers.
+   * - lk_hist
+     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_p2_pred``, ``i_ftq_rd``
+     - ``o_p0_snap``
+     - The snapshot of the pair in P0 is that of its source, with the history of the blocks P2
+       writes in that cycle, or the history recovered from the FTQ row after a redirect.
+   * - lk_hist
+     - ``i_ftq_rd``
+     - ``o_ras_recover``
+     - The stack recovery takes the redirected instruction's actual type from the FTQ row in the
+       cycle after the redirect.
+   * - lk_hist
+     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``,
+       ``i_sel_hold``, ``i_dir_room``, ``i_btb_room``, ``i_ind_room``
+     - ``o_dir_upd``, ``o_btb_upd``, ``o_ind_upd``
+     - An update starts only in a cycle without a second lookup and with room in its queue, so
+       its valid bit follows this cycle's P0.
+   * - lk_hist
+     - the redirect inputs
+     - ``o_ev_redirect_be``, ``o_ev_redirect_dec``, ``o_ev_redirect_align``
+     - The event goes to a register in lk_ifu.
+
+Two crossings start at a RAM read and pass P1 logic before the port, because the P2 register
+moved into the receiving unit: ``o_p1_result`` of lk_btb (tag compare, way select and line adds)
+and ``o_p1_dir`` of lk_bp_dir (provider and alternate per slot), both into lk_bp_sel. In the
+synthesis estimate of each unit alone, on the fallback output shares, ``o_p1_result`` has 28 ps
+to spare and ``o_p1_dir`` misses by 21 ps, while lk_bp_sel meets its clock with 13 ps to spare
+(it missed by 13 ps on ``i_dir`` to ``o_correct`` before). These two need budget rows.
+
 Gate-level run and equivalence
 ------------------------------
 

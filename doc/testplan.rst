@@ -51,7 +51,9 @@ Unit tests
        ends at or before its exit must end with the fence.i and raise no redirect. Until the next
        redirect, align may take one more block, in the cycle it writes the fence.i block, and
        none later. Each run fails unless it reached every case a minimum number of times (at
-       least three fence.i cuts). ``align_no_stall`` keeps decode always ready.
+       least three fence.i cuts). ``align_no_stall`` keeps decode always ready. The testbench
+       shows the next pair's FTQ indices a cycle early, as the cache does, and an assertion in
+       lk_align fails if the FTQ read index of a valid input block is not that block's own.
    * - ``itlb_seed1``, ``itlb_seed2``, ``itlb_random_init``
      - ``lk_itlb`` against its own Sv39 page table, L2 TLB and PMP model: bare and M-mode PMA and
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
@@ -68,7 +70,9 @@ Unit tests
        the half-line not read, a tag error in the hitting and in another way, errors in invalid
        ways, two bad ways found by one read, unused tag-row bits, both blocks of a pair in one
        bank with an error in one of them, and two valid ways holding one tag (two flips that keep
-       parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic
+       parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic.
+       In every case, a pair presented in the cycle after another leaves must carry the FTQ
+       indices that the cache showed behind the one that left (``o_next_ftq``)
    * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
