@@ -432,9 +432,11 @@ module lk_hist
 
   // The stage valids are reset, so reset is kept off these outputs. Gating them
   // with i_rst_n made a path from the reset input through every predictor unit.
+  // A winning redirect drops the pair in P1 at p2_r, not at o_p1, which keeps the
+  // redirect off the P1 register enables of lk_btb and lk_bp_sel. Their copies of a
+  // dropped pair are never read, because no pair follows it into P2.
   always_comb begin
     o_p1       = p1_r;
-    o_p1.valid = p1_r.valid && !winner.valid;
     o_p2       = p2_r;
     o_p2.valid = p2_r.valid && !winner.valid;
   end

@@ -669,7 +669,7 @@ module tb_pred;
 
     // Coverage
     if (probe.valid && probe_ready) probes++;
-    if (l0.hit && p1.valid && l0_enable) l0_hits++;
+    if (l0.hit && p1.valid && !redirect.valid && l0_enable) l0_hits++;
     if (ev_override) overrides++;
     if (ftq_stall) stall_cycles++;
   endtask
