@@ -412,3 +412,14 @@ paths that were moved to meet it. None adds a cycle at the top ports.
        fallback output share by 21 ps and needs a budget row.
      - Every lookup and update compared with the reference model in ``pred_cluster_*`` and every
        top-level run
+   * - 41
+     - With the L0 key registered, the worst path of lk_hist synthesized alone ran from the
+       redirect inputs through arbitration to the valid bit of ``o_p1``, which enables the P1
+       registers of lk_btb and lk_bp_sel, and the unit missed its clock by 619 ps in the estimate.
+     - medium
+     - ``o_p1`` is lk_hist's P1 register. A redirect drops the pair in P1 at lk_hist's P2
+       register only, and the copies of a dropped pair in lk_btb and lk_bp_sel are never read,
+       because no pair follows it into P2. ``o_sel`` is specified for cycles with a pair in P2.
+     - The select entry check of the reference model on every pair in P2 and the L0 checks
+       (``pred_cluster_*``, every top-level run), and the L0 off and on case of
+       ``pred_cluster_*``, whose count of L0 hits now leaves out redirect cycles as lk_hist does

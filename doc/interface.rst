@@ -1097,6 +1097,10 @@ unit. None of them moves a cycle at the top ports or at the observation points.
   cycle after any P0 lookup that issued. It does not include the L0 enable bit or a redirect in
   the P1 cycle, and lk_hist takes a hit only when its P1 is valid, no redirect wins and the L0 is
   enabled.
+* ``o_p1`` of lk_hist is its P1 register. A winning redirect drops the pair in P1 at lk_hist's P2
+  register, not at ``o_p1``, so the P1 registers of lk_btb and lk_bp_sel take that pair as well.
+  No pair follows it into P2, and ``u_bp_sel.o_sel`` shows its select entries in the next cycle,
+  which holds no pair in P2. ``o_p2`` still drops the pair in P2 in the redirect cycle.
 * The FTQ registers the FTQ index of every cycle's redirect (``i_redirect.ftq``, valid or not),
   and ``o_hist_rd`` shows the block it names in the next cycle, with the truncation that the
   redirect wrote. lk_hist reads it in the cycle after a redirect.

@@ -292,21 +292,24 @@ Combinational crossings
 
 A path that leaves one unit and enters another should start at a register (or a RAM read) of the
 driving unit, or be a combinational crossing listed here, so that its budget can be split once.
-Since the release, five kinds of path that went straight through a unit were moved, none of them
-adding a cycle (cases 36 to 40 of the design review):
+Since the release, six kinds of path that went straight through a unit were moved, none of them
+adding a cycle (cases 36 to 41 of the design review):
 
 * lk_align reads the FTQ with a registered index (``i_block`` to ``o_ftq_rd_idx`` is gone).
 * lk_ftq reads lk_hist's recovery row with a redirect index it registers itself
   (``i_hist_rd_idx`` to ``o_hist_rd`` is gone, with the port).
 * lk_bp_sel registers the target array's P1 result (``i_btb`` to ``o_correct`` is gone) and, in
-  the same way, the direction records of lk_bp_dir (``i_dir`` to ``o_correct``, ``o_pred`` and
-  the other P2 outputs is gone).
+  the same way, the direction records of lk_bp_dir (the paths from ``i_dir`` to ``o_correct``,
+  ``o_pred`` and the other P2 outputs are gone).
 * The L0 in lk_btb compares a key registered from ``o_p0`` (``i_p1`` and ``i_l0_enable`` to
   ``o_l0`` are gone).
+* lk_hist's ``o_p1`` leaves its P1 register, without the redirect (the paths from the redirect
+  inputs to ``o_p1`` are gone).
 
-We found the remaining paths by synthesizing each unit alone with ``syn/pnr/unit_synth.sdc`` and
-its budgets, with ``SYNTH_THROUGH=1`` (``make tools-synth``, see ``tools/README.rst``), which
-lists every pair of an input and an output port that a path joins. lk_bp_dir, lk_btb and
+We found the remaining paths by synthesizing each unit alone as the layout flow does, with
+``syn/pnr/unit_synth.sdc`` and ``DESIGN_NAME`` set to the unit so that its budget rows apply, and
+with ``SYNTH_THROUGH=1`` (``make tools-synth``, see ``tools/README.rst``), which lists every pair
+of an input and an output port that a path joins. lk_bp_dir, lk_btb and
 lk_ras_ind have none. The table lists the others. Reset is untimed in these constraints, so paths
 from ``i_rst_n`` are not in the list. Reading the RTL, ``i_rst_n`` still gates ``o_block_ready``
 and ``o_inst_valid`` of lk_align, ``o_inst_ready``, ``o_uop_valid`` and ``o_redirect`` of lk_dec,
@@ -413,28 +416,27 @@ the two ports that are gone, which ``syn/pnr/unit.sdc`` skips with a message.
      - Redirects are arbitrated by age in the cycle they arrive, and a back-end redirect flushes
        the front end in that cycle.
    * - lk_hist
-     - the four redirect inputs, ``i_csr_valid``, ``i_csr``, ``i_satp_sv39``,
-       ``i_ftq_restart_ok``
+     - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``,
+       ``i_csr_valid``, ``i_csr``, ``i_satp_sv39``, ``i_ftq_restart_ok``
      - ``o_restart``, ``o_restart_read``
      - Fetch of the target starts in the redirect cycle. Its canonical check follows the mode
        after the redirect, which a CSR write of the same cycle sets, the restart waits for a free
        FTQ entry, and the restart select entry is read in that cycle.
    * - lk_hist
-     - the four redirect inputs
-     - ``o_p1``, ``o_p2``
-     - A winning redirect drops the pairs in P1 and P2 in its own cycle (one valid bit each).
-       For ``o_p1`` this is the worst path of the unit. It could go if the select registers of
-       lk_bp_sel and the L0 claim took the data of a dropped pair, which changes ``o_sel`` in
-       cycles without a pair in P2.
+     - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
+     - ``o_p2``
+     - A winning redirect drops the pair in P2 in its own cycle, before it writes the FTQ or
+       corrects P0 (one valid bit).
    * - lk_hist
-     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``,
-       ``i_sel_hold``
+     - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
+       ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``, ``i_sel_hold``
      - ``o_p0``
      - The P0 multiplexer takes the L0 pair in the cycle after P1, a correction in its own cycle
        and the restart pair's second block in the cycle after the restart. A held lookup waits
        for the FTQ and the select tables' write buffers.
    * - lk_hist
-     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_p2_pred``, ``i_ftq_rd``
+     - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
+       ``i_p2_correct``, ``i_p2_pred``, ``i_ftq_rd``
      - ``o_p0_snap``
      - The snapshot of the pair in P0 is that of its source, with the history of the blocks P2
        writes in that cycle, or the history recovered from the FTQ row after a redirect.
@@ -442,15 +444,19 @@ the two ports that are gone, which ``syn/pnr/unit.sdc`` skips with a message.
      - ``i_ftq_rd``
      - ``o_ras_recover``
      - The stack recovery takes the redirected instruction's actual type from the FTQ row in the
-       cycle after the redirect.
+       cycle after the redirect, and adds its slot to the block start for a return address. It
+       is now the worst path of lk_hist alone (the unit misses its clock by 590 ps in the
+       estimate). The FTQ registers the redirect itself, so it could form this recovery and send
+       it to lk_ras_ind, which was not tried.
    * - lk_hist
-     - the four redirect inputs, ``i_l0``, ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``,
-       ``i_sel_hold``, ``i_dir_room``, ``i_btb_room``, ``i_ind_room``
+     - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
+       ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``, ``i_sel_hold``, ``i_dir_room``,
+       ``i_btb_room``, ``i_ind_room``
      - ``o_dir_upd``, ``o_btb_upd``, ``o_ind_upd``
      - An update starts only in a cycle without a second lookup and with room in its queue, so
        its valid bit follows this cycle's P0.
    * - lk_hist
-     - the redirect inputs
+     - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_ev_redirect_be``, ``o_ev_redirect_dec``, ``o_ev_redirect_align``
      - The event goes to a register in lk_ifu.
 
