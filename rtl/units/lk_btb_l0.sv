@@ -215,7 +215,16 @@ module lk_btb_l0
   a_p1_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p1.valid |-> lookup_valid_r && (lookup_key_r == p1_key[PC_W-1:1]))
-  else $error("lk_btb_l0: lookup key %h, P1 holds key %h", lookup_key_r, p1_key[PC_W-1:1]);
+  else
+    $error(
+        "lk_btb_l0: lookup key %h, P1 holds key %h",
+        $sampled(
+            lookup_key_r
+        ),
+        $sampled(
+            p1_key[PC_W-1:1]
+        )
+    );
 
   a_no_write_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_write.valid)
