@@ -3,10 +3,10 @@
 // The last block in P1, keyed with the select key of its pair, is compared against every key at
 // once and the matching entry's pair goes out in the same cycle, which keeps the next pair in P0
 // without a bubble. The key is formed from P0 and registered here, and lk_hist applies the P1
-// valid, the redirect and the enable bit to the hit. A write replaces the entry holding the same key, or else the lowest invalid
-// entry, or else the lowest entry not used since the used bits were last cleared. An entry whose
-// claim P2 found right is confirmed and survives the next write to its key. Writes land at the
-// clock edge, so a lookup in the write cycle sees the old contents.
+// valid, the redirect and the enable bit to the hit. A write replaces the entry holding the same
+// key, or else the lowest invalid entry, or else the lowest entry not used since the used bits
+// were last cleared. An entry whose claim P2 found right is confirmed and survives the next write
+// to its key. Writes land at the clock edge, so a lookup in the write cycle sees the old contents.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
