@@ -1085,7 +1085,8 @@ Ports between units
 ~~~~~~~~~~~~~~~~~~~
 
 These rules place a few reads at a unit boundary so that the path leaves a register of the driving
-unit. None of them moves a cycle at the top ports or at the observation points.
+unit. None of them moves a cycle at the top ports, and the observation points keep their values in
+every cycle for which they are specified.
 
 * lk_btb gives the target array's result at the end of P1 (``o_p1_result``, one per block, with
   ``o_p1_valid``), in the cycle after the pair's P0. lk_bp_sel registers each block's result when
