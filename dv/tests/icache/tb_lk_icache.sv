@@ -1917,7 +1917,8 @@ module tb_lk_icache;
     $display("tb_lk_icache: last beats in a redirect cycle %0d, in a fence cycle %0d",
              redirect_on_last, fence_on_last);
     $display("tb_lk_icache: next pair indices checked %0d times", next_checks);
-    if (pairs_checked > 10 && next_checks == 0) report("next pair indices never checked");
+    // Directed cases may never deliver two pairs back to back, random traffic always does
+    if (test_name == "random" && next_checks == 0) report("next pair indices never checked");
     if (fault_page_ars > 0) begin
       $display("tb_lk_icache: note: %0d ARs to pages the translation faults", fault_page_ars);
     end
