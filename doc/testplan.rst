@@ -72,7 +72,8 @@ Unit tests
        bank with an error in one of them, and two valid ways holding one tag (two flips that keep
        parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic.
        In every case, a pair presented in the cycle after another leaves must carry the FTQ
-       indices that the cache showed behind the one that left (``o_next_ftq``)
+       indices that the cache showed behind the one that left (``o_next_ftq``), and the random
+       cases fail if that never happened
    * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
