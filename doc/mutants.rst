@@ -195,13 +195,6 @@ the test it names.
      - ``&& to ||``
      - top_recurse_irq_stall
      - killed
-   * - m12
-     - lk_btb
-     - data
-     - ``lk_btb.sv:255``
-     - ``index +1``
-     - top_interp
-     - killed
    * - m13
      - lk_hist
      - control
@@ -233,7 +226,7 @@ the test it names.
    * - m18
      - lk_btb
      - control
-     - ``lk_btb.sv:252``
+     - ``lk_bp_sel.sv:199``
      - ``drop !``
      - top_interp
      - killed
@@ -328,6 +321,13 @@ the test it names.
      - ``== to !=``
      - dec_seed1
      - killed
+   * - m38
+     - lk_align
+     - data
+     - ``lk_align_check.sv:170``
+     - ``index +1``
+     - top_straight
+     - killed
 
 The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
@@ -384,10 +384,15 @@ the row was drawn on. The runner would have taken that other branch, so the row 
 hand into ``lk_hist_rec.sv``. The reset branch of m18 (the P2 result registers of ``lk_btb.sv``)
 moved five lines down, to line 229, and because the same text stands four times in that file its
 line column was changed to match. It has since moved to line 252 with the update write buffers,
-and its column follows it again. Rows m36 and m37 were drawn with ``draw.sh --add 2`` to replace
-m23 and m28. m37 survived its top-level run (top_straight), its test column names the decode
+and its column follows it again. It then went with those registers into ``lk_bp_sel.sv`` (line
+199), and its file and line columns followed it there. The load of the same registers (m12) was
+renamed on the way, so m12 left the table, and m38 was drawn with ``make mutants-draw ADD=1``
+from the RTL of ``c2e795a`` to replace it. A run of m18 and m38 alone (``run.sh`` on a table of
+the two rows) killed both: m18 with top_interp on an assertion of the RAM wrapper, reached
+through the unknown result, and m38 with top_straight on the golden path. Rows m36 and m37 were
+drawn with ``draw.sh --add 2`` to replace m23 and m28. m37 survived its top-level run (top_straight), its test column names the decode
 testbench, and a run of the decode rows (``run.sh lk_dec``) killed all seven. The other rows whose lines moved inside their own file (m06,
-m09, m11, m12, m14, m17, m26, m28) were found by the runner. The text of each stood once in its
+m09, m11, m14, m17, m26, m28) were found by the runner. The text of each stood once in its
 file when it was drawn and stands once there now.
 
 Rows that left the table
@@ -429,6 +434,12 @@ Rows that left the table
      - data
      - ``lk_bp_dir.sv:136``
      - Line gone. The base counter step was rewritten with the tagged tables.
+   * - m12
+     - lk_btb
+     - data
+     - ``lk_btb.sv:255``
+     - Line gone. The target array's P2 result registers moved into lk_bp_sel as ``btb_r``,
+       loaded from lk_btb's P1 result.
    * - m23
      - lk_ras_ind
      - control
