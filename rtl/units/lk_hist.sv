@@ -46,7 +46,6 @@ module lk_hist
     input  logic                i_ftq_stall,
     input  logic                i_ftq_restart_ok,
     input  ftq_idx_t            i_ftq_wr_idx,
-    output ftq_idx_t            o_ftq_rd_idx,
     input  ftq_recover_t        i_ftq_rd,
     input  retire_block_t [1:0] i_retire,
     output logic                o_retire_ready,
@@ -341,11 +340,9 @@ module lk_hist
     end
   end
 
-  assign o_ftq_rd_idx = recover_r.ftq;
-
   // P0 source mux: restart, P2 correction, L0 hit, held lookup
   assign correct = i_p2_correct.valid && p2_r.valid;
-  assign l0_hit = i_l0.hit && p1_r.valid && o_l0_enable;
+  assign l0_hit = i_l0.hit && p1_r.valid && !winner.valid && o_l0_enable;
   assign dual_mask = {o_dual_enable, 1'b1};
 
   // The L0 pair is predicted from the last block of the pair in P1
@@ -455,9 +452,11 @@ module lk_hist
 
   // The stage valids are reset, so reset is kept off these outputs. Gating them
   // with i_rst_n made a path from the reset input through every predictor unit.
+  // A winning redirect drops the pair in P1 at p2_r, not at o_p1, which keeps the
+  // redirect off the P1 register enables of lk_btb and lk_bp_sel. Their copies of a
+  // dropped pair are never read, because no pair follows it into P2.
   always_comb begin
     o_p1       = p1_r;
-    o_p1.valid = p1_r.valid && !winner.valid;
     o_p2       = p2_r;
     o_p2.valid = p2_r.valid && !winner.valid;
   end
