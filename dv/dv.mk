@@ -52,7 +52,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(TB_RATE_ARGS) $(call CASE_FAULT_ARGS,$(TB_PROG)) $(RUN_ARGS) \
 	  > $(TB_LOG) 2>&1; \
 	  status=$$?; \
-	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|LOOP|DISPATCH|MISPREDICT|RESTART|reset)' $(TB_LOG); \
+	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|LOOP|DISPATCH|MISPREDICT|RESTART|RECOVER|reset)' $(TB_LOG); \
 	  if [ $$status -ne 0 ]; then \
 	    echo "$(TB_PROG) seed $(SEED): simulator exit $$status, first errors:"; \
 	    grep -m 5 -E '^(ERROR|FATAL)' $(TB_LOG); \

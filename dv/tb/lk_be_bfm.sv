@@ -128,6 +128,8 @@ module lk_be_bfm
   lk_golden_trace trace;
   lk_commit_model model;
   lk_commit_model snap;
+  // Whole-state views of the RTL testbench, absent at gate level
+  lk_recover_check recover;
   logic [31:0] mem[WORDS];
   expect_t exp_q[$];
   int next_index;
@@ -178,6 +180,8 @@ module lk_be_bfm
   longint irqs_after;
   longint hist_checks;
   bit hist_armed;
+  bit hist_after_reset;
+  be_redirect_t hist_rd;
   longint hist_rd_cycle;
   logic [63:0] hist_start;
   longint rate_start_cycle;
@@ -540,6 +544,7 @@ module lk_be_bfm
     branch_redirects = 0;
     follow_at = -1;
     hist_armed = 1;
+    hist_after_reset = 1;
     hist_rd_cycle = 0;
     hist_start = boot_pc;
     snap.clear();
@@ -633,6 +638,25 @@ module lk_be_bfm
            what,
            snap.ghist[31:0]
            ));
+    if (recover != null) begin
+      what = state_diff(recover.seen, snap.state());
+      if (hist_after_reset) recover.reset_checks++;
+      else recover.be_checks++;
+      if (what != "")
+        fail($sformatf(
+             "state recovered %s (restart %h):%s",
+             hist_after_reset ? "after reset" : $sformatf(
+                 "after the redirect of cycle %0d (%s ftq %0d.%0d slot %0d)",
+                 hist_rd_cycle,
+                 hist_rd.kind.name(),
+                 hist_rd.ftq.entry,
+                 hist_rd.ftq.pos,
+                 hist_rd.slot
+             ),
+             hist_start,
+             what
+             ));
+    end
   endtask
 
   task automatic on_redirect_sent();
@@ -667,12 +691,10 @@ module lk_be_bfm
       squash = 0;
     end
     if (i_refill_last_taken) rlast_redirect_count++;
-    snap.ghist = model.ghist;
-    snap.phist = model.phist;
-    snap.ipath = model.ipath;
-    snap.ras = model.ras;
-    snap.top = model.top;
+    snap.copy(model);
     hist_armed = 1;
+    hist_after_reset = 0;
+    hist_rd = rd_q;
     hist_rd_cycle = cycle;
     hist_start = rd_q.target;
     lat_armed = 1;
@@ -680,10 +702,21 @@ module lk_be_bfm
     lat_start = cycle;
   endtask
 
+  task automatic check_recover_count();
+    if (recover == null) return;
+    $display(
+        "tb_ifu: RECOVER %s whole-state checks: %0d after back-end redirects, %0d after align or decode redirects (%0d restart blocks whose first instruction did not retire), %0d after reset",
+        prog_name, recover.be_checks, recover.internal_checks, recover.internal_dropped,
+        recover.reset_checks);
+    if (recover.be_checks + recover.internal_checks == 0)
+      fail("no whole-state comparison was made after a redirect");
+  endtask
+
   task automatic finish_pass();
     string rate;
     string latency;
     if (hist_checks == 0) fail("no history comparison was made");
+    check_recover_count();
     if (require_fence_full && fence_full_count == 0)
       fail("no fence.i or sfence.vma met a full FTQ");
     if (require_fence_fill && fence_full_fill_count == 0)
@@ -948,6 +981,11 @@ module lk_be_bfm
       loop_seen_at[r.e.pc]++;
     end
     if (r.dispatch_window && !r.e.handler && is_dispatch(r.e.pc)) dispatch_seen++;
+    if (recover != null) begin
+      string what;
+      what = recover.retire(r.ftq, r.e.pc, model);
+      if (what != "") fail(what);
+    end
     if (r.act != ACT_TRAP) model.commit(r.e.pc, r.e.enc, r.e.next_pc);
     if (r.act == ACT_FENCE_I && !r.e.handler && trace.patch_of.exists(r.e.index)) begin
       string patches[$];
@@ -1130,6 +1168,7 @@ module lk_be_bfm
 
     if (fault_seen && cycle - fault_cycle >= fault_quiet) begin
       if (!i_meet_ok) fail("a required meeting was not reached (see the MEET line)");
+      check_recover_count();
       $display(
           "tb_ifu: PASS %s seed %0d: expected fault at %h seen and fetch stayed quiet for %0d cycles, %0d instructions matched before it",
           prog_name, seed, fault_pc, fault_quiet, matched);

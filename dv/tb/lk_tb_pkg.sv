@@ -264,12 +264,26 @@ package lk_tb_pkg;
     endfunction
   endclass
 
+  localparam int VIEW_BITS = TAGE_HIST_LEN[TAGE_TABLES-1];
+
+  // Whole history and return stack, by stack position as the circular array holds them
+  typedef struct {
+    bit [HIST_BITS-1:0]   ghist;
+    bit [GHIST_PTR_W-1:0] ptr;
+    bit [PHIST_W-1:0]     phist;
+    bit [IPATH_W-1:0]     ipath;
+    bit [PC_W-1:0]        ras[RAS_DEPTH];
+    bit [RAS_PTR_W-1:0]   top;
+  } commit_state_t;
+
   // History and return stack recomputed from the committed stream
   class lk_commit_model;
     bit [HIST_BITS-1:0] ghist;
+    // History bits shifted in since reset, modulo the history buffer
+    bit [GHIST_PTR_W-1:0] ptr;
     bit [PHIST_W-1:0] phist;
     // Indirect path history: shifted by one with the eight-bit hash of every taken target
-    bit [19:0] ipath;
+    bit [IPATH_W-1:0] ipath;
     bit [PC_W-1:0] ras[RAS_DEPTH];
     int unsigned top;
 
@@ -279,14 +293,25 @@ package lk_tb_pkg;
 
     function automatic void clear();
       ghist = '0;
+      ptr   = '0;
       phist = '0;
       ipath = '0;
       top   = 0;
       foreach (ras[i]) ras[i] = '0;
     endfunction
 
+    function automatic void copy(lk_commit_model other);
+      ghist = other.ghist;
+      ptr   = other.ptr;
+      phist = other.phist;
+      ipath = other.ipath;
+      ras   = other.ras;
+      top   = other.top;
+    endfunction
+
     function automatic void shift(bit value);
       ghist = {ghist[HIST_BITS-2:0], value};
+      ptr++;
     endfunction
 
     // One executed instruction and the address of the one after it
@@ -325,6 +350,121 @@ package lk_tb_pkg;
 
     function automatic bit [PC_W-1:0] ras_entry(int depth);
       return ras[(top+RAS_DEPTH-depth)%RAS_DEPTH];
+    endfunction
+
+    function automatic commit_state_t state();
+      commit_state_t s;
+      s.ghist = ghist;
+      s.ptr   = ptr;
+      s.phist = phist;
+      s.ipath = ipath;
+      s.ras   = ras;
+      s.top   = RAS_PTR_W'(top);
+      return s;
+    endfunction
+  endclass
+
+  // Differences of a recovered state from the committed one, empty when they agree. Only the
+  // history bits the tables reach are compared.
+  function automatic string state_diff(commit_state_t seen, commit_state_t want);
+    string what;
+    what = "";
+    if (seen.ghist[VIEW_BITS-1:0] != want.ghist[VIEW_BITS-1:0])
+      what = {
+        what,
+        $sformatf(
+            " history %h expected %h;", seen.ghist[VIEW_BITS-1:0], want.ghist[VIEW_BITS-1:0]
+        )
+      };
+    if (seen.ptr != want.ptr)
+      what = {what, $sformatf(" history pointer %0d expected %0d;", seen.ptr, want.ptr)};
+    if (seen.phist != want.phist)
+      what = {what, $sformatf(" phist %h expected %h;", seen.phist, want.phist)};
+    if (seen.ipath != want.ipath)
+      what = {what, $sformatf(" ipath %h expected %h;", seen.ipath, want.ipath)};
+    if (seen.top != want.top)
+      what = {what, $sformatf(" stack pointer %0d expected %0d;", seen.top, want.top)};
+    for (int p = 0; p < RAS_DEPTH; p++) begin
+      if (seen.ras[p] != want.ras[p])
+        what = {what, $sformatf(" stack[%0d] %h expected %h;", p, seen.ras[p], want.ras[p])};
+    end
+    return what;
+  endfunction
+
+  // Recovered states of align and decode restarts, held until the restart block's first
+  // instruction retires, when the committed model reaches the named instruction
+  class lk_recover_check;
+    typedef struct {
+      ftq_idx_t      ftq;
+      pc_t           start;
+      longint        rd_cycle;
+      rd_src_e       src;
+      commit_state_t seen;
+    } pending_t;
+
+    // The views as sampled in the current cycle
+    commit_state_t seen;
+    pending_t pending[int];
+    longint reset_checks;
+    longint be_checks;
+    longint internal_checks;
+    longint internal_dropped;
+
+    function new();
+      reset_checks = 0;
+      be_checks = 0;
+      internal_checks = 0;
+      internal_dropped = 0;
+    endfunction
+
+    function automatic void clear();
+      pending.delete();
+    endfunction
+
+    // Any FTQ write to an entry ends the wait of a restart block held there
+    function automatic void written(int entry);
+      if (pending.exists(entry)) begin
+        internal_dropped++;
+        pending.delete(entry);
+      end
+    endfunction
+
+    function automatic void hold(ftq_idx_t ftq, pc_t start, longint rd_cycle, rd_src_e src,
+                                 commit_state_t seen);
+      pending_t p;
+      written(int'(ftq.entry));
+      p.ftq = ftq;
+      p.start = start;
+      p.rd_cycle = rd_cycle;
+      p.src = src;
+      p.seen = seen;
+      pending[int'(ftq.entry)] = p;
+    endfunction
+
+    // Called for every retired instruction before the model takes it
+    function automatic string retire(ftq_idx_t ftq, logic [63:0] pc, lk_commit_model model);
+      pending_t p;
+      string what;
+      if (!pending.exists(int'(ftq.entry))) return "";
+      p = pending[int'(ftq.entry)];
+      if (ftq != p.ftq) return "";
+      pending.delete(int'(ftq.entry));
+      if (pc[PC_W-1:0] != p.start) begin
+        internal_dropped++;
+        return "";
+      end
+      internal_checks++;
+      what = state_diff(p.seen, model.state());
+      if (what == "") return "";
+      return $sformatf(
+          "state recovered after the %s redirect of cycle %0d (restart %h, FTQ %0d.%0d):%s",
+          p.src == SRC_ALIGN ? "align" : "decode",
+          p.rd_cycle,
+          p.start,
+          p.ftq.entry,
+          p.ftq.pos,
+          what
+      );
     endfunction
   endclass
 

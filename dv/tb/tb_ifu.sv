@@ -109,6 +109,23 @@ module tb_ifu;
       .i_meet_ok           (meet_ok)
   );
 
+  // Whole recovered history and stack, compared by the back end with the committed path
+  lk_recover_mon u_recover (
+      .i_clk        (ports.clk),
+      .i_rst_n      (ports.rst_n),
+      .i_redirect   (u_dut.u_hist.o_redirect),
+      .i_p2_pred    (u_dut.u_ftq.i_p2_pred[0]),
+      .i_wr_idx     (u_dut.u_ftq.o_wr_idx),
+      .i_history    (u_dut.u_hist.u_ghist.history_view),
+      .i_history_ptr(u_dut.u_hist.u_ghist.ptr_r),
+      .i_phist      (u_dut.u_hist.u_ghist.held_r.snap.phist),
+      .i_ipath      (u_dut.u_hist.u_ghist.held_r.snap.ipath),
+      .i_stack      (u_dut.u_ras_ind.u_stack.stack_view),
+      .i_stack_ptr  (u_dut.u_ras_ind.u_stack.spec_ptr_r)
+  );
+
+  initial u_be.recover = u_recover.check;
+
   lk_ifu_mon u_mon (
       .ports               (ports),
       .o_refill_outstanding(refill_outstanding),
