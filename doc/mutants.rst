@@ -458,8 +458,8 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
-``make test-bugs`` on the released RTL passed all four tests on unchanged copies and failed each
-of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
+``make test-bugs`` on the released RTL passed the tests of the first four rows on unchanged
+copies and failed each of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
 also through the reference model.
 
 .. list-table::
@@ -502,6 +502,22 @@ also through the reference model.
      - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may
        be, and the reference model found 2,661 of 19,530 lookups different
 
-The four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
+   * - t05
+     - ``lk_hist.sv:182``, the stack action of align and decode redirects ignored
+     - ``winner.ras_op      = internal.ras_op;``
+     - ``winner.ras_op      = RAS_NONE;``
+     - ``top_callret``
+     - Failed: "state recovered after the align redirect of cycle 1123 (restart 0080000240,
+       FTQ 6.0): stack pointer 0 expected 1; stack[1] 0000000000 expected 0080000046" at
+       cycle 1166 (``lk_be_bfm`` with ``lk_recover_mon``)
+
+Row t05 was added with the whole-state check of the recovered history and stack. It was run
+alone, with ``dv/mutants/run.sh`` on a copy of the table that holds only that row, in 22 s.
+top_callret passed on the unchanged copy and failed on the bug. The recovery after the align
+redirect of the first call to 0x240 left out the call's push. With the whole-state check taken
+out of the faulty copy (``u_be.recover`` left unset), top_callret passed, so the first-block check
+and the other checkers do not see this bug.
+
+The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
 on a copy of the indirect-table work alone, with the same result.

@@ -67,10 +67,53 @@ Committed path
 
 ``lk_commit_model`` recomputes global history, path history, the indirect path history ``ipath``
 and the 32-entry return stack from the instructions as they retire, by the rules of the
-specification's History and Return stack sections. After every back-end redirect, and after
-reset, the first block written into the FTQ (``u_ftq.i_p2_pred[0]``) must start at the redirect
-target and carry the model's path history, ``ipath`` and index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top entries (``top[0]``
-taken as the top of the stack). A run that made no such comparison fails.
+specification's History and Return stack sections. It also counts the history bits shifted in
+since reset (modulo 512) for the history pointer. Traps and interrupts that do not let the named
+instruction execute leave it out, and mret and sret add nothing because they are no control
+transfers. The stack is kept as the specification's circular array, so past 32 nested calls the
+oldest entries are overwritten and a popped entry keeps its value.
+
+After every back-end redirect, and after reset, the first block written into the FTQ
+(``u_ftq.i_p2_pred[0]``) must start at the redirect target and carry the model's path history,
+``ipath`` and index and tag folds, and ``u_ras_ind.o_ras_top`` must show the model's three top
+entries (``top[0]`` taken as the top of the stack). A run that made no such comparison fails.
+
+In the same cycle the whole recovered state is compared with the model (``lk_recover_mon``
+samples the specification's views of it in the middle of every cycle):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Compared with
+   * - ``u_hist.u_ghist.history_view``
+     - The 160 newest committed history bits
+   * - ``u_hist.u_ghist.ptr_r``
+     - The number of committed history bits since reset, modulo 512
+   * - ``u_hist.u_ghist.held_r.snap.phist`` and ``.ipath``
+     - The committed path history and ``ipath``
+   * - ``u_ras_ind.u_stack.stack_view[p]``, p = 0 to 31
+     - Position p of the committed circular stack
+   * - ``u_ras_ind.u_stack.spec_ptr_r``
+     - The committed top pointer
+
+Align and decode redirects name instructions that the back end has not yet retired, and many of
+them lie on a wrong path. For these the monitor keeps the state it sees in the cycle the first
+block after the redirect is written, with that block's FTQ index and start. When the first
+instruction the back end retires from that block starts at the block's start, the model holds
+the committed path up to the instruction before it, which is what the recovery must have
+restored, whether the named instruction executed (the restart is at its target) or was refetched
+(the restart is at the instruction itself). The state is compared then. A restart block from
+which no instruction retires, because it lay on a wrong path, an interrupt replayed its
+instructions or a later redirect cut it, is dropped when its FTQ entry is written again, and so
+is one whose first retired instruction starts elsewhere (a 32-bit instruction at the block's start
+that ends in the next block).
+
+Every run prints the comparisons on a ``RECOVER`` line, split by back-end redirects, align and
+decode redirects and reset, with the count of restart blocks dropped. A run with no whole-state
+comparison after a redirect fails. The gate-level testbench has no views of the state and makes
+only the first-block check.
 
 Predictor reference model
 -------------------------

@@ -489,10 +489,15 @@ Invariants
      - Every ``top_*`` run
    * - After any redirect, global history, path history and return stack equal those recomputed
        from the committed path
-     - ``lk_commit_model`` against the first block written into the FTQ after each redirect and
-       after reset (start, path history, index and tag folds, three top stack entries). A run
-       with no comparison fails.
-     - Every ``top_*`` run, and ``pred_cluster_*`` with their own model
+     - ``lk_commit_model`` against the first block written into the FTQ after each back-end
+       redirect and after reset (start, path history, index and tag folds, three top stack
+       entries), and against the whole recovered state (160 history bits, history pointer, path
+       history, ``ipath``, all 32 stack positions and the stack pointer) in the same cycle. After
+       align and decode redirects the whole state is compared when the first instruction of the
+       restart block retires, for restart blocks on the committed path. A run with no comparison,
+       or with no whole-state comparison after a redirect, fails.
+     - Every ``top_*`` run (whole state in ``tb_ifu`` only, not at gate level), and
+       ``pred_cluster_*`` with their own model
    * - A restart pair is written three cycles after ``o_restart``, at its target, with the second
        block that the restart select entry as read in the ``o_restart`` cycle gives (fall-through
        and near codes only), and its misselect or fill writes the restart key and no L0 entry
