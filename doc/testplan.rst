@@ -68,7 +68,17 @@ Unit tests
        the half-line not read, a tag error in the hitting and in another way, errors in invalid
        ways, two bad ways found by one read, unused tag-row bits, both blocks of a pair in one
        bank with an error in one of them, and two valid ways holding one tag (two flips that keep
-       parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic
+       parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic.
+       Every case requires each halfword of a valid block to be known, and zero where the Fetch
+       rules say so: in every slot of a block whose translation faults, in the slots from a line
+       whose fill returned an AXI error and past the end of the page. ``icache_fault_zero``
+       requires such halfwords, in eight rounds in which six good pairs first fill the fetch
+       queue: a page fault with the page's entry present and an access fault after an L2 TLB
+       miss (each also as the second block of a pair), a faulted block at 0xff8, good blocks at
+       0xff8, 0xffe and 0xfe2 to 0xffe read both from a fill and from a valid way, a block inside a
+       line whose fill returns an AXI error and one whose second half-line lies in such a line,
+       with align ready in every cycle and in 40% of cycles. It fails on the cache as it was
+       before the zeroing, with the data of a good block in a faulted block's slots
    * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
@@ -1051,8 +1061,9 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
-* No run checks that the halfwords the cache did not read reach align as zeros (Fetch rules).
-  ``a_half_known`` requires only that they are known.
+* No top-level run checks that the halfwords the cache did not read reach align as zeros
+  (Fetch rules). ``a_half_known`` requires only that they are known, and the cache's unit
+  testbench checks the zeros.
 * The soak's parity draws on ``straddle_itlb.S`` require a flip under Sv39 to be read and
   refilled, but the program reads a line again only after the injector's 2,000-cycle limit, so
   all three such draws in 798 soak runs failed on the count. On ``synonym.S`` the injector

@@ -102,6 +102,10 @@ module tb_lk_icache;
   int data_slots = 0;
   int tlb_fault_slots = 0;
   int axi_fault_slots = 0;
+  // Halfwords a valid block must hand over as zero, by cause
+  int zero_tlb_slots = 0;
+  int zero_axi_slots = 0;
+  int zero_end_slots = 0;
   int conflict_pairs = 0;
   int redirects = 0;
   int fences = 0;
@@ -264,6 +268,23 @@ module tb_lk_icache;
     blocks_checked++;
     slots = nslots_of(expected.start[k]);
     for (int slot = 0; slot < SLOTS; slot++) begin
+      if ($isunknown(got.half[slot])) begin
+        report($sformatf(
+               "block %0d start %h slot %0d half %h is not known", k, got.start, slot, got.half[slot]));
+        continue;
+      end
+      pc = expected.start[k] + PC_W'(2 * slot);
+      if (page_fault_of(expected.start[k]) != FAULT_NONE) begin
+        expect_zero(k, got, slot, "translation fault");
+        zero_tlb_slots++;
+        if (slot >= slots) continue;
+      end else if (slot >= slots) begin
+        expect_zero(k, got, slot, "past the end of the page");
+        zero_end_slots++;
+      end else if (is_bad_line(phys_of(pc))) begin
+        expect_zero(k, got, slot, "AXI error");
+        zero_axi_slots++;
+      end
       if (got.half_valid[slot] != (slot < slots)) begin
         report($sformatf(
                "block %0d start %h slot %0d half_valid %0b, expected %0b",
@@ -329,6 +350,20 @@ module tb_lk_icache;
              bad_slots,
              first_bad,
              first_text
+             ));
+    end
+  endfunction
+
+  // Halfwords of a valid block that the cache did not read are handed over as zero
+  function automatic void expect_zero(int k, fetch_block_t got, int slot, string cause);
+    if (got.half[slot] != 16'h0) begin
+      report($sformatf(
+             "block %0d start %h slot %0d half %h, expected zero (%s)",
+             k,
+             got.start,
+             slot,
+             got.half[slot],
+             cause
              ));
     end
   endfunction
@@ -1139,6 +1174,29 @@ module tb_lk_icache;
     expect_at_least("slots with a translation fault", tlb_fault_slots, 16 + 16 + 4);
   endtask
 
+  // Zero halfwords from faulted translations, AXI errors and past the page end, with every
+  // fetch queue entry first holding the data of a good block
+  task automatic case_fault_zero();
+    begin_case("fault_zero");
+    bad_line[line_of(main_va(14, 'h100))] = 1'b1;
+    bad_line[line_of(main_va(14, 'h1c0))] = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      block_ready_pct = round % 2 == 0 ? 100 : 40;
+      for (int i = 0; i < 6; i++) push_pair(main_va(3, 'h40 * i + 2 * round), main_va(4, 'h40 * i + 'h24));
+      push_block(fault_va(0, 'h200 + 'h40 * round));
+      push_pair(main_va(3, 'h100), fault_va(1, 'h300 + 'h2 * round));
+      push_pair(fault_va(2, 'hff8), main_va(4, 'h1a0));
+      push_block(main_va(5, 'hff8));
+      push_pair(main_va(6, 'hfe2 + 'h4 * round), main_va(5, 'hff8));
+      push_pair(main_va(14, 'h1b0), main_va(14, 'h104));
+      push_block(main_va(7, 'hffe));
+      settle();
+    end
+    expect_at_least("zero halfwords of faulted translations", zero_tlb_slots, 8 * 3 * 16);
+    expect_at_least("zero halfwords of AXI error lines", zero_axi_slots, 8 * (8 + 16));
+    expect_at_least("zero halfwords past the page end", zero_end_slots, 8 * (12 + 12 + 15));
+  endtask
+
   task automatic case_probe();
     int ar_before;
     int misses_before;
@@ -1879,6 +1937,8 @@ module tb_lk_icache;
     $display("tb_lk_icache: %s ended at cycle %0d", test_name, cycle);
     $display("tb_lk_icache: %s pairs %0d blocks %0d data slots %0d tlb fault slots %0d", test_name,
              pairs_checked, blocks_checked, data_slots, tlb_fault_slots);
+    $display("tb_lk_icache: zero halfwords %0d translation fault %0d AXI error %0d page end",
+             zero_tlb_slots, zero_axi_slots, zero_end_slots);
     $display("tb_lk_icache: access fault slots %0d conflicts %0d redirects %0d fences %0d",
              axi_fault_slots, conflict_pairs, redirects, fences);
     $display("tb_lk_icache: ARs %0d error bursts %0d most outstanding %0d probes %0d",
@@ -1943,6 +2003,7 @@ module tb_lk_icache;
       "reset_mid": case_reset_mid();
       "bad_restart": case_bad_restart();
       "pair_rate": case_pair_rate();
+      "fault_zero": case_fault_zero();
       "parity_data": case_parity_data();
       "parity_tag": case_parity_tag();
       "parity_other_way": case_parity_other_way();
@@ -1965,6 +2026,7 @@ module tb_lk_icache;
         case_reset_mid();
         case_bad_restart();
         case_pair_rate();
+        case_fault_zero();
         case_parity_data();
         case_parity_tag();
         case_parity_other_way();
