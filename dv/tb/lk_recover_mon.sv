@@ -4,17 +4,17 @@ module lk_recover_mon
   import lk_pkg::*;
   import lk_tb_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input redirect_t                            i_redirect,
-    input pred_block_t                          i_p2_pred,
-    input ftq_idx_t                             i_wr_idx,
-    input logic             [    VIEW_BITS-1:0] i_history,
-    input logic             [  GHIST_PTR_W-1:0] i_history_ptr,
-    input logic             [      PHIST_W-1:0] i_phist,
-    input logic             [      IPATH_W-1:0] i_ipath,
-    input pc_t              [    RAS_DEPTH-1:0] i_stack,
-    input logic             [    RAS_PTR_W-1:0] i_stack_ptr
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input redirect_t                     i_redirect,
+    input pred_block_t                   i_p2_pred,
+    input ftq_idx_t                      i_wr_idx,
+    input logic        [  VIEW_BITS-1:0] i_history,
+    input logic        [GHIST_PTR_W-1:0] i_history_ptr,
+    input logic        [    PHIST_W-1:0] i_phist,
+    input logic        [    IPATH_W-1:0] i_ipath,
+    input pc_t         [  RAS_DEPTH-1:0] i_stack,
+    input logic        [  RAS_PTR_W-1:0] i_stack_ptr
 );
 
   lk_recover_check check = new();
@@ -33,7 +33,7 @@ module lk_recover_mon
     seen.phist = i_phist;
     seen.ipath = i_ipath;
     foreach (seen.ras[p]) seen.ras[p] = i_stack[p];
-    seen.top = i_stack_ptr;
+    seen.top   = i_stack_ptr;
     check.seen = seen;
 
     if (!i_rst_n) begin

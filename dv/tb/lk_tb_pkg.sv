@@ -372,9 +372,7 @@ package lk_tb_pkg;
     if (seen.ghist[VIEW_BITS-1:0] != want.ghist[VIEW_BITS-1:0])
       what = {
         what,
-        $sformatf(
-            " history %h expected %h;", seen.ghist[VIEW_BITS-1:0], want.ghist[VIEW_BITS-1:0]
-        )
+        $sformatf(" history %h expected %h;", seen.ghist[VIEW_BITS-1:0], want.ghist[VIEW_BITS-1:0])
       };
     if (seen.ptr != want.ptr)
       what = {what, $sformatf(" history pointer %0d expected %0d;", seen.ptr, want.ptr)};

@@ -36,8 +36,19 @@ module tb_lk_commit_model;
   endfunction
 
   function automatic logic [31:0] c_j(logic [11:0] offset);
-    return {16'h0, 3'b101, offset[11], offset[4], offset[9:8], offset[10], offset[6], offset[7],
-            offset[3:1], offset[5], 2'b01};
+    return {
+      16'h0,
+      3'b101,
+      offset[11],
+      offset[4],
+      offset[9:8],
+      offset[10],
+      offset[6],
+      offset[7],
+      offset[3:1],
+      offset[5],
+      2'b01
+    };
   endfunction
 
   function automatic void expect_value(string what, logic [63:0] seen, logic [63:0] want);
@@ -52,7 +63,8 @@ module tb_lk_commit_model;
     commit_state_t s;
     s = model.state();
     expect_value({step, " stack pointer"}, 64'(s.top), 64'(top));
-    foreach (entries[p]) expect_value($sformatf("%s stack[%0d]", step, p), 64'(s.ras[p]), entries[p]);
+    foreach (entries[p])
+      expect_value($sformatf("%s stack[%0d]", step, p), 64'(s.ras[p]), entries[p]);
   endtask
 
   initial begin

@@ -269,8 +269,10 @@ module tb_lk_icache;
     slots = nslots_of(expected.start[k]);
     for (int slot = 0; slot < SLOTS; slot++) begin
       if ($isunknown(got.half[slot])) begin
-        report($sformatf(
-               "block %0d start %h slot %0d half %h is not known", k, got.start, slot, got.half[slot]));
+        report(
+            $sformatf(
+            "block %0d start %h slot %0d half %h is not known", k, got.start, slot, got.half[slot]
+            ));
         continue;
       end
       pc = expected.start[k] + PC_W'(2 * slot);
@@ -1182,7 +1184,9 @@ module tb_lk_icache;
     bad_line[line_of(main_va(14, 'h1c0))] = 1'b1;
     for (int round = 0; round < 8; round++) begin
       block_ready_pct = round % 2 == 0 ? 100 : 40;
-      for (int i = 0; i < 6; i++) push_pair(main_va(3, 'h40 * i + 2 * round), main_va(4, 'h40 * i + 'h24));
+      for (int i = 0; i < 6; i++) begin
+        push_pair(main_va(3, 'h40 * i + 2 * round), main_va(4, 'h40 * i + 'h24));
+      end
       push_block(fault_va(0, 'h200 + 'h40 * round));
       push_pair(main_va(3, 'h100), fault_va(1, 'h300 + 'h2 * round));
       push_pair(fault_va(2, 'hff8), main_va(4, 'h1a0));
