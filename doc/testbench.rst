@@ -71,7 +71,9 @@ specification's History and Return stack sections. It also counts the history bi
 since reset (modulo 512) for the history pointer. Traps and interrupts that do not let the named
 instruction execute leave it out, and mret and sret add nothing because they are no control
 transfers. The stack is kept as the specification's circular array, so past 32 nested calls the
-oldest entries are overwritten and a popped entry keeps its value. The test ``commit_model``
+oldest entries are overwritten and a popped entry keeps its value. The trace gives no outcome
+for a conditional branch whose target is the next instruction, which the model takes as not
+taken. No golden trace of the kernels and cases holds such a branch. The test ``commit_model``
 (``tb_lk_commit_model``) runs the model on hand-worked cases of these rules: the three calls and
 return of the specification's example, a pop-then-push, jumps without a stack action, 33 nested
 calls and their returns, the history pointer past 512 bits and a return with nothing pushed.

@@ -1061,6 +1061,11 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
+* The whole recovered state after an align or decode redirect is compared only when the first
+  instruction of the restart block retires from that block. Restart blocks on a wrong path, or
+  whose instructions an interrupt replayed, are counted on the ``RECOVER`` line and not
+  compared (in top_vm_sv39, 117 such blocks against 23 compared). The gate-level run has no view
+  of the whole state and keeps the first-block check.
 * No top-level run checks that the halfwords the cache did not read reach align as zeros
   (Fetch rules). ``a_half_known`` requires only that they are known, and the cache's unit
   testbench checks the zeros.
