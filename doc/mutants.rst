@@ -511,9 +511,10 @@ also through the reference model.
        FTQ 6.0): stack pointer 0 expected 1; stack[1] 0000000000 expected 0080000046" at
        cycle 1166 (``lk_be_bfm`` with ``lk_recover_mon``)
 
-Row t05 was added with the whole-state check of the recovered history and stack. It was run
-alone, with ``dv/mutants/run.sh`` on a copy of the table that holds only that row, in 22 s.
-top_callret passed on the unchanged copy and failed on the bug. The recovery after the align
+Row t05 was added with the whole-state check of the recovered history and stack.
+``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``b02c83a`` ran rows t01, t02 and t05 in
+62 s: each test passed on its unchanged copy and failed on its bug, t01 and t02 with the reports
+given above and t05 with the one in the table. The recovery after the align
 redirect of the first call to 0x240 left out the call's push. With the whole-state check taken
 out of the faulty copy (``u_be.recover`` left unset), top_callret passed, so the first-block check
 and the other checkers do not see this bug.
