@@ -513,8 +513,8 @@ also through the reference model.
 
 Row t05 was added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``b02c83a`` ran rows t01, t02 and t05 in
-62 s: each test passed on its unchanged copy and failed on its bug, t01 and t02 with the reports
-given above and t05 with the one in the table. The recovery after the align
+62 s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the first
+reports given in the table and t05 with the one in its row. The recovery after the align
 redirect of the first call to 0x240 left out the call's push. With the whole-state check taken
 out of the faulty copy (``u_be.recover`` left unset), top_callret passed, so the first-block check
 and the other checkers do not see this bug.
