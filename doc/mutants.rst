@@ -510,14 +510,24 @@ also through the reference model.
      - Failed: "state recovered after the align redirect of cycle 1123 (restart 0080000240,
        FTQ 6.0): stack pointer 0 expected 1; stack[1] 0000000000 expected 0080000046" at
        cycle 1166 (``lk_be_bfm`` with ``lk_recover_mon``)
+   * - t06
+     - ``lk_hist_ghist.sv:237``, the history pointer restored one bit ahead
+     - ``ptr_r    <= restored.snap.ptr;``
+     - ``ptr_r    <= restored.snap.ptr + 1'b1;``
+     - ``top_callret``
+     - Failed: "state recovered after the redirect of cycle 1056 (RD_TRAP ftq 0.0 slot 1)
+       (restart 0000000080000068): history pointer 1 expected 0" at cycle 1059
+       (``lk_be_bfm`` with ``lk_recover_mon``)
 
-Row t05 was added with the whole-state check of the recovered history and stack.
-``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``b02c83a`` ran rows t01, t02 and t05 in
-62 s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the first
-reports given in the table and t05 with the one in its row. The recovery after the align
-redirect of the first call to 0x240 left out the call's push. With the whole-state check taken
-out of the faulty copy (``u_be.recover`` left unset), top_callret passed, so the first-block check
-and the other checkers do not see this bug.
+Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
+``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``COMMIT`` ran rows t01, t02, t05 and t06
+in SECONDS s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the
+first reports given in the table and t05 and t06 with the ones in their rows. In t05 the
+recovery after the align redirect of the first call to 0x240 left out the call's push. In t06
+every recovery moves the pointer one bit further from the count of history bits, while reads and
+writes of the history stay consistent with each other. With the whole-state check taken out of
+the faulty copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the
+first-block check and the other checkers do not see them.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
