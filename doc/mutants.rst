@@ -520,14 +520,14 @@ also through the reference model.
        (``lk_be_bfm`` with ``lk_recover_mon``)
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
-``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``COMMIT`` ran rows t01, t02, t05 and t06
-in SECONDS s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the
-first reports given in the table and t05 and t06 with the ones in their rows. In t05 the
-recovery after the align redirect of the first call to 0x240 left out the call's push. In t06
-every recovery moves the pointer one bit further from the count of history bits, while reads and
-writes of the history stay consistent with each other. With the whole-state check taken out of
-the faulty copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the
-first-block check and the other checkers do not see them.
+``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
+in 88 s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the first
+reports given in the table and t05 and t06 with the ones in their rows. In t05 the recovery after
+the align redirect of the first call to 0x240 left out the call's push. In t06 every recovery
+moves the pointer one bit further from the count of history bits, while reads and writes of the
+history stay consistent with each other. With the whole-state check taken out of the faulty
+copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the first-block check
+and the other checkers do not see them.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
