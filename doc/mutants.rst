@@ -527,7 +527,8 @@ the align redirect of the first call to 0x240 left out the call's push. In t06 e
 moves the pointer one bit further from the count of history bits, while reads and writes of the
 history stay consistent with each other. With the whole-state check taken out of the faulty
 copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the first-block check
-and the other checkers do not see them.
+and the other checkers do not see them. ``make test-bugs`` on commit ``b8e0eca`` then ran all
+six rows in 135 s and failed every test on its bug, after each had passed on its unchanged copy.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
