@@ -69,7 +69,7 @@ Committed path
 and the 32-entry return stack from the instructions as they retire, by the rules of the
 specification's History and Return stack sections. It also counts the history bits shifted in
 since reset (modulo 512) for the history pointer. Traps and interrupts that do not let the named
-instruction execute leave it out, and mret and sret add nothing because they are no control
+instruction execute leave it out, and mret and sret add nothing because they are not control
 transfers. The stack is kept as the specification's circular array, so past 32 nested calls the
 oldest entries are overwritten and a popped entry keeps its value. The trace gives no outcome
 for a conditional branch whose target is the next instruction, which the model takes as not
@@ -111,9 +111,9 @@ the committed path up to the instruction before it, which is what the recovery m
 restored, whether the named instruction executed (the restart is at its target) or was refetched
 (the restart is at the instruction itself). The state is compared then. A restart block from
 which no instruction retires, because it lay on a wrong path, an interrupt replayed its
-instructions or a later redirect cut it, is dropped when its FTQ entry is written again, and so
-is one whose first retired instruction starts elsewhere (a 32-bit instruction at the block's start
-that ends in the next block).
+instructions or a later redirect cut it, is dropped when its FTQ entry is written again. So is a
+restart block whose first instruction is a 32-bit one that ends in the next block, and one whose
+first retired instruction does not start at the block's start.
 
 Every run prints the comparisons on a ``RECOVER`` line, split by back-end redirects, align and
 decode redirects and reset, with the count of restart blocks dropped. A run with no whole-state
