@@ -469,8 +469,8 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
-``make test-bugs`` on the released RTL passed all four tests on unchanged copies and failed each
-of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
+``make test-bugs`` on the released RTL passed the tests of the first four rows on unchanged
+copies and failed each of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
 also through the reference model.
 
 .. list-table::
@@ -513,6 +513,34 @@ also through the reference model.
      - Failed: 368 of the 400 dispatches in the measured window mispredicted, where none may
        be, and the reference model found 2,661 of 19,530 lookups different
 
-The four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
+   * - t05
+     - ``lk_hist.sv:182``, the stack action of align and decode redirects ignored
+     - ``winner.ras_op      = internal.ras_op;``
+     - ``winner.ras_op      = RAS_NONE;``
+     - ``top_callret``
+     - Failed: "state recovered after the align redirect of cycle 1123 (restart 0080000240,
+       FTQ 6.0): stack pointer 0 expected 1; stack[1] 0000000000 expected 0080000046" at
+       cycle 1166 (``lk_be_bfm`` with ``lk_recover_mon``)
+   * - t06
+     - ``lk_hist_ghist.sv:237``, the history pointer restored one bit ahead
+     - ``ptr_r    <= restored.snap.ptr;``
+     - ``ptr_r    <= restored.snap.ptr + 1'b1;``
+     - ``top_callret``
+     - Failed: "state recovered after the redirect of cycle 1056 (RD_TRAP ftq 0.0 slot 1)
+       (restart 0000000080000068): history pointer 1 expected 0" at cycle 1059
+       (``lk_be_bfm`` with ``lk_recover_mon``)
+
+Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
+``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
+in 88 s. Each test passed on its unchanged copy and failed on its bug, t01 and t02 with the first
+reports given in the table and t05 and t06 with the ones in their rows. In t05 the recovery after
+the align redirect of the first call to 0x240 left out the call's push. In t06 every recovery
+moves the pointer one bit further from the count of history bits, while reads and writes of the
+history stay consistent with each other. With the whole-state check taken out of the faulty
+copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the first-block check
+and the other checkers do not see them. ``make test-bugs`` on commit ``b8e0eca`` then ran all
+six rows in 135 s and failed every test on its bug, after each had passed on its unchanged copy.
+
+The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
 on a copy of the indirect-table work alone, with the same result.

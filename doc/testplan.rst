@@ -73,7 +73,17 @@ Unit tests
        parity). ``icache_random_parity`` flips a random bit every 20 cycles under random traffic.
        In every case, a pair presented in the cycle after another leaves must carry the FTQ
        indices that the cache showed behind the one that left (``o_next_ftq``), and the random
-       cases fail if that never happened
+       cases fail if that never happened.
+       Every case requires each halfword of a valid block to be known, and zero where the Fetch
+       rules say so: in every slot of a block whose translation faults, in the slots from a line
+       whose fill returned an AXI error and past the end of the page. ``icache_fault_zero``
+       requires such halfwords, in eight rounds in which six good pairs first fill the fetch
+       queue: a page fault with the page's entry present and an access fault after an L2 TLB
+       miss (each also as the second block of a pair), a faulted block at 0xff8, good blocks at
+       0xff8, 0xffe and 0xfe2 to 0xffe read both from a fill and from a valid way, a block inside a
+       line whose fill returns an AXI error and one whose second half-line lies in such a line,
+       with align ready in every cycle and in 40% of cycles. It fails on the cache as it was
+       before the zeroing, with the data of a good block in a faulted block's slots
    * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
@@ -513,10 +523,15 @@ Invariants
      - Every ``top_*`` run
    * - After any redirect, global history, path history and return stack equal those recomputed
        from the committed path
-     - ``lk_commit_model`` against the first block written into the FTQ after each redirect and
-       after reset (start, path history, index and tag folds, three top stack entries). A run
-       with no comparison fails.
-     - Every ``top_*`` run, and ``pred_cluster_*`` with their own model
+     - ``lk_commit_model`` against the first block written into the FTQ after each back-end
+       redirect and after reset (start, path history, index and tag folds, three top stack
+       entries), and against the whole recovered state (160 history bits, history pointer, path
+       history, ``ipath``, all 32 stack positions and the stack pointer) in the same cycle. After
+       align and decode redirects the whole state is compared when the first instruction of the
+       restart block retires, for restart blocks on the committed path. A run with no comparison,
+       or with no whole-state comparison after a redirect, fails.
+     - Every ``top_*`` run (whole state in ``tb_ifu`` only, not at gate level), and
+       ``pred_cluster_*`` with their own model
    * - A restart pair is written three cycles after ``o_restart``, at its target, with the second
        block that the restart select entry as read in the ``o_restart`` cycle gives (fall-through
        and near codes only), and its misselect or fill writes the restart key and no L0 entry
@@ -1066,8 +1081,14 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
-* No run checks that the halfwords the cache did not read reach align as zeros (Fetch rules).
-  ``a_half_known`` requires only that they are known.
+* The whole recovered state after an align or decode redirect is compared only when the first
+  instruction of the restart block retires from that block. Restart blocks on a wrong path, or
+  whose instructions an interrupt replayed, are counted on the ``RECOVER`` line and not
+  compared (in top_vm_sv39, 117 such blocks against 23 compared). The gate-level run has no view
+  of the whole state and keeps the first-block check.
+* No top-level run checks that the halfwords the cache did not read reach align as zeros
+  (Fetch rules). ``a_half_known`` requires only that they are known, and the cache's unit
+  testbench checks the zeros.
 * The soak's parity draws on ``straddle_itlb.S`` require a flip under Sv39 to be read and
   refilled, but the program reads a line again only after the injector's 2,000-cycle limit, so
   all three such draws in 798 soak runs failed on the count. On ``synonym.S`` the injector
