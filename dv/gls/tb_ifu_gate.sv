@@ -164,7 +164,10 @@ module tb_ifu_gate;
       .i_ftq_full          (ftq_stall),
       .i_p2_pred           (p2_pred[0]),
       .i_ras_top           (ras_top),
-      .i_meet_ok           (meet_ok)
+      .i_meet_ok           (meet_ok),
+      .i_p2                (p2),
+      .i_correct           (correct),
+      .i_win_redirect      (win_redirect)
   );
 
   lk_ifu_mon u_mon (

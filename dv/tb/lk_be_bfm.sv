@@ -27,12 +27,17 @@ module lk_be_bfm
     input  logic                         i_ftq_full,
     input  pred_block_t                  i_p2_pred,
     input  ras_top_t                     i_ras_top,
-    input  logic                         i_meet_ok
+    input  logic                         i_meet_ok,
+    // Observation points that time the aimed redirects
+    input  p0_lookup_t                   i_p2,
+    input  p2_correct_t                  i_correct,
+    input  redirect_t                    i_win_redirect
 );
 
   localparam int WORDS = MEM_BYTES / 4;
   localparam int HANDLER_MAX = 64;
   localparam int SYNC_WAIT_MAX = 64;
+  localparam int AIM_STARTS = 16;
   localparam logic [63:0] DEFAULT_HANDLER = 64'h8007_0000;
   localparam logic [31:0] DEFAULT_HANDLER_WORDS[4] = '{
       32'h0000_0013,
@@ -45,7 +50,9 @@ module lk_be_bfm
     SRC_NONE,
     SRC_PENDING,
     SRC_IRQ,
-    SRC_BOOT
+    SRC_BOOT,
+    SRC_EARLY,
+    SRC_DECOY
   } rd_source_e;
 
   typedef struct {
@@ -123,6 +130,9 @@ module lk_be_bfm
   int dispatch_min;
   int follow_every;
   int follow_gap;
+  int aim_gap;
+  int decoy_every;
+  int after_internal;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -212,12 +222,34 @@ module lk_be_bfm
   longint branch_redirects;
   longint follow_at;
   longint follows;
+
+  // Redirects sent ahead of their time: aimed at a pair in P2, after an internal redirect, and
+  // a younger wrong-path one just before an older branch's redirect
+  pc_t aim_start[AIM_STARTS];
+  logic [AIM_STARTS-1:0] aim_start_valid;
+  int aim_slot;
+  longint aim_next;
+  logic aim_q;
+  logic aim_hit;
+  logic aim_fire;
+  logic early_q;
+  bit early_pending;
+  bit early_irq;
+  longint aims;
+  longint earlies;
+  longint internal_wins;
+  longint decoys;
+  longint decoy_branches;
+  bit wrong_valid;
+  ftq_idx_t wrong_ftq;
+  slot_t wrong_slot;
+  logic [63:0] wrong_pc;
   bit fault_seen;
   longint fault_cycle;
   bit done;
 
   assign o_uop_ready = ready_q;
-  assign o_redirect_valid = irq_q || boot_q ||
+  assign o_redirect_valid = irq_q || boot_q || early_q || aim_fire ||
       (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
                     rd_wait_q >= SYNC_WAIT_MAX));
   assign o_redirect = rd_q;
@@ -225,6 +257,16 @@ module lk_be_bfm
   assign o_retire_ftq = retire_ftq_q;
   assign o_csr_valid = csr_valid_q;
   assign o_csr = csr_q;
+
+  // A pair with a second block enters P2 whose first block misselected before. P2 drops its
+  // pair when the redirect arrives, so the pair is sampled at the falling edge.
+  always_comb begin
+    aim_hit = 1'b0;
+    for (int i = 0; i < AIM_STARTS; i++) begin
+      if (aim_start_valid[i] && i_p2.valid && i_p2.blk_valid[1] && i_p2.start[0] == aim_start[i])
+        aim_hit = 1'b1;
+    end
+  end
 
   function automatic logic [31:0] next_random();
     rng ^= rng << 13;
@@ -373,6 +415,24 @@ module lk_be_bfm
     void'($value$plusargs("FOLLOW_GAP=%d", follow_gap));
     if (follow_gap < 1) follow_gap = 1;
 
+    // +AIM_MISSELECT=N: a redirect at most every N cycles, sent in the cycle a pair enters P2
+    // whose first block misselected before. +DECOY_EVERY=N: every N-th branch redirect follows
+    // one cycle after a redirect of the youngest wrong-path micro-op. +AFTER_INTERNAL=N: a
+    // redirect in the cycle after every N-th align or decode redirect that won.
+    aim_gap = 0;
+    decoy_every = 0;
+    after_internal = 0;
+    void'($value$plusargs("AIM_MISSELECT=%d", aim_gap));
+    void'($value$plusargs("DECOY_EVERY=%d", decoy_every));
+    void'($value$plusargs("AFTER_INTERNAL=%d", after_internal));
+    aim_start_valid = '0;
+    aim_slot = 0;
+    aims = 0;
+    earlies = 0;
+    internal_wins = 0;
+    decoys = 0;
+    decoy_branches = 0;
+
     if (resolve < 1) resolve = 1;
     rng = seed == 0 ? 32'h2545_f491 : 32'(seed) ^ 32'h9e37_79b9;
 
@@ -391,7 +451,7 @@ module lk_be_bfm
     handler_installed = 0;
     if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
       handler_addr = DEFAULT_HANDLER;
-      if (irq_every > 0 || follow_every > 0) begin
+      if (irq_every > 0 || follow_every > 0 || aim_gap > 0 || after_internal > 0) begin
         foreach (DEFAULT_HANDLER_WORDS[i])
         write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
         handler_installed = 1;
@@ -539,6 +599,9 @@ module lk_be_bfm
     dispatch_mispredicted = 0;
     branch_redirects = 0;
     follow_at = -1;
+    aim_next = 0;
+    wrong_valid = 0;
+    early_pending = 0;
     hist_armed = 1;
     hist_rd_cycle = 0;
     hist_start = boot_pc;
@@ -546,6 +609,9 @@ module lk_be_bfm
     ready_q <= 1'b0;
     rd_arm_q <= 1'b0;
     irq_q <= 1'b0;
+    aim_q <= 1'b0;
+    aim_fire <= 1'b0;
+    early_q <= 1'b0;
     rd_wait_q <= 0;
     retire_valid_q <= 1'b0;
     csr_valid_q <= 1'b0;
@@ -637,7 +703,30 @@ module lk_be_bfm
 
   task automatic on_redirect_sent();
     redirects++;
-    if (rd_src_q == SRC_PENDING) begin
+    wrong_valid = 0;
+    // The older branch's redirect follows in the next cycle and recovers everything
+    if (rd_src_q == SRC_DECOY) begin
+      decoys++;
+      return;
+    end
+    if (rd_src_q == SRC_EARLY) begin
+      earlies++;
+      if (aim_q) begin
+        aims++;
+        aim_next = cycle + longint'(aim_gap);
+      end
+      if (early_irq) begin
+        bit sent;
+        be_redirect_t rd;
+        try_interrupt(sent, rd);
+        if (!sent || rd != rd_q) fail("an early interrupt differs from the one planned");
+      end else while (rob.size() != 0) retire_one(rob.pop_front());
+      if (!early_pending && !early_irq) begin
+        cand_valid = 1;
+        cand_ftq   = rd_q.ftq;
+      end
+    end
+    if (rd_src_q == SRC_PENDING || (rd_src_q == SRC_EARLY && early_pending)) begin
       if (pend.act == ACT_BRANCH && pend.window && is_loop_exit(pend.e.pc)) begin
         if (pend.rd.taken) loop_trips_mispredicted++;
         else begin
@@ -729,6 +818,10 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
+    if (aim_gap > 0 || decoy_every > 0 || after_internal > 0)
+      $display(
+          "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
+          prog_name, earlies, aims, decoys, internal_wins);
     done = 1;
     $finish;
   endtask
@@ -814,6 +907,12 @@ module lk_be_bfm
 
     if (squash) begin
       wrong_path++;
+      if (!u.exc.valid) begin
+        wrong_valid = 1;
+        wrong_ftq = u.ftq;
+        wrong_slot = u.slot;
+        wrong_pc = u.pc;
+      end
       return;
     end
     if (fault_seen)
@@ -1038,12 +1137,55 @@ module lk_be_bfm
         (pend.act != ACT_CSR || pend.csr_sent) && !sync_rlast;
   endfunction
 
+  // The pending branch's redirect ahead of its time, or else a refetch after the youngest
+  // instruction held. Either retires everything held once it is sent. When nothing is held,
+  // an interrupt after the youngest retired instruction.
+  function automatic bit early_redirect(output be_redirect_t rd, output bit from_pend,
+                                       output bit as_irq);
+    expect_t e;
+    rd = '0;
+    from_pend = 0;
+    as_irq = 0;
+    if (!pend.valid && rob.size() == 0 && !in_handler && last_exec_valid &&
+        exp_q.size() + trace.size() - next_index > 0) begin
+      rd.kind = RD_TRAP;
+      rd.target = handler_addr;
+      rd.priv = PRIV_M;
+      rd.ftq = last_exec.ftq;
+      rd.slot = last_exec.slot;
+      rd.after = 1;
+      as_irq = 1;
+      return 1;
+    end
+    if (pend.valid) begin
+      if (pend.act != ACT_BRANCH || pend.held) return 0;
+      rd = pend.rd;
+      from_pend = 1;
+      return 1;
+    end
+    if (rob.size() == 0 || in_handler) return 0;
+    e = rob[$].e;
+    rd.kind = RD_BRANCH;
+    rd.ftq = rob[$].ftq;
+    rd.slot = rob[$].slot;
+    rd.taken = e.next_pc != e.pc + 64'(inst_len(e.enc));
+    rd.target = e.next_pc;
+    rd.priv = e.next_priv;
+    return 1;
+  endfunction
+
   // Outputs for the next cycle
   task automatic plan();
     longint next;
     bit irq_sent;
     be_redirect_t irq_rd;
+    be_redirect_t early_rd;
+    bit from_pend;
+    bit as_irq;
+    bit internal_now;
     next = cycle + 1;
+    internal_now = i_win_redirect.valid && i_win_redirect.src inside {SRC_ALIGN, SRC_DEC};
+    if (internal_now) internal_wins++;
 
     while (rob.size() != 0 && rob[0].accepted + resolve <= next) retire_one(rob.pop_front());
 
@@ -1068,11 +1210,33 @@ module lk_be_bfm
     irq_q <= 1'b0;
     boot_q <= 1'b0;
     rd_arm_q <= 1'b0;
+    aim_q <= 1'b0;
+    early_q <= 1'b0;
     if (pend.valid && pend.due <= next && (pend.act != ACT_CSR || pend.csr_sent)) begin
       rd_arm_q <= 1'b1;
       rd_q <= pend.rd;
       rd_src_q <= SRC_PENDING;
       rd_wait_q <= rd_arm_q ? rd_wait_q + 1 : 0;
+    end else if (decoy_every > 0 && pend.valid && pend.act == ACT_BRANCH && !pend.held &&
+                 pend.due == next + 1 && wrong_valid && ++decoy_branches % decoy_every == 0) begin
+      be_redirect_t rd;
+      rd = '0;
+      rd.kind = RD_BRANCH;
+      rd.ftq = wrong_ftq;
+      rd.slot = wrong_slot;
+      rd.taken = 1'b1;
+      rd.target = wrong_pc + 64'(2 * (next_random() % 64));
+      rd.priv = pend.e.priv;
+      early_q <= 1'b1;
+      rd_q <= rd;
+      rd_src_q <= SRC_DECOY;
+    end else if (after_internal > 0 && internal_now && internal_wins % after_internal == 0 &&
+                 early_redirect(early_rd, from_pend, as_irq)) begin
+      early_q <= 1'b1;
+      rd_q <= early_rd;
+      rd_src_q <= SRC_EARLY;
+      early_pending = from_pend;
+      early_irq = as_irq;
     end else if (follow_at == next && !pend.valid && !in_handler) begin
       try_interrupt(irq_sent, irq_rd);
       if (irq_sent) begin
@@ -1091,6 +1255,13 @@ module lk_be_bfm
         irq_next = next + irq_every;
         retired_at_irq = retired_trace;
       end
+    end else if (aim_gap > 0 && next >= aim_next &&
+                 early_redirect(early_rd, from_pend, as_irq)) begin
+      aim_q <= 1'b1;
+      rd_q <= early_rd;
+      rd_src_q <= SRC_EARLY;
+      early_pending = from_pend;
+      early_irq = as_irq;
     end
 
     retire_valid_q <= 1'b0;
@@ -1107,6 +1278,18 @@ module lk_be_bfm
 
   // Everything seen in the cycle that just ended
   task automatic observe();
+    if (aim_gap > 0 && i_correct.valid && i_correct.misselect && i_p2.valid) begin
+      bit known;
+      known = 0;
+      for (int i = 0; i < AIM_STARTS; i++)
+      if (aim_start_valid[i] && aim_start[i] == i_p2.start[0]) known = 1;
+      if (!known) begin
+        aim_start[aim_slot] = i_p2.start[0];
+        aim_start_valid[aim_slot] = 1'b1;
+        aim_slot = (aim_slot + 1) % AIM_STARTS;
+      end
+    end
+
     if (hist_armed && cycle > hist_rd_cycle && i_p2_pred.valid) check_history();
 
     if (lat_armed) begin
@@ -1148,7 +1331,10 @@ module lk_be_bfm
            "MAX_CYCLES reached with %0d of %0d instructions matched", matched, trace.size()));
   endtask
 
+  always @(negedge i_clk) aim_fire <= i_rst_n && aim_q && aim_hit;
+
   always @(posedge i_clk) begin
+    aim_fire <= 1'b0;
     if (!i_rst_n) reset_state();
     else if (!done) begin
       cycle++;

@@ -106,7 +106,10 @@ module tb_ifu;
       .i_ftq_full          (u_dut.u_ftq.o_stall),
       .i_p2_pred           (u_dut.u_ftq.i_p2_pred[0]),
       .i_ras_top           (u_dut.u_ras_ind.o_ras_top),
-      .i_meet_ok           (meet_ok)
+      .i_meet_ok           (meet_ok),
+      .i_p2                (u_dut.u_hist.o_p2),
+      .i_correct           (u_dut.u_bp_sel.o_correct),
+      .i_win_redirect      (u_dut.u_hist.o_redirect)
   );
 
   lk_ifu_mon u_mon (
