@@ -32,8 +32,19 @@ module lk_meet_mon
   // A pair in P2 was issued in P0 two cycles before, and a select write is seen by lookups
   // issued after its cycle
   localparam int SEL_SEEN_AFTER = 3;
+  // A fill counts as squashed when a block that wanted its line was dropped this many cycles
+  // before its AR or later
+  localparam int SQUASH_WINDOW = 64;
 
   typedef logic [PADDR_W-LINE_OFF_W-1:0] pline_t;
+  typedef logic [$bits(ftq_idx_t)+$bits(slot_t)-1:0] named_t;
+
+  // Bytes a block in the FTQ may still fetch, with the halfword after it for a straddle
+  typedef struct {
+    ftq_idx_t idx;
+    pc_t      first;
+    pc_t      last;
+  } live_t;
 
   typedef struct packed {
     logic                   valid;
@@ -54,12 +65,16 @@ module lk_meet_mon
       "satp_walk",
       "sfence_resp",
       "rlast_target",
+      "rlast_squashed",
       "redirect_onto_fill",
       "refill_again",
       "align_raised",
       "dec_raised",
       "be_align_meet",
       "be_dec_meet",
+      "be_after_align",
+      "be_after_dec",
+      "be_then_older",
       "false_exit_wide",
       "two_exits_seen",
       "jump_to_call",
@@ -148,9 +163,27 @@ module lk_meet_mon
   slot_t exit_slot_seen[pc_t];
   pc_t exit_next_seen[pc_t];
   longint sel_upd_cycle[sel_key_t];
+  sel_entry_t sel_upd_entry[sel_key_t];
+  bit sel_upd_confirmed[sel_key_t];
+  bit misselect_event_due;
   bit misselect_last;
   bit restart_pending;
   bit redirect_last;
+  bit internal_last;
+  rd_src_e internal_src_last;
+
+  // Blocks the FTQ holds, lines whose blocks a redirect dropped, and the translation in force
+  live_t live[$];
+  longint dropped_at[pline_t];
+  longint refill_ar_cycle[IDS];
+  priv_e priv;
+  logic [3:0] satp_mode;
+
+  // Order of accepted micro-ops, to tell which of two redirects names the older one
+  longint accept_seq;
+  longint seq_of[named_t];
+  bit be_last;
+  named_t be_last_named;
 
   // fectl as written at the ports, live for every block looked up after the next redirect
   bit dual_off;
@@ -209,6 +242,7 @@ module lk_meet_mon
       logic [VPN_W-1:0] vpn;
       if (!accepted(lane)) continue;
       u   = ports.uop[lane];
+      seq_of[{u.ftq, u.slot}] = ++accept_seq;
       vpn = u.pc[VADDR_W-1:PAGE_OFF_W];
       if (!tlb_first_use.exists(vpn) && tlb_req_order.exists(vpn)) tlb_first_use[vpn] = tlb_seq;
       if (u.exc.valid || u.rvc || u.slot != '0) continue;
@@ -223,6 +257,70 @@ module lk_meet_mon
           bump("itlb_upper");
       end else if (u.pc[LINE_OFF_W-1:0] == 6'h3e) bump("straddle_line");
       else bump("straddle_block");
+    end
+  endtask
+
+  function automatic bit bare();
+    return !(satp_mode == 4'd8 && priv != PRIV_M);
+  endfunction
+
+  function automatic bit live_covers(pline_t line);
+    foreach (live[i]) begin
+      if (line_of(64'(live[i].first)) <= line && line_of(64'(live[i].last)) >= line) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void note_dropped(pc_t first, pc_t last);
+    for (pline_t line = line_of(64'(first)); line <= line_of(64'(last)); line++)
+    dropped_at[line] = cycle;
+  endfunction
+
+  // The line's fill lost the block it was wanted for, no block left in the FTQ after this
+  // cycle's redirect covers it, and the restart does not fetch from it
+  function automatic bit fill_squashed(pline_t line, pline_t target);
+    int id;
+    id = int'(ports.r.id);
+    if (!dropped_at.exists(line) || dropped_at[line] + SQUASH_WINDOW < refill_ar_cycle[id]) return 0;
+    if (line == target || line == target + 1'b1) return 0;
+    return !live_covers(line);
+  endfunction
+
+  // Blocks written into the FTQ, and those a winning redirect drops or cuts
+  task automatic watch_live();
+    if (i_win_redirect.valid) begin
+      int at;
+      at = -1;
+      for (int i = live.size() - 1; i >= 0; i--) begin
+        if (live[i].idx == i_win_redirect.ftq) begin
+          at = i;
+          break;
+        end
+      end
+      for (int i = live.size() - 1; i > at; i--) begin
+        note_dropped(live[i].first, live[i].last);
+        live.delete(i);
+      end
+      if (at >= 0) begin
+        pc_t cut;
+        cut = live[at].first + pc_t'(2 * int'(i_win_redirect.slot) + 2);
+        if (cut < live[at].last) begin
+          note_dropped(cut, live[at].last);
+          live[at].last = cut;
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      ftq_idx_t idx;
+      if (!i_p2_pred[k].valid) continue;
+      idx = i_wr_idx;
+      idx.pos = 1'(k);
+      for (int i = live.size() - 1; i >= 0; i--) if (live[i].idx == idx) live.delete(i);
+      live.push_back('{
+          idx: idx,
+          first: i_p2_pred[k].start,
+          last: i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2)
+      });
     end
   endtask
 
@@ -263,10 +361,16 @@ module lk_meet_mon
       end
       if (i_align_redirect.valid) bump("be_align_meet");
       if (i_dec_redirect.valid) bump("be_dec_meet");
+      if (internal_last && internal_src_last == SRC_ALIGN) bump("be_after_align");
+      if (internal_last && internal_src_last == SRC_DEC) bump("be_after_dec");
+
       if (ports.redirect.ftq.pos) bump("be_pos1");
       if (ports.redirect.kind == RD_TRAP && ports.redirect.after && ports.redirect.ftq.pos)
         bump("irq_after_pos1");
     end
+    if (i_win_redirect.valid && last_beat && bare() &&
+        fill_squashed(last_line, line_of(i_win_redirect.target)))
+      bump("rlast_squashed");
     if (ports.csr_valid && ports.csr.addr == CSR_SATP && walk_out) bump("satp_walk");
     if (i_align_redirect.valid) bump("align_raised");
     if (i_dec_redirect.valid) bump("dec_raised");
@@ -280,6 +384,7 @@ module lk_meet_mon
     if (ports.arvalid && ports.arready) begin
       pline_t line;
       line = line_of(64'(ports.ar.addr));
+      refill_ar_cycle[int'(ports.ar.id)] = cycle;
       if (installed_epoch.exists(line) && installed_epoch[line] == fences) bump("refill_again");
       refill_busy[int'(ports.ar.id)] = 1;
       refill_line[int'(ports.ar.id)] = line;
@@ -313,6 +418,21 @@ module lk_meet_mon
       tlb_req_order.delete();
       tlb_first_use.delete();
     end
+
+    // A back-end redirect after one that named a younger micro-op
+    if (ports.redirect_valid) begin
+      named_t named;
+      named = {ports.redirect.ftq, ports.redirect.slot};
+      if (be_last && seq_of.exists(named) && seq_of.exists(be_last_named) &&
+          seq_of[named] < seq_of[be_last_named])
+        bump("be_then_older");
+      be_last_named = named;
+      priv = ports.redirect.priv;
+    end
+    be_last = ports.redirect_valid;
+    internal_last = i_win_redirect.valid && i_win_redirect.src != SRC_BE;
+    internal_src_last = i_win_redirect.src;
+    if (ports.csr_valid && ports.csr.addr == CSR_SATP) satp_mode = ports.csr.data[63:60];
   endtask
 
   function automatic bit leaf_covers(leaf_t leaf, logic [VPN_W-1:0] vpn);
@@ -563,19 +683,56 @@ module lk_meet_mon
     if (i_dropped_align) bump("dropped_misselect_align");
     misselect_last = misselect && !i_ftq_stall;
 
-    // The next pair through a block whose select entry the update queue rewrote
-    if (i_p2.valid && i_p2.pred_valid && i_p2.blk_valid[1] && !i_win_redirect.valid &&
+    // The misselect event pulses one cycle after the misselect, and at no other time
+    if (ports.events.misselect != misselect_event_due)
+      error($sformatf("misselect event %0d, a misselect in the cycle before %0d",
+                      ports.events.misselect, misselect_event_due));
+    misselect_event_due = misselect;
+
+    // An update-queue select write leaves its code invalid. The P2 fill that finds the same
+    // code sets the valid bit, and the next pair predicted with that key after the fill holds
+    // the second block that code gives.
+    if (i_p2.valid && i_p2.pred_valid && !i_win_redirect.valid &&
         sel_upd_cycle.exists(
             i_p2.sel_key
-        ) && cycle >= sel_upd_cycle[i_p2.sel_key] + SEL_SEEN_AFTER) begin
-      if (misselect) bump("sel_upd_miss");
-      else bump("sel_upd_hit");
-      sel_upd_cycle.delete(i_p2.sel_key);
+        ) && sel_upd_confirmed[i_p2.sel_key] &&
+        cycle >= sel_upd_cycle[i_p2.sel_key] + SEL_SEEN_AFTER) begin
+      if (i_p2.blk_valid[1]) begin
+        if (misselect) bump("sel_upd_miss");
+        else bump("sel_upd_hit");
+      end
+      forget_sel_upd(i_p2.sel_key);
     end
-    if (i_sel_write.valid && sel_upd_cycle.exists(i_sel_write.key))
-      sel_upd_cycle.delete(i_sel_write.key);
-    if (i_sel_upd.valid) sel_upd_cycle[i_sel_upd.key] = cycle;
+    if (i_sel_write.valid && sel_upd_cycle.exists(i_sel_write.key)) begin
+      sel_key_t key;
+      key = i_sel_write.key;
+      if (!same_code(i_sel_write.entry, sel_upd_entry[key]) ||
+          cycle < sel_upd_cycle[key] + SEL_SEEN_AFTER)
+        forget_sel_upd(key);
+      else if (i_sel_write.entry.valid && !sel_upd_confirmed[key]) begin
+        sel_upd_confirmed[key] = 1;
+        sel_upd_cycle[key] = cycle;
+      end
+    end
+    // A P2 write to the same entry in the same cycle is the one kept
+    if (i_sel_upd.valid && !(i_sel_write.valid && i_sel_write.key == i_sel_upd.key)) begin
+      sel_upd_cycle[i_sel_upd.key] = cycle;
+      sel_upd_entry[i_sel_upd.key] = i_sel_upd.entry;
+      sel_upd_confirmed[i_sel_upd.key] = 0;
+    end
   endtask
+
+  function automatic bit same_code(sel_entry_t a, sel_entry_t b);
+    a.valid = 1'b0;
+    b.valid = 1'b0;
+    return a == b;
+  endfunction
+
+  function automatic void forget_sel_upd(sel_key_t key);
+    sel_upd_cycle.delete(key);
+    sel_upd_entry.delete(key);
+    sel_upd_confirmed.delete(key);
+  endfunction
 
   task automatic reset_state();
     foreach (refill_busy[id]) refill_busy[id] = 0;
@@ -585,6 +742,18 @@ module lk_meet_mon
     tlb_req_order.delete();
     tlb_first_use.delete();
     sel_upd_cycle.delete();
+    sel_upd_entry.delete();
+    sel_upd_confirmed.delete();
+    misselect_event_due = 0;
+    live.delete();
+    dropped_at.delete();
+    foreach (refill_ar_cycle[id]) refill_ar_cycle[id] = 0;
+    priv = PRIV_M;
+    satp_mode = 4'd0;
+    seq_of.delete();
+    accept_seq = 0;
+    be_last = 0;
+    internal_last = 0;
     last_valid = 0;
     misselect_last = 0;
     restart_pending = 1;
@@ -612,6 +781,7 @@ module lk_meet_mon
     cycle++;
     if (!ports.rst_n) reset_state();
     else begin
+      watch_live();
       watch_uops();
       watch_ports();
       watch_spared();
