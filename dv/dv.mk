@@ -129,7 +129,7 @@ run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PR
 run-top_sfence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=19 L2_LAT=60 \
   RUN_ARGS="+FENCE_HOLD=120 +REQUIRE_FENCE_FULL"
 run-top_rlast_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/ptrchase.c SEED=20 L2_LAT=30 \
-  RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+  RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_RLAST_SQUASHED"
 run-top_callret: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/callret.S SEED=21 IRQ_EVERY=700 \
   RUN_ARGS="+REQUIRE_CALL_RET_ADJACENT +REQUIRE_POP_PUSH"
 run-top_straddle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=22 STALL=20 \
@@ -154,7 +154,7 @@ run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) 
   SEED=46 RESOLVE=30 L2_LAT=100 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
 run-top_parity_fence_cycle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) \
   PROG=dv/tests/cases/parity_fence_cycle.S SEED=46 RESOLVE=20 \
-  RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence_cycle"
+  RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence_cycle +FENCE_LEAD"
 run-top_parity_multi: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/multi_hit.S \
   SEED=47 RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=47 +PARITY_MODE=multi"
 

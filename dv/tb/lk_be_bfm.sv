@@ -133,6 +133,7 @@ module lk_be_bfm
   int aim_gap;
   int decoy_every;
   int after_internal;
+  bit fence_lead;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -236,6 +237,7 @@ module lk_be_bfm
   bit early_pending;
   bit early_irq;
   longint aims;
+  longint early_matched;
   longint earlies;
   longint internal_wins;
   longint decoys;
@@ -425,6 +427,9 @@ module lk_be_bfm
     void'($value$plusargs("AIM_MISSELECT=%d", aim_gap));
     void'($value$plusargs("DECOY_EVERY=%d", decoy_every));
     void'($value$plusargs("AFTER_INTERNAL=%d", after_internal));
+    // +FENCE_LEAD: every fence.i redirect follows one cycle after a refetch redirect at the
+    // same fence.i, so fetch reads its next line in the fence.i cycle
+    fence_lead = $test$plusargs("FENCE_LEAD");
     aim_start_valid = '0;
     aim_slot = 0;
     aims = 0;
@@ -600,6 +605,7 @@ module lk_be_bfm
     branch_redirects = 0;
     follow_at = -1;
     aim_next = 0;
+    early_matched = -1;
     wrong_valid = 0;
     early_pending = 0;
     hist_armed = 1;
@@ -711,6 +717,7 @@ module lk_be_bfm
     end
     if (rd_src_q == SRC_EARLY) begin
       earlies++;
+      early_matched = matched;
       if (aim_q) begin
         aims++;
         aim_next = cycle + longint'(aim_gap);
@@ -818,7 +825,7 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
-    if (aim_gap > 0 || decoy_every > 0 || after_internal > 0)
+    if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
           prog_name, earlies, aims, decoys, internal_wins);
@@ -1146,6 +1153,9 @@ module lk_be_bfm
     rd = '0;
     from_pend = 0;
     as_irq = 0;
+    // Each early redirect retires what is held, and the next one waits for a new instruction of
+    // the program, so a redirect it restarts in front of cannot repeat for ever
+    if (matched <= early_matched) return 0;
     if (!pend.valid && rob.size() == 0 && !in_handler && last_exec_valid &&
         exp_q.size() + trace.size() - next_index > 0) begin
       rd.kind = RD_TRAP;
@@ -1227,6 +1237,14 @@ module lk_be_bfm
       rd.taken = 1'b1;
       rd.target = wrong_pc + 64'(2 * (next_random() % 64));
       rd.priv = pend.e.priv;
+      early_q <= 1'b1;
+      rd_q <= rd;
+      rd_src_q <= SRC_DECOY;
+    end else if (fence_lead && pend.valid && pend.act == ACT_FENCE_I && pend.due == next + 1) begin
+      be_redirect_t rd;
+      rd = pend.rd;
+      rd.kind = RD_BRANCH;
+      rd.taken = 1'b0;
       early_q <= 1'b1;
       rd_q <= rd;
       rd_src_q <= SRC_DECOY;
@@ -1331,7 +1349,9 @@ module lk_be_bfm
            "MAX_CYCLES reached with %0d of %0d instructions matched", matched, trace.size()));
   endtask
 
-  always @(negedge i_clk) aim_fire <= i_rst_n && aim_q && aim_hit;
+  // An align or decode redirect that wins in the same cycle is left alone, or the two could
+  // keep meeting with no progress
+  always @(negedge i_clk) aim_fire <= i_rst_n && aim_q && aim_hit && !i_win_redirect.valid;
 
   always @(posedge i_clk) begin
     aim_fire <= 1'b0;

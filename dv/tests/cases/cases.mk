@@ -10,7 +10,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
-  top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows
+  top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
+  top_be_after_align top_be_after_dec
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -184,22 +185,26 @@ run-top_pair_bank_parity:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_bank.S SEED=62 \
 	  RUN_ARGS="+PARITY_EVERY=100 +PARITY_SEED=62 +PARITY_MODE=pair"
 
+# A misselect meets a back-end or align redirect. The redirect wins and drops the pair, so these
+# require that outcome, on the settings of the earlier runs that asked for the misselect itself.
+# The back end aims its redirects at pairs entering P2 whose first block misselected before.
 run-top_pair_misselect_be:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=63 \
-	  RESOLVE=8 RUN_ARGS="+REQUIRE_MISSELECT_BE"
+	  RESOLVE=8 RUN_ARGS="+AIM_MISSELECT=20 +REQUIRE_DROPPED_MISSELECT_BE"
 
 run-top_pair_misselect_align:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=64 \
-	  RUN_ARGS="+REQUIRE_MISSELECT_ALIGN"
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_drop_align.S SEED=64 \
+	  RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_ALIGN"
 
 # A pair in P2 that would have misselected, dropped by a back-end redirect (branches resolved
-# after one cycle) and by an align redirect, with nothing of it written
+# after one cycle, interrupts aimed at pairs entering P2) and by an align redirect, with nothing
+# of it written
 run-top_pair_dropped_misselect_be:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=69 \
-	  RESOLVE=1 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_BE"
+	  RESOLVE=1 RUN_ARGS="+AIM_MISSELECT=20 +REQUIRE_DROPPED_MISSELECT_BE"
 
 run-top_pair_dropped_misselect_align:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=70 \
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_drop_align.S SEED=70 \
 	  RESOLVE=8 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_ALIGN"
 
 # Retire naming held 150 of every 200 cycles, so the FTQ fills while misselects go on
@@ -314,3 +319,20 @@ run-top_redirect_follows:
 run-top_sort_follows:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=99 \
 	  RUN_ARGS="+FOLLOW_EVERY=2 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100"
+
+# A back-end redirect of the youngest wrong-path micro-op to a target of the back end's own,
+# then the older branch's redirect in the next cycle, on every second branch redirect
+run-top_be_then_older:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=74 \
+	  RESOLVE=8 RUN_ARGS="+DECOY_EVERY=2 +REQUIRE_BE_THEN_OLDER=100"
+
+# A back-end redirect in the cycle after an align redirect (every third) or a decode redirect
+# (every one) that won
+run-top_be_after_align:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=75 \
+	  RESOLVE=8 RUN_ARGS="+AFTER_INTERNAL=3 +REQUIRE_BE_AFTER_ALIGN=100"
+
+run-top_be_after_dec: $(BUILD)/golden/redirect_meet_dec.trace
+	@$(call CASE_PATCHED,redirect_meet_dec)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=76 \
+	  RESOLVE=4 RUN_ARGS="+AFTER_INTERNAL=1 +REQUIRE_BE_AFTER_DEC=100"
