@@ -227,6 +227,10 @@ module lk_pred_monitor
   int unsigned       drop_errors;
   logic        [1:0] drop_now;
   int unsigned       ahead_checks;
+  logic        [1:0] restart_clear;
+  int unsigned       drop_restart_seen;
+  int unsigned       restart_judged;
+  int unsigned       restart_judge_wrong;
   int unsigned       ahead_wrong;
   int unsigned       ahead_misselects;
 
@@ -295,6 +299,10 @@ module lk_pred_monitor
     drop_cancelled = 0;
     drop_errors = 0;
     ahead_checks = 0;
+    restart_clear = '0;
+    drop_restart_seen = 0;
+    restart_judged = 0;
+    restart_judge_wrong = 0;
     ahead_wrong = 0;
     ahead_misselects = 0;
     o_dropped_be = 1'b0;
@@ -705,6 +713,22 @@ module lk_pred_monitor
     misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
     if (second) second_blocks++;
     if (misselect) misselects++;
+    // The judgement made for a dropped restart pair must agree with P2's own
+    if (restart && second) begin
+      pc_t judged_c2;
+      bit  judged_known;
+      bit  judged_restart;
+      judged_restart = restart_would_misselect(i_p2.start[0], i_p2.clear_slots[0], judged_c2,
+                                               judged_known);
+      if (judged_known) begin
+        restart_judged++;
+        if (judged_restart != misselect || judged_c2 != i_p2.start[1]) begin
+          restart_judge_wrong++;
+          $error("[pred_mon] restart pair %h, %h: misselect %0b, judged %0b with second block %h",
+                 i_p2.start[0], i_p2.start[1], misselect, judged_restart, judged_c2);
+        end
+      end
+    end
     if (i_p2_pred[1].valid != (second && !misselect))
       pair_error("second written", "second block written", $sformatf(
                  " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
@@ -1103,6 +1127,44 @@ module lk_pred_monitor
     return ahead_start[1] != fp.blk.next || ahead_sel_upd != fp.blk.upd;
   endfunction
 
+  // Misselect of the restart pair of the last restart, formed again from its restart select
+  // entry as the restart read it and judged by the model. Its snapshot is on o_p2_snap.
+  function automatic bit restart_would_misselect(pc_t start, logic [1:0] clear, output pc_t c2,
+                                                 output bit known);
+    sel_entry_t   entry;
+    sel_key_t     key;
+    pred_expect_t fp;
+    known = 1'b0;
+    key   = restart_key_of(start);
+    entry = model.read_sel(key);
+    if (restart_entry_kept && key == restart_key) entry = restart_entry;
+    if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
+    fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
+    known = fp.next_known;
+    return c2 != fp.blk.next || entry.upd != fp.blk.upd;
+  endfunction
+
+  // A winning redirect in the cycle the restart pair of the redirect before is due in P2. No
+  // pair is followed there, because the restart pair comes from no written block.
+  function automatic void redirect_meets_restart_pair();
+    pc_t c2;
+    bit  known;
+    if (ahead_valid || !restart_pending || !restart_seen || cycle != restart_cycle + 3) return;
+    drop_seen++;
+    drop_restart_seen++;
+    if (!restart_would_misselect(restart_pc, restart_clear, c2, known)) return;
+    if (!known) begin
+      drop_unknown++;
+      return;
+    end
+    drop_would++;
+    drop_watch = 1'b1;
+    drop_src = i_redirect.src;
+    drop_named = i_redirect.ftq;
+    drop_target = pc_t'(i_redirect.target);
+    drop_start = '{restart_pc, c2};
+  endfunction
+
   // A winning redirect against the pair due in P2. Whether that pair would have misselected is
   // found from the model, and its snapshots on o_p2_snap tell that it did reach P2. The buffer
   // pointer of a snapshot is left out, because the model keeps no buffer.
@@ -1483,6 +1545,8 @@ module lk_pred_monitor
               claim_right: claim_right,
               claim_used: 1'b1
           });
+        if (i_redirect.valid && i_redirect.src inside {SRC_BE, SRC_ALIGN})
+          redirect_meets_restart_pair();
         l0_enable_p1   = i_l0_enable;
         dual_enable_p1 = i_dual_enable;
         dual_enable_back = {dual_enable_back[0], i_dual_enable};
@@ -1500,6 +1564,7 @@ module lk_pred_monitor
           ahead_valid = 1'b0;
           drop_younger(i_redirect.ftq);
           restart_pending = 1'b1;
+          restart_clear = i_redirect.clear_slots;
           restart_be = i_redirect.src == SRC_BE;
           restart_named = i_redirect.ftq;
           if (i_redirect.src == SRC_BE) begin
@@ -1631,7 +1696,10 @@ module lk_pred_monitor
         "[pred_mon] %0d redirects met the pair due in P2 (%0d not seen there, %0d with an unknown target): %0d would have misselected, dropped without trace after %0d back-end and %0d align redirects, %0d followed by another redirect first, %0d errors",
         drop_seen, drop_not_in_p2, drop_unknown, drop_would, drop_confirmed[0], drop_confirmed[1],
         drop_cancelled, drop_errors);
-    mismatched += drop_errors + ahead_wrong;
+    $display(
+        "[pred_mon] %0d of those redirects met a restart pair, judged again from its restart select entry, and %0d restart pairs that reached P2 were judged, %0d differently from P2",
+        drop_restart_seen, restart_judged, restart_judge_wrong);
+    mismatched += drop_errors + ahead_wrong + restart_judge_wrong;
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");
     if (compares > 0 && lag_checks == 0)
