@@ -62,6 +62,37 @@ straight-line words that the testbench places at 0x8007_0000 (nop, c.nop, nop, c
 instructions are checked against the memory image up to the mret, which returns to the interrupted
 PC and privilege with ``RD_TRAP_RET``.
 
+Some runs send a redirect before its time, to meet a given cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Redirect
+   * - ``+AIM_MISSELECT=N``
+     - At most one every N cycles, in a cycle in which ``u_hist.o_p2`` holds a pair with a
+       second block whose first block has misselected before (the last 16 such starts are
+       kept). The pair is sampled at the falling edge, because P2 drops it once the redirect
+       arrives. A cycle in which an align or decode redirect wins is left alone
+   * - ``+AFTER_INTERNAL=N``
+     - In the cycle after every N-th align or decode redirect that won (``u_hist.o_redirect``)
+   * - ``+DECOY_EVERY=N``
+     - One cycle before every N-th branch redirect, a ``RD_BRANCH`` naming the youngest
+       wrong-path micro-op accepted, taken to a target up to 126 bytes after it. The older
+       branch's redirect in the next cycle discards it
+   * - ``+FENCE_LEAD``
+     - One cycle before every fence.i redirect, a ``RD_BRANCH`` at the same fence.i to the next
+       instruction, so fetch reads that line in the fence.i cycle
+
+An early redirect of the first two kinds is the pending branch redirect, or else a refetch
+(``RD_BRANCH``) after the youngest instruction held, or else, when the back end holds nothing, an
+interrupt after the youngest retired instruction. Whatever the back end holds retires when it is
+sent. The next one waits until a new instruction of the program has been accepted, because a
+refetch restarts in front of the align or decode redirect it follows, and the two would
+otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
+path expects next.
+
 Committed path
 --------------
 
@@ -96,7 +127,10 @@ pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag
 ``u_hist.o_p2_snap``, and whether the model judges it a misselect must agree with P2's
 decision. When a back-end or align redirect wins in the cycle such a pair is due, P2
 shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
-whether the pair would have misselected. If it would have, the pair must leave no trace. Up to the
+whether the pair would have misselected. A restart pair follows no written pair, so when a
+redirect wins three cycles after a restart, the monitor forms the restart pair again from the
+restart select entry as the restart read it and judges it the same way. Every restart pair with a
+second block that does reach P2 checks that judgement against P2's decision. If it would have, the pair must leave no trace. Up to the
 restart pair's FTQ write P2 makes no correction, select write or L0 write, and the restart block
 stands at the redirect target in the entry after the named block. Its history must pass the fold
 check against the committed path (back end) or the trace back to the named block (align). Each
@@ -215,6 +249,7 @@ flip. The flip must then be detected and the line refilled as above. This mode r
 such flips as ``PARITY_MIN`` (five). With ``fence_cycle`` the tag of the newest delivered line is
 flipped just before a cycle in which the back end sends a fence.i, as ``redirect`` does for
 other redirects, and the flip counts only when its event comes in the cycle after the fence.i.
+Its run sets ``+FENCE_LEAD``, so that fetch reads that line in the fence.i cycle.
 
 Monitors and stops
 ------------------
@@ -468,8 +503,13 @@ Directed cases
        interrupts
    * - ``top_rlast_redirect``
      - While a refill is outstanding, each redirect waits (up to 64 cycles) for a cycle with the
-       last beat of a refill. Fails unless one redirect met a taken last beat. Whether that line
-       was on the squashed path is not known to the testbench
+       last beat of a refill. Fails unless one redirect met a taken last beat, and unless one
+       winning redirect met the last beat of a squashed line (``rlast_squashed``). The meeting
+       monitor keeps the blocks written into the FTQ and cuts them at each winning redirect as
+       the specification does. A line counts as squashed when a block covering it was dropped
+       no more than 64 cycles before its AR or later, no block left after the redirect covers
+       it, and it is neither the redirect target's line nor the next. Lines are compared only
+       while translation is off
    * - ``top_fence_full``, ``top_sfence_full``
      - Retire naming is held and each fence.i or sfence.vma resolves ``FENCE_HOLD`` cycles late,
        so wrong-path blocks fill the FTQ. Fails unless one of them is sent while the FTQ is full,
@@ -503,6 +543,9 @@ Directed cases
    * - ``top_restart_pairs``, ``top_redirect_follows``, ``top_sort_follows``
      - Repeated restarts at the same targets, with at least 150 restart pairs of two blocks,
        and interrupts in the cycle after a branch redirect, at least 100 each
+   * - ``top_be_then_older``, ``top_be_after_align``, ``top_be_after_dec``
+     - A back-end redirect after one that named a younger micro-op, and after an align or a
+       decode redirect, with ``+DECOY_EVERY`` and ``+AFTER_INTERNAL``
 
 Not covered yet: parity flips under Sv39, because the set is chosen by virtual address bits the
 testbench does not see on the AXI port.

@@ -1150,6 +1150,7 @@ module lk_be_bfm
   function automatic bit early_redirect(output be_redirect_t rd, output bit from_pend,
                                        output bit as_irq);
     expect_t e;
+    ctrl_t c;
     rd = '0;
     from_pend = 0;
     as_irq = 0;
@@ -1175,10 +1176,12 @@ module lk_be_bfm
     end
     if (rob.size() == 0 || in_handler) return 0;
     e = rob[$].e;
+    c = decode_ctrl(e.enc);
     rd.kind = RD_BRANCH;
     rd.ftq = rob[$].ftq;
     rd.slot = rob[$].slot;
-    rd.taken = e.next_pc != e.pc + 64'(inst_len(e.enc));
+    // A jump to the next instruction is still taken
+    rd.taken = c.jal || c.jalr || (c.cond && e.next_pc != e.pc + 64'(inst_len(e.enc)));
     rd.target = e.next_pc;
     rd.priv = e.next_priv;
     return 1;
