@@ -118,7 +118,8 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
-     - Redirects held for the last beat of a refill
+     - Redirects held for the last beat of a refill. At least one redirect must meet the last
+       beat of a line whose fill a redirect squashed (``rlast_squashed``)
    * - ``top_callret``
      - Calls whose target is a return, pop-then-push, compressed call and return, recursion past
        the return stack, with interrupts
@@ -155,13 +156,17 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_parity_redirect``, ``top_parity_fence_cycle``
      - A tag bit of the newest delivered line is flipped just before a cycle in which the back
        end sends a redirect, on ``loops_bits``, or a fence.i, on ``parity_fence_cycle.S`` (a
-       fence.i, a jump and a loop in one line, so fetch runs the loop from the cache while the
-       fence.i resolves). A read in that cycle finds the flip. Each run requires one flip whose
-       event came in the cycle after the redirect and whose line was then refilled, and the
-       fence.i run also five flips detected and refilled in all. Whether a read falls in the
-       fence.i cycle depends on timing. At seed 46 only 3 of 600 flips did on the design of
-       ``a262f60``, 2 on that of ``1818e01`` and none on the released design, where a fence.i
-       drops every flipped line before a read finds it, so the fence.i run fails
+       fence.i, a jump and a loop in one line). A read in that cycle finds the flip. Each run
+       requires one flip whose event came in the cycle after the redirect and whose line was
+       then refilled, and the fence.i run also five flips detected and refilled in all. The
+       fence.i run used to wait for fetch to read the line in the fence.i cycle by itself. At
+       seed 46 that happened for 3 of 600 flips on the design of ``a262f60``, 2 on that of
+       ``1818e01`` and none on the released design, whose aligner stops at a fence.i, so fetch
+       reads nothing while the fence.i resolves. The back end now sends a refetch redirect at
+       the fence.i (``RD_BRANCH`` to the next instruction) one cycle before the fence.i redirect
+       (``+FENCE_LEAD``), so fetch reads the next line in the fence.i cycle. The specification
+       allows both redirects, and the read that the fence.i squashes must still raise the event.
+       All 600 flips met their case and were refilled (``make run-top_parity_fence_cycle``)
    * - ``top_parity_fence``
      - ``parity_fence.S``: four lines in a ring, each a 24-turn loop that ends in a fence.i and a
        jump to the next line. Fetch and prefetch run past the unresolved fence.i into lines of
@@ -187,13 +192,32 @@ trace has been matched. The kernels are described with the golden path.
        first block and in the second in turn, and each position needs a detected and refilled
        flip
    * - ``top_pair_misselect_be``, ``top_pair_misselect_align``
-     - ``pair_mix.S``: random branches and a chain of jump blocks that evict each other from one
-       target-array set. A misselect must meet a back-end redirect, and an align redirect, in one
-       cycle
+     - A misselect meeting a back-end redirect (``pair_mix.S``, seed 63, branches resolved after
+       eight cycles), and an align redirect (``pair_drop_align.S``, seed 64). These runs used to
+       require a misselect on ``u_bp_sel.o_correct`` in the redirect cycle. The specification
+       lets the redirect win and drops the pair in P2, with no misselect write or event, so
+       they now require that outcome (``dropped_misselect_be``, ``dropped_misselect_align``),
+       and a correction, select write or L0 write in a redirect cycle is an error in every run
    * - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
-     - ``pair_mix.S`` with branches resolved after one cycle, and after eight. A pair in P2 that
-       would have misselected must be dropped by a back-end redirect, and by an align redirect,
-       leaving no select, L0 or FTQ write and the restart history checked
+     - ``pair_mix.S`` with branches resolved after one cycle, and ``pair_drop_align.S`` with
+       branches resolved after eight. A pair in P2 that would have misselected must be dropped
+       by a back-end redirect, and by an align redirect, leaving no select, L0 or FTQ write and
+       the restart history checked. The back-end runs aim their redirects with
+       ``+AIM_MISSELECT=20`` (see the testbench description). In ``pair_drop_align.S`` eight
+       stations share one target-array set, so each station's jump to the next 32 bytes is
+       unknown every round. Align redirects on it while the random conditionals that follow,
+       predicted as the fall-through, are in P2
+   * - ``top_be_then_older``
+     - ``pair_mix.S`` with branches resolved after eight cycles. On every second branch
+       redirect the back end first redirects at the youngest wrong-path micro-op it accepted, to
+       a target of its own near it, and the branch's redirect follows in the next cycle. At
+       least 100 such pairs (``be_then_older``)
+   * - ``top_be_after_align``, ``top_be_after_dec``
+     - A back-end redirect in the cycle after an align redirect (``pair_mix.S``, every third)
+       and after a decode redirect (``redirect_meet_dec.S``, every one), at least 100 each
+       (``be_after_align``, ``be_after_dec``). The back end sends its pending branch redirect
+       early, or a refetch after the youngest instruction it holds, or an interrupt after the
+       youngest retired one
    * - ``top_pair_misselect_full``
      - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
        followed by the FTQ stall in the next cycle
@@ -202,8 +226,8 @@ trace has been matched. The kernels are described with the golden path.
        and an interrupt with ``after`` set must each name position 1
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
-       write from the update queue must be followed by a pair through that block without a
-       misselect
+       write from the update queue must be followed by the P2 fill that confirms its code and
+       then by a pair through that block without a misselect
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
        prediction goes, so only the history updates differ
@@ -554,6 +578,9 @@ first break.
 Corner cases
 ------------
 
+A count in the Status column was measured by ``make run-NAME`` of the run it names, on the
+released RTL with the testbench of this table.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 34 26
@@ -579,9 +606,11 @@ Corner cases
      - ``top_pair_callret`` (``pair_call_ret``)
      - Covered
    * - A redirect in the same cycle as a refill return for a squashed line
-     - ``icache_redirect_rlast``, ``top_rlast_redirect``
-     - Covered in the unit test, which squashes the fill and requires three such redirects. At the
-       top a redirect meets a taken last beat, but whether that line was squashed is not known.
+     - ``icache_redirect_rlast``, ``top_rlast_redirect`` (``rlast_squashed``)
+     - Covered. The unit test squashes the fill and requires three such redirects. At the top
+       the meeting monitor confirms from the FTQ writes and the winning redirects that no block
+       left wants the line, and ``top_rlast_redirect`` requires one such redirect (5 at
+       seed 20)
    * - fence.i or sfence.vma with the FTQ full and fills outstanding
      - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
        (sfence.vma), ``icache_fence``
@@ -590,26 +619,27 @@ Corner cases
        whose fill a fence.i dropped, and a multiple hit, at the top level
      - ``top_parity_sv39``, ``top_parity_redirect``, ``top_parity_fence_cycle``,
        ``top_parity_fence``, ``top_parity_multi``
-     - Covered, except that a read in the fence.i cycle itself is reached only by timing
-       (``top_parity_fence_cycle``, none of 600 flips at seed 46 on the released design)
+     - Covered. The read in the fence.i cycle itself comes from a refetch redirect at the fence.i
+       one cycle before it (``top_parity_fence_cycle``, 600 of 600 flips at seed 46)
    * - A CSR write and a back-end redirect in the first cycle after reset
      - ``top_reset_first`` (both resets), ``top_reset_mid`` (redirect)
      - Covered. Retire, AXI R and L2 TLB responses have nothing to name in that cycle: no block
        is predicted during the table walk and no request is outstanding, so no test sends them
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
-     - Not reachable as written. The specification lets the redirect win and drops the pair in
-       P2, so no misselect is made in that cycle, and a correction, select write or L0 write
-       there is an error in every run. The two runs require a misselect on
-       ``u_bp_sel.o_correct`` in a redirect cycle, fail for that reason and are listed as known
-       failures. What the specification does decide, that the pair is dropped, is checked
+     - Covered as the specification decides it. The redirect wins and drops the pair in P2, so
+       no misselect is made in that cycle, and a correction, select write or L0 write there, or
+       a ``misselect`` event after it, is an error in every run. The two runs used to require a
+       misselect on ``u_bp_sel.o_correct`` in a redirect cycle and failed. They now require the
+       drop of a pair that would have misselected (925 at seed 63, 210 at seed 64)
    * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
      - ``top_pair_dropped_misselect_be`` (``dropped_misselect_be``),
        ``top_pair_dropped_misselect_align`` (``dropped_misselect_align``)
-     - Not reached. Both runs follow the pair from the cycles before and judge it by the reference
-       model, but no back-end redirect (seed 69) and no align redirect (seeds 70 to 73) met a pair
-       that would have misselected, so both fail on their required count and are listed as known
-       failures
+     - Covered (104 at seed 69, 147 at seed 70). Without aimed stimulus none was reached: at
+       seed 69 the reference model judged 1,104 back-end redirects against the pair due in P2
+       and none would have misselected, and on ``pair_mix.S`` the align redirects come from
+       jumps whose fall-through is padding that never misselects. The back end now aims its
+       redirects at pairs entering P2, and the align run uses ``pair_drop_align.S``
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
      - Covered
@@ -634,11 +664,13 @@ Corner cases
      - Covered for writes in the first cycle after reset, and for the L0 and prefetch bits set
        and cleared in mid-run (``top_fectl_mid_l0``, ``top_fectl_mid_prefetch``). A mid-run
        write of the predictor and dual-block bits is not made
-   * - A replacement-selector write, then a pair through that block without a misselect
+   * - A replacement-selector write, then the fill that confirms it and a pair through that
+       block without a misselect
      - ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Not reached. A replacement is written with its valid bit clear, so the next pair through
-       the block holds one block, and ``top_pair_sel_repl`` fails (listed in
-       ``dv/tests/known_failures.txt``). No cover counts a fill that confirms a replacement's
+     - Covered (2 at seed 67). A replacement is written with its valid bit clear, so the
+       next pair through the block holds one block. ``sel_upd_hit`` used to count a pair with a
+       second block right after the write, which the specification rules out, and the run
+       failed. It now counts the pair after the P2 fill that sets the valid bit for the same
        code
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits`` (``misselect_same_start``)
@@ -649,8 +681,15 @@ Corner cases
    * - A redirect in the cycle after a redirect, which drops the first restart pair
      - ``top_redirect_follows``, ``top_sort_follows`` (``redirect_follows``, at least 100
        each)
-     - Covered for an interrupt after a back-end branch redirect. A back-end redirect right
-       after an align or decode redirect happens in other runs and is counted, not required
+     - Covered for an interrupt after a back-end branch redirect
+   * - A back-end redirect in the cycle after a back-end redirect that named a younger
+       micro-op (the first to a target of the back end's own)
+     - ``top_be_then_older`` (``be_then_older``, at least 100)
+     - Covered (771 at seed 74)
+   * - A back-end redirect in the cycle after an align or a decode redirect
+     - ``top_be_after_align`` (``be_after_align``), ``top_be_after_dec`` (``be_after_dec``), at
+       least 100 each
+     - Covered (4,030 at seed 75, 353 at seed 76)
 
 Cover points
 ------------
@@ -687,7 +726,8 @@ specification's observation points, and printed on one ``MEET`` line. A run that
 counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
 ``+REQUIRE_<COUNTER>=N`` when it is below N. The
 counters ``be_align_meet`` and ``be_dec_meet`` also read the align and decode redirect inputs
-of ``lk_hist``, because the observation points show only the redirect that won.
+of ``lk_hist``, because the observation points show only the redirect that won. A measured
+count in the last column comes from ``make run-NAME`` of the run named before it.
 
 .. list-table::
    :header-rows: 1
@@ -720,6 +760,12 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - Redirects whose target line has a refill outstanding, and those in the cycle of its last
        beat
      - ``top_rlast_squash`` (the first)
+   * - ``rlast_squashed``
+     - Winning redirects in the cycle of a taken last beat of a line whose fill was squashed: a
+       block covering the line was dropped no more than 64 cycles before the AR or later, no
+       block left in the FTQ after the redirect covers it, and the restart does not fetch from
+       it (counted while translation is off)
+     - ``top_rlast_redirect`` (5 measured)
    * - ``refill_again``
      - Refills of a line already installed since the last fence.i. In ``synonym.S`` no line
        is evicted, so these are synonyms
@@ -727,6 +773,14 @@ of ``lk_hist``, because the observation points show only the redirect that won.
    * - ``be_align_meet``, ``be_dec_meet``
      - Back-end redirects in a cycle in which align, or decode, raises a redirect
      - ``top_redirect_meet``, ``top_redirect_meet_dec``
+   * - ``be_after_align``, ``be_after_dec``
+     - Back-end redirects in the cycle after an align, or a decode, redirect that won
+     - ``top_be_after_align``, ``top_be_after_dec`` (at least 100 each, 4,030 and 353
+       measured)
+   * - ``be_then_older``
+     - Back-end redirects in the cycle after a back-end redirect that named a younger micro-op,
+       by the order in which the micro-ops were accepted
+     - ``top_be_then_older`` (at least 100, 771 measured)
    * - ``false_exit_wide``
      - Align refetch redirects that clear two slots (a false exit in a 32-bit instruction)
      - ``top_false_half``
@@ -743,8 +797,10 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - ``top_pair_callret``
    * - ``misselect_be``, ``misselect_align``
      - Misselects (``u_bp_sel.o_correct``) in a cycle with a back-end redirect, or with an align
-       redirect that won
-     - ``top_pair_misselect_be``, ``top_pair_misselect_align``
+       redirect that won. The specification rules these out, so they stay at zero. The monitor
+       also fails any correction, select write or L0 write in a cycle in which a redirect wins,
+       and a ``misselect`` event that does not follow a misselect by one cycle
+     - None
    * - ``misselect_then_stall``
      - Misselects made while the FTQ stall is low, with the stall high in the next cycle
      - ``top_pair_misselect_full``
@@ -752,10 +808,13 @@ of ``lk_hist``, because the observation points show only the redirect that won.
      - Back-end redirects naming position 1 of an FTQ entry
      - ``top_pair_pos1``
    * - ``sel_upd_hit``, ``sel_upd_miss``
-     - After a select write of the update queue (``u_hist.o_sel_upd``) and no P2 write to the same
-       key, the next pair predicted with that key and looked up after the write, without or
-       with a misselect
-     - ``top_pair_sel_repl`` (the first)
+     - After a select write of the update queue (``u_hist.o_sel_upd``), which leaves its code
+       invalid, a P2 fill of the same key that writes the same code with the valid bit set, and
+       then the next pair predicted with that key and looked up after the fill, counted when it
+       holds a second block, without or with a misselect. A P2 write of another code, or any P2
+       write to the key before a lookup issued after the update-queue write reached P2, ends
+       the sequence
+     - ``top_pair_sel_repl`` (the first, 2 measured)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
      - ``top_pair_two_exits``
@@ -777,7 +836,8 @@ of ``lk_hist``, because the observation points show only the redirect that won.
    * - ``dropped_misselect_be``, ``dropped_misselect_align``
      - Pairs due in P2 that would have misselected, dropped by a winning back-end or align
        redirect without trace (``lk_pred_monitor``, see the testbench description)
-     - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
+     - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``,
+       ``top_pair_misselect_be``, ``top_pair_misselect_align`` (104, 147, 925 and 210 measured)
    * - ``l0_off_pairs``, ``l0_hits_restored``
      - FTQ writes checked while the L0 bit of fectl is in force, and writes without a P2
        correction after it was cleared again
@@ -1056,9 +1116,17 @@ Not covered
 
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
-* ``top_pair_misselect_be`` and ``top_pair_misselect_align`` require a misselect in a redirect
-  cycle, which the specification rules out, and fail. The meeting it does allow is what the two
-  ``top_pair_dropped_misselect`` runs require, and neither reaches it.
+* The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
+  P2. The monitor follows a pair behind a written pair and the restart pair, and for both kinds
+  the judgement of the pairs that did reach P2 agreed with P2 in every run measured for the
+  Corner cases table. A pair held
+  by the FTQ stall on its way to P2 is not followed, so a redirect that meets it is not judged.
+  The restart pair is judged with the snapshots on ``u_hist.o_p2_snap``, which no later check
+  confirms for a dropped pair.
+* The aimed back-end redirects pick pairs by the start of their first block alone, and about
+  one in fifty of them (27 of 1,374 at seed 69 before restart pairs were judged) meets a pair
+  that would have misselected. ``rlast_squashed`` is counted only while translation is off,
+  because the FTQ holds virtual starts and the AXI port physical lines.
 * A mid-run fectl write of the predictor and dual-block bits is not made. fectl bits set at a
   marker count from the redirect that follows the write, not from the cycle after it.
 * Prefetch refills are not told apart from demand refills at the AXI port, because one
@@ -1068,10 +1136,10 @@ Not covered
   retired and no request is outstanding then, so the specification leaves nothing to send.
 * The timing of the P2 correction path when it carries a second block, whose start comes from
   values precomputed in P1. ``make synth`` times it. These tests do not.
-* A redirect in the cycle after a redirect is required only as an interrupt after a back-end
-  branch redirect. A back-end redirect right after an align or decode redirect, and two
-  back-end branch redirects in a row, are not forced. The cover task of ``ftq.sby`` has no
-  point for the restart entry's second block going to fetch alone.
+* Two back-end branch redirects in a row, both for branches the back end resolved, are not
+  forced. The younger one of ``top_be_then_older`` goes to a target of the back end's own. The
+  cover task of ``ftq.sby`` has no point for the restart entry's second block going to fetch
+  alone.
 * The dispatch share takes the indirect jump executed most often after the warm-up as the
   dispatch. That is interp's switch jump today, and the profile prints its PC so that a change
   can be seen.
