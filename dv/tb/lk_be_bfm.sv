@@ -616,7 +616,6 @@ module lk_be_bfm
     rd_arm_q <= 1'b0;
     irq_q <= 1'b0;
     aim_q <= 1'b0;
-    aim_fire <= 1'b0;
     early_q <= 1'b0;
     rd_wait_q <= 0;
     retire_valid_q <= 1'b0;
@@ -1352,12 +1351,11 @@ module lk_be_bfm
            "MAX_CYCLES reached with %0d of %0d instructions matched", matched, trace.size()));
   endtask
 
-  // An align or decode redirect that wins in the same cycle is left alone, or the two could
-  // keep meeting with no progress
-  always @(negedge i_clk) aim_fire <= i_rst_n && aim_q && aim_hit && !i_win_redirect.valid;
+  // Sampled at the falling edge and dropped at the rising one. An align or decode redirect
+  // that wins in the same cycle is left alone, or the two could keep meeting with no progress.
+  always @(i_clk) aim_fire <= !i_clk && i_rst_n && aim_q && aim_hit && !i_win_redirect.valid;
 
   always @(posedge i_clk) begin
-    aim_fire <= 1'b0;
     if (!i_rst_n) reset_state();
     else if (!done) begin
       cycle++;
