@@ -47,6 +47,32 @@ package lk_pred_model;
     l0_pair_t pair;
   } l0_entry_t;
 
+  // Last writer of a select entry: a pair in P2 (predicted from X, or a restart pair at its
+  // first block R) or the update queue, with the lookup history of X or R
+  typedef struct packed {
+    logic       valid;
+    logic       from_p2;
+    logic       restart;
+    pc_t        pred_start;
+    pc_t        first_start;
+    hist_snap_t snap;
+    logic       firm;
+  } sel_writer_t;
+
+  // Why a second block was misselected, from the entry's last writer and the first block's
+  // full prediction now
+  typedef enum int {
+    MS_EXIT_CHANGED,
+    MS_TURNED_WEAK,
+    MS_OTHER_UPDATE,
+    MS_LONG_TARGET,
+    MS_ALIAS,
+    MS_FIRST_CHANGED,
+    MS_UNNAMED
+  } misselect_cause_e;
+
+  localparam int MS_CAUSES = 7;
+
   typedef struct packed {
     logic                 valid;
     logic [IND_TAG_W-1:0] tag;
@@ -300,6 +326,38 @@ package lk_pred_model;
     return entry;
   endfunction
 
+  // Whether a lookup history differs from the writer's in the 10 or 25 newest global history
+  // bits (the folds of T1 and T2) or in the path history, which a longer select key could take
+  function automatic bit other_history(sel_writer_t writer, hist_snap_t snap);
+    return writer.snap.fold_idx[0] != snap.fold_idx[0] ||
+        writer.snap.fold_idx[1] != snap.fold_idx[1] || writer.snap.phist != snap.phist;
+  endfunction
+
+  // Cause of a misselect of the pair (B1, B2) predicted from X (pred_start, none for a restart
+  // pair), where the entry that chose B2 was last written by the given writer. The entry held
+  // the code of its writer's first block, so a writer with another X or another first block
+  // explains the miss, and otherwise B1's code now is compared with the entry.
+  function automatic misselect_cause_e misselect_cause(sel_entry_t chose, sel_writer_t writer,
+                                                       bit restart, pc_t pred_start,
+                                                       pred_block_t first);
+    sel_entry_t now;
+    if (!writer.valid || !writer.from_p2) return MS_UNNAMED;
+    if (restart) begin
+      if (!writer.restart || writer.first_start != first.start) return MS_ALIAS;
+    end else begin
+      if (writer.restart || writer.pred_start != pred_start) return MS_ALIAS;
+      if (writer.first_start != first.start) return MS_FIRST_CHANGED;
+    end
+    now = block_sel_code(first);
+    // An indirect exit writes no code at all, the valid bit included
+    if (!now.valid || now.code != chose.code || now.line != chose.line ||
+        now.offset != chose.offset)
+      return block_firm(first) ? MS_EXIT_CHANGED : MS_TURNED_WEAK;
+    if (now.upd != chose.upd) return MS_OTHER_UPDATE;
+    if (chose.code == SEL_LONG) return MS_LONG_TARGET;
+    return MS_UNNAMED;
+  endfunction
+
   // Block selected after C1 by a select entry of X. Returns whether there is one.
   function automatic bit select_second(sel_entry_t entry, pc_t c1, logic dual_enable, logic x_hit,
                                        pc_t x_second, bit x_second_known, ras_top_t top,
@@ -334,6 +392,7 @@ package lk_pred_model;
     logic                             ind_victim     [    IND_SETS];
     logic        [BTB_WAY_W-1:0]      alloc_count;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
+    sel_writer_t                      sel_writer     [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
     logic        [L0_ENTRIES-1:0]     l0_used;
     logic        [L0_ENTRIES-1:0]     l0_confirm;
@@ -411,7 +470,10 @@ package lk_pred_model;
       end
       alloc_count = '0;
       for (int t = 0; t < SEL_TABLES; t++) begin
-        for (int i = 0; i < SEL_ROWS; i++) sel[t][i] = '0;
+        for (int i = 0; i < SEL_ROWS; i++) begin
+          sel[t][i] = '0;
+          sel_writer[t][i] = '0;
+        end
       end
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
       l0_used = '0;
@@ -425,9 +487,14 @@ package lk_pred_model;
       return sel[key.table_id][key.row];
     endfunction
 
-    function void apply_sel(sel_write_t wr);
+    function sel_writer_t read_sel_writer(sel_key_t key);
+      return sel_writer[key.table_id][key.row];
+    endfunction
+
+    function void apply_sel(sel_write_t wr, sel_writer_t writer = '0);
       if (!wr.valid) return;
       sel[wr.key.table_id][wr.key.row] = wr.entry;
+      sel_writer[wr.key.table_id][wr.key.row] = writer;
       sel_writes++;
     endfunction
 

@@ -30,7 +30,12 @@ module lk_pred_monitor
     input  restart_t                    i_restart,
     // A pair that would have misselected, dropped by a back-end or align redirect without trace
     output logic                        o_dropped_be,
-    output logic                        o_dropped_align
+    output logic                        o_dropped_align,
+    // The misselect P2 makes in this cycle by the model, with its cause
+    output logic                        o_misselect,
+    output logic                        o_misselect_restart,
+    output logic                        o_misselect_history,
+    output misselect_cause_e            o_misselect_cause
 );
 
   // An update that starts at t is seen by lookups issued from t+1 on, through the write buffer
@@ -47,8 +52,9 @@ module lk_pred_monitor
   localparam int LAG_SEARCH_MAX = SLOTS + 1;
 
   typedef struct {
-    longint     cycle;
-    sel_write_t wr;
+    longint      cycle;
+    sel_write_t  wr;
+    sel_writer_t writer;
   } sel_rec_t;
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
@@ -149,6 +155,16 @@ module lk_pred_monitor
   int unsigned       sel_upd_errors;
   int unsigned       fill_l0_kept;
   sel_entry_t        last_sel_entry;
+  sel_writer_t       last_sel_writer;
+
+  // Writer of this cycle's P2 select write, and the misselects by cause
+  sel_writer_t       p2_writer;
+  bit                misselect_now;
+  bit                misselect_restart_now;
+  bit                misselect_history_now;
+  int unsigned       misselect_other_history;
+  misselect_cause_e  misselect_cause_now;
+  int unsigned       misselect_by_cause   [MS_CAUSES];
 
   // Pairs in P2
   int unsigned       pairs;
@@ -177,6 +193,7 @@ module lk_pred_monitor
   sel_key_t          restart_key;
   bit                restart_entry_kept;
   sel_entry_t        restart_entry;
+  sel_writer_t       restart_writer;
   logic        [1:0] dual_enable_back;
   int unsigned       restart_pairs;
   int unsigned       restart_seconds;
@@ -184,6 +201,17 @@ module lk_pred_monitor
   int unsigned       restart_fills;
   int unsigned       restart_unseen;
   int unsigned       restart_errors;
+
+  // Restart pairs at one target, checked once N restarts in a row there found one code
+  bit                settle_on;
+  pc_t               settle_pc;
+  int                settle_after;
+  sel_entry_t        settle_code;
+  int                settle_run;
+  int unsigned       settle_pairs;
+  int unsigned       settle_seconds;
+  int unsigned       settle_misselects;
+  int unsigned       settle_errors;
 
   // Two-block lag of the lookup history over the predicted stream since the last restart
   raw_hist_t         stream_hist          [         $];
@@ -299,6 +327,14 @@ module lk_pred_monitor
     ahead_misselects = 0;
     o_dropped_be = 1'b0;
     o_dropped_align = 1'b0;
+    o_misselect = 1'b0;
+    o_misselect_restart = 1'b0;
+    o_misselect_history = 1'b0;
+    misselect_other_history = 0;
+    o_misselect_cause = MS_UNNAMED;
+    p2_writer = '0;
+    last_sel_writer = '0;
+    foreach (misselect_by_cause[c]) misselect_by_cause[c] = 0;
     last_claim = '0;
     claim_index = -1;
     claim_right = 1'b0;
@@ -315,6 +351,15 @@ module lk_pred_monitor
     restart_fills = 0;
     restart_unseen = 0;
     restart_errors = 0;
+    settle_on = $value$plusargs("RESTART_SETTLE_PC=%h", settle_pc);
+    settle_after = 2;
+    void'($value$plusargs("RESTART_SETTLE=%d", settle_after));
+    settle_code = '0;
+    settle_run = 0;
+    settle_pairs = 0;
+    settle_seconds = 0;
+    settle_misselects = 0;
+    settle_errors = 0;
     stream_reset();
   end
 
@@ -335,16 +380,17 @@ module lk_pred_monitor
 
   // A restart pair in P2: three cycles after its restart, with the pair its restart select
   // entry gives. Returns that entry.
-  function automatic sel_entry_t check_restart_pair();
+  function automatic sel_entry_t check_restart_pair(output sel_writer_t writer);
     sel_entry_t entry;
     sel_key_t   key;
     pc_t        c2;
     bit         second;
     string      diff;
     restart_pairs++;
-    key   = restart_key_of(i_p2.start[0]);
-    entry = model.read_sel(key);
-    diff  = "";
+    key    = restart_key_of(i_p2.start[0]);
+    entry  = model.read_sel(key);
+    writer = model.read_sel_writer(key);
+    diff   = "";
     if (!restart_seen) begin
       restart_unseen++;
     end else begin
@@ -352,7 +398,10 @@ module lk_pred_monitor
         diff = {diff, $sformatf(" written %0d cycles after the restart", cycle - restart_cycle)};
       if (i_p2.start[0] != restart_pc)
         diff = {diff, $sformatf(" start %h, restart at %h", i_p2.start[0], restart_pc)};
-      if (restart_entry_kept && key == restart_key) entry = restart_entry;
+      if (restart_entry_kept && key == restart_key) begin
+        entry  = restart_entry;
+        writer = restart_writer;
+      end
     end
     second = restart_second(entry, i_p2.start[0], dual_enable_back[1], c2);
     if (second) restart_seconds++;
@@ -373,11 +422,34 @@ module lk_pred_monitor
     return entry;
   endfunction
 
+  // A restart pair at the watched target. A misselect there fails once the restarts before it
+  // found one code settle_after times in a row, which is when the entry has settled.
+  function automatic void check_settled(bit misselect, bit second, pred_block_t first);
+    sel_entry_t code;
+    code = block_sel_code(first);
+    settle_pairs++;
+    if (second) settle_seconds++;
+    if (misselect) begin
+      settle_misselects++;
+      if (settle_run >= settle_after) begin
+        settle_errors++;
+        $display(
+            "[pred_mon] cycle %0d restart pair at %h misselected after %0d restarts with code %s, now %s",
+            cycle, settle_pc, settle_run, show_sel(settle_code), show_sel(code));
+        $error("[pred_mon] restart pair at %h misselected after its entry settled", settle_pc);
+      end
+    end
+    if (settle_run > 0 && sel_code_same(code, settle_code)) settle_run++;
+    else settle_run = 1;
+    settle_code = code;
+  endfunction
+
   // A select write the restart read did not see
   function automatic void keep_restart_entry(sel_write_t wr, longint made);
     if (!wr.valid || !restart_seen || restart_entry_kept) return;
     if (made < restart_cycle || wr.key != restart_key) return;
     restart_entry = model.read_sel(restart_key);
+    restart_writer = model.read_sel_writer(restart_key);
     restart_entry_kept = 1'b1;
   endfunction
 
@@ -649,6 +721,7 @@ module lk_pred_monitor
     bit           known;
     bit           restart;
     sel_entry_t   chose;
+    sel_writer_t  chose_writer;
 
     pairs++;
     // No pair that went from P0 while fectl bit 2 was set has a second block, whatever its
@@ -657,7 +730,9 @@ module lk_pred_monitor
       pair_error("dual off", "pair with a second block", " fectl bit 2 was set in its P0 cycle");
     restart = !i_p2.pred_valid;
     // The entry that chose B2 or gave none: X's own, or the restart select entry
-    chose = restart ? check_restart_pair() : last_sel_entry;
+    chose_writer = last_sel_writer;
+    if (restart) chose = check_restart_pair(chose_writer);
+    else chose = last_sel_entry;
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -704,7 +779,36 @@ module lk_pred_monitor
     check_block(0, i_p2_pred[0], fp[0]);
     misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
     if (second) second_blocks++;
-    if (misselect) misselects++;
+    if (misselect) begin
+      misselects++;
+      misselect_cause_now = misselect_cause(chose, chose_writer, restart, i_p2.pred_start,
+                                            fp[0].blk);
+      misselect_history_now = misselect_cause_now != MS_ALIAS &&
+          misselect_cause_now != MS_UNNAMED &&
+          other_history(chose_writer, restart ? fp[0].blk.snap : last_blk.snap);
+      if (misselect_history_now) misselect_other_history++;
+      misselect_now = 1'b1;
+      misselect_restart_now = restart;
+      misselect_by_cause[misselect_cause_now]++;
+      if (misselect_cause_now == MS_UNNAMED && misselect_by_cause[MS_UNNAMED] <= print_max)
+        $display(
+            "[pred_mon] cycle %0d misselect of %h %h (restart %0b, from %h) with no named cause: entry %s, first block's code %s, writer valid %0b p2 %0b restart %0b from %h first %h",
+            cycle, i_p2.start[0], i_p2.start[1], restart, i_p2.pred_start, show_sel(chose),
+            show_sel(block_sel_code(fp[0].blk)), chose_writer.valid, chose_writer.from_p2,
+            chose_writer.restart, chose_writer.pred_start, chose_writer.first_start);
+    end
+    if (restart && settle_on && i_p2.start[0] == settle_pc) check_settled(misselect, second, fp[0].blk);
+
+    // Writer of this cycle's select write, if P2 makes one
+    p2_writer = '{
+        valid: 1'b1,
+        from_p2: 1'b1,
+        restart: restart,
+        pred_start: restart ? pc_t'(0) : i_p2.pred_start,
+        first_start: i_p2.start[0],
+        snap: restart ? fp[0].blk.snap : last_blk.snap,
+        firm: block_firm(fp[0].blk)
+    };
     if (i_p2_pred[1].valid != (second && !misselect))
       pair_error("second written", "second block written", $sformatf(
                  " %0b, model %0b", i_p2_pred[1].valid, second && !misselect));
@@ -916,6 +1020,7 @@ module lk_pred_monitor
     last_blk = fp[last].blk;
     last_sel_key = key[last];
     last_sel_entry = entry[last];
+    last_sel_writer = model.read_sel_writer(key[last]);
   endfunction
 
   // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
@@ -1329,6 +1434,7 @@ module lk_pred_monitor
         drop_watch   = 1'b0;
         o_dropped_be <= 1'b0;
         o_dropped_align <= 1'b0;
+        o_misselect <= 1'b0;
         stream_reset();
         fold_armed = 1'b1;
         fold_armed_cycle = cycle;
@@ -1346,7 +1452,7 @@ module lk_pred_monitor
         while (sel_pending.size() > 0 &&
                sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
           keep_restart_entry(sel_pending[0].wr, sel_pending[0].cycle);
-          model.apply_sel(sel_pending[0].wr);
+          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer);
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
@@ -1358,6 +1464,11 @@ module lk_pred_monitor
         claim_index = -1;
         claim_right = 1'b0;
         drop_now = '0;
+        misselect_now = 1'b0;
+        misselect_restart_now = 1'b0;
+        misselect_history_now = 1'b0;
+        misselect_cause_now = MS_UNNAMED;
+        p2_writer = '0;
         drop_watch_cycle();
         // Bit j of the history is the cycle c-1-j. An update reads through the second block's
         // RAM copy, so none may start in the cycle a second block was looked up.
@@ -1413,6 +1524,10 @@ module lk_pred_monitor
         drop_watch_done();
         o_dropped_be <= drop_now[0];
         o_dropped_align <= drop_now[1];
+        o_misselect <= misselect_now;
+        o_misselect_restart <= misselect_restart_now;
+        o_misselect_history <= misselect_history_now;
+        o_misselect_cause <= misselect_cause_now;
         // Pairs held by the FTQ stall are not followed
         if (ahead_valid && i_ftq_stall && cycle < ahead_due) ahead_valid = 1'b0;
 
@@ -1471,9 +1586,10 @@ module lk_pred_monitor
             $error("[pred_mon] update-queue select write %0d/%0d %s is valid", i_sel_upd.key.table_id,
                    i_sel_upd.key.row, show_sel(i_sel_upd.entry));
           end
-          sel_pending.push_back('{cycle: cycle, wr: i_sel_upd});
+          sel_pending.push_back('{cycle: cycle, wr: i_sel_upd, writer: '{valid: 1'b1, default: '0}});
         end
-        if (i_sel_write.valid) sel_pending.push_back('{cycle: cycle, wr: i_sel_write});
+        if (i_sel_write.valid)
+          sel_pending.push_back('{cycle: cycle, wr: i_sel_write, writer: p2_writer});
         // Every written pair whose claim an entry gave marks that entry used
         if (i_l0_write.valid || claim_index >= 0)
           l0_pending.push_back('{
@@ -1590,6 +1706,14 @@ module lk_pred_monitor
     $display(
         "[pred_mon] %0d pairs checked, %0d with a second block: %0d misselects, %0d fills, %0d overrides, %0d mismatches (%0d outputs without an FTQ write)",
         pairs, second_blocks, misselects, fills, overrides, pair_mismatches, stray_writes);
+    line = "";
+    for (int c = 0; c < MS_CAUSES; c++) begin
+      misselect_cause_e cause;
+      cause = misselect_cause_e'(c);
+      line  = {line, $sformatf(" %s %0d", cause.name(), misselect_by_cause[c])};
+    end
+    $display("[pred_mon] misselects by cause:%s, %0d of them under another history", line,
+             misselect_other_history);
     if (pair_mismatches > 0) begin
       line = "";
       foreach (pair_kinds[name]) line = {line, $sformatf(" [%s] %0d", name, pair_kinds[name])};
@@ -1631,6 +1755,12 @@ module lk_pred_monitor
         "[pred_mon] %0d redirects met the pair due in P2 (%0d not seen there, %0d with an unknown target): %0d would have misselected, dropped without trace after %0d back-end and %0d align redirects, %0d followed by another redirect first, %0d errors",
         drop_seen, drop_not_in_p2, drop_unknown, drop_would, drop_confirmed[0], drop_confirmed[1],
         drop_cancelled, drop_errors);
+    if (settle_on) begin
+      $display(
+          "[pred_mon] RESTART_SETTLE %h: %0d restart pairs, %0d with a second block, %0d misselects, %0d after %0d restarts in a row with one code",
+          settle_pc, settle_pairs, settle_seconds, settle_misselects, settle_errors, settle_after);
+      if (settle_pairs == 0) $error("[pred_mon] no restart pair at %h to check", settle_pc);
+    end
     mismatched += drop_errors + ahead_wrong;
     if (compares > 0 && l0_checks == 0)
       $error("[pred_mon] blocks were predicted but no L0 write was checked");

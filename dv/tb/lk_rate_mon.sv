@@ -1,6 +1,7 @@
 // Misselect rate and lost-cycle breakdown for the rate runs
 module lk_rate_mon
   import lk_pkg::*;
+  import lk_pred_model::*;
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -20,7 +21,12 @@ module lk_rate_mon
     input logic                        i_ftq_stall,
     input logic                        i_retire_ready,
     // The update queue holding lookups
-    input logic                        i_update_hold
+    input logic                        i_update_hold,
+    // The model's misselect of the cycle before, with its cause
+    input logic                        i_ms_valid,
+    input logic                        i_ms_restart,
+    input logic                        i_ms_history,
+    input misselect_cause_e            i_ms_cause
 );
 
   typedef enum int {
@@ -50,6 +56,10 @@ module lk_rate_mon
   longint       cycles;
   longint       second_blocks;
   longint       misselects;
+  // Misselects by kind of pair (0 ordinary, 1 restart) and cause, counted on the event
+  longint       misselect_by   [2] [MS_CAUSES];
+  longint       misselect_unseen;
+  longint       misselect_history [2];
   longint       pairs;
 
   // Cycles in which no micro-op was taken, by the redirect whose restart block has not delivered
@@ -105,6 +115,9 @@ module lk_rate_mon
     cycles = 0;
     second_blocks = 0;
     misselects = 0;
+    misselect_by = '{default: 0};
+    misselect_unseen = 0;
+    misselect_history = '{default: 0};
     pairs = 0;
     empty_cycles = 0;
     empty_backend = 0;
@@ -127,6 +140,18 @@ module lk_rate_mon
       idle_by[c]  = 0;
     end
   end
+
+  function automatic string cause_name(misselect_cause_e cause);
+    case (cause)
+      MS_EXIT_CHANGED:  return "exit_changed";
+      MS_TURNED_WEAK:   return "turned_weak";
+      MS_OTHER_UPDATE:  return "other_update";
+      MS_LONG_TARGET:   return "long_target";
+      MS_ALIAS:         return "alias";
+      MS_FIRST_CHANGED: return "first_changed";
+      default:          return "unnamed";
+    endcase
+  endfunction
 
   // The slot of the last halfword a block can deliver. A 32-bit instruction in the last slot of
   // a block that falls through belongs to the next block, so one slot earlier also ends it.
@@ -223,7 +248,13 @@ module lk_rate_mon
           pairs++;
           if (i_p2.valid && i_p2.blk_valid[1]) second_blocks++;
         end
-        if (i_events.misselect) misselects++;
+        if (i_events.misselect) begin
+          misselects++;
+          // One the model did not judge a misselect has no cause
+          if (!i_ms_valid) misselect_unseen++;
+          else misselect_by[i_ms_restart][i_ms_cause]++;
+          if (i_ms_valid && i_ms_history) misselect_history[i_ms_restart]++;
+        end
         if (i_events.bank_conflict) bank_conflicts++;
         if (i_update_hold) update_hold_cycles++;
 
@@ -306,10 +337,23 @@ module lk_rate_mon
   final begin
     string rate;
     longint fetch_total[FETCH_COUNT];
+    longint misselect_below;
     if (second_blocks == 0) rate = "not measured: no second block after warm-up";
     else rate = $sformatf("%0.2f", 100.0 * real'(misselects) / real'(second_blocks));
     $display("tb_ifu: RATE %s misselect_pct %s (%0d misselects, %0d second blocks, %0d pairs)",
              prog_name, rate, misselects, second_blocks, pairs);
+    // A directed run can require the misselect rate after warm-up below a whole percentage
+    if ($value$plusargs("MISSELECT_BELOW=%d", misselect_below)) begin
+      if (second_blocks == 0) begin
+        $display("tb_ifu: FAIL %s: no second block after warm-up to check the misselect rate",
+                 prog_name);
+        $error("tb_ifu: misselect rate not measured");
+      end else if (100 * misselects >= misselect_below * second_blocks) begin
+        $display("tb_ifu: FAIL %s: misselect rate %s%% after warm-up, not below %0d%%", prog_name,
+                 rate, misselect_below);
+        $error("tb_ifu: misselect rate %s%% not below %0d%%", rate, misselect_below);
+      end
+    end
     // Waits shorter than the shortest write-to-delivery lag are the predictor's
     fetch_total = '{default: 0};
     foreach (empty_by_lag[f, l]) begin
@@ -330,6 +374,21 @@ module lk_rate_mon
         prog_name, idle_cycles, cycles, idle_by[CAUSE_BE], idle_by[CAUSE_DEC],
         idle_by[CAUSE_ALIGN], idle_by[CAUSE_MISSELECT], idle_by[CAUSE_OVERRIDE], idle_ftq_full,
         idle_updq, idle_update, idle_other);
+    for (int kind = 0; kind < 2; kind++) begin
+      string line;
+      longint total;
+      total = 0;
+      line  = "";
+      for (int c = 0; c < MS_CAUSES; c++) begin
+        longint count;
+        count = misselect_by[kind][c];
+        if (c == MS_UNNAMED && kind == 0) count += misselect_unseen;
+        total += count;
+        line = {line, $sformatf(" %s %0d", cause_name(misselect_cause_e'(c)), count)};
+      end
+      $display("tb_ifu: RATE %s misselect_%s %0d:%s, other_history %0d", prog_name,
+               kind ? "restart" : "ordinary", total, line, misselect_history[kind]);
+    end
     $display("tb_ifu: RATE %s bank_conflict %0d cycles", prog_name, bank_conflicts);
     $display("tb_ifu: RATE %s update_hold %0d cycles of %0d", prog_name, update_hold_cycles, cycles);
   end

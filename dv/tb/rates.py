@@ -27,6 +27,11 @@ OVERRIDE_CAUSES = ("l0_miss", "wrong_start", "wrong_history", "sel_invalid", "in
                    "long_miss", "dual_off", "unnamed")
 RESTART_COSTS = ("ftq_wait_cycles", "lone_blocks", "lone_next_in_l0")
 
+# Misselects by cause as lk_rate_mon prints them, for ordinary and restart pairs
+MISSELECT_CAUSES = ("exit_changed", "turned_weak", "other_update", "long_target", "alias",
+                    "first_changed", "unnamed")
+MISSELECT_KINDS = ("ordinary", "restart")
+
 # fence.i rounds as lk_fence_mon prints them: counts over every measured round
 FENCE_FIELDS = ("be_redirects", "be_other", "align_redirects", "align_raised", "dec_redirects",
                 "refills", "refills_used", "refills_unused", "refills_repeat", "refills_cut",
@@ -99,6 +104,53 @@ def print_breakdown(measured, key, causes, misses, missing=None):
         if sum(counts[cause] for cause in causes) != total:
             misses.append(f"{kernel}: {key} causes add up to {sum(counts[c] for c in causes)}, "
                           f"not to the total {total}")
+
+
+def print_misselect_causes(measured, misses):
+    """Misselects after warm-up by pair kind and cause, which must add up to the misselect count."""
+    print()
+    print("misselects after warm-up by cause:")
+    widths = [max(len(cause), 6) for cause in MISSELECT_CAUSES]
+    print(f"{'kernel':10} {'pairs':>8} {'total':>6} "
+          + " ".join(f"{cause:>{width}}" for cause, width in zip(MISSELECT_CAUSES, widths))
+          + f" {'other_history':>13}")
+    for kernel, figures in measured:
+        match = RE_MISSELECT.search(figures.get("misselect_pct") or "")
+        counted = 0
+        complete = True
+        for kind in MISSELECT_KINDS:
+            key = f"misselect_{kind}"
+            text = figures.get(key)
+            parsed = breakdown(text or "", MISSELECT_CAUSES)
+            if parsed is None:
+                reason = f"no {key} line in the log" if text is None else f"unparsed {key} line {text!r}"
+                print(f"{kernel:10} {kind:>8} not measured: {reason}")
+                misses.append(f"{kernel}: misselect causes not measured, {reason}")
+                complete = False
+                continue
+            total, counts = parsed
+            counted += total
+            history = counts.get("other_history")
+            print(f"{kernel:10} {kind:>8} {total:>6} "
+                  + " ".join(f"{counts[cause]:>{width}}" for cause, width in zip(MISSELECT_CAUSES, widths))
+                  + f" {history if history is not None else 'missing':>13}")
+            if history is None:
+                misses.append(f"{kernel}: {kind} misselects have no other_history count")
+            if sum(counts[cause] for cause in MISSELECT_CAUSES) != total:
+                misses.append(f"{kernel}: {kind} misselect causes do not add up to {total}")
+            if counts["unnamed"] > 0:
+                misses.append(f"{kernel}: {counts['unnamed']} {kind} misselects with no named cause")
+        if complete and match and counted != int(match.group(1)):
+            misses.append(f"{kernel}: misselect causes add up to {counted}, not to the "
+                          f"{match.group(1)} misselects counted")
+    print("alias: the entry was last written for a pair from another block (or, for a restart pair,")
+    print("not by a restart at the same target). first_changed: by the same block, whose next block")
+    print("has since changed. The rest were written for the same first block, whose code now differs")
+    print("while it is firm (exit_changed) or weak (turned_weak), whose code is the same with another")
+    print("history update (other_update), or whose SEL_LONG code met another second-block target of")
+    print("the block before (long_target). other_history (not a cause, and not counted for alias):")
+    print("the block the key belongs to was looked up with other 10 or 25 newest global history bits")
+    print("or another path history than at the write, so a longer key could tell the two apart.")
 
 
 def print_fence_rounds(measured, misses):
@@ -252,6 +304,8 @@ def main():
         share = 100.0 * total_misselects / total_seconds
         print(f"misselect rate pooled over the set (information, not a target): {share:.2f}% "
               f"({total_misselects} of {total_seconds} second blocks)")
+
+    print_misselect_causes(measured, misses)
 
     # Where the cycles went: no micro-op delivered, and no block predicted
     for key, causes, title in (("empty_cycles", EMPTY_CAUSES, "cycles with no micro-op taken"),

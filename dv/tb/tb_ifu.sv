@@ -17,6 +17,10 @@ module tb_ifu;
   logic                meet_ok;
   logic                dropped_be;
   logic                dropped_align;
+  logic                model_misselect;
+  logic                model_misselect_restart;
+  logic                model_misselect_history;
+  lk_pred_model::misselect_cause_e model_misselect_cause;
 
   // Clock
   initial ports.clk = 1'b0;
@@ -190,7 +194,11 @@ module tb_ifu;
       .i_ftq_stall    (u_dut.u_ftq.o_stall),
       .i_restart      (u_dut.u_hist.o_restart),
       .o_dropped_be   (dropped_be),
-      .o_dropped_align(dropped_align)
+      .o_dropped_align(dropped_align),
+      .o_misselect    (model_misselect),
+      .o_misselect_restart(model_misselect_restart),
+      .o_misselect_history(model_misselect_history),
+      .o_misselect_cause(model_misselect_cause)
   );
 
   // Misselect rate and lost cycles for the rate runs
@@ -211,7 +219,11 @@ module tb_ifu;
       .i_correct           (u_dut.u_bp_sel.o_correct),
       .i_ftq_stall         (u_dut.u_ftq.o_stall),
       .i_retire_ready      (u_dut.u_hist.o_retire_ready),
-      .i_update_hold       (u_dut.u_hist.upd_hold)
+      .i_update_hold       (u_dut.u_hist.upd_hold),
+      .i_ms_valid          (model_misselect),
+      .i_ms_restart        (model_misselect_restart),
+      .i_ms_history        (model_misselect_history),
+      .i_ms_cause          (model_misselect_cause)
   );
 
   // Overrides by cause and restart cost for the rate runs
