@@ -10,7 +10,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
-  top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows
+  top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_sel_history \
+  top_restart_contexts
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -314,3 +315,18 @@ run-top_redirect_follows:
 run-top_sort_follows:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/sort.c SEED=99 \
 	  RUN_ARGS="+FOLLOW_EVERY=2 +FOLLOW_GAP=1 +REQUIRE_REDIRECT_FOLLOWS=100"
+
+# X's select row cannot see the history bit that decides the first block's exit, so its entry
+# must not name a second block it cannot tell: misselects after the 600 warm-up passes must
+# stay below 4% of second blocks
+run-top_sel_history: $(BUILD)/sw/sel_history.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_history.S SEED=101 \
+	  RUN_ARGS="+RATE_MARKER=$(call CASE_SYMBOL,sel_history,sel_history_window) +MISSELECT_BELOW=4"
+
+# Restarts at one target from two contexts whose next blocks differ: no restart pair there may
+# misselect once two restarts in a row have found one code, the confirmation after which the
+# restart select entry names a second block
+run-top_restart_contexts: $(BUILD)/sw/restart_contexts.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_contexts.S SEED=102 \
+	  RUN_ARGS="+RESTART_SETTLE_PC=$(call CASE_SYMBOL,restart_contexts,restart_target) \
+	  +RESTART_SETTLE=2 +REQUIRE_RESTART_PAIR=50"
