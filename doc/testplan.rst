@@ -245,6 +245,23 @@ trace has been matched. The kernels are described with the golden path.
        first restart is dropped before its pair enters P0. Each run requires at least 100 redirects
        won in the cycle after a redirect (``redirect_follows``), and the first also 20 restart
        pairs with a second block
+   * - ``top_sel_history``
+     - ``sel_history.S``: a first block leaves through a near conditional or falls through by bit
+       1 of the pass count, which a pattern block writes into the global history 12 bits before
+       the lookup snapshot of the block X before it. Nine chain blocks in between add the same
+       history and path bits in every pass, so X's select row sees no difference and a key of
+       13 or more history bits would. A pass has 13 blocks and the pattern repeats every four
+       passes, so X ends a pair in both kinds of pass. After 600 warm-up passes (the label
+       ``sel_history_window``) the 2,400 measured passes must misselect on fewer than 4% of
+       second blocks (``+MISSELECT_BELOW=4``)
+   * - ``top_restart_contexts``
+     - ``restart_contexts.S``: 1,600 rounds in which a random branch goes to one target R, so
+       the back end restarts there whenever it was predicted not taken. Two contexts take turns
+       in runs of 32 rounds and leave different global history before R, and R falls through in
+       one and leaves through a near conditional in the other. Once two restarts in a row at R
+       have found one code, which is when the restart select entry names a second block, no
+       restart pair at R may misselect (``+RESTART_SETTLE_PC``, ``+RESTART_SETTLE=2``), and at
+       least 50 restart pairs must hold a second block
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -549,6 +566,10 @@ first break.
    * - Misselects are below 4% of second blocks after warm-up on every kernel
      - ``make rates`` marks each kernel at or above 4% as a miss. The share pooled over the set is
        printed for information only
+     - ``make rates``
+   * - Every misselect has a cause named from the reference model's select writers
+     - ``make rates`` lists a kernel with an ``unnamed`` misselect, or with causes that do not
+       add up, among the misses (see Misselect causes)
      - ``make rates``
 
 Corner cases
@@ -959,6 +980,146 @@ them whose next pair the L0 already held, so that P2 did not override it (``lone
 A restart pair that misselects is written with one block and counts as lone. A restart dropped
 by a redirect in the next cycle is not counted, and the wait of the restart that follows is
 counted from its own ``o_restart``.
+
+Misselect causes
+----------------
+
+The predictor monitor names a cause for every misselect it finds in P2, from the reference
+model's own tables. The model keeps, beside each select entry, its last writer: a P2 select
+write, with the block X the pair was predicted from (or, for a restart pair, the restart target
+R), the pair's first block and X's or R's lookup history, or the update queue. The misselect is
+charged to the first cause below that holds, where E is the entry that chose B2 and B1 the
+pair's first block. ``lk_rate_mon`` counts the causes on the ``misselect`` event after the
+warm-up, for ordinary pairs and restart pairs apart, and prints one ``RATE`` line for each.
+``make rates`` tabulates them and lists a kernel among the misses when the causes of a line do
+not add up to its total, when the two totals do not add up to the kernel's misselects, or when
+any misselect is ``unnamed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cause
+     - E was last written
+   * - ``alias``
+     - For a pair predicted from another block (the key of another block), or for a restart
+       pair by anything but a restart at R (another target with the same restart key, or an
+       ordinary pair whose key equals it)
+   * - ``first_changed``
+     - For a pair from X whose first block was another one, so X's own exit has changed since
+   * - ``exit_changed``
+     - For B1, and the code of FP(B1) now differs from E (another exit, an indirect exit, or
+       another near target) while FP(B1) is firm
+   * - ``turned_weak``
+     - As ``exit_changed``, but FP(B1) is not firm, so a conditional up to its exit has a weak
+       counter
+   * - ``other_update``
+     - For B1 with the same code, line bit and offset, and another history update
+   * - ``long_target``
+     - For B1 with the same ``SEL_LONG`` code and update, and the second-block target in X's
+       target-array entry is not B1's next start
+   * - ``unnamed``
+     - None of the above, or the design made a misselect the model did not. Every one fails
+       ``make rates``
+
+Each line also counts ``other_history``, which is no cause. It is the number of misselects not
+charged to ``alias`` whose X (or R) was looked up with another T1 or T2 fold (the newest 10 or 25
+global history bits) or another path history than at the write, so that a select key with more
+history could have told the two lookups apart.
+
+The split of ``make rates`` on the present design (branch point ``db2e000`` of the RTL) follows.
+Each row gives ordinary and restart pairs as ordinary / restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 12 10 10 12 12
+
+   * - Kernel
+     - Total
+     - ``exit_changed``
+     - ``turned_weak``
+     - ``long_target``
+     - ``alias``
+     - ``first_changed``
+     - ``other_history``
+   * - ``loops``
+     - 283 / 2
+     - 111 / 0
+     - 4 / 0
+     - 0 / 0
+     - 13 / 2
+     - 155 / 0
+     - 129 / 0
+   * - ``loops_bits``
+     - 913 / 15
+     - 116 / 6
+     - 39 / 7
+     - 257 / 0
+     - 59 / 2
+     - 442 / 0
+     - 730 / 13
+   * - ``straight``
+     - 16 / 3
+     - 0 / 1
+     - 1 / 1
+     - 0 / 0
+     - 13 / 1
+     - 2 / 0
+     - 1 / 0
+   * - ``interp``
+     - 6 / 1
+     - 0 / 1
+     - 1 / 0
+     - 3 / 0
+     - 1 / 0
+     - 1 / 0
+     - 0 / 0
+   * - ``recurse``
+     - 353 / 5
+     - 97 / 3
+     - 15 / 1
+     - 45 / 0
+     - 7 / 1
+     - 189 / 0
+     - 305 / 1
+   * - ``ptrchase``
+     - 2,524 / 50
+     - 449 / 33
+     - 97 / 13
+     - 0 / 0
+     - 259 / 4
+     - 1,719 / 0
+     - 2,231 / 43
+   * - ``sort``
+     - 2,143 / 269
+     - 104 / 96
+     - 188 / 138
+     - 27 / 0
+     - 603 / 35
+     - 1,194 / 0
+     - 1,534 / 233
+   * - ``selfmod``
+     - 3 / 2
+     - 0 / 0
+     - 2 / 2
+     - 0 / 0
+     - 0 / 0
+     - 1 / 0
+     - 0 / 0
+   * - ``vm_sv39``
+     - 1,659 / 13
+     - 708 / 6
+     - 0 / 0
+     - 0 / 0
+     - 17 / 7
+     - 934 / 0
+     - 1,601 / 2
+
+``other_update`` and ``unnamed`` are 0 on every kernel except ``other_update`` on ``sort``
+(27 / 0). On the four kernels that miss the 4% target, ``first_changed`` is the largest cause
+(442 to 1,719), followed by ``exit_changed`` on ``ptrchase`` and ``vm_sv39``, ``long_target`` on
+``loops_bits`` and ``alias`` on ``sort``, and most misselects come under another history.
+Restart pairs add little except on ``sort``, where they are 269 of its 2,412 misselects.
 
 Dispatch misprediction share
 ----------------------------
