@@ -213,6 +213,13 @@ module lk_pred_monitor
   int unsigned       settle_misselects;
   int unsigned       settle_errors;
 
+  // Pairs predicted from one block, for a directed run's report
+  bit                watch_on;
+  pc_t               watch_pc;
+  int unsigned       watch_pairs;
+  int unsigned       watch_seconds;
+  int unsigned       watch_misselects;
+
   // Two-block lag of the lookup history over the predicted stream since the last restart
   raw_hist_t         stream_hist          [         $];
   int                stream_base;
@@ -360,6 +367,10 @@ module lk_pred_monitor
     settle_seconds = 0;
     settle_misselects = 0;
     settle_errors = 0;
+    watch_on = $value$plusargs("SEL_WATCH_PC=%h", watch_pc);
+    watch_pairs = 0;
+    watch_seconds = 0;
+    watch_misselects = 0;
     stream_reset();
   end
 
@@ -798,6 +809,11 @@ module lk_pred_monitor
             chose_writer.restart, chose_writer.pred_start, chose_writer.first_start);
     end
     if (restart && settle_on && i_p2.start[0] == settle_pc) check_settled(misselect, second, fp[0].blk);
+    if (!restart && watch_on && i_p2.pred_start == watch_pc) begin
+      watch_pairs++;
+      if (second) watch_seconds++;
+      if (misselect) watch_misselects++;
+    end
 
     // Writer of this cycle's select write, if P2 makes one
     p2_writer = '{
@@ -1755,6 +1771,9 @@ module lk_pred_monitor
         "[pred_mon] %0d redirects met the pair due in P2 (%0d not seen there, %0d with an unknown target): %0d would have misselected, dropped without trace after %0d back-end and %0d align redirects, %0d followed by another redirect first, %0d errors",
         drop_seen, drop_not_in_p2, drop_unknown, drop_would, drop_confirmed[0], drop_confirmed[1],
         drop_cancelled, drop_errors);
+    if (watch_on)
+      $display("[pred_mon] SEL_WATCH %h: %0d pairs predicted from it, %0d with a second block, %0d misselects",
+               watch_pc, watch_pairs, watch_seconds, watch_misselects);
     if (settle_on) begin
       $display(
           "[pred_mon] RESTART_SETTLE %h: %0d restart pairs, %0d with a second block, %0d misselects, %0d after %0d restarts in a row with one code",

@@ -321,7 +321,8 @@ run-top_sort_follows:
 # stay below 4% of second blocks
 run-top_sel_history: $(BUILD)/sw/sel_history.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_history.S SEED=101 \
-	  RUN_ARGS="+RATE_MARKER=$(call CASE_SYMBOL,sel_history,sel_history_window) +MISSELECT_BELOW=4"
+	  RUN_ARGS="+RATE_MARKER=$(call CASE_SYMBOL,sel_history,sel_history_window) +MISSELECT_BELOW=4 \
+	  +SEL_WATCH_PC=$(call CASE_SYMBOL,sel_history,block_x)"
 
 # Restarts at one target from two contexts whose next blocks differ: no restart pair there may
 # misselect once two restarts in a row have found one code, the confirmation after which the
