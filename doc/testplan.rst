@@ -253,7 +253,9 @@ trace has been matched. The kernels are described with the golden path.
        13 or more history bits would. A pass has 13 blocks and the pattern repeats every four
        passes, so X ends a pair in both kinds of pass. After 600 warm-up passes (the label
        ``sel_history_window``) the 2,400 measured passes must misselect on fewer than 4% of
-       second blocks (``+MISSELECT_BELOW=4``)
+       second blocks (``+MISSELECT_BELOW=4``). The run also prints how many pairs predicted
+       from X hold a second block (``+SEL_WATCH_PC``). On the present design that is 3 of 3,000,
+       because X's entry never finds one code twice in a row
    * - ``top_restart_contexts``
      - ``restart_contexts.S``: 1,600 rounds in which a random branch goes to one target R, so
        the back end restarts there whenever it was predicted not taken. Two contexts take turns
