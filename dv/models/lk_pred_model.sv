@@ -8,6 +8,12 @@ package lk_pred_model;
   // Indirect lookup path: the path history and the bit it would shift out
   localparam int IND_PATH_W = IPATH_W + 1;
 
+  // Confidence count at which a select entry names a second block, for a pair predicted from a
+  // block and for a restart pair, and the count's maximum
+  localparam int SEL_LEVEL = 3;
+  localparam int SEL_RESTART_LEVEL = 3;
+  localparam int SEL_CONF_MAX = 3;
+
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
@@ -312,17 +318,30 @@ package lk_pred_model;
         seen.offset == want.offset;
   endfunction
 
-  // A stored entry keeps its code while invalid, so the code counts either way
+  // A stored entry keeps its code and count while invalid, so both count either way
   function automatic bit sel_stored_same(sel_entry_t seen, sel_entry_t want);
+    return seen.valid == want.valid && seen.conf == want.conf && sel_code_same(seen, want);
+  endfunction
+
+  // A code as P2 forms it (a block's code or its replacement selector) has no count
+  function automatic bit sel_code_valid_same(sel_entry_t seen, sel_entry_t want);
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes: the new code, valid only when the entry as read already held it
-  // (an update-queue replacement writes its code invalid, so this confirms it) and B1 is firm
-  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit firm);
+  // Entry a P2 select write makes: the new code with a count one above the entry as read when a
+  // fill finds that code there again with B1 firm, else 0. It names a second block only at the
+  // level. The no-second-block code is written as zero.
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit firm, bit fill,
+                                             int level);
     sel_entry_t entry;
+    int         count;
+    if (!code.valid) return '0;
+    count = 0;
+    if (fill && sel_code_same(read, code) && firm)
+      count = (int'(read.conf) >= SEL_CONF_MAX) ? SEL_CONF_MAX : int'(read.conf) + 1;
     entry       = code;
-    entry.valid = code.valid && sel_code_same(read, code) && firm;
+    entry.conf  = 2'(count);
+    entry.valid = count >= level;
     return entry;
   endfunction
 

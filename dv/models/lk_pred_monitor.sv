@@ -374,6 +374,10 @@ module lk_pred_monitor
     stream_reset();
   end
 
+  function automatic int sel_level(bit restart);
+    return restart ? SEL_RESTART_LEVEL : SEL_LEVEL;
+  endfunction
+
   // Restart select key: the target's own key with every history bit zero
   function automatic sel_key_t restart_key_of(pc_t start);
     return block_sel_key(start, hist_snap_t'('0));
@@ -564,8 +568,9 @@ module lk_pred_monitor
 
   function automatic string show_sel(sel_entry_t entry);
     return $sformatf(
-        "%0b/%s/%0b/%0d/%0d/%0b",
+        "%0b/%0d/%s/%0b/%0d/%0d/%0b",
         entry.valid,
+        entry.conf,
         entry.code.name(),
         entry.line,
         entry.offset,
@@ -618,7 +623,7 @@ module lk_pred_monitor
       if (seen.alt.cut_upd != exp.alt.cut_upd) diff = {diff, " alt.cut_upd"};
       if (want.cut_next_known && seen.alt.cut_next != exp.alt.cut_next)
         diff = {diff, " alt.cut_next"};
-      if (!sel_stored_same(seen.alt.repl, exp.alt.repl)) diff = {diff, " alt.repl"};
+      if (!sel_code_valid_same(seen.alt.repl, exp.alt.repl)) diff = {diff, " alt.repl"};
       if (want.repl_next_known && seen.alt.repl_next != exp.alt.repl_next)
         diff = {diff, " alt.repl_next"};
       alt_checks++;
@@ -879,7 +884,9 @@ module lk_pred_monitor
       want_sel = '{
           valid: 1'b1,
           key: i_p2.sel_key,
-          entry: sel_written(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk))
+          entry: sel_written(
+              block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b0, sel_level(restart)
+          )
       };
       // A restart pair has no X, so no L0 write
       if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
@@ -895,7 +902,9 @@ module lk_pred_monitor
         want_sel = '{
             valid: 1'b1,
             key: i_p2.sel_key,
-            entry: sel_written(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk))
+            entry: sel_written(
+                block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b1, sel_level(restart)
+            )
         };
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
@@ -1597,10 +1606,10 @@ module lk_pred_monitor
         // This cycle's select writes, the update queue's first so that P2 wins on one entry
         if (i_sel_upd.valid) begin
           sel_upd_checks++;
-          if (i_sel_upd.entry.valid) begin
+          if (i_sel_upd.entry.valid || i_sel_upd.entry.conf != '0) begin
             sel_upd_errors++;
-            $error("[pred_mon] update-queue select write %0d/%0d %s is valid", i_sel_upd.key.table_id,
-                   i_sel_upd.key.row, show_sel(i_sel_upd.entry));
+            $error("[pred_mon] update-queue select write %0d/%0d %s is valid or has a count",
+                   i_sel_upd.key.table_id, i_sel_upd.key.row, show_sel(i_sel_upd.entry));
           end
           sel_pending.push_back('{cycle: cycle, wr: i_sel_upd, writer: '{valid: 1'b1, default: '0}});
         end

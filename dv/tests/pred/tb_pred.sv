@@ -850,6 +850,7 @@ module tb_pred;
       wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap);
       wr.entry = b.lookup.alt.repl;
       wr.entry.valid = 1'b0;
+      wr.entry.conf = '0;
       sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
       sel_expected++;
       if (!exit_write && b.lookup.alt.repl.code == SEL_LONG && a.lookup.btb_hit &&
