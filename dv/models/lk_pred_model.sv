@@ -10,9 +10,9 @@ package lk_pred_model;
 
   // Confidence count at which a select entry names a second block, for a pair predicted from a
   // block and for a restart pair, and the count's maximum
-  localparam int SEL_LEVEL = 3;
-  localparam int SEL_RESTART_LEVEL = 3;
-  localparam int SEL_CONF_MAX = 3;
+  localparam int MODEL_SEL_LEVEL = 3;
+  localparam int MODEL_RESTART_LEVEL = 3;
+  localparam int MODEL_CONF_MAX = 3;
 
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
@@ -338,7 +338,7 @@ package lk_pred_model;
     if (!code.valid) return '0;
     count = 0;
     if (fill && sel_code_same(read, code) && firm)
-      count = (int'(read.conf) >= SEL_CONF_MAX) ? SEL_CONF_MAX : int'(read.conf) + 1;
+      count = (int'(read.conf) >= MODEL_CONF_MAX) ? MODEL_CONF_MAX : int'(read.conf) + 1;
     entry       = code;
     entry.conf  = 2'(count);
     entry.valid = count >= level;

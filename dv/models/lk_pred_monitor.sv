@@ -375,7 +375,7 @@ module lk_pred_monitor
   end
 
   function automatic int sel_level(bit restart);
-    return restart ? SEL_RESTART_LEVEL : SEL_LEVEL;
+    return restart ? MODEL_RESTART_LEVEL : MODEL_SEL_LEVEL;
   endfunction
 
   // Restart select key: the target's own key with every history bit zero
