@@ -454,7 +454,8 @@ otherwise).
 A restart select entry is an ordinary row of the select tables, so a P2 write or an update-queue
 select write at an equal key writes it too. Apart from such a meeting, it is written only by P2
 from restart pairs (see Misselect and override), so E_R holds the code of the full prediction of R
-itself and gives a second block only once a second restart at R has found the same code. The second block is never taken from the named block's
+itself and gives a second block only once its confidence count has reached the restart level (see
+Select writes). The second block is never taken from the named block's
 recovery entry or select entry, whose codes describe the whole named block rather than R. That
 keeps closed the hazard of a restart pair made of the rest of a block and the block's precomputed
 alternate start, which would misselect by construction. A restart key can still equal the key of
@@ -463,9 +464,11 @@ misselects or overrides like any other.
 
 For example, a loop whose exit branch the back end resolves against the prediction restarts at the
 instruction after the branch, R. The first such restart has no second block, and P2 writes R's
-code (say ``SEL_FALL``, R falls through into the next 32 bytes) with its valid bit clear. The second
-restart at R again has no second block and sets the valid bit. From the third on, the restart pair
-holds R and R + 2 nslots(R).
+code (say ``SEL_FALL`` with one conditional not taken, R falls through into the next 32 bytes)
+with count 0 and its valid bit
+clear. The next three restarts at R find the same code with R firm and raise the count to 1, 2
+and 3, and the last of them sets the valid bit. From the fifth on, the restart pair holds R and
+R + 2 nslots(R).
 
 Select tables
 ~~~~~~~~~~~~~
@@ -473,10 +476,38 @@ Select tables
 There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
 X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^
 snap.phist[8:0]`` (``sel_key_of`` in lk_pkg). The row thus mixes the nine newest global history
-bits of the snapshot with the low bits of its path history. An entry (``sel_entry_t``) holds a valid bit, a code, a line bit, a five-bit halfword offset
-and a history update. An entry whose valid bit is clear gives no second block, but its other
-fields keep the code it was last written with, which the next P2 write compares against (see
-Select writes). Every entry is zero after reset and the walk.
+bits of the snapshot with the low bits of its path history. An entry (``sel_entry_t``) holds the
+fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - 1
+     - The entry names a second block
+   * - ``code``
+     - 3
+     - How C2 is found (table below)
+   * - ``line``
+     - 1
+     - Near codes: the exit slot lies in the line after C1's start line
+   * - ``offset``
+     - 5
+     - Near codes: C2's halfword offset in its line
+   * - ``upd``
+     - 6
+     - History update claimed for C1 (``nt_count``, ``taken``)
+   * - ``conf``
+     - 2
+     - Confidence count of the code, 0 to 3 (see Select writes)
+
+An entry whose valid bit is clear gives no second block, but its other fields keep the code and
+count it was last written with, which the next P2 write compares against. Every entry is zero after
+reset and the walk, its count included.
 
 Given a valid entry E of X, the next start C1 = FP(X).next and the speculative return stack after
 the stack actions of every block up to and including X, the selected block C2 is:
@@ -559,10 +590,21 @@ Select writes
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
 gave none). For a restart pair, E is the restart select entry as the restart read it. The entry
-written at K is N with its valid bit set when N is valid, E holds the same code, line bit, offset
-and history update as N, whatever E's own valid bit, and FP(B1) is firm. Otherwise it is N with
-its valid bit clear. A new code thus gives a second block only from the second pass that finds it,
-and after a misselect X gives B1 alone until a fill has confirmed the code of FP(B1).
+written at K holds N's code, line bit, offset and history update, and a count c:
+
+* c is ``E.conf`` + 1, saturating at 3, when the write is a fill, N is valid, E holds the same code,
+  line bit, offset and history update as N (whatever E's own valid bit), and FP(B1) is firm.
+* c is 0 for every other write, every misselect included.
+
+The valid bit written is set when N is valid and c is at least the level, which is 3 for a pair
+predicted from a block and 3 for a restart pair. When N is the no-second-block code the entry
+written is zero in every field. The count is formed in P2 from E and N alone, in the cycle of the
+write, and is never read back from the table. A correct pair writes nothing: its entry was at the
+level when it chose B2, and the level is the count's maximum, so raising the count could change
+nothing. A new code therefore gives a second block only after three fills in a row have found it
+again, and after a misselect X gives B1 alone for at least four passes. An entry whose code
+changes once in every four passes or more often never reaches the level, so it gives B1 alone
+instead of misselecting. The level was chosen by measuring the kernel set (see the results).
 
 FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
 when B1 falls through) has a weak direction. Conditional slots are those P2 used for FP(B1), after
@@ -572,17 +614,18 @@ the base table and ``prov_ctr[i]`` (the base counter) is 1 or 2. The values are 
 ``pred_block_t.dir`` as P2 writes B1 into the FTQ. A newly allocated tagged entry starts weak, so
 a block whose exit was just mispredicted, or whose exit turns on a counter that moves back and
 forth, gives no second block after it. For example, when B1 ends in a conditional at slot 5 whose
-provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with the valid bit clear
-even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
+provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with count 0 and the
+valid bit clear even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
 or more (or 2 or less) and a fill finds the same code again.
 
 For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
-one, the misselect writes the rare code with its valid bit clear. The next pass through X gives B1
-alone, and its fill writes the usual code, again with the valid bit clear because it differs from
-the stored one. The pass after that finds the same code and sets the valid bit. A fill that sets
-the valid bit also wins the L0 write over an override in its cycle, so that X's L0 entry gives the
-second block as the select entry does. The select writes of the update queue (see Updates) are not
-compared. They always write their code with the valid bit clear, so a P2 fill must confirm it.
+one, the misselect writes the rare code with count 0 and its valid bit clear. The next pass through
+X gives B1 alone, and its fill writes the usual code with count 0, because it differs from the
+stored one. The three passes after that find the same code and raise the count to 1, 2 and 3, and
+the third sets the valid bit. A fill that sets the valid bit also wins the L0 write over an
+override in its cycle, so that X's L0 entry gives the second block as the select entry does. The
+select writes of the update queue (see Updates) are not compared. They always write their code with
+count 0 and the valid bit clear, so P2 fills must confirm it.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -862,7 +905,7 @@ cycle after the block that makes them retires.
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
   them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl`` with its
-  valid bit clear (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
+  valid bit clear and count 0 (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
