@@ -71,6 +71,9 @@ package lk_pkg;
   localparam int SEL_ROWS = 512;
   localparam int SEL_IDX_W = 9;
   localparam int SEL_TABLE_W = 3;
+  localparam int SEL_CONF_W = 2;
+  localparam int SEL_LEVEL = 3;
+  localparam int SEL_RESTART_LEVEL = 3;
   localparam int RAS_DEPTH = 32;
   localparam int RAS_PTR_W = 5;
   localparam int RAS_NODES = 64;
@@ -296,6 +299,7 @@ package lk_pkg;
     logic                  line;
     logic [NEAR_OFF_W-1:0] offset;
     hist_upd_t             upd;
+    logic [SEL_CONF_W-1:0] conf;
   } sel_entry_t;
 
   typedef struct packed {

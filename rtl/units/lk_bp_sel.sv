@@ -381,9 +381,7 @@ module lk_bp_sel
   end
 
   // Select write of a misselect or fill: the code of FP(B1) into the entry
-  // that chose B2. A code gives a second block only once a second pass has
-  // found it, so the written valid bit needs X's entry, as X's lookup read it,
-  // to hold the same code already.
+  // that chose B2, with a count formed from X's entry as X's lookup read it
   sel_entry_t from_entry_r;
   sel_entry_t chose_entry;
   logic       sel_same;
@@ -411,9 +409,19 @@ module lk_bp_sel
 
   assign b1_firm = !(|b1_weak);
 
+  // A fill that finds the stored code again with B1 firm raises the count, and every other write
+  // clears it
+  logic                  conf_raise;
+  logic [SEL_CONF_W-1:0] conf_level;
+
+  assign conf_raise = fill && code[0].valid && sel_same && b1_firm;
+  assign conf_level = i_p2.pred_valid ? SEL_CONF_W'(SEL_LEVEL) : SEL_CONF_W'(SEL_RESTART_LEVEL);
+
   always_comb begin
-    sel_new = code[0];
-    if (!sel_same || !b1_firm) sel_new.valid = 1'b0;
+    sel_new      = code[0];
+    sel_new.conf = '0;
+    if (conf_raise) sel_new.conf = chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1);
+    sel_new.valid = code[0].valid && (sel_new.conf >= conf_level);
   end
 
   assign o_sel_write.valid = misselect || fill;
@@ -534,6 +542,7 @@ module lk_bp_sel
   logic unused_sel;
   assign unused_sel = ^{
     chose_entry.valid,
+    restart_entry.conf,
     ras_after,
     code[1],
     exit_hot[1],
@@ -600,6 +609,21 @@ module lk_bp_sel
       ((o_sel_write.entry == '0) && exit_valid[0] &&
       (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
   else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
+
+  a_sel_write_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
+      o_sel_write.entry.valid == (code[0].valid && (o_sel_write.entry.conf >= conf_level)))
+  else
+    $error(
+        "lk_bp_sel: select write valid %b with count %0d",
+        o_sel_write.entry.valid,
+        o_sel_write.entry.conf
+    );
+
+  a_sel_upd_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_upd.valid |->
+      (i_sel_upd.entry.conf == '0) && !i_sel_upd.entry.valid)
+  else $error("lk_bp_sel: update-queue select write with count %0d", i_sel_upd.entry.conf);
 
   a_l0_write_in_p2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
