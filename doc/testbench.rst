@@ -104,12 +104,16 @@ such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
 
 The model forms each select key with its own function, from the block and its snapshot, and checks
 that a pair carries the key of the block it was predicted from. A
-select entry keeps its code while invalid, so the entry read and the select write are compared on
-the code, line, offset and update whatever the valid bit. The valid bit of a P2 select write is
-expected set only when the entry as that block's lookup read it held the same code and B1 is firm.
-The model judges firmness from its own prediction of B1: no conditional slot up to the exit (every
-one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table as
-provider with counter 1 or 2.
+select entry keeps its code and confidence count while invalid, so the entry read and the select
+write are compared on the valid bit, the count, the code, line, offset and update. A fill whose
+code the entry as that block's lookup read already held, with B1 firm, is expected to write that
+entry's count plus one (at most 3), and every other P2 select write a count of 0. The valid bit is
+expected set when the count written reaches the level, 3 for ordinary and for restart pairs, which
+the model holds as its own constants. A correct pair makes no select write. The model judges
+firmness from its own prediction of B1: no conditional slot up to the exit (every one when B1
+falls through) may have a tagged provider with counter 3 or 4 or the base table as provider with
+counter 1 or 2. An update-queue select write must have its valid bit clear and a count of 0. A
+block's replacement selector (``alt.repl``) is a code, so it is compared without its count.
 
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
@@ -164,6 +168,14 @@ update with a second block and zero without. A misselect or a fill of a restart 
 block, fectl bit 2 clear) writes the restart key with the code of the restart block's full
 prediction, compared with that entry, and makes no L0 write. A restart that a redirect in the next
 cycle drops never reaches P2, and a pair that still did would fail the timing or target check.
+
+Beside every select entry the model keeps its last writer, from which the monitor names the cause
+of each misselect (see the test plan, Misselect causes) and passes it to ``lk_rate_mon``. Two
+plusargs serve directed runs. ``+RESTART_SETTLE_PC=R`` with ``+RESTART_SETTLE=N`` fails the run on
+a restart-pair misselect at R after N restarts in a row at R found one code, and requires a restart
+pair at R. ``+SEL_WATCH_PC=X`` counts the pairs predicted from X, their second blocks and their
+misselects. ``+MISSELECT_BELOW=P`` makes ``lk_rate_mon`` fail the run when the misselects after
+the warm-up reach P percent of second blocks, or when there is no second block to count.
 
 The indirect table of the model has 256 sets of two ways. A block's lookup path is its snapshot's
 ``ipath`` shifted by one, XORed with the eight-bit hash of the block before it (the pair's
