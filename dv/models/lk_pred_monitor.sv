@@ -380,7 +380,7 @@ module lk_pred_monitor
 
   // Restart select key: the target's own key with every history bit zero
   function automatic sel_key_t restart_key_of(pc_t start);
-    return block_sel_key(start, hist_snap_t'('0));
+    return block_sel_key(start, hist_snap_t'('0), '0);
   endfunction
 
   // Restart pair as P0 takes it from the restart select entry: B2 only from the fall-through
@@ -759,9 +759,14 @@ module lk_pred_monitor
                  " %0d/%0d, model %0d/%0d", i_p2.sel_key.table_id, i_p2.sel_key.row,
                  last_sel_key.table_id, last_sel_key.row));
 
+    // Links from the updates the pair claims, none for a restart pair
+    block_link[0] = '0;
+    if (i_p2.pred_valid) block_link[0] = first_block_link(i_p2.pred_upd);
+    block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
+
     // Select entries as read in P1
-    key[0] = block_sel_key(i_p2.start[0], i_p2_snap[0]);
-    key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1]);
+    key[0] = block_sel_key(i_p2.start[0], i_p2_snap[0], block_link[0]);
+    key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1], block_link[1]);
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
       if (k == 0 || second) begin
@@ -783,11 +788,6 @@ module lk_pred_monitor
     end
 
     // B1, and whether B2 was chosen right
-    // Links from the updates the pair claims, none for a restart pair
-    block_link[0] = '0;
-    if (i_p2.pred_valid)
-      block_link[0] = first_block_link(i_p2.pred_upd);
-    block_link[1] = dir_link(upd_len(i_p2.pred_upd), i_p2.sel_upd);
     fp[0] = model.lookup(i_p2.start[0], i_p2_snap[0], block_link[0], block_ipl(0),
                          i_p2.clear_slots[0], i_pred_enable, i_ras_top);
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;

@@ -847,7 +847,7 @@ module tb_pred;
     if (alt_happened(b)) begin
       sel_write_t wr;
       wr.valid = 1'b1;
-      wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap);
+      wr.key = lk_pred_model::block_sel_key(a.start, a.lookup.snap, a.lookup.dir.link);
       wr.entry = b.lookup.alt.repl;
       wr.entry.valid = 1'b0;
       wr.entry.conf = '0;
