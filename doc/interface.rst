@@ -435,8 +435,9 @@ Restart pair
 ~~~~~~~~~~~~
 
 A restart at target R (``o_restart`` with ``bad`` clear) reads the *restart select entry* of R in
-its own cycle. That is the select entry at the restart key ``sel_key_of(R, 0, 0)``: table R[4:2],
-row R[13:5] ^ R[22:14], the key that R's own lookup would have with every history bit zero. The read
+its own cycle. That is the select entry at the restart key ``sel_key_of(R, 0, 0, 0)``: table
+R[4:2], row R[13:5] ^ R[22:14], the key that R's own lookup would have with every history bit and
+its link zero. The read
 counts as a select lookup issued in the restart cycle, on the copy that B1 uses, so it sees every
 select write made before that cycle and none made in it.
 
@@ -474,10 +475,21 @@ Select tables
 ~~~~~~~~~~~~~
 
 There are eight select tables of 512 entries. The entry of a block X is looked up in P1 with X, on
-X's own lookup snapshot: table ``X[4:2]``, row ``X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^
-snap.phist[8:0]`` (``sel_key_of`` in lk_pkg). The row thus mixes the nine newest global history
-bits of the snapshot with the low bits of its path history. An entry (``sel_entry_t``) holds the
-fields below.
+X's own lookup snapshot and link (see Index and tag functions)::
+
+    table = X[4:2]
+    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^ snap.phist[8:0]
+            ^ link[8:0] ^ {4'b0, link[9], 4'b0}
+
+(``sel_key_of`` in lk_pkg). ``link`` is the one X's T2 to T4 indices take, 0 for a restart block.
+The row thus mixes the nine newest global history bits of the snapshot and the low bits of its path
+history with the two updates the snapshot lacks. The link's top bit, which carries the newer
+update's ``taken``, lands on bit 4, beside the top bit of that update's ``nt_count``, which is
+rarely set. The key is formed in P0 from the same snapshot and claimed updates as the tagged
+indices. For example, a block X at 0x4000_000a whose lookup lacks a block that fell through after
+two conditionals and X's predecessor, which exited taken after one (``len(U2)`` = 2, U1 =
+``{nt_count 1, taken 1}``), has ``link`` = 0x241 and XORs 0x051 into its row. An entry
+(``sel_entry_t``) holds the fields below.
 
 .. list-table::
    :header-rows: 1
@@ -766,8 +778,8 @@ claims for the restart block. For the first block, U1 is
 second block (``u_hist.o_p0_snap``, and ``u_hist.o_p2_snap`` in P2). For example, a block that
 falls through with no conditional adds no history bit and leaves the second and third blocks after
 it with the same snapshot. When those are two passes through a loop body of one block, the first
-has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1, the select
-tables and the L0 do not use ``link``.
+has ``len(U2)`` = 0 and the second 1, and they meet in T1 only. The base table, T1 and the L0 do
+not use ``link``, and the select tables take it into their row (see Select tables).
 
 The indirect lookup path of block n joins the start P of block n - 1 to the snapshot's ``ipath``,
 as if block n - 2 had exited to P, which the two-block lag leaves out::
@@ -904,7 +916,8 @@ cycle after the block that makes them retires.
   ``alt.slot``, the instruction there executed, and its direction was ``alt.taken``) and that
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
-  them), A's select entry ``sel_key_of(A.start, A.snap)`` is written with ``alt.repl`` with its
+  them), A's select entry ``sel_key_of(A.start, A.snap, A.link)`` (``A.link`` being the link of A's
+  lookup, as the FTQ kept it) is written with ``alt.repl`` with its
   valid bit clear and count 0 (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
   second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
