@@ -319,14 +319,17 @@ package lk_pkg;
     return {older_len, newer.nt_count} ^ {newer.taken, {(TAGE_IDX_W - 1) {1'b0}}};
   endfunction
 
-  // Select entry of a block: table by start bits 4:2, row by start bits 22:5 and
+  // Select entry of a block: table by start bits 4:2, row by start bits 22:5,
   // the low global and path history bits of the block's snapshot (fold_idx[0]
-  // and phist)
+  // and phist) and the link of its lookup. The link's top bit, which carries
+  // the newer block's taken bit, goes onto bit 4 beside the rarely set top bit
+  // of its not-taken count.
   function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold,
-                                          logic [SEL_IDX_W-1:0] path);
+                                          logic [SEL_IDX_W-1:0] path, dir_link_t link);
     sel_key_t key;
     key.table_id = start[4:2];
-    key.row      = start[13:5] ^ start[22:14] ^ fold ^ path;
+    key.row = start[13:5] ^ start[22:14] ^ fold ^ path ^ link[SEL_IDX_W-1:0] ^
+        SEL_IDX_W'({link[TAGE_IDX_W-1], 4'b0});
     return key;
   endfunction
 
@@ -344,6 +347,18 @@ package lk_pkg;
     sel_key_t        sel_key;
     hist_upd_t       sel_upd;
   } p0_lookup_t;
+
+  // Link of each block of a pair, as the tagged tables and the select tables take it. For B1 the
+  // older block's length is the step between the pair's two snapshots, and a restart block has
+  // none.
+  function automatic dir_link_t [1:0] pair_links_of(
+      logic pred_valid, hist_upd_t pred_upd, hist_upd_t sel_upd, logic [SLOT_CNT_W-1:0] first_ptr,
+      logic [SLOT_CNT_W-1:0] second_ptr);
+    dir_link_t [1:0] link;
+    link[0] = pred_valid ? dir_link_of(second_ptr - first_ptr, pred_upd) : '0;
+    link[1] = dir_link_of(SLOT_CNT_W'(pred_upd.nt_count + SLOT_CNT_W'(pred_upd.taken)), sel_upd);
+    return link;
+  endfunction
 
   // Target array result of one block, registered into P2
   typedef struct packed {
@@ -481,7 +496,7 @@ package lk_pkg;
 
   // Restart select entry of a restart target: its own key with no history
   function automatic sel_key_t restart_key_of(logic [22:2] start);
-    return sel_key_of(start, '0, '0);
+    return sel_key_of(start, '0, '0, '0);
   endfunction
 
   // Table update operations from the retire update queue

@@ -53,14 +53,24 @@ module lk_bp_sel
 
   logic       [BLOCKS-1:0] lookup_valid;
   sel_key_t   [BLOCKS-1:0] lookup_key;
+  dir_link_t  [BLOCKS-1:0] lookup_link;
   logic                    restart_go;
+
+  assign lookup_link = pair_links_of(
+      i_p0.pred_valid,
+      i_p0.pred_upd,
+      i_p0.sel_upd,
+      i_p0_snap[0].ptr[SLOT_CNT_W-1:0],
+      i_p0_snap[1].ptr[SLOT_CNT_W-1:0]
+  );
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign lookup_valid[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_key[k] = sel_key_of(
         i_p0.start[k][22:2],
         i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0],
-        i_p0_snap[k].phist[SEL_IDX_W-1:0]
+        i_p0_snap[k].phist[SEL_IDX_W-1:0],
+        lookup_link[k]
     );
   end
 
@@ -350,7 +360,8 @@ module lk_bp_sel
     assign next_pair[k].sel_key = sel_key_of(
         i_p2.start[k][22:2],
         i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0],
-        i_p2_snap[k].phist[SEL_IDX_W-1:0]
+        i_p2_snap[k].phist[SEL_IDX_W-1:0],
+        i_dir[k].link
     );
     assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
 

@@ -130,6 +130,8 @@ module lk_hist
   pc_t                             l0_from;
   logic           [ SEL_IDX_W-1:0] l0_from_fold;
   logic           [ SEL_IDX_W-1:0] l0_from_path;
+  dir_link_t      [           1:0] p1_link;
+  dir_link_t                       l0_from_link;
 
   // History and updates
   hist_state_t                     restart_state;
@@ -334,6 +336,14 @@ module lk_hist
       p1_state_r[0].snap.fold_idx[0][SEL_IDX_W-1:0];
   assign l0_from_path = p1_r.blk_valid[1] ? p1_state_r[1].snap.phist[SEL_IDX_W-1:0] :
       p1_state_r[0].snap.phist[SEL_IDX_W-1:0];
+  assign p1_link = pair_links_of(
+      p1_r.pred_valid,
+      p1_r.pred_upd,
+      p1_r.sel_upd,
+      p1_state_r[0].snap.ptr[SLOT_CNT_W-1:0],
+      p1_state_r[1].snap.ptr[SLOT_CNT_W-1:0]
+  );
+  assign l0_from_link = p1_r.blk_valid[1] ? p1_link[1] : p1_link[0];
 
   // A correction follows B1 alone when P2 writes B1 alone (a misselect, or a
   // pair that held only B1)
@@ -373,7 +383,7 @@ module lk_hist
       candidate.pred_valid = 1'b1;
       candidate.pred_start = l0_from;
       candidate.pred_upd   = i_l0.pair.upd[0];
-      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path);
+      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path, l0_from_link);
       candidate.sel_upd    = i_l0.pair.upd[1];
       candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
       from_l0              = 1'b1;
