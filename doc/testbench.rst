@@ -102,8 +102,9 @@ stands at the redirect target in the entry after the named block. Its history mu
 check against the committed path (back end) or the trace back to the named block (align). Each
 such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
 
-The model forms each select key with its own function, from the block and its snapshot, and checks
-that a pair carries the key of the block it was predicted from. A
+The model forms each select key with its own function, from the block, its snapshot and the
+``link`` it forms for the block's lookup (0 for a restart key), and checks that a pair carries the
+key of the block it was predicted from. A
 select entry keeps its code and confidence count while invalid, so the entry read and the select
 write are compared on the valid bit, the count, the code, line, offset and update. A fill whose
 code the entry as that block's lookup read already held, with B1 firm, is expected to write that
