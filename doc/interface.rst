@@ -467,8 +467,8 @@ For example, a loop whose exit branch the back end resolves against the predicti
 instruction after the branch, R. The first such restart has no second block, and P2 writes R's
 code (say ``SEL_FALL`` with one conditional not taken, R falls through into the next 32 bytes)
 with count 0 and its valid bit
-clear. The next three restarts at R find the same code with R firm and raise the count to 1, 2
-and 3, and the last of them sets the valid bit. From the fifth on, the restart pair holds R and
+clear. The next seven restarts at R find the same code with R firm and raise the count to 1 to 7,
+and the last of them sets the valid bit. From the ninth on, the restart pair holds R and
 R + 2 nslots(R).
 
 Select tables
@@ -514,8 +514,8 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
      - 6
      - History update claimed for C1 (``nt_count``, ``taken``)
    * - ``conf``
-     - 2
-     - Confidence count of the code, 0 to 3 (see Select writes)
+     - 3
+     - Confidence count of the code, 0 to 7 (see Select writes)
 
 An entry whose valid bit is clear gives no second block, but its other fields keep the code and
 count it was last written with, which the next P2 write compares against. Every entry is zero after
@@ -604,18 +604,18 @@ FP(B1) with E, the select entry of X as X's own lookup read it (the entry that c
 gave none). For a restart pair, E is the restart select entry as the restart read it. The entry
 written at K holds N's code, line bit, offset and history update, and a count c:
 
-* c is ``E.conf`` + 1, saturating at 3, when the write is a fill, N is valid, E holds the same code,
+* c is ``E.conf`` + 1, saturating at 7, when the write is a fill, N is valid, E holds the same code,
   line bit, offset and history update as N (whatever E's own valid bit), and FP(B1) is firm.
 * c is 0 for every other write, every misselect included.
 
-The valid bit written is set when N is valid and c is at least the level, which is 3 for a pair
-predicted from a block and 3 for a restart pair. When N is the no-second-block code the entry
+The valid bit written is set when N is valid and c is at least the level, which is 7 for a pair
+predicted from a block and 7 for a restart pair. When N is the no-second-block code the entry
 written is zero in every field. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
-nothing. A new code therefore gives a second block only after three fills in a row have found it
-again, and after a misselect X gives B1 alone for at least four passes. An entry whose code
-changes once in every four passes or more often never reaches the level, so it gives B1 alone
+nothing. A new code therefore gives a second block only after seven fills in a row have found it
+again, and after a misselect X gives B1 alone for at least eight passes. An entry whose code
+changes once in every eight passes or more often never reaches the level, so it gives B1 alone
 instead of misselecting. The level was chosen by measuring the kernel set (see the results).
 
 FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
@@ -633,8 +633,8 @@ or more (or 2 or less) and a fill finds the same code again.
 For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
 one, the misselect writes the rare code with count 0 and its valid bit clear. The next pass through
 X gives B1 alone, and its fill writes the usual code with count 0, because it differs from the
-stored one. The three passes after that find the same code and raise the count to 1, 2 and 3, and
-the third sets the valid bit. A fill that sets the valid bit also wins the L0 write over an
+stored one. The seven passes after that find the same code and raise the count to 1 to 7, and
+the seventh sets the valid bit. A fill that sets the valid bit also wins the L0 write over an
 override in its cycle, so that X's L0 entry gives the second block as the select entry does. The
 select writes of the update queue (see Updates) are not compared. They always write their code with
 count 0 and the valid bit clear, so P2 fills must confirm it.
