@@ -179,19 +179,19 @@ block's indirect-table write.
 The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
 cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
 into the row beside its global history, and also the link that the tagged tables take for the two
-updates the snapshot lacks. The low bits of the block before X would help too, but they
-lengthened the P0 path to the select RAM address, so they were left out. A first block whose
-successor changes often, for example through a data-dependent branch, misselects whatever its entry
-holds. There we would rather fetch one block than guess, so each entry keeps a two-bit count of the
-fills in a row that found its code, and a P2 write sets the valid bit only at count 3. A changed
-code costs four passes with B1 alone, where a wrong guess costs a refetch and B1 alone. Such a
-pass usually misses the L0 as well and overrides, and the fill that confirms the code then keeps its
-L0 write, so that the next pass finds the pair in the L0. The same holds for a first block whose exit turns on a weak counter: its tagged provider was
-just allocated or its counter sits at the middle, so the direction and with it the code can change
-on the next pass. P2 therefore sets the valid bit only when no conditional of B1 up to its exit has
-a weak provider counter. The replacement selector that the retire queue writes is treated as such a
-changed code: it goes in with the valid bit clear, because most of these guesses did not hold on the
-next pass through the block.
+updates the snapshot lacks. The low bits of the block before X would help too, but they lengthened
+the P0 path to the select RAM address, so they were left out. A first block whose successor changes
+often, for example through a data-dependent branch, misselects whatever its entry holds. There we
+would rather fetch one block than guess, so each entry keeps a three-bit count of the fills in a row
+that found its code, and a P2 write sets the valid bit only at count 7. A changed code costs eight
+passes with B1 alone, where a wrong guess costs a refetch and B1 alone. Such a pass usually misses
+the L0 as well and overrides, and the fill that confirms the code then keeps its L0 write, so that
+the next pass finds the pair in the L0. The same holds for a first block whose exit turns on a weak
+counter: its tagged provider was just allocated or its counter sits at the middle, so the direction
+and with it the code can change on the next pass. P2 therefore sets the valid bit only when no
+conditional of B1 up to its exit has a weak provider counter. The replacement selector that the
+retire queue writes is treated as such a changed code: it goes in with the valid bit clear, because
+most of these guesses did not hold on the next pass through the block.
 
 History and recovery
 --------------------
