@@ -81,8 +81,254 @@ split.
 
 On a design that was not kept, before the indirect, fault-target and restart-pair changes of the
 release, ptrchase misselected 6.59% and vm_sv39 13.98% (``make rates``). The release predicts more
-of ptrchase's indirect calls and gives 13.17%. Why the restart pair raised vm_sv39 was not
-traced.
+of ptrchase's indirect calls and gives 13.17%.
+
+Confidence count and link
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the release, each select entry got a confidence count, and the select row took the lookup's
+link (see the specification's Select tables and Select writes). Every rule below was measured with
+``make rates`` on the whole set while the reference model still followed the release rule, so each
+of those runs reported model mismatches and failed, and its figures only served to compare rules.
+"Level" is the count at which an ordinary and a restart entry name a second block, and "link" says
+whether the row takes the link. Misselects in percent of second blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - loops
+     - loops_bits
+     - straight
+     - interp
+     - recurse
+     - ptrchase
+     - sort
+     - selfmod
+     - vm_sv39
+   * - Release (firm rule)
+     - 3.84
+     - 6.10
+     - 0.37
+     - 0.13
+     - 2.40
+     - 13.17
+     - 10.45
+     - 0.00
+     - 23.05
+   * - 2 bits, level 1 and 1
+     - 3.84
+     - 5.01
+     - 0.37
+     - 0.13
+     - 2.24
+     - 13.17
+     - 10.30
+     - 0.00
+     - 23.05
+   * - 2 bits, level 2 and 2
+     - 3.79
+     - 4.52
+     - 0.41
+     - 0.05
+     - 2.02
+     - 9.31
+     - 6.74
+     - 0.00
+     - 12.20
+   * - 2 bits, level 2 and 3
+     - 3.78
+     - 4.50
+     - 0.35
+     - 0.05
+     - 2.01
+     - 9.60
+     - 6.01
+     - 0.00
+     - 14.00
+   * - 2 bits, level 3 and 3
+     - 3.91
+     - 4.53
+     - 0.24
+     - 0.06
+     - 1.96
+     - 7.82
+     - 4.75
+     - 0.00
+     - 2.85
+   * - 2 bits, level 3 and 3, T2 fold in place of T1
+     - 4.97
+     - 6.38
+     - 0.42
+     - 0.06
+     - 1.93
+     - 6.00
+     - 7.48
+     - 0.00
+     - 1.68
+   * - 2 bits, level 3 and 3, link
+     - 3.79
+     - 4.62
+     - 0.22
+     - 0.05
+     - 2.13
+     - 7.55
+     - 4.22
+     - 0.00
+     - 1.34
+   * - 3 bits, level 5 and 5, link
+     - 3.86
+     - 4.42
+     - 0.02
+     - 0.06
+     - 2.26
+     - 5.41
+     - 2.79
+     - 0.00
+     - 0.65
+   * - 3 bits, level 7 and 7, link (kept)
+     - 1.76
+     - 3.73
+     - 0.02
+     - 0.06
+     - 2.38
+     - 3.95
+     - 2.22
+     - 0.00
+     - 1.86
+   * - 3 bits, level 7 and 3, link
+     - 1.76
+     - 3.76
+     - 0.02
+     - 0.06
+     - 2.37
+     - 3.96
+     - 2.83
+     - 0.00
+     - 2.12
+
+The fetch rates of the same runs, with the redirect latency, which was 6 on every kernel but
+vm_sv39 (7) in every run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - loops
+     - straight
+     - Average
+     - vm_sv39
+   * - Release (firm rule)
+     - 7.18
+     - 7.88
+     - 4.35
+     - 4.36
+   * - 2 bits, level 3 and 3
+     - 7.10
+     - 7.87
+     - 4.34
+     - 4.57
+   * - 2 bits, level 3 and 3, T2 fold in place of T1
+     - 7.02
+     - 7.88
+     - 4.40
+     - 5.31
+   * - 2 bits, level 3 and 3, link
+     - 7.09
+     - 7.87
+     - 4.41
+     - 5.16
+   * - 3 bits, level 5 and 5, link
+     - 6.99
+     - 7.87
+     - 4.37
+     - 5.12
+   * - 3 bits, level 7 and 7, link (kept)
+     - 6.90
+     - 7.85
+     - 4.17
+     - 3.57
+   * - 3 bits, level 7 and 3, link
+     - 6.91
+     - 7.85
+     - 4.20
+     - 3.85
+
+The count does most of the work. An entry that a data-dependent branch sends one way or the other
+rarely finds the same code eight times in a row, so it stops naming a second block. The T2 fold
+spread loops and loops_bits over more rows and raised their misselects, so it was dropped. The link
+lowered the figure on five kernels and raised it slightly on loops_bits and recurse, and it was
+kept. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
+(3.95%) is only just below. A lower restart level changed little and raised sort, so both levels
+are 7. Higher levels cost loops 0.28 instructions per cycle against the release, because a loop
+exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
+moves by more than a point between rules whose misselects differ little, which we did not trace.
+
+Restart pairs and vm_sv39
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The restart pair did not raise vm_sv39's misselects. We ran the vm_sv39 long build with the
+arguments that ``make rates`` gives it (``make run PROG=sw/vm_sv39.c LONG=1 SEED=1 STALL=0
+RESOLVE=14 IRQ_EVERY=0``) on the release, on the two lines the release merged, on the commit they
+started from, and on copies of the release and of the restart line with the restart pair's second
+block tied off. The copies were made for this experiment alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Misselects
+     - Second blocks
+     - Misselect %
+     - Mispredicts at 0x40000020
+     - Restarts
+   * - Before both lines
+     - 1,573
+     - 11,250
+     - 13.98
+     - 865
+     - 648
+   * - Restart and indirect-path line
+     - 1,115
+     - 5,193
+     - 21.47
+     - 392
+     - 177
+   * - Same, restart second block tied off
+     - 1,449
+     - 6,747
+     - 21.48
+     - 502
+     - 300
+   * - Update link, fence.i and firm-rule line
+     - 1,125
+     - 6,453
+     - 17.43
+     - 493
+     - 268
+   * - Release
+     - 1,672
+     - 7,254
+     - 23.05
+     - 550
+     - 353
+   * - Release, restart second block tied off
+     - 1,103
+     - 4,995
+     - 22.08
+     - 380
+     - 176
+
+With or without the restart pair's second block, each design misselects about as often. The rise
+came with the other changes on both lines, and each of them also cut the mispredicts of the
+data-dependent branch at 0x40000020 from 865 to between 380 and 550. That branch sits in the
+checksum loop, whose block at 0x4000000a either loops to itself or exits to 0x40000024 on a bit of
+the data. A trace of the release's select writes over the last two thirds of the run put 1,880 of
+its 1,935 misselects on pairs predicted from those two blocks, and 1,810 of those had a firm first
+block. The trace came from a display added to a copy of the RTL for this purpose. We read this as follows, without a run that tests it. Once the tagged tables follow
+the data at 0x40000020, the predicted exit of the loop block changes from pass to pass, and a
+select row of nine history bits cannot follow it, while the firm rule lets those predictions
+through. The confidence count stops them (1.86% on vm_sv39 with the kept rule).
 
 Restart
 ~~~~~~~
