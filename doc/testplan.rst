@@ -535,8 +535,10 @@ first break.
        block and fails an update whose ``link`` differs. The model applies the update with the
        lookup's ``link`` that it formed itself
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A P2 select write sets the valid bit only when B1 is firm
-     - The model's expected select write and the L0 pair written with it
+   * - A P2 select write sets the valid bit only when B1 is firm and its confidence count reaches
+       the level, and a lookup reads the row that its link selects
+     - The model's expected select write and the L0 pair written with it, and the key of every
+       lookup
      - Every ``top_*`` and ``pred_cluster_*`` run
    * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
        fell back on a zero long target also writes the target array's long target at the exit slot
