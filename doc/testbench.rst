@@ -108,8 +108,8 @@ key of the block it was predicted from. A
 select entry keeps its code and confidence count while invalid, so the entry read and the select
 write are compared on the valid bit, the count, the code, line, offset and update. A fill whose
 code the entry as that block's lookup read already held, with B1 firm, is expected to write that
-entry's count plus one (at most 3), and every other P2 select write a count of 0. The valid bit is
-expected set when the count written reaches the level, 3 for ordinary and for restart pairs, which
+entry's count plus one (at most 7), and every other P2 select write a count of 0. The valid bit is
+expected set when the count written reaches the level, 7 for ordinary and for restart pairs, which
 the model holds as its own constants. A correct pair makes no select write. The model judges
 firmness from its own prediction of B1: no conditional slot up to the exit (every one when B1
 falls through) may have a tagged provider with counter 3 or 4 or the base table as provider with

@@ -260,10 +260,10 @@ trace has been matched. The kernels are described with the golden path.
      - ``restart_contexts.S``: 1,600 rounds in which a random branch goes to one target R, so
        the back end restarts there whenever it was predicted not taken. Two contexts take turns
        in runs of 32 rounds and leave different global history before R, and R falls through in
-       one and leaves through a near conditional in the other. Once four restarts in a row at R
+       one and leaves through a near conditional in the other. Once eight restarts in a row at R
        have found one code, which raises the restart select entry's count from 0 to the restart
-       level of 3, no restart pair at R may misselect (``+RESTART_SETTLE_PC``,
-       ``+RESTART_SETTLE=4``), and at least 50 restart pairs must hold a second block
+       level of 7, no restart pair at R may misselect (``+RESTART_SETTLE_PC``,
+       ``+RESTART_SETTLE=8``), and at least 50 restart pairs must hold a second block
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

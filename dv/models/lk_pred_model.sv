@@ -10,9 +10,9 @@ package lk_pred_model;
 
   // Confidence count at which a select entry names a second block, for a pair predicted from a
   // block and for a restart pair, and the count's maximum
-  localparam int MODEL_SEL_LEVEL = 3;
-  localparam int MODEL_RESTART_LEVEL = 3;
-  localparam int MODEL_CONF_MAX = 3;
+  localparam int MODEL_SEL_LEVEL = 7;
+  localparam int MODEL_RESTART_LEVEL = 7;
+  localparam int MODEL_CONF_MAX = 7;
 
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
@@ -342,7 +342,7 @@ package lk_pred_model;
     if (fill && sel_code_same(read, code) && firm)
       count = (int'(read.conf) >= MODEL_CONF_MAX) ? MODEL_CONF_MAX : int'(read.conf) + 1;
     entry       = code;
-    entry.conf  = 2'(count);
+    entry.conf  = count[$bits(entry.conf)-1:0];
     entry.valid = count >= level;
     return entry;
   endfunction

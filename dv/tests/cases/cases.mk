@@ -325,9 +325,9 @@ run-top_sel_history: $(BUILD)/sw/sel_history.elf
 	  +SEL_WATCH_PC=$(call CASE_SYMBOL,sel_history,block_x)"
 
 # Restarts at one target from two contexts whose next blocks differ: no restart pair there may
-# misselect once four restarts in a row have found one code, which takes the restart select
-# entry's count from 0 to the restart level of 3
+# misselect once eight restarts in a row have found one code, which takes the restart select
+# entry's count from 0 to the restart level of 7
 run-top_restart_contexts: $(BUILD)/sw/restart_contexts.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_contexts.S SEED=102 \
 	  RUN_ARGS="+RESTART_SETTLE_PC=$(call CASE_SYMBOL,restart_contexts,restart_target) \
-	  +RESTART_SETTLE=4 +REQUIRE_RESTART_PAIR=50"
+	  +RESTART_SETTLE=8 +REQUIRE_RESTART_PAIR=50"
