@@ -254,6 +254,10 @@ vm_sv39 (7) in every run:
      - 4.20
      - 3.85
 
+With the reference model following the kept rule, ``make rates`` passed on every kernel with no
+mismatch and gave exactly the figures of the kept rows, with 0.59% of second blocks misselected
+when pooled over the set (1,389 of 234,267).
+
 The count does most of the work. An entry that a data-dependent branch sends one way or the other
 rarely finds the same code eight times in a row, so it stops naming a second block. The T2 fold
 spread loops and loops_bits over more rows and raised their misselects, so it was dropped. The link
