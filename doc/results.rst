@@ -196,6 +196,16 @@ whether the row takes the link. Misselects in percent of second blocks:
      - 2.22
      - 0.00
      - 1.86
+   * - 3 bits, level 7 and 7, no link
+     - 1.65
+     - 4.59
+     - 0.02
+     - 0.06
+     - 1.85
+     - 3.86
+     - 2.67
+     - 0.00
+     - 1.86
    * - 3 bits, level 7 and 3, link
      - 1.76
      - 3.76
@@ -207,8 +217,8 @@ whether the row takes the link. Misselects in percent of second blocks:
      - 0.00
      - 2.12
 
-The fetch rates of the same runs, with the redirect latency, which was 6 on every kernel but
-vm_sv39 (7) in every run:
+The fetch rates of the same runs. The redirect latency was 6 on every kernel but vm_sv39 (7) in
+every run, and also 7 on selfmod with level 7 and no link.
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +258,11 @@ vm_sv39 (7) in every run:
      - 7.85
      - 4.17
      - 3.57
+   * - 3 bits, level 7 and 7, no link
+     - 6.91
+     - 7.85
+     - 4.16
+     - 3.46
    * - 3 bits, level 7 and 3, link
      - 6.91
      - 7.85
@@ -263,7 +278,7 @@ rarely finds the same code eight times in a row, so it stops naming a second blo
 spread loops and loops_bits over more rows and raised their misselects, so it was dropped. The link
 lowered the figure on five kernels and raised it slightly on loops_bits and recurse, and it was
 kept. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
-(3.95%) is only just below. A lower restart level changed little and raised sort, so both levels
+(3.95%) is only just below. Without the link, level 7 leaves loops_bits at 4.59%. A lower restart level changed little and raised sort, so both levels
 are 7. Higher levels cost loops 0.28 instructions per cycle against the release, because a loop
 exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
 moves by more than a point between rules whose misselects differ little, which we did not trace.
