@@ -254,8 +254,10 @@ trace has been matched. The kernels are described with the golden path.
        passes, so X ends a pair in both kinds of pass. After 600 warm-up passes (the label
        ``sel_history_window``) the 2,400 measured passes must misselect on fewer than 4% of
        second blocks (``+MISSELECT_BELOW=4``). The run also prints how many pairs predicted
-       from X hold a second block (``+SEL_WATCH_PC``). On the present design that is 3 of 3,000,
-       because X's entry never finds one code twice in a row
+       from X hold a second block (``+SEL_WATCH_PC``). That was 3 of 3,000 before the select
+       confidence count and 0 of 2,999 with the count at level 7, because X's entry never finds
+       one code twice in a row. The link in the select row does not separate the two kinds of
+       pass, since the two blocks it stands for are chain blocks
    * - ``top_restart_contexts``
      - ``restart_contexts.S``: 1,600 rounds in which a random branch goes to one target R, so
        the back end restarts there whenever it was predicted not taken. Two contexts take turns
