@@ -1033,7 +1033,7 @@ charged to ``alias`` whose X (or R) was looked up with another T1 or T2 fold (th
 global history bits) or another path history than at the write, so that a select key with more
 history could have told the two lookups apart.
 
-The split of ``make rates`` on the present design (branch point ``db2e000`` of the RTL) follows.
+The split of ``make rates`` on the design before the select confidence count (``db2e000``) follows.
 Each row gives ordinary and restart pairs as ordinary / restart.
 
 .. list-table::
@@ -1126,6 +1126,102 @@ Each row gives ordinary and restart pairs as ordinary / restart.
 (442 to 1,719), followed by ``exit_changed`` on ``ptrchase`` and ``vm_sv39``, ``long_target`` on
 ``loops_bits`` and ``alias`` on ``sort``, and most misselects come under another history.
 Restart pairs add little except on ``sort``, where they are 269 of its 2,412 misselects.
+
+With the select confidence count the misselects fall on every kernel. At level 3 of a two-bit
+count (``957209e``), ``make rates`` left ``loops_bits`` at 4.53%, ``ptrchase`` at 7.82% and
+``sort`` at 4.75%, and with the link added to the select row (``9f59aff``) at 4.62%, 7.55% and
+4.22%. At level 7 of a three-bit count (``fc0c870``) every kernel is below 4% (``ptrchase``
+3.95%, ``loops_bits`` 3.73%), the reference model compares every lookup with no mismatch, and
+the split is as follows. ``other_update`` and ``unnamed`` are 0 on every kernel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 12 10 10 12 12
+
+   * - Kernel
+     - Total
+     - ``exit_changed``
+     - ``turned_weak``
+     - ``long_target``
+     - ``alias``
+     - ``first_changed``
+     - ``other_history``
+   * - ``loops``
+     - 94 / 1
+     - 35 / 0
+     - 4 / 0
+     - 0 / 0
+     - 1 / 1
+     - 54 / 0
+     - 32 / 0
+   * - ``loops_bits``
+     - 340 / 0
+     - 40 / 0
+     - 2 / 0
+     - 48 / 0
+     - 0 / 0
+     - 250 / 0
+     - 85 / 0
+   * - ``straight``
+     - 0 / 1
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 1
+     - 0 / 0
+     - 0 / 0
+   * - ``interp``
+     - 3 / 0
+     - 0 / 0
+     - 0 / 0
+     - 3 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+   * - ``recurse``
+     - 271 / 0
+     - 107 / 0
+     - 10 / 0
+     - 11 / 0
+     - 8 / 0
+     - 135 / 0
+     - 37 / 0
+   * - ``ptrchase``
+     - 351 / 3
+     - 41 / 0
+     - 9 / 0
+     - 0 / 0
+     - 29 / 3
+     - 272 / 0
+     - 319 / 0
+   * - ``sort``
+     - 186 / 21
+     - 6 / 6
+     - 10 / 15
+     - 10 / 0
+     - 37 / 0
+     - 123 / 0
+     - 149 / 21
+   * - ``selfmod``
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+   * - ``vm_sv39``
+     - 116 / 2
+     - 4 / 0
+     - 0 / 0
+     - 0 / 0
+     - 1 / 2
+     - 111 / 0
+     - 113 / 0
+
+``first_changed`` is still the largest cause on the kernels nearest the target, where X's own
+next block changed since the entry was confirmed, and ``loops_bits`` keeps 48 ``long_target``
+misselects, where X's second-block target no longer matched B1's exit.
 
 Dispatch misprediction share
 ----------------------------
