@@ -2,6 +2,7 @@
 
 module tb_ifu;
   import lk_pkg::*;
+  import lk_pred_model::misselect_cause_e;
 
   localparam longint unsigned MEM_BASE = 64'h8000_0000;
   localparam int MEM_BYTES = 32'h0040_0000;
@@ -9,18 +10,18 @@ module tb_ifu;
   // Top-level ports, shared with the monitors
   lk_ifu_ports ports ();
 
-  logic     [XLEN-1:0] boot_pc;
-  logic                retire_valid;
-  ftq_idx_t            retire_ftq;
-  logic                refill_outstanding;
-  logic                tlb_outstanding;
-  logic                meet_ok;
-  logic                dropped_be;
-  logic                dropped_align;
-  logic                model_misselect;
-  logic                model_misselect_restart;
-  logic                model_misselect_history;
-  lk_pred_model::misselect_cause_e model_misselect_cause;
+  logic             [XLEN-1:0] boot_pc;
+  logic                        retire_valid;
+  ftq_idx_t                    retire_ftq;
+  logic                        refill_outstanding;
+  logic                        tlb_outstanding;
+  logic                        meet_ok;
+  logic                        dropped_be;
+  logic                        dropped_align;
+  logic                        model_misselect;
+  logic                        model_misselect_restart;
+  logic                        model_misselect_history;
+  misselect_cause_e            model_misselect_cause;
 
   // Clock
   initial ports.clk = 1'b0;
@@ -171,34 +172,34 @@ module tb_ifu;
   always @(negedge ports.clk) if (u_be.snap != null) commit_ghist <= GHIST_BUF'(u_be.snap.ghist);
 
   lk_pred_monitor u_pred_mon (
-      .i_clk          (ports.clk),
-      .i_rst_n        (ports.rst_n),
-      .i_p2_pred      (u_dut.u_ftq.i_p2_pred),
-      .i_wr_idx       (u_dut.u_ftq.o_wr_idx),
-      .i_p2           (u_dut.u_hist.o_p2),
-      .i_p2_snap      (u_dut.u_hist.o_p2_snap),
-      .i_pred_enable  (u_dut.u_hist.o_pred_enable),
-      .i_l0_enable    (u_dut.u_hist.o_l0_enable),
-      .i_dual_enable  (u_dut.u_hist.o_dual_enable),
-      .i_ras_top      (u_dut.u_ras_ind.o_ras_top),
-      .i_redirect     (u_dut.u_hist.o_redirect),
-      .i_dir_upd      (u_dut.u_hist.o_dir_upd),
-      .i_btb_upd      (u_dut.u_hist.o_btb_upd),
-      .i_ind_upd      (u_dut.u_hist.o_ind_upd),
-      .i_l0_write     (u_dut.u_btb.i_l0_write),
-      .i_sel          (u_dut.u_bp_sel.o_sel),
-      .i_correct      (u_dut.u_bp_sel.o_correct),
-      .i_sel_write    (u_dut.u_bp_sel.o_sel_write),
-      .i_sel_upd      (u_dut.u_hist.o_sel_upd),
-      .i_commit_ghist (commit_ghist),
-      .i_ftq_stall    (u_dut.u_ftq.o_stall),
-      .i_restart      (u_dut.u_hist.o_restart),
-      .o_dropped_be   (dropped_be),
-      .o_dropped_align(dropped_align),
-      .o_misselect    (model_misselect),
+      .i_clk              (ports.clk),
+      .i_rst_n            (ports.rst_n),
+      .i_p2_pred          (u_dut.u_ftq.i_p2_pred),
+      .i_wr_idx           (u_dut.u_ftq.o_wr_idx),
+      .i_p2               (u_dut.u_hist.o_p2),
+      .i_p2_snap          (u_dut.u_hist.o_p2_snap),
+      .i_pred_enable      (u_dut.u_hist.o_pred_enable),
+      .i_l0_enable        (u_dut.u_hist.o_l0_enable),
+      .i_dual_enable      (u_dut.u_hist.o_dual_enable),
+      .i_ras_top          (u_dut.u_ras_ind.o_ras_top),
+      .i_redirect         (u_dut.u_hist.o_redirect),
+      .i_dir_upd          (u_dut.u_hist.o_dir_upd),
+      .i_btb_upd          (u_dut.u_hist.o_btb_upd),
+      .i_ind_upd          (u_dut.u_hist.o_ind_upd),
+      .i_l0_write         (u_dut.u_btb.i_l0_write),
+      .i_sel              (u_dut.u_bp_sel.o_sel),
+      .i_correct          (u_dut.u_bp_sel.o_correct),
+      .i_sel_write        (u_dut.u_bp_sel.o_sel_write),
+      .i_sel_upd          (u_dut.u_hist.o_sel_upd),
+      .i_commit_ghist     (commit_ghist),
+      .i_ftq_stall        (u_dut.u_ftq.o_stall),
+      .i_restart          (u_dut.u_hist.o_restart),
+      .o_dropped_be       (dropped_be),
+      .o_dropped_align    (dropped_align),
+      .o_misselect        (model_misselect),
       .o_misselect_restart(model_misselect_restart),
       .o_misselect_history(model_misselect_history),
-      .o_misselect_cause(model_misselect_cause)
+      .o_misselect_cause  (model_misselect_cause)
   );
 
   // Misselect rate and lost cycles for the rate runs
