@@ -392,7 +392,7 @@ module lk_bp_sel
         i_p2.start[k][22:2],
         i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0],
         i_p2_snap[k].phist[SEL_IDX_W-1:0],
-        i_dir[k].link
+        dir_r[k].link
     );
     assign next_pair[k].sel_upd = c2_valid[k] ? sel_r[k].upd : '0;
 
