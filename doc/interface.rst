@@ -666,9 +666,13 @@ written is zero in every field. The count is formed in P2 from E and N alone, in
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
-again, and after a misselect X gives B1 alone for at least eight passes. An entry whose code
-changes once in every eight passes or more often never reaches the level, so it gives B1 alone
-instead of misselecting. The level was chosen by measuring the kernel set (see the results).
+again, and after a misselect X gives B1 alone for at least eight passes, counting the pass that
+misselected. An entry whose code changes once in every seven passes or more often never reaches
+the level, so it gives B1 alone instead of misselecting. Note that E is the entry as X's own lookup
+read it, and that lookup sees only writes made before its cycle. In a one-block loop that the L0
+issues every cycle, the fill of a pass reads the entry as it stood four passes earlier and writes
+one more than the count written then, so such a loop needs about 28 passes at one key before it
+names a second block. The level was chosen by measuring the kernel set (see the results).
 
 FP(B1) is firm when no conditional slot of B1 at or below its exit slot (every conditional slot
 when B1 falls through) has a weak direction. Conditional slots are those P2 used for FP(B1), after
