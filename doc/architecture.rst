@@ -313,7 +313,10 @@ cycle the redirect arrives. When retirement has left no free FTQ entry, the squa
 once and the restart waits for an entry.
 
 The restart runs as below, counted from the cycle R in which the redirect wins arbitration and an
-FTQ entry is free. A held restart runs the same way from the cycle its entry frees.
+FTQ entry is free. The FTQ registers the redirect's index and reads the named block's recovery
+entry in the cycle after the redirect wins, whether an entry is free or not, and history and stack
+are recovered from it then. A held restart keeps that recovered state and runs the rest of the
+table from the cycle its entry frees.
 
 .. list-table::
    :header-rows: 1
@@ -322,11 +325,11 @@ FTQ entry is free. A held restart runs the same way from the cycle its entry fre
    * - Cycle
      - Work
    * - R
-     - Squash the predictor and the fetch queue, start F0 at the target, read the named block's
-       recovery entry and the restart select entry
+     - Squash the predictor and the fetch queue, start F0 at the target, read the restart select
+       entry
    * - R + 1
-     - Recover history and stack, form the second block from the restart select entry, P0 of the
-       restart pair
+     - Read the named block's recovery entry, recover history and stack, form the second block
+       from the restart select entry, P0 of the restart pair
    * - R + 2
      - P1 of the restart pair, L0 lookup with its last block, and P0 of the pair the L0 hit
        gives
