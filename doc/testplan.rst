@@ -242,14 +242,53 @@ trace has been matched. The kernels are described with the golden path.
        followed by the FTQ stall in the next cycle
    * - ``top_pair_pos1``
      - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
-       and an interrupt with ``after`` set must each name position 1
+       and an interrupt with ``after`` set must each name position 1. The run fails on the
+       align redirect (0 of 1 at seed 66) and is a known failure. Its align redirects come from
+       the chain jumps, and the P2 trace of seed 66 (``+PRED_TRACE``) holds no pair with a
+       chain block as its second block. ``call chain_0`` is an ``auipc`` and ``jalr`` pair, an
+       indirect call, so no second block follows it. The eight chain blocks evict each other
+       from four ways, and the trace shows them predicted at times with their jumps and at
+       times as fall-throughs. The code found for a chain block thus changes from round to
+       round, and the select entry before it, which must find one code in eight passes in a
+       row, is not seen at the level of 7. The chain therefore gives no align redirect at
+       position 1 on the present design. ``top_pair_pos1_evict`` takes over that requirement
+   * - ``top_pair_pos1_evict``
+     - ``pos1_evict.S``: a block X jumps to B1, whose branch is always taken to B2 in the same
+       line, and B2 ends in a jump. Every sixteenth pass calls the eight-block chain of
+       ``pair_mix.S``, which shares B2's target-array set, so B2's entry is evicted. Eight
+       filler blocks between the chain and X keep X's select row the same in every pass. Once
+       X's entry is at the level, a pair after a chain round can hold B2 with its jump unknown
+       (14 such pairs at seed 72 in the P2 trace), and the align redirect there names position
+       1 (``align_pos1``, at least once, 8 at seed 72)
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
        write from the update queue must be followed by the P2 fill that confirms its code and
        then by a pair through that block without a misselect
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
-       prediction goes, so only the history updates differ
+       prediction goes, so only the history updates differ. The run fails (0 of 1 at seed 68,
+       36 misselects) and is a known failure. The exits of its periodic phase repeat every
+       seven passes, so a select row that sees both exits of a shape is written with a new code
+       at least once in seven passes and never reaches the level of 7, which takes eight passes
+       with one code. A row that sees only one exit never misselects on it. In the random
+       phase a change of the first block's prediction comes from a counter that flips, and the
+       select replacement then writes X's entry with its valid bit clear, so the pair holds the
+       first block alone until eight fills find the new code. A same-start misselect there needs
+       a tagged entry with more history than the select row to predict the other exit, which
+       none did at seed 68. ``top_pair_two_exits_settle`` takes over the requirement
+   * - ``top_pair_two_exits_settle``
+     - ``two_exits_settle.S``: two shapes of ``if (a && b)`` whose two branches go to one
+       target, called one after the other in every pass. Fifteen passes in sixteen take the
+       first branch and the sixteenth takes the second. A flag branch decides the pass and lies
+       fifteen taken blocks before the first call, so the tagged tables with 25 or more bits
+       of history see it and the select row of X does not. X's entry reaches the level in the
+       fifteen passes, and in the flag pass the first block predicts the second branch while
+       the pair still claims the first (``misselect_same_start``, at least once, 27 at seed
+       71). The flag branch itself is mispredicted in every flag pass, and the pair phase after
+       that restart can differ, so the second call lies an odd number of blocks after the
+       first and one of them is the last block of a pair. The fillers branch over a
+       ``c.nop``. In a first version they branched to the next instruction, the P2 trace
+       showed them inside one block, and no misselect of the kind was made
    * - ``top_tlb_reorder``
      - ``sfence_walk.S`` with walks of 80 to 200 cycles and the L2 TLB request ready low 30% of
        cycles. Walk responses must return out of request order, the request must wait, and an
@@ -715,8 +754,11 @@ released RTL with the testbench of this table.
      - Covered
    * - A back-end redirect, an align redirect and an interrupt with ``after`` set naming
        position 1
-     - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``)
-     - Covered. A decode redirect naming position 1 (``dec_pos1``) is counted but no run
+     - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``),
+       ``top_pair_pos1_evict`` (``align_pos1``)
+     - Covered. ``top_pair_pos1`` reaches the back-end redirect (363 at seed 66) and the
+       interrupt, and fails on the align redirect, which ``top_pair_pos1_evict`` reaches (8 at
+       seed 72). A decode redirect naming position 1 (``dec_pos1``) is counted but no run
        requires it
    * - sfence.vma by address, by ASID and by both at the top level
      - ``top_sfence_ops`` (``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``)
@@ -743,8 +785,9 @@ released RTL with the testbench of this table.
        failed. It now counts the pair after the P2 fill that sets the valid bit for the same
        code
    * - Two exits of one block to one target inside one pair
-     - ``top_pair_two_exits`` (``misselect_same_start``)
-     - Covered
+     - ``top_pair_two_exits``, ``top_pair_two_exits_settle`` (``misselect_same_start``)
+     - Covered by ``top_pair_two_exits_settle`` (27 at seed 71). ``top_pair_two_exits`` reaches
+       none at seed 68 on the present design and is a known failure
    * - A restart pair with a second block
      - ``top_restart_pairs`` (``restart_pair``, at least 150)
      - Covered
@@ -887,11 +930,12 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - ``top_pair_sel_repl`` (the first, 2 measured)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
-     - ``top_pair_two_exits``
+     - ``top_pair_two_exits_settle`` (``top_pair_two_exits`` still requires it and fails)
    * - ``align_pos1``, ``irq_after_pos1``
      - Align redirects that win and name position 1, and back-end interrupts with ``after``
        set naming position 1
-     - ``top_pair_pos1``
+     - ``top_pair_pos1_evict`` (the first), ``top_pair_pos1`` (the second, and it still
+       requires the first and fails)
    * - ``tlb_resp_reordered``, ``tlb_req_stalled``
      - L2 TLB responses that come back while an older request of the other ID is still
        outstanding, and cycles with a request waiting for ready

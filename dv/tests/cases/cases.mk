@@ -7,7 +7,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
-  top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
+  top_pair_sel_repl top_pair_two_exits top_pair_two_exits_settle top_pair_pos1_evict \
+  top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
@@ -223,6 +224,16 @@ run-top_pair_sel_repl:
 run-top_pair_two_exits:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=68 \
 	  RUN_ARGS="+REQUIRE_MISSELECT_SAME_START"
+
+# The pair settles on one exit for fifteen passes before the other exit to the same target
+run-top_pair_two_exits_settle:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits_settle.S SEED=71 \
+	  RUN_ARGS="+REQUIRE_MISSELECT_SAME_START"
+
+# A settled second block whose jump the chain evicted from the target array
+run-top_pair_pos1_evict:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pos1_evict.S SEED=72 \
+	  RUN_ARGS="+REQUIRE_ALIGN_POS1"
 
 # Slave side of the ports: walks returning out of request order, with the request ready held
 # low, while sfence.vma and satp switches meet walks in flight
