@@ -278,6 +278,11 @@ module lk_icache
   assert property (@(posedge i_clk) disable iff (checks_off) !(|(rd_en & data_busy)))
   else $error("lk_icache: bank read while the install writes it");
 
+  a_tag_read_during_write :
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      install |-> !tag_rd_en[fill_done.set[1:0]])
+  else $error("lk_icache: tag bank read while the install writes it");
+
   a_no_handshake_in_reset :
   assert property (@(posedge i_clk) !rst_n_r |->
       !o_axi_arvalid && !o_axi_rready && !o_fetch_ready && !o_probe_ready)

@@ -72,18 +72,4 @@ module lk_icache_data
     );
   end
 
-`ifndef SYNTHESIS
-  for (genvar b = 0; b < IC_BANKS; b++) begin : g_bank_check
-    a_no_read_on_write :
-    assert property (@(posedge i_clk) i_wr_en && (wr_tag_bank == 2'(b >> 1)) |-> !i_rd_en[b])
-    else $error("lk_icache_data: bank %0d read and written in one cycle", b);
-  end
-
-  for (genvar t = 0; t < IC_TAG_BANKS; t++) begin : g_tag_check
-    a_no_tag_read_on_write :
-    assert property (@(posedge i_clk) i_wr_en && (wr_tag_bank == 2'(t)) |-> !i_tag_rd_en[t])
-    else $error("lk_icache_data: tag bank %0d read and written in one cycle", t);
-  end
-`endif
-
 endmodule
