@@ -689,20 +689,23 @@ module lk_meet_mon
                       ports.events.misselect, misselect_event_due));
     misselect_event_due = misselect;
 
-    // An update-queue select write leaves its code invalid. The P2 fill that finds the same
-    // code sets the valid bit, and the next pair predicted with that key after the fill holds
-    // the second block that code gives.
+    // An update-queue select write leaves its code invalid with count 0. P2 fills that find the
+    // same code raise the count, and the one that reaches the level sets the valid bit. The first
+    // pair predicted with that key after it that holds a second block is counted. Pairs before it
+    // without one are passed over, because a confirmed L0 entry of the key can still give the
+    // block alone once.
     if (i_p2.valid && i_p2.pred_valid && !i_win_redirect.valid &&
         sel_upd_cycle.exists(
             i_p2.sel_key
         ) && sel_upd_confirmed[i_p2.sel_key] &&
-        cycle >= sel_upd_cycle[i_p2.sel_key] + SEL_SEEN_AFTER) begin
-      if (i_p2.blk_valid[1]) begin
-        if (misselect) bump("sel_upd_miss");
-        else bump("sel_upd_hit");
-      end
+        cycle >= sel_upd_cycle[i_p2.sel_key] + SEL_SEEN_AFTER && i_p2.blk_valid[1]) begin
+      if (misselect) bump("sel_upd_miss");
+      else bump("sel_upd_hit");
       forget_sel_upd(i_p2.sel_key);
     end
+
+    // Fills of the same code go on with the replacement, and one below the level (a fill that
+    // found the block weak) takes back the valid bit. Any other code ends it.
     if (i_sel_write.valid && sel_upd_cycle.exists(i_sel_write.key)) begin
       sel_key_t key;
       key = i_sel_write.key;
@@ -712,7 +715,7 @@ module lk_meet_mon
       else if (i_sel_write.entry.valid && !sel_upd_confirmed[key]) begin
         sel_upd_confirmed[key] = 1;
         sel_upd_cycle[key] = cycle;
-      end
+      end else if (!i_sel_write.entry.valid) sel_upd_confirmed[key] = 0;
     end
     // A P2 write to the same entry in the same cycle is the one kept
     if (i_sel_upd.valid && !(i_sel_write.valid && i_sel_write.key == i_sel_upd.key)) begin
@@ -722,9 +725,12 @@ module lk_meet_mon
     end
   endtask
 
+  // The count rises with every confirming fill, so it is not part of the code
   function automatic bit same_code(sel_entry_t a, sel_entry_t b);
     a.valid = 1'b0;
     b.valid = 1'b0;
+    a.conf = '0;
+    b.conf = '0;
     return a == b;
   endfunction
 
