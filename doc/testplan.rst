@@ -245,8 +245,14 @@ trace has been matched. The kernels are described with the golden path.
        and an interrupt with ``after`` set must each name position 1
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
-       write from the update queue must be followed by the P2 fill that confirms its code and
-       then by a pair through that block without a misselect
+       write from the update queue must be followed by the P2 fills that raise its code to the
+       level and then by a pair through that block without a misselect. A known failure, see
+       the next row
+   * - ``top_pair_sel_repl_one_key``
+     - ``sel_washed.S``: the same branch, followed by eleven taken jumps, with phases of 32 to 63
+       passes one way and 2 to 9 the other that no branch ends. Block A then has one select key
+       whatever the branch did, so the replacement is written to the entry the next passes read.
+       The meeting is the same as above
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
        prediction goes, so only the history updates differ
@@ -734,14 +740,14 @@ released RTL with the testbench of this table.
      - Covered for writes in the first cycle after reset, and for the L0 and prefetch bits set
        and cleared in mid-run (``top_fectl_mid_l0``, ``top_fectl_mid_prefetch``). A mid-run
        write of the predictor and dual-block bits is not made
-   * - A replacement-selector write, then the fill that confirms it and a pair through that
+   * - A replacement-selector write, then the fills that confirm it and a pair through that
        block without a misselect
-     - ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Covered (2 at seed 67). A replacement is written with its valid bit clear, so the
-       next pair through the block holds one block. ``sel_upd_hit`` used to count a pair with a
-       second block right after the write, which the specification rules out, and the run
-       failed. It now counts the pair after the P2 fill that sets the valid bit for the same
-       code
+     - ``top_pair_sel_repl_one_key`` (``sel_upd_hit``)
+     - Covered (6 at seed 71). A replacement is written with count 0 and its valid bit clear,
+       and seven fills in a row that find its code with the block firm bring it to the level.
+       ``top_pair_sel_repl`` (``sel_phase.S``, seed 67) no longer reaches it and is a known
+       failure, because A's select key there follows the branch's recent history, so the entry
+       holding the replacement is mostly read again with the other code
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits`` (``misselect_same_start``)
      - Covered
@@ -879,12 +885,15 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - ``top_pair_pos1``
    * - ``sel_upd_hit``, ``sel_upd_miss``
      - After a select write of the update queue (``u_hist.o_sel_upd``), which leaves its code
-       invalid, a P2 fill of the same key that writes the same code with the valid bit set, and
-       then the next pair predicted with that key and looked up after the fill, counted when it
-       holds a second block, without or with a misselect. A P2 write of another code, or any P2
-       write to the key before a lookup issued after the update-queue write reached P2, ends
-       the sequence
-     - ``top_pair_sel_repl`` (the first, 2 measured)
+       invalid with count 0, the P2 fills of the same key that write the same code (the count
+       is not compared) until one sets the valid bit, and then the first pair predicted with
+       that key, looked up after that fill and holding a second block, without or with a
+       misselect. Pairs without a second block are passed over, since a confirmed L0 entry can
+       still give the block alone once. A same-code fill with the valid bit clear waits for
+       the level again. A P2 write of another code, or any P2 write to the key before a lookup
+       issued after the update-queue write reached P2, ends the sequence, and a new update-queue
+       write starts it again
+     - ``top_pair_sel_repl_one_key`` (the first, 6 measured at seed 71)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
      - ``top_pair_two_exits``

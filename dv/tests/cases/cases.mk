@@ -7,7 +7,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
-  top_pair_sel_repl top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
+  top_pair_sel_repl top_pair_sel_repl_one_key top_pair_two_exits top_tlb_reorder top_axi_backpressure top_fectl_dual_off \
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
@@ -218,6 +218,12 @@ run-top_pair_pos1:
 
 run-top_pair_sel_repl:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_phase.S SEED=67 \
+	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
+
+# The same branch with block A on one select key whatever the branch did, so the replacement is
+# written to the entry that the following passes read and raise to the level
+run-top_pair_sel_repl_one_key:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_washed.S SEED=71 \
 	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
 
 run-top_pair_two_exits:

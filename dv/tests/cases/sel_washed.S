@@ -1,0 +1,112 @@
+// The branch of sel_phase.S with eleven taken jumps between it and the next pass, and with phases
+// that no branch ends. The history and path bits that reach a select row then never depend on
+// the branch, so block A keeps one select key, and the update queue's replacement lands on the
+// entry that the next passes read and confirm. Short phases of 2 to 9 passes go one way and long
+// ones of 32 to 63 passes the other, so the branch cannot learn where a phase ends.
+
+#define PASSES 2400
+#define STATE_SEED 0x2545f4914f6cdd1d
+
+  .option norvc
+  .option norelax
+
+  .text
+  .globl main
+  .balign 4
+main:
+  addi sp, sp, -16
+  sd ra, 8(sp)
+  li s0, PASSES
+  li s1, 0
+  li s2, STATE_SEED
+  li s3, 1
+  li s4, 40
+  li s6, 0
+  j wash0
+
+  .balign 32
+pass:
+  // block A, and the sum the pass must add, 1 plus 2 or 3
+  addi s1, s1, 1
+  addi s6, s6, 4
+  sub s6, s6, s3
+  j block_b
+
+  .balign 32
+block_b:
+  beqz s3, 1f
+  addi s1, s1, 2
+  j 2f
+  .balign 32
+1:
+  addi s1, s1, 3
+2:
+  // xorshift64 for the next phase length
+  slli t0, s2, 13
+  xor s2, s2, t0
+  srli t0, s2, 7
+  xor s2, s2, t0
+  slli t0, s2, 17
+  xor s2, s2, t0
+  j 3f
+
+  // at the end of a phase, turn and load 32 to 63 passes one way or 2 to 9 the other
+  .balign 32
+3:
+  addi s4, s4, -1
+  seqz t1, s4
+  xor s3, s3, t1
+  andi t2, s2, 7
+  addi t2, t2, 2
+  andi t3, s2, 31
+  addi t3, t3, 32
+  xor t3, t3, t2
+  neg t4, s3
+  and t3, t3, t4
+  xor t2, t2, t3
+  neg t1, t1
+  and t2, t2, t1
+  add s4, s4, t2
+  addi s0, s0, -1
+  j wash0
+
+  // Both ways of the branch add their own bits, which these jumps push out of A's select row
+  .balign 32
+wash0:
+  j wash1
+  .balign 32
+wash1:
+  j wash2
+  .balign 32
+wash2:
+  j wash3
+  .balign 32
+wash3:
+  j wash4
+  .balign 32
+wash4:
+  j wash5
+  .balign 32
+wash5:
+  j wash6
+  .balign 32
+wash6:
+  j wash7
+  .balign 32
+wash7:
+  j wash8
+  .balign 32
+wash8:
+  j wash9
+  .balign 32
+wash9:
+  j wash10
+  .balign 32
+wash10:
+  bnez s0, pass
+
+done:
+  sub a0, s1, s6
+  ld ra, 8(sp)
+  addi sp, sp, 16
+  ret
