@@ -480,10 +480,13 @@ package lk_pkg;
     hist_upd_t  sel_upd;
   } p2_correct_t;
 
-  // Read of a restart select entry
+  // Select reads of P0: a restart read of the restart select entry at pc on B1's copy, and the
+  // finished key of each copy, which is the restart key there in a restart read and the lookup's
+  // keys otherwise
   typedef struct packed {
-    logic valid;
-    pc_t  pc;
+    logic           valid;
+    pc_t            pc;
+    sel_key_t [1:0] key;
   } restart_rd_t;
 
   // Second block of a restart pair, given by the restart select entry one

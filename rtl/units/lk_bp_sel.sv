@@ -59,33 +59,17 @@ module lk_bp_sel
   sel_entry_t [BLOCKS-1:0] rd_entry;
 
   logic       [BLOCKS-1:0] lookup_valid;
-  sel_key_t   [BLOCKS-1:0] lookup_key;
-  dir_link_t  [BLOCKS-1:0] lookup_link;
   logic                    restart_go;
-
-  assign lookup_link = pair_links_of(
-      i_p0.pred_valid,
-      i_p0.pred_upd,
-      i_p0.sel_upd,
-      i_p0_snap[0].ptr[SLOT_CNT_W-1:0],
-      i_p0_snap[1].ptr[SLOT_CNT_W-1:0]
-  );
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_read
     assign lookup_valid[k] = i_p0.valid && i_p0.blk_valid[k];
-    assign lookup_key[k] = sel_key_of(
-        i_p0.start[k][22:2],
-        i_p0_snap[k].fold_idx[0][SEL_IDX_W-1:0],
-        i_p0_snap[k].phist[SEL_IDX_W-1:0],
-        lookup_link[k]
-    );
   end
 
-  // No lookup goes in a restart cycle, so the restart read takes B1's copy
+  // The keys come finished from the source mux. No lookup goes in a restart cycle, so the restart
+  // read takes B1's copy.
   assign restart_go = i_restart_read.valid;
   assign rd_valid   = {lookup_valid[1], lookup_valid[0] || restart_go};
-  assign rd_key[0]  = restart_go ? restart_key_of(i_restart_read.pc[22:2]) : lookup_key[0];
-  assign rd_key[1]  = lookup_key[1];
+  assign rd_key     = i_restart_read.key;
 
   lk_bp_sel_table u_table (
       .i_clk     (i_clk),
@@ -592,6 +576,7 @@ module lk_bp_sel
     slot_ret_up[1],
     ret_match[1],
     i_p0,
+    i_p0_snap,
     i_p1
   };
 

@@ -134,6 +134,15 @@ module lk_hist
   logic           [ SEL_IDX_W-1:0] l0_from_path;
   dir_link_t      [           1:0] p1_link;
   dir_link_t                       l0_from_link;
+  logic                            l0_ready;
+  p0_lookup_t                      restart_lookup;
+  p0_lookup_t                      correct_lookup;
+  p0_lookup_t                      l0_lookup;
+  hist_state_t    [           1:0] correct_state;
+  hist_state_t    [           1:0] l0_state;
+  sel_key_t       [           1:0] lookup_keys;
+  logic                            held_read;
+  sel_key_t                        direct_key;
 
   // History and updates
   hist_state_t                     restart_state;
@@ -263,6 +272,19 @@ module lk_hist
     o_restart_read.pc    = direct_valid ? direct.pc : held_r.pc;
   end
 
+  // Read keys. No lookup goes with a redirect, so the redirect's restart key is picked last, after
+  // the held restart's key and the lookup's finished keys. Its key is formed from each source's
+  // target before arbitration.
+  assign held_read = !walk_r && i_ftq_restart_ok && held_r.valid && !held_r.bad;
+
+  always_comb begin
+    if (be_valid) direct_key = restart_key_of(i_be_redirect.target[22:2]);
+    else direct_key = restart_key_of(internal.target[22:2]);
+    o_restart_read.key = lookup_keys;
+    if (direct_valid) o_restart_read.key[0] = direct_key;
+    else if (held_read) o_restart_read.key[0] = restart_key_of(held_r.pc[22:2]);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       held_r           <= '0;
@@ -366,49 +388,106 @@ module lk_hist
   // pair that held only B1)
   assign correct_single = !i_p2_pred[1].valid;
 
-  // The states of a pair that follows one block Z are those before the block
-  // before Z and before Z; after two blocks, those before each of the two
+  // Pair of each source. The states of a pair that follows one block Z are those before the
+  // block before Z and before Z; after two blocks, those before each of the two.
+  always_comb begin
+    restart_lookup = '0;
+    restart_lookup.valid = 1'b1;
+    restart_lookup.blk_valid = {i_restart_c2.valid, 1'b1};
+    restart_lookup.start[0] = restart_pc_r;
+    restart_lookup.start[1] = i_restart_c2.start;
+    restart_lookup.clear_slots[0] = restart_clear_r;
+    restart_lookup.sel_key = restart_key_of(restart_pc_r[22:2]);
+    restart_lookup.sel_upd = i_restart_c2.valid ? i_restart_c2.upd : '0;
+
+    correct_lookup = '0;
+    correct_lookup.valid = 1'b1;
+    correct_lookup.blk_valid = i_p2_correct.blk_valid & dual_mask;
+    correct_lookup.start = i_p2_correct.start;
+    correct_lookup.pred_valid = 1'b1;
+    correct_lookup.pred_start = i_p2_correct.pred_start;
+    correct_lookup.pred_upd = i_p2_correct.pred_upd;
+    correct_lookup.sel_key = i_p2_correct.sel_key;
+    correct_lookup.sel_upd = i_p2_correct.sel_upd;
+
+    l0_lookup = '0;
+    l0_lookup.valid = 1'b1;
+    l0_lookup.blk_valid = i_l0.pair.blk_valid & dual_mask;
+    l0_lookup.start = i_l0.pair.start;
+    l0_lookup.pred_valid = 1'b1;
+    l0_lookup.pred_start = l0_from;
+    l0_lookup.pred_upd = i_l0.pair.upd[0];
+    l0_lookup.sel_key = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path, l0_from_link);
+    l0_lookup.sel_upd = i_l0.pair.upd[1];
+  end
+
+  assign correct_state = correct_single ? {p2_before_r[0], p2_state_r[1]} : p2_before_r;
+  assign l0_state = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
+
+  // Source mux
   always_comb begin
     candidate       = '0;
     candidate_state = hold_state_r;
     from_restart    = 1'b0;
     from_l0         = 1'b0;
     if (restart_p0_r) begin
-      candidate.valid          = 1'b1;
-      candidate.blk_valid      = {i_restart_c2.valid, 1'b1};
-      candidate.start[0]       = restart_pc_r;
-      candidate.start[1]       = i_restart_c2.start;
-      candidate.clear_slots[0] = restart_clear_r;
-      candidate.sel_key        = restart_key_of(restart_pc_r[22:2]);
-      candidate.sel_upd        = i_restart_c2.valid ? i_restart_c2.upd : '0;
-      candidate_state          = {restart_state, restart_state};
-      from_restart             = 1'b1;
+      candidate       = restart_lookup;
+      candidate_state = {restart_state, restart_state};
+      from_restart    = 1'b1;
     end else if (correct) begin
-      candidate.valid      = 1'b1;
-      candidate.blk_valid  = i_p2_correct.blk_valid & dual_mask;
-      candidate.start      = i_p2_correct.start;
-      candidate.pred_valid = 1'b1;
-      candidate.pred_start = i_p2_correct.pred_start;
-      candidate.pred_upd   = i_p2_correct.pred_upd;
-      candidate.sel_key    = i_p2_correct.sel_key;
-      candidate.sel_upd    = i_p2_correct.sel_upd;
-      candidate_state      = correct_single ? {p2_before_r[0], p2_state_r[1]} : p2_before_r;
+      candidate       = correct_lookup;
+      candidate_state = correct_state;
     end else if (l0_hit) begin
-      candidate.valid      = 1'b1;
-      candidate.blk_valid  = i_l0.pair.blk_valid & dual_mask;
-      candidate.start      = i_l0.pair.start;
-      candidate.pred_valid = 1'b1;
-      candidate.pred_start = l0_from;
-      candidate.pred_upd   = i_l0.pair.upd[0];
-      candidate.sel_key    = sel_key_of(l0_from[22:2], l0_from_fold, l0_from_path, l0_from_link);
-      candidate.sel_upd    = i_l0.pair.upd[1];
-      candidate_state      = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
-      from_l0              = 1'b1;
+      candidate       = l0_lookup;
+      candidate_state = l0_state;
+      from_l0         = 1'b1;
     end else if (hold_r.valid) begin
       // The dual-block bit applies to a held lookup as it goes
       candidate           = hold_r;
       candidate.blk_valid = hold_r.blk_valid & dual_mask;
     end
+  end
+
+  // Select keys of each source's blocks, formed before the source mux so that the late selects
+  // only pick finished keys
+  localparam int SOURCES = 4;
+
+  p0_lookup_t  [SOURCES-1:0]      source_lookup;
+  hist_state_t [SOURCES-1:0][1:0] source_state;
+  sel_key_t    [SOURCES-1:0][1:0] source_keys;
+
+  assign source_lookup = {hold_r, l0_lookup, correct_lookup, restart_lookup};
+  assign source_state  = {hold_state_r, l0_state, correct_state, {restart_state, restart_state}};
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source_key
+    dir_link_t [1:0] link;
+
+    assign link = pair_links_of(
+        source_lookup[s].pred_valid,
+        source_lookup[s].pred_upd,
+        source_lookup[s].sel_upd,
+        source_state[s][0].snap.ptr[SLOT_CNT_W-1:0],
+        source_state[s][1].snap.ptr[SLOT_CNT_W-1:0]
+    );
+
+    for (genvar k = 0; k < 2; k++) begin : g_block
+      assign source_keys[s][k] = sel_key_of(
+          source_lookup[s].start[k][22:2],
+          source_state[s][k].snap.fold_idx[0][SEL_IDX_W-1:0],
+          source_state[s][k].snap.phist[SEL_IDX_W-1:0],
+          link[k]
+      );
+    end
+  end
+
+  // A redirect stops the lookup, so the L0 key is picked without it
+  assign l0_ready = i_l0.hit && p1_r.valid && o_l0_enable;
+
+  always_comb begin
+    if (restart_p0_r) lookup_keys = source_keys[0];
+    else if (correct) lookup_keys = source_keys[1];
+    else if (l0_ready) lookup_keys = source_keys[2];
+    else lookup_keys = source_keys[3];
   end
 
   // Only the restart lookup may go while the FTQ or history window is short, so
