@@ -1,5 +1,8 @@
 // Two identical one-port copies give two lookups a cycle. A write goes to both
-// copies at once, so it takes the whole array for its cycle.
+// copies at once, so it takes the whole array for its cycle. A copy takes its
+// read address wherever i_rd_take is set, also in a write cycle, so the caller
+// sets it only where a write would go to the same row. That keeps the late
+// write decision off the address pins.
 
 module lk_ram_2copy #(
     parameter int DEPTH = 1024,
@@ -8,6 +11,7 @@ module lk_ram_2copy #(
 ) (
     input logic i_clk,
     input logic [1:0] i_rd_en,
+    input logic [1:0] i_rd_take,
     input logic [1:0][$clog2(DEPTH)-1:0] i_rd_addr,
     input logic i_wr_en,
     input logic [$clog2(DEPTH)-1:0] i_wr_addr,
@@ -23,7 +27,7 @@ module lk_ram_2copy #(
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     assign copy_en[copy]   = i_rd_en[copy] || i_wr_en;
-    assign copy_addr[copy] = i_wr_en ? i_wr_addr : i_rd_addr[copy];
+    assign copy_addr[copy] = i_rd_take[copy] ? i_rd_addr[copy] : i_wr_addr;
 
     lk_ram_1p #(
         .DEPTH(DEPTH),
@@ -49,6 +53,11 @@ module lk_ram_2copy #(
   else $error("lk_ram_2copy: write address %0d out of range", i_wr_addr);
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_rd_check
+    a_rd_take :
+    assert property (@(posedge i_clk) i_rd_en[copy] || i_wr_en |->
+        (i_rd_en[copy] ? i_rd_take[copy] : (!i_rd_take[copy] || (i_rd_addr[copy] == i_wr_addr))))
+    else $error("lk_ram_2copy: copy %0d takes the wrong address", copy);
+
     a_rd_addr_in_range :
     assert property (@(posedge i_clk) i_rd_en[copy] |-> !$isunknown(
         i_rd_addr[copy]

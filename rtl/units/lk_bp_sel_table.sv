@@ -186,6 +186,7 @@ module lk_bp_sel_table
   logic [BANKS-1:0][BANK_ADDR_W-1:0]              bank_wr_addr;
   logic [BANKS-1:0][    ENTRY_W-1:0]              bank_wr_data;
   logic [BANKS-1:0][     COPIES-1:0]              bank_re;
+  logic [BANKS-1:0][     COPIES-1:0]              bank_take;
   logic [BANKS-1:0][     COPIES-1:0][ENTRY_W-1:0] bank_rd_data;
 
   assign walk_write = i_walk.valid && (i_walk.row < WALK_ROW_W'(BANK_ROWS));
@@ -195,8 +196,11 @@ module lk_bp_sel_table
     assign bank_wr_addr[b] = walk_write ? i_walk.row[BANK_ADDR_W-1:0] : bank_addr_of(cand_key[b]);
     assign bank_wr_data[b] = walk_write ? '0 : pend_r[cand_idx[b]].entry;
 
+    // A RAM read keeps its address through a drain of its bank, because the drain then writes the
+    // very row it reads, and no read goes in the walk
     for (genvar k = 0; k < COPIES; k++) begin : g_copy
-      assign bank_re[b][k] = ram_read[k] && (rd_bank[k] == BANK_W'(b)) && !bank_we[b];
+      assign bank_take[b][k] = ram_read[k] && (rd_bank[k] == BANK_W'(b));
+      assign bank_re[b][k]   = bank_take[b][k] && !bank_we[b];
     end
 
     lk_ram_2copy #(
@@ -205,6 +209,7 @@ module lk_bp_sel_table
     ) u_ram (
         .i_clk    (i_clk),
         .i_rd_en  (bank_re[b]),
+        .i_rd_take(bank_take[b]),
         .i_rd_addr({bank_addr_of(i_rd_key[1]), bank_addr_of(i_rd_key[0])}),
         .i_wr_en  (bank_we[b]),
         .i_wr_addr(bank_wr_addr[b]),
