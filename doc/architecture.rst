@@ -156,6 +156,15 @@ The select tables sit in one-port RAM, two copies, with a small write buffer tha
 entry and drains into a bank in a cycle without a lookup on it. Lookups compare against the buffer,
 so a write is seen from the next lookup on, and P0 is held while the buffer is nearly full.
 
+The select key settles last of everything that reaches the select RAM's address pins, behind the
+redirect input and the P0 source choice. lk_hist therefore forms the keys of both blocks for each
+P0 source (restart pair, P2 correction, L0 hit and held lookup) before the source mux, so that only
+a mux of finished keys follows the choice. A redirect stops the lookup of its own cycle, so the L0
+source is chosen for the key without it, and the redirect's restart key, formed from each
+redirect's target before arbitration, is picked last. A RAM copy also keeps a read's address
+through a drain of its bank, because such a drain writes the very row the read wants, which keeps
+the drain choice off the address pins.
+
 The target array, direction and indirect RAMs take their retire updates the same way. An update
 reads its rows through copy 1, which only the second block of a pair uses, so it goes in any cycle
 without a second lookup: a single-block lookup, a full FTQ, the dead cycles of a redirect or a P2
