@@ -139,6 +139,7 @@ module lk_hist
   p0_lookup_t                      correct_lookup;
   p0_lookup_t                      l0_lookup;
   hist_state_t    [           1:0] correct_state;
+  hist_state_t    [           1:0] correct_single_state;
   hist_state_t    [           1:0] l0_state;
   sel_key_t       [           1:0] lookup_keys;
   logic                            held_read;
@@ -421,7 +422,8 @@ module lk_hist
     l0_lookup.sel_upd = i_l0.pair.upd[1];
   end
 
-  assign correct_state = correct_single ? {p2_before_r[0], p2_state_r[1]} : p2_before_r;
+  assign correct_state = correct_single ? correct_single_state : p2_before_r;
+  assign correct_single_state = {p2_before_r[0], p2_state_r[1]};
   assign l0_state = p1_r.blk_valid[1] ? p1_before : {p1_before[0], p1_state_r[1]};
 
   // Source mux
@@ -449,15 +451,18 @@ module lk_hist
   end
 
   // Select keys of each source's blocks, formed before the source mux so that the late selects
-  // only pick finished keys
-  localparam int SOURCES = 4;
+  // only pick finished keys. A correction's states wait for the P2 check, so its keys are formed
+  // for both.
+  localparam int SOURCES = 5;
 
   p0_lookup_t  [SOURCES-1:0]      source_lookup;
   hist_state_t [SOURCES-1:0][1:0] source_state;
   sel_key_t    [SOURCES-1:0][1:0] source_keys;
 
-  assign source_lookup = {hold_r, l0_lookup, correct_lookup, restart_lookup};
-  assign source_state  = {hold_state_r, l0_state, correct_state, {restart_state, restart_state}};
+  assign source_lookup = {hold_r, l0_lookup, correct_lookup, correct_lookup, restart_lookup};
+  assign source_state = {
+    hold_state_r, l0_state, p2_before_r, correct_single_state, {restart_state, restart_state}
+  };
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_key
     dir_link_t [1:0] link;
@@ -485,9 +490,9 @@ module lk_hist
 
   always_comb begin
     if (restart_p0_r) lookup_keys = source_keys[0];
-    else if (correct) lookup_keys = source_keys[1];
-    else if (l0_ready) lookup_keys = source_keys[2];
-    else lookup_keys = source_keys[3];
+    else if (correct) lookup_keys = correct_single ? source_keys[1] : source_keys[2];
+    else if (l0_ready) lookup_keys = source_keys[3];
+    else lookup_keys = source_keys[4];
   end
 
   // Only the restart lookup may go while the FTQ or history window is short, so
