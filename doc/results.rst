@@ -399,6 +399,25 @@ path runs from the redirect input into a select-table RAM address (a 512 x 8 mac
 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34 and 32 of 512 x 8, and 82 register
 files of 32 x 46.
 
+The select confidence count and the link in the select row came after that release. On that RTL
+``make synth`` gave 646,186 cells, 71,222 registers and 298,383 um^2 and missed the 75 ps by 19 ps.
+Its latest path ran inside the cache, from the fetch queue's ``f1_id_r`` to the fill unit's
+``set_hi_r``, and the redirect input reached the select RAM address with 60 ps to spare. We then
+formed the select keys of each P0 source before the source mux, picked the redirect's restart key
+last and let a RAM copy keep a read's address through a drain of its bank (see the architecture).
+With those changes alone the latest path ran from the redirect input through the P2 correction's
+choice of history states and the link's subtraction into the select write buffer (``pend_r``), and
+missed by 58 ps. The keys of a correction are now formed for both of its state choices, and the P2
+check only picks one.
+
+The present RTL gives 640,520 cells, 71,221 registers and 298,287 um^2, and meets the clock with
+19 ps beyond the 75 ps kept. The latest path is again the cache path above. The redirect input
+reaches the select write buffer with 54 ps and the select RAMs' write enables with 68 ps to spare,
+and the select RAM addresses are no longer among the worst paths listed. The macros are those of
+the release, except that the select tables now take 48 of 512 x 8, three for each 19-bit entry. The
+cache path moved by 38 ps between these runs without a change to the cache, so margins of this
+size can come and go with changes elsewhere in the design.
+
 Reset is kept off the predictor's stage valids, which removes a path from the reset input through
 each predictor unit. On a design that was not kept, with that change alone, ``make synth`` missed
 the 75 ps by 27 ps on the path from the redirect input into the select table's kill registers.
