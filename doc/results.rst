@@ -730,6 +730,12 @@ the two ports that are gone, which ``syn/pnr/unit.sdc`` skips with a message.
        and the restart pair's second block in the cycle after the restart. A held lookup waits
        for the FTQ and the select tables' write buffers.
    * - lk_hist
+     - ``i_l0``, ``i_p2_correct``, ``i_p2_pred``, ``i_restart_c2``
+     - ``o_restart_read``
+     - The select keys of the pair in P0 leave with the restart read, formed for each source
+       before the source mux. This row was added from the RTL after the select key change and
+       was not listed by a synthesis run.
+   * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
        ``i_p2_correct``, ``i_p2_pred``, ``i_ftq_rd``
      - ``o_p0_snap``
