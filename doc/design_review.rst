@@ -34,8 +34,10 @@ First review
      - high
      - Override and misselect compare the history updates as well as the start.
      - ``top_two_exits`` (two exits of one block to one target, history checked after every
-       redirect), ``top_pair_two_exits`` (a misselect whose second block starts where the first
-       block's prediction goes, so only the updates differ, must happen), and every lookup the
+       redirect), ``top_pair_two_exits_settle`` (a misselect whose second block starts where the
+       first block's prediction goes, so only the updates differ, must happen; the older
+       ``top_pair_two_exits`` no longer reaches it under the select count and is a known failure),
+       and every lookup the
        reference model compares (``pred_cluster_*``, ``top_*``)
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
@@ -351,8 +353,8 @@ Review of the registered reset
 
 Reset now reaches every unit through a reset register, and no unit gates a valid, an enable or an
 output with it. This departs from the plan, which kept ``arvalid``, ``rready``, the L2 TLB request
-and the micro-op valid low in every cycle with reset asserted. The row below is awaiting review by
-a reviewer who had no part in the change.
+and the micro-op valid low in every cycle with reset asserted. The change was reviewed with the
+crossings and select changes below (Review of the registered reset, crossings and select count).
 
 .. list-table::
    :header-rows: 1
@@ -457,3 +459,89 @@ paths that were moved to meet it. None adds a cycle at the top ports.
      - The select entry check of the reference model on every pair in P2 and the L0 checks
        (``pred_cluster_*``, every top-level run), and the L0 off and on case of
        ``pred_cluster_*``, whose count of L0 hits now leaves out redirect cycles as lk_hist does
+
+Review of the registered reset, crossings and select count
+----------------------------------------------------------
+
+One reviewer who had no part in them received the requirements, the plan and the specification
+with four changes: the registered reset, the crossings above, the select confidence count with the
+link in the select row, and the observation points of the recovered state with the cache clearing
+the half-lines it does not read. The reviewer worked the cases through the documents only and
+recomputed the redirect, fetch-rate and misselect budgets. The redirect latency stays at 6 cycles
+(7 on vm_sv39), because no change adds a cycle on that path. Seven faults came back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - A miss found in the cycle before reset, or an AR waiting for ``arready``, leaves
+       ``o_axi_arvalid`` high in R, the first cycle with ``i_rst_n`` low. AXI asks a master to hold
+       ARVALID low while ARESETn is low, and the slave is in the same reset domain.
+     - medium
+     - lk_ifu gates ``o_axi_arvalid`` with ``i_rst_n`` at the port. It is the only logic that
+       ``i_rst_n`` reaches without a register, one gate from a port to a port.
+     - The port monitor's check that ``arvalid`` is low in every cycle with ``i_rst_n`` low, in
+       every top-level run (``top_reset_mid``, ``top_reset_first``, ``top_reset_decoy`` reset in
+       mid-traffic)
+   * - 44
+     - The history buffer holds 512 bits, and up to 64 blocks of up to 16 bits can be in flight
+       after the named block. With about 352 speculative bits beyond it, a recovery finds the 160
+       bits before the named block overwritten, so the whole-history observation point could not
+       equal the committed path.
+     - medium
+     - The design already holds every lookup but the restart lookup while more than 256 bits lie
+       beyond the history point of the last retired block, and asserts that no more than 352 ever
+       do. The specification did not state it. It now does, in History.
+     - The window assertion of lk_hist_ghist and the whole-state check after every redirect in
+       every top-level run. No run fills the FTQ with blocks of eight known not-taken branches, so
+       the hold itself is not counted
+   * - 45
+     - In a one-block loop that the L0 issues every cycle, a fill reads the select entry as it
+       stood four passes earlier, so the count rises by one in four passes and a short loop never
+       reaches the level. The level was not measured when reviewed.
+     - medium
+     - The level was measured on the whole set with ``make rates`` (results). Level 7 keeps every
+       kernel below 4% of second blocks, and loops fall from 7.18 to 6.90 instructions per cycle,
+       above the 6.5 required. The specification now states the lag and the pass counts.
+     - ``make rates`` on the whole set, and ``top_sel_history``
+   * - 46
+     - The confidence count widens a select entry from 16 to 19 bits, three 512 x 8 macros per table
+       copy in place of two, and the link adds logic before the select RAM address, on the path
+       that was the design's worst with 8 ps to spare.
+     - medium
+     - The select keys of every P0 source are formed before the source mux, the restart key of a
+       redirect is picked last, and a select RAM copy keeps a read's address through a drain, so
+       the late redirect enters the address last. ``make synth`` of the flat IFU meets 2,500 ps
+       with 19 ps beyond the 75 ps kept for layout, with its worst path in the cache. The tables
+       take 48 macros of 512 x 8 in place of 32. The entry's valid bit equals a count of 7 under
+       the present rules and is kept, because 18 bits take as many macros as 19.
+     - ``make synth``
+   * - 47
+     - The plan let a held restart run the whole restart table from the cycle its entry frees, but
+       the FTQ now registers the redirect index in every cycle, so a recovery read then would name
+       the wrong row.
+     - low
+     - The architecture now says that the recovery entry is read in the cycle after the redirect
+       wins, held or not, and that a held restart keeps the recovered state until its entry frees.
+       The RTL already did so.
+     - ``a_rec_read`` in lk_ftq, the whole-state check after every redirect of every top-level
+       run, and the full-FTQ case of ``pred_cluster_*``. No run counts the held restarts
+   * - 48
+     - The reset section said that no unit takes a transfer while in reset, but in R+1 a P2 write,
+       an update, an install or an align or decode redirect raised in R, which have no ready, is
+       still taken and then cleared. A unit test written from the sentence would fail.
+     - low
+     - The sentence now covers transfers with a ready, and says that a valid without a ready raised
+       in R may be taken in R+1 and is cleared at its end.
+     - The unit runs with reset and ``top_reset_mid``
+   * - 49
+     - The reset and crossings changes both numbered their first row 36.
+     - low
+     - The crossings rows are numbered 37 to 42.
+     - None needed
