@@ -4,9 +4,9 @@ langkawi-ifu is the decoupled instruction fetch unit of an eight-wide out-of-ord
 branch predictor runs ahead of a 64 KiB, four-way, eight-bank instruction cache and a 32-entry ITLB,
 and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue. The aligner cuts
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
-rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. This is release 1.0. It has every
-feature of the requirements, and it misses the targets in [Known issues](#known-issues), among
-them the unit layouts of `make pnr`.
+rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. It has every feature of the
+requirements. No release is named yet, because `make pnr` does not pass: the unit layouts still
+miss setup at the slow corner (see [Known issues](#known-issues) for the units and the amounts).
 
 ```
             redirect, retire, CSR                                  micro-ops to rename
@@ -53,11 +53,12 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   bit and survives one wrong write, and replacement takes the lowest entry not used since the used
   bits were last cleared. The second block comes from eight select tables of 512 entries
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
-  block address XOR global and path history, and is checked one stage later. A misselect rewrites
-  the entry and refetches. A changed select code names a second block only after a second pass
-  confirms it, and only while each conditional of the first block up to its exit has a firm
-  counter. A restart pair takes its second block from a select entry keyed by the restart target
-  alone, read in the redirect cycle.
+  block address XOR global history, path history and the lookup's link, and is checked one stage
+  later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
+  confidence count that a fill finding the same code with a firm first block raises and every
+  other write clears, and an entry names a second block only at count 7. A restart pair takes its
+  second block from a select entry keyed by the restart target alone, read in the redirect
+  cycle.
 - Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
   targets formed by line-index adds in P1, a long target for the block's exit and a separate
   second-block target. A set never holds one tag twice.
@@ -74,7 +75,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   with the history after the last conditional's other direction precomputed. The block also
   carries that branch's alternate target and a replacement selector, which the update queue
   writes back when the branch changes its mind. The written code names a second block only after
-  a fill confirms it.
+  P2 fills have raised its count to the level.
   Redirects are arbitrated by age (back end, then decode, then align), and a redirect wins over a
   misselect or override in P2.
 - 32-entry return stack with per-block checkpoints and recovery that includes the redirected
@@ -100,7 +101,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   AXI4 at 128 bits with one ID each, with hit under miss, synonyms, fence.i drop rules and AXI
   error faults. Parity covers each 32 data bits and each tag, is kept in the tag rows and is
   checked for each valid way read. Bad ways and multiple hits are invalidated and the line is
-  refilled.
+  refilled. Every halfword that the cache did not read (a translation fault, an AXI error, past
+  the page end) reaches the aligner as zero.
 - 32-entry fully associative ITLB with 4 KiB, 2 MiB and 1 GiB pages, ASID, two L2 TLB misses with
   one request per page, a leaf installed from a register one cycle after its response, sfence.vma
   by address, by ASID or by both, PMP (16 entries) and PMA checks, and canonical-address faults on
@@ -113,6 +115,12 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   direct-target check, whose result is kept in the output register and whose redirect leaves one
   cycle after the bundle. Each micro-op carries its PC, predicted next PC, FTQ index and slot, and
   exception cause, and a bundle moves under valid/ready.
+- One synchronous reset, registered in every unit. Inside a unit the reset only sets or clears
+  registers, and the ports are closed from the second cycle of reset through the first cycle with
+  the reset input high. `o_axi_arvalid` alone is also gated with the reset input at the port, so
+  it is low in every cycle of reset, as AXI asks of a master.
+- Paths between units start from registers of the driving unit, except the combinational
+  crossings listed in [doc/results.rst](doc/results.rst) with their budgets.
 
 ## Measured results
 
