@@ -145,13 +145,19 @@ tools-eqcheck-units:
 
 # The whole lk_ifu with the ten units kept as modules under the names and ports of the RTL.
 # Nothing is optimised across their borders, so each unit module can be proved alone.
+# Trees of buffers are built for every signal read by four or more register or macro data pins
+# and kept in the netlist (pin_trees, hand_over), because the port budgets time this netlist
+# in OpenSTA, which sees a net left for layout to buffer as one stage of several ns.
+HIER_FIGURES ?= pin_trees 4 hand_over 0
+HIER_THREADS ?= $(GLS_THREADS)
 HIER_SYNTH_CMD = $(GATESYN) --top $(GLS_TOP) \
   $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
   $(foreach pattern,$(DONT_USE),--dont-use '$(pattern)') \
   --sdc syn/lk_ifu_synth.sdc --sdc-dir syn \
-  --same-polarity --modules-apart --keep-ports \
+  --same-polarity --modules-apart --in-place \
   $(foreach unit,$(EQ_UNITS),--keep $(unit)) \
-  --threads $(GLS_THREADS) \
+  --figures '$(HIER_FIGURES)' \
+  --threads $(HIER_THREADS) \
   --stages $(EQ_HIER_DIR)/syn/out/st \
   -o $(EQ_HIER_NETLIST) \
   -f $(DESIGN_LIST)

@@ -18,10 +18,14 @@ tools-pnr:
 	done
 	@$(MAKE) --no-print-directory tools-pnr-table
 
+# PNR_STEPS=layout stops before the proof, which PNR_STEPS=eq then runs alone
+PNR_STEPS ?= all
+PNR_EQ_THREADS ?= 2
+
 tools-pnr-unit:
 	@test -n "$(TOP)" || { echo "TOP is not set"; exit 1; }
 	PNR_CORES=$(PNR_CORES) PNR_LIMIT_S=$(PNR_LIMIT_S) FLOW_HOME=$(FLOW_HOME) LAYPNR=$(LAYPNR) \
-	  bash tools/pnr/unit.sh $(TOP) $(PNR_BUILD)
+	  PNR_EQ_THREADS=$(PNR_EQ_THREADS) bash tools/pnr/unit.sh $(TOP) $(PNR_BUILD) $(PNR_STEPS)
 
 tools-pnr-table:
 	@python3 tools/pnr/table.py $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt)

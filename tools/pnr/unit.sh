@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Synthesis, layout and equivalence of one unit: unit.sh UNIT BUILD_DIR
+# Synthesis, layout and equivalence of one unit: unit.sh UNIT BUILD_DIR [all|layout|eq]
 set -u
 
 unit=$1
 build=$(realpath -m "$2")
+steps=${3:-all}
 root=$(pwd)
 cores=${PNR_CORES:-4}
 limit=${PNR_LIMIT_S:-2400}
@@ -17,13 +18,26 @@ reports=$work/reports/asap7/$unit/base
 summary=$work/summary.txt
 
 mkdir -p "$work"
-rm -f "$summary"
 export DESIGN_NAME=$unit
 start=$(date +%s)
 
 note() {
   echo "$1 $2" >> "$summary"
 }
+
+# The proof alone, on a unit laid out before with the layout step; its lines go after the
+# layout's in the summary, where the later of two keys counts
+if [ "$steps" = eq ]; then
+  if [ ! -f "$summary" ]; then
+    echo "no layout summary in $summary"
+    exit 1
+  fi
+  layout_s=$(awk '$1 == "total_s" { value = $2 } END { print value + 0 }' "$summary")
+  start=$((start - layout_s))
+fi
+
+if [ "$steps" != eq ]; then
+rm -f "$summary"
 
 # Synthesis with the unit's constraints, reset untimed
 make --no-print-directory -C "$root" tools-synth TOP="$unit" FILELIST=rtl/lk_ifu.f \
@@ -57,6 +71,14 @@ else
   note route_drc none
 fi
 
+if [ "$steps" = layout ]; then
+  note eq_status pending
+  note total_s $(($(date +%s) - start))
+  cat "$summary"
+  exit 0
+fi
+fi
+
 # Equivalence of the routed netlist with the RTL, inputs one folder below the job
 eq_start=$(date +%s)
 eq=$work/eq
@@ -65,7 +87,7 @@ mkdir -p "$eq/in"
 if [ -f "$results/6_final.v" ]; then
   cp "$results/6_final.v" "$eq/in/routed.v"
   make --no-print-directory -C "$root" tools-eqcheck-routed TOP="$unit" FILELIST=rtl/lk_ifu.f \
-    SYN_DIR="$syn" EQ_DIR="$eq" > "$work/eq.out" 2>&1
+    SYN_DIR="$syn" EQ_DIR="$eq" EQ_THREADS="${PNR_EQ_THREADS:-2}" > "$work/eq.out" 2>&1
   note eq_status $?
 else
   note eq_status none
