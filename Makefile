@@ -6,7 +6,7 @@ DESIGN_TOP := lk_ifu
 DESIGN_LIST := rtl/lk_ifu.f
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth budgets pnr gls equiv clean help
+.PHONY: all ci lint lint-verilator lint-slang test elab synth budgets pnr pnr-ifu gls equiv clean help
 
 all: ci
 
@@ -51,19 +51,43 @@ BUDGET_UNITS := u_hist=lk_hist u_btb=lk_btb u_bp_dir=lk_bp_dir u_ras_ind=lk_ras_
   u_bp_sel=lk_bp_sel u_ftq=lk_ftq u_itlb=lk_itlb u_icache=lk_icache u_align=lk_align u_dec=lk_dec
 BUDGET_PERIOD := 2500
 BUDGET_IFU_INPUT := 1000
-BUDGET_IFU_OUTPUT := 1000
 
 budgets: tools-synth-hier
 	mkdir -p $(BUDGET_DIR)
 	NETLIST=$(EQ_HIER_NETLIST) LIBS="$(SYNTH_LIBS)" SDC=syn/lk_ifu_synth.sdc TOP=$(DESIGN_TOP) \
 	  UNITS="$(foreach unit,$(BUDGET_UNITS),$(firstword $(subst =, ,$(unit))))" \
 	  sta -no_splash -exit syn/budget/ports.tcl > $(BUDGET_DIR)/ports.txt 2> $(BUDGET_DIR)/sta.log
-	python3 syn/budget/budgets.py $(BUDGET_DIR)/ports.txt $(BUDGET_PERIOD) $(BUDGET_IFU_INPUT) \
-	  $(BUDGET_IFU_OUTPUT) syn/pnr/budgets.tcl $(BUDGET_DIR)/budgets.txt $(BUDGET_UNITS)
+	python3 syn/budget/budgets.py $(BUDGET_DIR)/ports.txt $(BUDGET_PERIOD) $(BUDGET_IFU_INPUT) syn/pnr/budgets.tcl \
+	  $(BUDGET_DIR)/budgets.txt $(BUDGET_DIR)/crossings.txt $(BUDGET_UNITS)
+	head -2 $(BUDGET_DIR)/budgets.txt
 
-# Layout unit by unit, because the whole IFU is far past the flow's size
+# Layout unit by unit, because the whole IFU is far past the flow's size, then the IFU assembled
+# from the routed units is timed whatever the units gave
 pnr:
-	$(MAKE) --no-print-directory tools-pnr FILELIST=$(DESIGN_LIST) PNR_BUILD=$(BUILD)/pnr
+	@$(MAKE) --no-print-directory tools-pnr FILELIST=$(DESIGN_LIST) PNR_BUILD=$(BUILD)/pnr; \
+	  status=$$?; \
+	  $(MAKE) --no-print-directory pnr-ifu || status=1; \
+	  exit $$status
+
+# Timing of lk_ifu from the ten routed unit netlists and their extracted parasitics, with ideal
+# wires between the units, at both corners against the IFU's own constraints
+PNR_IFU_DIR = $(BUILD)/pnr/lk_ifu
+PNR_IFU_UNITS = $(foreach unit,$(BUDGET_UNITS),\
+  $(firstword $(subst =, ,$(unit)))=$(BUILD)/pnr/$(lastword $(subst =, ,$(unit)))/results/asap7/$(lastword $(subst =, ,$(unit)))/base)
+
+pnr-ifu: $(EQ_HIER_NETLIST)
+	rm -rf $(PNR_IFU_DIR)
+	mkdir -p $(PNR_IFU_DIR)
+	awk '/^module /{ keep = ($$2 == "$(DESIGN_TOP)" || index($$2, "$(DESIGN_TOP)(") == 1) } \
+	  keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $(PNR_IFU_DIR)/top.v
+	TOP_NETLIST=$(PNR_IFU_DIR)/top.v UNITS="$(PNR_IFU_UNITS)" SDC=syn/lk_ifu.sdc \
+	  WC_LIBS="$(STD_LIBS_SS) $(MACRO_LIBS)" BC_LIBS="$(subst _SS_,_FF_,$(STD_LIBS_SS)) $(MACRO_LIBS)" \
+	  REPORT_DIR=$(PNR_IFU_DIR) sta -no_splash -exit syn/ifu_timing.tcl > $(PNR_IFU_DIR)/sta.log 2>&1 || \
+	  { grep -E '^Error' $(PNR_IFU_DIR)/sta.log | head -5; echo "assembled IFU not timed"; exit 1; }
+	@cat $(PNR_IFU_DIR)/summary.txt
+	@awk '$$1 ~ /_wns$$/ { seen++; if ($$2 < 0) bad++ } \
+	  END { if (seen != 4) { print "assembled IFU: " seen + 0 " of 4 slacks reported"; exit 1 } \
+	        if (bad) { print "assembled IFU: negative slack"; exit 1 } }' $(PNR_IFU_DIR)/summary.txt
 
 # Gate-level runs of the synthesized netlist from unknown values
 gls:

@@ -1,27 +1,26 @@
 #!/usr/bin/env python3
-"""Port budgets of each unit from the worst paths of the whole IFU.
+"""Port budgets of each unit from the arrival and slack at every unit port bit of the whole IFU.
 
-Usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT IFU_OUTPUT OUT_TCL OUT_TABLE INSTANCE=MODULE...
-
-PORTS_REPORT is what ports.tcl prints. Along the worst path through a unit port, a positive
-slack is shared equally among the unit segments the path crosses, and a negative one in
-proportion to their delay. The time at each border is the arrival there plus the shares before
-it. An output port gets the earliest such time of its paths, and an input port the latest, and
-an input port is never given a time earlier than any port that drives it. So for every path
-between two units the driver meets its time, the receiver assumes it, and the two budgets add up
-to the period.
+Usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT OUT_TCL OUT_TABLE OUT_CROSSINGS INSTANCE=MODULE...
 """
 
+import math
 import re
 import sys
+from collections import defaultdict
 
-# The netlist leaves the buffering of large fan-outs to the layout, so a net with thousands of
-# loads shows up as one stage of several ns. A worst path with a stage slower than this is not
-# taken for a budget, and its port keeps the fallback share of unit.sdc.
-STAGE_LIMIT = 250.0
+# Budgets are written in steps of this many ps, inputs rounded up and outputs down
+STEP = 10
+RESET = "i_rst_n"
 
-LINE = re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+)\s+[\^v]\s+(\S+)\s+\((.*)\)\s*$")
-SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
+# Each side of a border counts this many ps beyond its logic in the stretch, for the port buffer
+# and the wire to the die edge that the unit layout adds, so that a short side still gets a part
+# of the slack
+ALLOWANCE = 100.0
+
+BIT = re.compile(r"^BIT (\S+) (\S+?)(?:\[(\d+)\])? (input|output) (\S+) (\S+) (\S+) (\S+) (.*)$")
+THROUGH = re.compile(r"^THROUGH (\S+) (\S+) (\S+) (\S+)$")
+THROUGH_COUNT = re.compile(r"^THROUGH_COUNT (\S+) (\d+)$")
 
 
 def fail(message):
@@ -29,190 +28,216 @@ def fail(message):
     sys.exit(1)
 
 
-def label(pin, instances):
-    head = pin.split("/", 1)[0]
-    return head if "/" in pin and head in instances else None
+def number(text):
+    try:
+        return float(text)
+    except ValueError:
+        return None
 
 
-def border_times(lines, slack, instances):
-    """Entry and exit time of each unit segment of one path, with the slack shared out."""
-    points = [(label(pin, instances), time) for _, time, pin in lines]
-    last = len(points) - 1
+def border_time(arrival, slack, period):
+    """Time at a border on the delay-proportional stretch of the paths through it.
 
-    # A deficit is shared in proportion to delay, so that where the kept-module netlist misses
-    # the clock, a short segment is not left a deficit larger than itself. Spare time is shared
-    # equally, so that a segment that only leaves a register still gets its part for wires.
-    start, end = points[0][1], points[last][1]
-    length = end - start
-
-    # Unit segments in path order, each with the time at which the path enters it (None when
-    # it starts at a register inside) and leaves it (None when it ends at a register inside)
-    segments = []
-    for index, (unit, time) in enumerate(points):
-        if unit is None:
-            continue
-        if index == 0 or points[index - 1][0] != unit:
-            segments.append([unit, points[index - 1][1] if index > 0 else None, None])
-        if index < last and points[index + 1][0] != unit:
-            segments[-1][2] = time
-
-    count = len(segments)
-    times = []
-    for number, (unit, entry, exit_time) in enumerate(segments, start=1):
-        if slack < 0 and length > 0:
-            entry_time = None if entry is None else entry + slack * (entry - start) / length
-            leave_time = (None if exit_time is None
-                          else exit_time + slack * (exit_time - start) / length)
-        else:
-            entry_time = None if entry is None else entry + slack * (number - 1) / count
-            leave_time = None if exit_time is None else exit_time + slack * number / count
-        times.append((unit, entry_time, leave_time))
-    return times
+    A path through the border takes arrival ps before it and period - arrival - slack after it.
+    Each part counts ALLOWANCE ps more than its logic, and both are scaled by the same factor
+    so that the whole path just fills the period plus the two allowances. The time grows along
+    any path, so where the netlist meets the clock a path from one port of a unit to another
+    keeps at least its own delay between the two border times, and the driver's share never
+    ends before its arrival nor after the receiver's required time.
+    """
+    before = arrival + ALLOWANCE
+    after = period - arrival - slack + ALLOWANCE
+    return (period + 2 * ALLOWANCE) * before / (before + after) - ALLOWANCE
 
 
 def parse(path):
-    ports = []
-    current = None
+    bits = []
+    through = []
+    counts = {}
+    summary = {}
     with open(path) as report:
-        for raw in report:
-            text = raw.rstrip("\n")
-            if text.startswith("PORT "):
-                _, instance, port, direction, width = text.split()
-                current = {"instance": instance, "port": port, "direction": direction,
-                           "width": int(width), "conn": [], "lines": [], "slack": None,
-                           "in_path": False}
-            elif text.startswith("CONN"):
-                names = re.findall(r"\{([^}]*)\}|(\S+)", text[4:])
-                current["conn"] = [re.sub(r"\[\d+\]$", "", a or b) for a, b in names]
-            elif text == "END":
-                ports.append(current)
-                current = None
-            elif current is not None:
-                if "Delay" in text and "Time" in text:
-                    current["in_path"] = True
-                match = LINE.match(text)
-                if match and current["in_path"] and current["slack"] is None:
-                    pin = match.group(3)
-                    if "data arrival time" not in text:
-                        current["lines"].append((float(match.group(1)), float(match.group(2)),
-                                                 pin))
-                if "data arrival time" in text:
-                    current["in_path"] = False
-                slack = SLACK.match(text)
-                if slack:
-                    current["slack"] = float(slack.group(1))
-    if current is not None:
-        fail("report ends inside a port")
-    return ports
+        for line in report:
+            line = line.rstrip("\n")
+            match = BIT.match(line)
+            if match:
+                instance, port, index, direction, driver, arrival, slack, readers, net = \
+                    match.groups()
+                bits.append({"instance": instance, "port": port,
+                             "bit": None if index is None else int(index),
+                             "direction": direction, "driver": driver,
+                             "arrival": number(arrival), "slack": number(slack),
+                             "readers": [] if readers == "-" else readers.split(","),
+                             "net": net})
+                continue
+            match = THROUGH.match(line)
+            if match:
+                instance, source, sink, slack = match.groups()
+                through.append((instance, source, sink, number(slack)))
+                continue
+            match = THROUGH_COUNT.match(line)
+            if match:
+                counts[match.group(1)] = int(match.group(2))
+                continue
+            if line.startswith("WNS ") or line.startswith("TNS "):
+                summary[line[:3]] = number(line[4:])
+    return bits, through, counts, summary
+
+
+def budget(entry, period, ifu_input):
+    """Border time of one port bit and how it was found. No time means the fixed share."""
+    if entry["port"] == "i_clk":
+        return None, "clock"
+    arrival, slack = entry["arrival"], entry["slack"]
+    if entry["direction"] == "input" and entry["driver"] == "port":
+        # The IFU's own input time, which no stretch can move
+        return arrival, "ifu_input"
+    if entry["port"] == RESET and arrival is None:
+        # Synthesis leaves the reset input untimed, and it reaches the units through buffers
+        return ifu_input, "reset"
+    if entry["driver"] == "none" or arrival is None:
+        return None, "no arrival"
+    if entry["direction"] == "output" and entry["readers"] == ["port"] and slack is not None:
+        return arrival + slack, "ifu_output"
+    if slack is None:
+        # Nothing timed reads the net beyond its driver's unit, so no path crosses here. The
+        # output keeps the whole period and the input takes the driver's own arrival.
+        return (period if entry["direction"] == "output" else arrival), "unread"
+    return border_time(arrival, slack, period), "path"
+
+
+def ranges(numbers):
+    numbers = sorted(numbers)
+    spans = []
+    for value in numbers:
+        if spans and value == spans[-1][1] + 1:
+            spans[-1][1] = value
+        else:
+            spans.append([value, value])
+    return " ".join(str(low) if low == high else f"{low}-{high}" for low, high in spans)
 
 
 def main():
     if len(sys.argv) < 8:
-        fail("usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT IFU_OUTPUT OUT_TCL OUT_TABLE "
+        fail("usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT OUT_TCL OUT_TABLE OUT_CROSSINGS "
              "INSTANCE=MODULE...")
-    report, period, ifu_input, ifu_output, out_tcl, out_table = sys.argv[1:7]
-    period, ifu_input, ifu_output = float(period), float(ifu_input), float(ifu_output)
+    report, period, ifu_input, out_tcl, out_table, out_crossings = sys.argv[1:7]
+    period, ifu_input = float(period), float(ifu_input)
     modules = dict(word.split("=", 1) for word in sys.argv[7:])
-    ports = parse(report)
-    if not ports:
-        fail("no port in the report")
+    bits, through, counts, summary = parse(report)
+    if not bits:
+        fail("no port bit in the report")
+    if "WNS" not in summary:
+        fail("no worst slack of the whole netlist in the report")
+    for instance in modules:
+        if not any(entry["instance"] == instance for entry in bits):
+            fail(f"no port bit of {instance} in the report")
+    unknown = {entry["instance"] for entry in bits} - set(modules)
+    if unknown:
+        fail(f"unknown instances {sorted(unknown)}")
 
-    # Time at each port from its own worst path
-    times = {}
-    notes = {}
-    for entry in ports:
+    for entry in bits:
+        entry["time"], entry["note"] = budget(entry, period, ifu_input)
+
+    # Driver and receiver of one net share the time, so the rule holds by construction. Check it
+    # on the rounded figures anyway, on every net that a unit output drives into another unit
+    # and that a timed path crosses.
+    by_net = defaultdict(list)
+    for entry in bits:
+        by_net[entry["net"]].append(entry)
+    for entry in bits:
+        rounding = math.ceil if entry["direction"] == "input" else math.floor
+        if entry["time"] is not None:
+            entry["rounded"] = int(rounding(entry["time"] / STEP) * STEP)
+    for net, entries in by_net.items():
+        timed = [e for e in entries if e.get("rounded") is not None and e["note"] != "unread"]
+        drivers = [e for e in timed if e["direction"] == "output"]
+        receivers = [e for e in timed if e["direction"] == "input"]
+        for driver in drivers:
+            for receiver in receivers:
+                if receiver["rounded"] < driver["rounded"]:
+                    fail(f"{net}: {receiver['instance']}/{receiver['port']} assumed at "
+                         f"{receiver['rounded']} before {driver['instance']}/{driver['port']} "
+                         f"is due at {driver['rounded']}")
+
+    # Budget table, bits of one port grouped by time
+    groups = defaultdict(lambda: defaultdict(list))
+    directions = {}
+    for entry in bits:
+        if entry.get("rounded") is None:
+            continue
         key = (entry["instance"], entry["port"])
-        if entry["instance"] not in modules:
-            fail(f"unknown instance {entry['instance']}")
-        if entry["slack"] is None:
-            # No timed path: the clock, and reset, which synthesis leaves untimed
-            if entry["direction"] == "input":
-                times[key] = None if entry["port"] == "i_clk" else ifu_input
-            else:
-                # An output with no timed path (nothing reads it, or only the untimed reset
-                # drives it) keeps the IFU's output deadline
-                times[key] = period - ifu_output
-            notes[key] = "untimed"
-            continue
-        slowest = max((delay for delay, _, pin in entry["lines"]
-                       if "external delay" not in pin), default=0.0)
-        if slowest > STAGE_LIMIT:
-            times[key] = None
-            notes[key] = f"fallback_stage_{slowest:.0f}"
-            continue
-        found = None
-        for unit, entry_time, exit_time in border_times(entry["lines"], entry["slack"], modules):
-            if unit != entry["instance"]:
-                continue
-            value = entry_time if entry["direction"] == "input" else exit_time
-            if value is not None:
-                found = value
-                break
-        if found is None:
-            fail(f"no border of {key[0]}/{key[1]} on its worst path")
-        times[key] = found
-        notes[key] = f"slack {entry['slack']:.1f}"
-
-    # An input is never assumed earlier than a port that drives it, nor the IFU's own ports
-    by_key = {(entry["instance"], entry["port"]): entry for entry in ports}
-    for entry in ports:
-        key = (entry["instance"], entry["port"])
-        if entry["direction"] != "input" or times[key] is None:
-            continue
-        for name in entry["conn"]:
-            instance, _, port = name.partition("/")
-            if instance == "top":
-                times[key] = max(times[key], ifu_input)
-            elif (instance, port) in by_key and by_key[(instance, port)]["direction"] == "output" \
-                    and times[(instance, port)] is not None:
-                times[key] = max(times[key], times[(instance, port)])
-    for entry in ports:
-        key = (entry["instance"], entry["port"])
-        if entry["direction"] == "output" and times[key] is not None and \
-                any(name.startswith("top/") for name in entry["conn"]):
-            times[key] = min(times[key], period - ifu_output)
-
-    # Check the rule on every direct connection
-    for entry in ports:
-        if entry["direction"] != "output":
-            continue
-        source = times[(entry["instance"], entry["port"])]
-        if source is None:
-            continue
-        for name in entry["conn"]:
-            instance, _, port = name.partition("/")
-            sink = (instance, port)
-            if sink in by_key and by_key[sink]["direction"] == "input" and \
-                    times[sink] is not None and times[sink] < source:
-                fail(f"{name} assumed at {times[sink]:.1f} before {entry['instance']}/"
-                     f"{entry['port']} delivers at {source:.1f}")
-
+        directions[key] = entry["direction"]
+        groups[key][entry["rounded"]].append(-1 if entry["bit"] is None else entry["bit"])
     with open(out_tcl, "w") as tcl:
-        tcl.write("# Generated by syn/budget/budgets.py from the worst paths of the whole IFU "
-                  "(make budgets).\n")
-        tcl.write("# Per unit and port: the time in ps after the clock edge at which an input "
-                  "arrives, or by which\n# an output must be valid.\n")
+        tcl.write("# Generated by syn/budget/budgets.py (make budgets) from the arrival and slack at "
+                  "every unit port bit\n# of the whole IFU. Per unit and port: direction, then "
+                  "each time in ps after the clock edge\n# (an input's arrival, an output's "
+                  "deadline) with the bits it holds for, - for a one-bit port.\n")
         tcl.write("set port_times {\n")
         for instance, module in sorted(modules.items(), key=lambda item: item[1]):
             tcl.write(f"  {module} {{\n")
-            for entry in ports:
-                key = (entry["instance"], entry["port"])
-                if entry["instance"] != instance or times[key] is None:
-                    continue
-                tcl.write(f"    {entry['port']} {{{entry['direction']} {times[key]:.0f}}}\n")
+            for key in sorted(k for k in groups if k[0] == instance):
+                parts = []
+                for time, indices in sorted(groups[key].items()):
+                    spec = "-" if indices == [-1] else ranges(indices)
+                    parts.append(f"{{{time} {{{spec}}}}}")
+                tcl.write(f"    {key[1]} {{{directions[key]} {' '.join(parts)}}}\n")
             tcl.write("  }\n")
         tcl.write("}\n")
 
+    # One line a port: time range over its bits, and the bits that keep the fixed share
+    ports = defaultdict(list)
+    for entry in bits:
+        ports[(entry["instance"], entry["port"], entry["direction"])].append(entry)
     with open(out_table, "w") as table:
-        table.write("unit port direction bits time_ps note\n")
-        for entry in ports:
-            key = (entry["instance"], entry["port"])
-            if times[key] is None:
-                table.write(f"{modules[entry['instance']]} {entry['port']} {entry['direction']} "
-                            f"{entry['width']} fallback {notes.get(key, 'clock')}\n")
+        table.write(f"whole netlist: worst setup slack {summary['WNS']:.1f} ps, total "
+                    f"{summary.get('TNS', float('nan')):.1f} ps, without uncertainty\n")
+        table.write("unit port direction bits budgeted time_ps fixed_share_or_unread\n")
+        for (instance, port, direction), entries in ports.items():
+            times = [e["rounded"] for e in entries if e.get("rounded") is not None]
+            reasons = sorted({e["note"] for e in entries if e["time"] is None or e["note"] == "unread"})
+            span = f"{min(times)}-{max(times)}" if times else "-"
+            table.write(f"{modules[instance]} {port} {direction} {len(entries)} {len(times)} {span} "
+                        f"{','.join(r.replace(' ', '_') for r in reasons) or '-'}\n")
+
+    # Crossings: each unit output into another unit, with the driver's and receiver's share
+    with open(out_crossings, "w") as crossings:
+        crossings.write("driver port -> receivers: driver deadline (ps after the edge, over the "
+                        "bits), receiver time to the period end\n")
+        for (instance, port, direction), entries in ports.items():
+            if direction != "output":
                 continue
-            table.write(f"{modules[entry['instance']]} {entry['port']} {entry['direction']} "
-                        f"{entry['width']} {times[key]:.0f} {notes[key].replace(' ', '_')}\n")
+            receivers = set()
+            for entry in entries:
+                for other in by_net[entry["net"]]:
+                    if other["direction"] == "input" and other["instance"] != instance:
+                        receivers.add(f"{modules[other['instance']]}.{other['port']}")
+                if "port" in entry["readers"]:
+                    receivers.add("ifu output")
+            if not receivers:
+                continue
+            times = [e["rounded"] for e in entries if e.get("rounded") is not None]
+            if not times:
+                crossings.write(f"{modules[instance]}.{port} -> {' '.join(sorted(receivers))}: "
+                                "fixed share\n")
+                continue
+            low, high = min(times), max(times)
+            driver = f"{low}" if low == high else f"{low}-{high}"
+            receiver = f"{period - high:.0f}" if low == high else f"{period - high:.0f}-{period - low:.0f}"
+            crossings.write(f"{modules[instance]}.{port} -> {' '.join(sorted(receivers))}: "
+                            f"{driver} / {receiver}\n")
+        crossings.write("\nthrough paths: unit input -> output, worst slack in the netlist, "
+                        "window between the border times\n")
+        for instance, count in sorted(counts.items()):
+            crossings.write(f"{modules[instance]}: {count} paths enumerated\n")
+        for instance, source, sink, slack in through:
+            inputs = [e["rounded"] for e in ports.get((instance, source, "input"), [])
+                      if e.get("rounded") is not None]
+            outputs = [e["rounded"] for e in ports.get((instance, sink, "output"), [])
+                       if e.get("rounded") is not None]
+            window = (f"{min(outputs) - max(inputs)}" if inputs and outputs else "fixed share")
+            crossings.write(f"{modules[instance]}.{source} -> {modules[instance]}.{sink}: slack "
+                            f"{slack} window {window}\n")
 
 
 if __name__ == "__main__":

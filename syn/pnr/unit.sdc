@@ -3,17 +3,12 @@
 set clock_period 2500
 set clock_port i_clk
 
-# Port budgets come from the whole IFU synthesized with the units kept (make budgets, which
-# writes budgets.tcl beside this file). Along the worst path through each unit port, a positive
-# slack is shared equally among the units the path crosses, and a negative one (the kept-module
-# netlist misses the clock on some paths) in proportion to each unit's delay on it. An input is
-# set to arrive at the border time that results, and an output must be valid by it. An output takes the earliest time of its paths, an input
-# the latest, and no input is assumed earlier than a port that drives it. So on every path
-# between two units, the driver's budget up to the border and the receiver's budget after it
-# add up to no more than the period. A port path to or from the IFU's own ports keeps the IFU's
-# 40% there. A port whose worst path crosses a large fan-out that the netlist leaves unbuffered
-# has no trustworthy time and is missing from the table, as is the clock. Such a port falls back
-# to the shares below, and the rule is not established for its paths.
+# Port budgets come from the whole IFU synthesized with its units kept (make budgets, which writes
+# budgets.tcl beside this file). Each unit port bit takes the time at its border on the paths
+# through it, stretched in proportion to delay until the worst of them fills the period. The
+# driver's output and the receiver's input on one net share that time, so on every path between
+# two units the two budgets add up to no more than the period. Ports missing from the table (the
+# clock, constants and ports that nothing timed reads) fall back to the shares below.
 #
 # Fallback shares by unit: input arrival and output required time as fractions of the period,
 # and the clock latency of the neighbouring flops. The latency is added to every input time
@@ -71,14 +66,40 @@ if {![file exists $budget_file]} {
 }
 source $budget_file
 set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+set output_delay_min [expr {$flop_delay_min - $latency / 2}]
 if {[dict exists $port_times $design_name]} {
   dict for {port timing} [dict get $port_times $design_name] {
-    lassign $timing direction time
-    if {$direction eq "input"} {
-      set_input_delay -max [expr {$latency + $time}] -clock core_clk [get_ports $port]
-    } else {
-      set_output_delay -max [expr {$clock_period - $time - $latency}] -clock core_clk \
-        [get_ports $port]
+    set direction [lindex $timing 0]
+    foreach group [lrange $timing 1 end] {
+      lassign $group time bits
+      set names {}
+      foreach span $bits {
+        if {$span eq "-"} {
+          lappend names $port
+          continue
+        }
+        lassign [split $span -] low high
+        if {$high eq ""} {
+          set high $low
+        }
+        for {set bit $low} {$bit <= $high} {incr bit} {
+          lappend names "$port\[$bit\]"
+        }
+      }
+      # A row of a port that the unit no longer has stays until the table is made again
+      set ports [get_ports -quiet $names]
+      if {[llength $ports] == 0} {
+        puts "unit.sdc: $design_name has no port $port, its budget row is skipped"
+        continue
+      }
+      if {$direction eq "input"} {
+        set_input_delay -max [expr {$latency + $time}] -clock core_clk $ports
+      } else {
+        # A deadline within the hold window of the period end is moved earlier, so that no
+        # output has a minimum delay above its maximum
+        set delay [expr {max($clock_period - $time - $latency, $output_delay_min)}]
+        set_output_delay -max $delay -clock core_clk $ports
+      }
     }
   }
 }

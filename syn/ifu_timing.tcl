@@ -1,0 +1,58 @@
+# Timing of lk_ifu assembled from the routed unit netlists, at the WC and BC corners
+#
+# Environment: TOP_NETLIST (lk_ifu with the units as instances), UNITS (instance=directory of
+# the unit's 6_final.v and 6_final.spef), WC_LIBS, BC_LIBS, SDC and REPORT_DIR. The wires between
+# units are ideal: only the parasitics extracted inside each unit are read.
+
+set units {}
+foreach word $::env(UNITS) {
+  lassign [split $word =] instance directory
+  foreach name {6_final.v 6_final.spef} {
+    if {![file exists [file join $directory $name]]} {
+      error "$instance: [file join $directory $name] not found"
+    }
+  }
+  lappend units $instance $directory
+}
+if {![file exists $::env(TOP_NETLIST)]} {
+  error "$::env(TOP_NETLIST) not found"
+}
+
+define_corners WC BC
+foreach lib $::env(WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+
+read_verilog $::env(TOP_NETLIST)
+foreach {instance directory} $units {
+  read_verilog [file join $directory 6_final.v]
+}
+link_design lk_ifu
+read_sdc $::env(SDC)
+
+# Each unit's clock tree is in its netlist, so the clock is propagated from the IFU's port
+set_propagated_clock [all_clocks]
+foreach {instance directory} $units {
+  read_spef -path $instance [file join $directory 6_final.spef]
+}
+
+set report_dir $::env(REPORT_DIR)
+file mkdir $report_dir
+set summary [open [file join $report_dir summary.txt] w]
+foreach {side option} {setup -max hold -min} {
+  foreach corner {WC BC} {
+    set slack [worst_slack $option -corner $corner]
+    set total [total_negative_slack $option -corner $corner]
+    puts $summary [format "%s_%s_wns %.1f" $side $corner $slack]
+    puts $summary [format "%s_%s_tns %.1f" $side $corner $total]
+    report_checks -path_delay [string range $option 1 end] -corner $corner -group_path_count 5 \
+      -fields {slew cap fanout} -digits 1 > [file join $report_dir ${side}_${corner}.rpt]
+  }
+}
+
+# Unannotated nets would be timed as ideal wires inside a unit, so count them
+report_parasitic_annotation > [file join $report_dir annotation.rpt]
+close $summary
