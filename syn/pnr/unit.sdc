@@ -14,18 +14,18 @@ set clock_port i_clk
 # and the clock latency of the neighbouring flops. The latency is added to every input time
 # and taken off every output time, budgets included.
 #
-# The neighbours' flops sit on a balanced top-level tree, so their clock
-# arrives about as late as the unit's own. Without that latency every input
-# path of a deep tree misses hold by the depth of the tree, and the repair
-# pads thousands of register inputs with buffers. The units with a latency
-# here have trees of 300 ps or more (btb and ftq as measured in a first
-# layout run, rounded to 50 ps; icache, hist and align taken as the same
-# size). Trees under 200 ps are left at 0, where the repair pads the few
-# short input paths cheaply.
+# The neighbours' flops sit on a balanced top-level tree, so their clock arrives about as late
+# as the unit's own. Without that latency every input path of a deep tree misses hold by the
+# depth of the tree and the repair pads thousands of register inputs, and every output that a
+# register drives misses setup by it. The latencies are the mean of the tree's range at WC in a
+# layout run, rounded to 50 ps (lk_bp_dir 289 to 557 ps), or the same as a unit of like size
+# and macro count where no run has measured them yet.
 set port_budgets {
   default    {0.40 0.40 0}
   lk_align   {0.40 0.40 300}
-  lk_bp_sel  {0.30 0.30 0}
+  lk_bp_dir  {0.40 0.40 400}
+  lk_bp_sel  {0.30 0.30 400}
+  lk_ras_ind {0.40 0.40 400}
   lk_itlb    {0.30 0.30 0}
   lk_btb     {0.30 0.30 500}
   lk_ftq     {0.30 0.30 300}
