@@ -48,3 +48,13 @@ report_checks -path_delay max -corner WC -group_path_count 3 -fields {slew cap f
 report_checks -path_delay min -corner BC -group_path_count 3 -digits 1 > [file join $::env(REPORTS_DIR) signoff_hold_BC.rpt]
 report_checks -path_delay min -corner WC -group_path_count 3 -digits 1 > [file join $::env(REPORTS_DIR) signoff_hold_WC.rpt]
 report_checks -path_delay max -corner BC -group_path_count 3 -digits 1 > [file join $::env(REPORTS_DIR) signoff_setup_BC.rpt]
+
+# Setup once more with reset untimed, to tell paths from the reset input apart from the rest.
+# These figures are for diagnosis only and do not decide the unit.
+set_false_path -from [get_ports -quiet i_rst_n]
+set out [open $summary a]
+foreach corner {WC BC} {
+  puts $out [format "setup_%s_wns_without_reset %.1f" $corner [worst_slack -max -corner $corner]]
+}
+close $out
+report_checks -path_delay max -corner WC -group_path_count 3 -fields {slew cap fanout} -digits 1 > [file join $::env(REPORTS_DIR) signoff_setup_WC_without_reset.rpt]
