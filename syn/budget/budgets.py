@@ -216,16 +216,19 @@ def main():
                     receivers.add("ifu output")
             if not receivers:
                 continue
-            times = [e["rounded"] for e in entries if e.get("rounded") is not None]
+            times = [e["rounded"] for e in entries
+                     if e.get("rounded") is not None and e["note"] != "unread"]
+            others = len(entries) - len(times)
+            extra = f" ({others} of {len(entries)} bits untimed or unread)" if others else ""
             if not times:
                 crossings.write(f"{modules[instance]}.{port} -> {' '.join(sorted(receivers))}: "
-                                "fixed share\n")
+                                f"no timed bit{extra}\n")
                 continue
             low, high = min(times), max(times)
             driver = f"{low}" if low == high else f"{low}-{high}"
             receiver = f"{period - high:.0f}" if low == high else f"{period - high:.0f}-{period - low:.0f}"
             crossings.write(f"{modules[instance]}.{port} -> {' '.join(sorted(receivers))}: "
-                            f"{driver} / {receiver}\n")
+                            f"{driver} / {receiver}{extra}\n")
         crossings.write("\nthrough paths: unit input -> output, worst slack in the netlist, "
                         "window between the border times\n")
         for instance, count in sorted(counts.items()):
