@@ -229,18 +229,18 @@ def main():
             receiver = f"{period - high:.0f}" if low == high else f"{period - high:.0f}-{period - low:.0f}"
             crossings.write(f"{modules[instance]}.{port} -> {' '.join(sorted(receivers))}: "
                             f"{driver} / {receiver}{extra}\n")
-        crossings.write("\nthrough paths: unit input -> output, worst slack in the netlist, "
-                        "window between the border times\n")
+        crossings.write("\nthrough paths of the worst endpoints: unit input -> output, worst slack "
+                        "in the netlist, input times and output deadlines over the port bits\n")
         for instance, count in sorted(counts.items()):
             crossings.write(f"{modules[instance]}: {count} paths enumerated\n")
         for instance, source, sink, slack in through:
-            inputs = [e["rounded"] for e in ports.get((instance, source, "input"), [])
-                      if e.get("rounded") is not None]
-            outputs = [e["rounded"] for e in ports.get((instance, sink, "output"), [])
-                       if e.get("rounded") is not None]
-            window = (f"{min(outputs) - max(inputs)}" if inputs and outputs else "fixed share")
+            spans = []
+            for port, direction in ((source, "input"), (sink, "output")):
+                times = [e["rounded"] for e in ports.get((instance, port, direction), [])
+                         if e.get("rounded") is not None and e["note"] != "unread"]
+                spans.append(f"{min(times)}-{max(times)}" if times else "none")
             crossings.write(f"{modules[instance]}.{source} -> {modules[instance]}.{sink}: slack "
-                            f"{slack} window {window}\n")
+                            f"{slack}, in {spans[0]}, out {spans[1]}\n")
 
 
 if __name__ == "__main__":
