@@ -1,8 +1,9 @@
 # Timing of lk_ifu assembled from the routed unit netlists, at the WC and BC corners
 #
 # Environment: TOP_NETLIST (lk_ifu with the units as instances), UNITS (instance=directory of
-# the unit's 6_final.v and 6_final.spef), WC_LIBS, BC_LIBS, SDC and REPORT_DIR. The wires between
-# units are ideal: only the parasitics extracted inside each unit are read.
+# the unit's 6_final.v and 6_final.spef), WC_LIBS, BC_LIBS, SDC and REPORT_DIR. The wires
+# between units, the clock's included, are ideal: only the parasitics extracted inside each unit
+# are read.
 
 set units {}
 foreach word $::env(UNITS) {
@@ -55,4 +56,28 @@ foreach {side option} {setup -max hold -min} {
 
 # Unannotated nets would be timed as ideal wires inside a unit, so count them
 report_parasitic_annotation > [file join $report_dir annotation.rpt]
+
+# No top-level tree balances the units, so the mean clock arrival at each unit's registers is
+# written too, to show how much of a slack between units is skew between their trees
+array set clock_sum {}
+array set clock_count {}
+foreach pin [all_registers -clock_pins] {
+  set instance [lindex [split [get_full_name $pin] /] 0]
+  set arrival [get_property $pin arrival_max_rise]
+  if {[string is double -strict $arrival]} {
+    if {![info exists clock_sum($instance)]} {
+      set clock_sum($instance) 0.0
+      set clock_count($instance) 0
+    }
+    set clock_sum($instance) [expr {$clock_sum($instance) + $arrival}]
+    incr clock_count($instance)
+  }
+}
+foreach {instance directory} $units {
+  if {![info exists clock_sum($instance)]} {
+    error "$instance: no register clock pin with an arrival"
+  }
+  puts $summary [format "clock_mean_%s %.1f" $instance \
+    [expr {$clock_sum($instance) / $clock_count($instance)}]]
+}
 close $summary
