@@ -43,8 +43,9 @@ Top-level ports
      - Clock and synchronous active-low reset
    * - ``i_boot_pc[63:0]``
      - in
-     - First fetch address after reset. Sampled in the first cycle with ``i_rst_n`` high and held
-       by the unit from then on. A back-end redirect taken in that cycle replaces it.
+     - First fetch address after reset. Sampled in the first cycle after reset (the second with
+       ``i_rst_n`` high, see Reset) and held by the unit from then on. A back-end redirect taken
+       in that cycle replaces it.
    * - ``i_redirect_valid``, ``i_redirect``
      - in
      - Back-end redirect (``be_redirect_t``), one cycle, no handshake
@@ -240,27 +241,70 @@ fill write or a prefetch probe took that bank).
 Reset
 -----
 
-Reset is synchronous. While ``i_rst_n`` is low, no port accepts a transfer: ``o_axi_arvalid``,
-``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` are low. The AXI slave and the L2
-TLB are in the same reset domain and drop what they hold. Redirect, retire and CSR inputs are ignored
-while reset is low.
+Reset is synchronous. Every unit samples ``i_rst_n`` into a reset register of its own and resets
+its registers from that register, so the IFU runs one cycle behind ``i_rst_n``. Reset gates no
+valid, enable or output in the cycle it arrives. Below, R is the first cycle in which ``i_rst_n``
+is sampled low and E the first cycle in which it is sampled high again, so ``i_rst_n`` is low in
+cycles R to E-1. The IFU is in reset in cycles R+1 to E, and E+1 is the first cycle after reset.
+A reset of one cycle (E = R+1) is allowed and puts the IFU in reset for cycle R+1 only.
+
+In cycle R the IFU still works as usual, except that ``o_axi_arvalid`` is gated low with
+``i_rst_n`` at the port. A transfer made in that cycle (an R beat, an L2 TLB request or response, a
+micro-op bundle, a redirect, retire or CSR write) is lost in the reset that follows, and the AXI slave and the L2 TLB, which are in the same reset domain, drop their side of
+it as well. From R+1 to E no port takes part in a transfer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port
+     - Cycles around a reset
+   * - ``o_axi_arvalid``
+     - Low from R to E, so also in every cycle in which ``i_rst_n`` is low, as AXI requires of a
+       master. It is high again once a miss is found after the walk
+   * - ``o_axi_rready``
+     - Low from R+1 to E, high again from E+1
+   * - ``o_l2tlb_req_valid``
+     - Low from R+1 to E
+   * - ``o_uop_valid``
+     - Every lane low from R+1 to E
+   * - ``i_l2tlb_resp_valid``
+     - Ignored from R+1 to E. The L2 TLB holds no walk of the IFU after its own reset
+   * - ``i_redirect_valid``, ``i_retire_valid``, ``i_csr_valid``
+     - Ignored from R+1 to E. The first redirect, retire or CSR write taken is the one in E+1
+
+An input without a handshake that arrives while the IFU is in reset still reaches the units, so a
+redirect in that cycle may drive the flushes and read the tables. Every register it would change is
+reset at the end of the cycle, and none of it is kept. ``i_boot_pc`` is sampled in E+1 and held by
+the unit from then on, and a back-end redirect in E+1 replaces it.
 
 The P1 and P2 stage valids and every source of P0 (the restart, the held restart and the held
-lookup) are registers that reset clears, and reset is not gated into them again, so that it adds no
-path through the predictor units. In the first cycle of a reset, a lookup or a P2 write already in
-the predictor may therefore still read and write its tables, and P0 may still take a P2 correction
-or the L0 pair of P1. Every control register is reset at the edge that ends that cycle and the walk
-rewrites every table row after reset, so nothing of it remains. From the second reset cycle on, no
-lookup is made. The observation points and ``o_events`` have no meaning while ``i_rst_n`` is low: a
-correction or write shown then is not counted, and the reference model takes its reset and walk
-values from the first cycle with ``i_rst_n`` high, whatever was shown before it.
+lookup) are registers, so in R+1, the first cycle of the IFU's reset, a lookup or a P2 write
+already in the predictor may still read and write its tables, and P0 may still take a P2
+correction or the L0 pair of P1. The same holds for a table update or an install in flight. Such a
+write is harmless. The walk rewrites every predictor table row after reset, and the cache valid
+bits and the FTQ pointers are reset, so no row written then is read before it is written again.
+The walk register is set from R+2, so row 0 is also written during reset. From R+2 on no lookup is
+made.
+The observation points and ``o_events`` have no meaning from R to E: a correction or write shown
+then is not counted, and the reference model takes its reset and walk values from E+1, whatever
+was shown before it.
 
-In the first cycle after reset the cache valid bits are all clear. The predictor tables are cleared
-by a walk that writes every row, one row a cycle, 1,024 cycles in all: row 0 in the first cycle
-with ``i_rst_n`` high and row 1,023 in the 1,024th. Fetch starts at ``i_boot_pc``
-(in M-mode, Bare) in the cycle after the walk ends. A back-end redirect during the walk is taken (it
-replaces the boot address and privilege) and fetch starts at its target when the walk ends. A CSR
-write is taken in any cycle after reset, the first one included.
+In E+1 the cache valid bits are all clear. The predictor tables are cleared by a walk that writes
+every row, one row a cycle, 1,024 cycles in all: row 0 in cycle E+1 and row 1,023 in cycle
+E+1024. Fetch starts at ``i_boot_pc`` (in M-mode, Bare) in cycle E+1025. A back-end redirect
+during the walk is taken (it replaces the boot address and privilege) and fetch starts at its
+target when the walk ends. A CSR write is taken in any cycle from E+1 on.
+
+Inside the IFU the same rule holds at every unit boundary. The readies between units (fetch,
+probe, block, instruction, ITLB miss, retire, restart and the room for table updates) and the
+outputs listed above are closed by a second register per unit that is low in exactly the cycles
+in which the unit's reset register is low, so no unit takes a transfer with a ready while it is
+in reset. The other valids between units (redirects, stage valids, updates) have no ready and come
+from registers that the reset clears. One raised in R may still be taken in R+1, and whatever it
+changed is reset at the end of R+1. They are low from R+2. The walk valid is
+set from R+2. A unit tested alone follows the same rule, with R and E counted from its own
+``i_rst_n``.
 
 Requests that meet
 ------------------
@@ -340,6 +384,14 @@ it is, and traps, interrupts, mret and sret add nothing. It is part of every his
 instruction.
 
 The three histories are reset to zero.
+
+The speculative global history is kept in a circular buffer of 512 bits. A redirect can name any
+block not yet retired, so the 160 bits before the oldest such block must stay in the buffer. P0
+therefore issues no lookup other than a restart lookup while more than 256 history bits have been
+shifted in since the history point of the last retired block. At most six blocks of 16 bits are
+past P0 when the hold starts, so no more than 352 speculative bits ever lie beyond that point,
+and the 160 bits that the longest table reads are never overwritten. The hold ends as blocks
+retire, which never waits on the predictor.
 
 The folded history of a tagged table with history length L and folded width W is the XOR of the
 W-bit chunks of the newest L history bits, ``fold = h[W-1:0] ^ h[2W-1:W] ^ ...``, the last chunk
@@ -1019,6 +1071,64 @@ specification.
    * - ``u_hist.i_align_redirect``, ``u_hist.i_dec_redirect``
      - The align and decode redirects as raised, before arbitration
 
+Recovered state
+~~~~~~~~~~~~~~~
+
+The whole global history, both path histories and every return-stack entry can be read from the
+signals below, so that a testbench can compare them after each redirect with the values
+recomputed from the committed path (see History and Return stack). The two views are
+simulation-only signals, which synthesis leaves out. The gate-level netlist keeps only the unit
+boundaries, so the gate-level run has none of these signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Signal
+     - Bits
+     - Content
+   * - ``u_hist.u_ghist.history_view``
+     - 160
+     - The global history that the tagged tables use. Bit 0 is the newest history bit and bit
+       159 the oldest, so bit i is the i-th bit before the newest, in the order of History. Every
+       bit is meaningful. Bits not yet shifted in since reset read zero
+   * - ``u_hist.u_ghist.ptr_r``
+     - 9
+     - The number of history bits shifted in since reset, modulo 512 (0 after reset). It equals
+       ``snap.ptr`` of the restart block
+   * - ``u_hist.u_ghist.held_r.snap.phist``
+     - 32
+     - The whole path history, newest target bits in bits 1:0
+   * - ``u_hist.u_ghist.held_r.snap.ipath``
+     - 20
+     - The whole indirect path history
+   * - ``u_ras_ind.u_stack.stack_view[p]``
+     - 32 x 40
+     - Entry p of the circular return stack, p = 0 to 31, with the actions of every in-flight
+       block applied
+   * - ``u_ras_ind.u_stack.spec_ptr_r``
+     - 5
+     - The top pointer, the position of the top entry (0 after reset)
+
+A redirect shown on ``u_hist.o_redirect`` in cycle t recovers history and stack at the end of
+cycle t + 1. From cycle t + 2 the signals hold the recovered values, and they hold them up to and
+including the cycle in which the first block after the redirect is written into the FTQ
+(``u_ftq.i_p2_pred[0]``), because they change only at a recovery and at an FTQ write from P2
+(whose stack actions are applied at the end of the write cycle). A later redirect that arrives
+before that write replaces them from its own cycle t + 2. A redirect during the reset walk
+recovers nothing, so the signals keep their reset values, which are all zero.
+
+The recovered values are those of the committed path up to and including the instruction the
+redirect names, when it executes (see Back-end redirect and Internal redirects). For the stack
+this is the circular array of Return stack itself: the pointer starts at 0, a push advances it by
+one and then writes, a pop moves it back by one and a pop-then-push writes at the pointer. The
+stack has no depth count, so all 32 entries and the pointer are compared, and an entry that was
+popped keeps its value until a push overwrites it. Entry d below the top is
+``stack_view[(spec_ptr_r - d) mod 32]``, which for d below 3 equals ``u_ras_ind.o_ras_top.top[d]``
+in the FTQ write cycle. For example, after reset and three calls that retire, followed by a
+return whose redirect names it, ``spec_ptr_r`` is 2 and ``stack_view[1]`` to ``stack_view[3]``
+hold the three return addresses.
+
 Unit rules
 ----------
 
@@ -1061,6 +1171,13 @@ Fetch
   not update it.
 * An ITLB fault sets every slot of the block to that fault. An AXI error sets ``FAULT_ACCESS`` on
   the valid slots that come from the bad line.
+* While ``o_block[k].valid`` is high, every halfword ``o_block[k].half[i]`` is known. It holds the
+  memory contents when its half-line was read from a valid way or taken from a fill without an AXI
+  error, and zero otherwise: in the slots that come from a half-line whose ITLB lookup faulted,
+  from a line whose fill returned an AXI error, or from past the end of the page (``half_valid[i]``
+  low). For example, a block at 0x4000_0ff8 has four valid slots and zero in slots 4 to 15, and a
+  block whose ITLB lookup faults has zero in all 16. Align therefore never parses an unknown
+  halfword. The halfwords of a block whose valid is low are not defined.
 * Probes are dropped on a redirect. A probe never joins or waits on a fill buffer.
 * The parity check runs in the cycle the arrays' read data arrives (F1), for fetch reads and probe
   tag reads alike, and does not wait for the translation: a read whose ITLB lookup misses or
@@ -1080,6 +1197,37 @@ Fetch
   A misaligned superpage leaf is a page fault. It is handled as a fault response, with its record
   set in the response cycle, and it covers no miss as a leaf would. Fault records are kept per request ID, tagged with
   the ASID, and cleared by any redirect or by a fill of the same page.
+
+Ports between units
+~~~~~~~~~~~~~~~~~~~
+
+These rules place a few reads at a unit boundary so that the path leaves a register of the driving
+unit. None of them moves a cycle at the top ports, and the observation points keep their values in
+every cycle for which they are specified.
+
+* lk_btb gives the target array's result at the end of P1 (``o_p1_result``, one per block, with
+  ``o_p1_valid``), in the cycle after the pair's P0. lk_bp_sel registers each block's result when
+  its valid bit is set and works on the register in P2. Only the hit bits of that register are
+  reset. lk_bp_dir gives its direction records the same way (``o_p1_dir``, ``o_p1_valid``), and
+  lk_bp_sel registers them without a reset.
+* The L0 forms its lookup key from ``o_p0`` of lk_hist and registers it, so the key it compares in
+  P1 is that of the pair in lk_hist's P1. ``o_l0.hit`` is the match of that key, valid in the
+  cycle after any P0 lookup that issued. It does not include the L0 enable bit or a redirect in
+  the P1 cycle, and lk_hist takes a hit only when its P1 is valid, no redirect wins and the L0 is
+  enabled.
+* ``o_p1`` of lk_hist is its P1 register. A winning redirect drops the pair in P1 at lk_hist's P2
+  register, not at ``o_p1``, so the P1 registers of lk_btb and lk_bp_sel take that pair as well.
+  No pair follows it into P2, and ``u_bp_sel.o_sel`` shows its select entries in the next cycle,
+  which holds no pair in P2. ``o_p2`` still drops the pair in P2 in the redirect cycle.
+* The FTQ registers the FTQ index of every cycle's redirect (``i_redirect.ftq``, valid or not),
+  and ``o_hist_rd`` shows the block it names in the next cycle, with the truncation that the
+  redirect wrote. lk_hist reads it in the cycle after a redirect.
+* The cache shows the FTQ indices of the entry behind its head (``o_next_ftq``, one per block) in
+  every cycle. When a pair leaves the cache and a pair is presented in the next cycle, that pair
+  carries these indices. Align reads the FTQ in the cycle a pair is at its input, with an index
+  from its own register: the indices of its input pair, loaded in every cycle in which it takes
+  no pair, or the cache's ``o_next_ftq`` after a cycle in which it took one. A block that waits
+  in A2 for its prediction reads with its own index, as before.
 
 Align and decode
 ~~~~~~~~~~~~~~~~

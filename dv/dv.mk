@@ -52,7 +52,7 @@ run: $(BUILD)/sw/$(TB_PROG).hex $(BUILD)/golden/$(TB_PROG).trace
 	  +MAX_CYCLES=$(MAX_CYCLES) +WARMUP=$(WARMUP) $(TB_RATE_ARGS) $(call CASE_FAULT_ARGS,$(TB_PROG)) $(RUN_ARGS) \
 	  > $(TB_LOG) 2>&1; \
 	  status=$$?; \
-	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|LOOP|DISPATCH|MISPREDICT|RESTART|reset)' $(TB_LOG); \
+	  grep -E '^tb_ifu: (PASS|FAIL|RATE|COVER|MEET|PRED|AXI|PARITY|LOOP|DISPATCH|MISPREDICT|RESTART|RECOVER|reset)' $(TB_LOG); \
 	  if [ $$status -ne 0 ]; then \
 	    echo "$(TB_PROG) seed $(SEED): simulator exit $$status, first errors:"; \
 	    grep -m 5 -E '^(ERROR|FATAL)' $(TB_LOG); \
@@ -98,7 +98,7 @@ soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
 TOP_TESTS := \
   top_loops top_loops_dense top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
-  top_random_init top_random_init_recurse top_reset_mid top_reset_first top_fence_full top_sfence_full top_rlast_redirect \
+  top_random_init top_random_init_recurse top_reset_mid top_reset_first top_reset_decoy top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
   top_parity_loops top_parity_interp top_parity_selfmod top_parity_sv39 top_parity_redirect \
   top_parity_fence top_parity_fence_cycle top_parity_multi
@@ -124,12 +124,14 @@ run-top_reset_mid: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PRO
 run-top_reset_first: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=25 L2_LAT=40 \
   RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +BOOT_REDIRECT +BOOT_PC=80070100 \
   +RESET_CSR_ADDR=7c0 +RESET_CSR_DATA=1 +EXPECT_PRED_OFF"
+run-top_reset_decoy: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=26 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +RESET_DECOY"
 run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=18 L2_LAT=150 \
   RUN_ARGS="+FENCE_HOLD=100 +FENCE_HOLD_COUNT=40 +REQUIRE_FENCE_FULL +REQUIRE_FENCE_FILL"
 run-top_sfence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=19 L2_LAT=60 \
   RUN_ARGS="+FENCE_HOLD=120 +REQUIRE_FENCE_FULL"
 run-top_rlast_redirect: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/ptrchase.c SEED=20 L2_LAT=30 \
-  RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT"
+  RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_RLAST_SQUASHED"
 run-top_callret: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/callret.S SEED=21 IRQ_EVERY=700 \
   RUN_ARGS="+REQUIRE_CALL_RET_ADJACENT +REQUIRE_POP_PUSH"
 run-top_straddle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/straddle.S SEED=22 STALL=20 \
@@ -154,7 +156,7 @@ run-top_parity_fence: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) 
   SEED=46 RESOLVE=30 L2_LAT=100 RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence"
 run-top_parity_fence_cycle: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) \
   PROG=dv/tests/cases/parity_fence_cycle.S SEED=46 RESOLVE=20 \
-  RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence_cycle"
+  RUN_ARGS="+PARITY_EVERY=50 +PARITY_SEED=46 +PARITY_MODE=fence_cycle +FENCE_LEAD"
 run-top_parity_multi: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=dv/tests/cases/multi_hit.S \
   SEED=47 RUN_ARGS="+PARITY_EVERY=300 +PARITY_SEED=47 +PARITY_MODE=multi"
 

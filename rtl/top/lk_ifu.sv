@@ -51,6 +51,7 @@ module lk_ifu
 
   // Redirect and restart
   redirect_t                      redirect;
+  logic                           icache_arvalid;
   restart_t                       restart;
   priv_e                          priv;
   int_redirect_t                  dec_redirect;
@@ -76,7 +77,9 @@ module lk_ifu
   logic                           l0_claim;
   logic                           l0_lone;
   btb_result_t   [           1:0] btb_result;
+  logic          [           1:0] btb_result_valid;
   dir_pred_t     [           1:0] dir_pred;
+  logic          [           1:0] dir_pred_valid;
   ind_result_t   [           1:0] ind_result;
   ras_top_t                       ras_top;
   ras_spec_op_t  [           1:0] ras_spec_op;
@@ -91,7 +94,6 @@ module lk_ifu
   logic                           ftq_stall;
   logic                           ftq_restart_ok;
   ftq_idx_t                       ftq_wr_idx;
-  ftq_idx_t                       ftq_hist_rd_idx;
   ftq_recover_t                   ftq_hist_rd;
   retire_block_t [           1:0] retire_block;
   logic                           retire_ready;
@@ -120,6 +122,7 @@ module lk_ifu
   logic                           satp_sv39;
   logic                           sv39;
   fetch_block_t  [           1:0] fetch_block;
+  ftq_idx_t      [           1:0] fetch_next_ftq;
   logic                           block_ready;
   inst_t         [ DEC_WIDTH-1:0] inst;
   logic          [ DEC_WIDTH-1:0] inst_valid;
@@ -171,7 +174,6 @@ module lk_ifu
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
-      .o_ftq_rd_idx       (ftq_hist_rd_idx),
       .i_ftq_rd           (ftq_hist_rd),
       .i_retire           (retire_block),
       .o_retire_ready     (retire_ready),
@@ -201,7 +203,8 @@ module lk_ifu
       .i_l0_claim (l0_claim),
       .i_l0_lone  (l0_lone),
       .i_corrected(p2_correct.valid),
-      .o_result   (btb_result),
+      .o_p1_result(btb_result),
+      .o_p1_valid (btb_result_valid),
       .i_upd      (btb_upd),
       .o_upd_room (btb_upd_room),
       .i_walk     (walk)
@@ -212,7 +215,8 @@ module lk_ifu
       .i_rst_n   (i_rst_n),
       .i_p0      (p0),
       .i_p0_snap (p0_snap),
-      .o_dir     (dir_pred),
+      .o_p1_dir  (dir_pred),
+      .o_p1_valid(dir_pred_valid),
       .i_upd     (dir_upd),
       .o_upd_room(dir_upd_room),
       .i_walk    (walk)
@@ -246,8 +250,10 @@ module lk_ifu
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
       .i_dual_enable (dual_enable),
-      .i_btb         (btb_result),
-      .i_dir         (dir_pred),
+      .i_p1_btb      (btb_result),
+      .i_p1_btb_valid(btb_result_valid),
+      .i_p1_dir      (dir_pred),
+      .i_p1_dir_valid(dir_pred_valid),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
@@ -273,7 +279,6 @@ module lk_ifu
       .o_wr_idx         (ftq_wr_idx),
       .o_stall          (ftq_stall),
       .o_restart_ok     (ftq_restart_ok),
-      .i_hist_rd_idx    (ftq_hist_rd_idx),
       .o_hist_rd        (ftq_hist_rd),
       .o_retire         (retire_block),
       .i_retire_ready   (retire_ready),
@@ -326,8 +331,9 @@ module lk_ifu
       .o_tlb_miss      (tlb_miss),
       .i_tlb_miss_ready(tlb_miss_ready),
       .o_block         (fetch_block),
+      .o_next_ftq      (fetch_next_ftq),
       .i_block_ready   (block_ready),
-      .o_axi_arvalid   (o_axi_arvalid),
+      .o_axi_arvalid   (icache_arvalid),
       .i_axi_arready   (i_axi_arready),
       .o_axi_ar        (axi_ar),
       .i_axi_rvalid    (i_axi_rvalid),
@@ -343,6 +349,7 @@ module lk_ifu
       .i_rst_n      (i_rst_n),
       .i_redirect   (redirect),
       .i_block      (fetch_block),
+      .i_next_ftq   (fetch_next_ftq),
       .o_block_ready(block_ready),
       .o_ftq_rd_idx (align_rd_idx),
       .i_ftq_rd     (align_rd),
@@ -378,6 +385,11 @@ module lk_ifu
   assign o_axi_arlen        = axi_ar.len;
   assign o_axi_arsize       = axi_ar.size;
   assign o_axi_arburst      = axi_ar.burst;
+
+  // AXI asks a master to hold ARVALID low while ARESETn is low, and the units close it only from
+  // the cycle after i_rst_n is first sampled low. This one gate is the only logic that i_rst_n
+  // reaches without a register.
+  assign o_axi_arvalid      = i_rst_n && icache_arvalid;
   assign axi_r.id           = i_axi_rid;
   assign axi_r.data         = i_axi_rdata;
   assign axi_r.resp         = i_axi_rresp;
@@ -386,12 +398,17 @@ module lk_ifu
   // Event pulses. The redirect events leave from registers, one cycle after arbitration,
   // because the back-end redirect valid fans out to thousands of flops and, taken straight to
   // an output, left no margin for the path through the IFU.
+  // They are reset from a register, like every unit, so that a redirect that arrives
+  // while the units are in reset and is ignored by them shows no event.
+  logic rst_n_r;
   logic redirect_be_r;
   logic redirect_dec_r;
   logic redirect_align_r;
 
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       redirect_be_r    <= 1'b0;
       redirect_dec_r   <= 1'b0;
       redirect_align_r <= 1'b0;

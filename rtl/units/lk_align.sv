@@ -14,6 +14,7 @@ module lk_align
     input  logic                          i_rst_n,
     input  redirect_t                     i_redirect,
     input  fetch_block_t  [          1:0] i_block,
+    input  ftq_idx_t      [          1:0] i_next_ftq,
     output logic                          o_block_ready,
     output ftq_idx_t      [          1:0] o_ftq_rd_idx,
     input  ftq_pred_t     [          1:0] i_ftq_rd,
@@ -23,6 +24,19 @@ module lk_align
     output logic          [DEC_WIDTH-1:0] o_inst_valid,
     input  logic                          i_inst_ready
 );
+
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by open_r, which is low in exactly the cycles in
+  // which rst_n_r is low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
 
   localparam int BUF_COUNT_W = $clog2(IBUF_DEPTH + 1);
   localparam int WRITE_W = $clog2(SLOTS + 1);
@@ -37,6 +51,7 @@ module lk_align
   logic          [           15:0]              prev_half_r;
   fault_e                                       prev_fault_r;
   logic                                         accept;
+  ftq_idx_t      [            1:0]              rd_idx_r;
 
   // A2
   a1_block_t     [            1:0]              a2_r;
@@ -112,7 +127,7 @@ module lk_align
 
   // The last block taken into A1 is what the next one may continue. A redirect forgets it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       prev_valid_r <= 1'b0;
     end else if (i_redirect.valid) begin
       prev_valid_r <= 1'b0;
@@ -158,9 +173,17 @@ module lk_align
   // prediction is written, so a block that took an invalid read into A2 reads again on the same
   // port. It can go in the cycle the read turns valid, checked against the live read and given
   // room for its whole parse, because its exit is not known early enough for the ready.
+  // The read index leaves a register to keep the fetched block off the FTQ's read mux. It holds
+  // the index of the pair at our input, or of the cache's next pair once this one is taken.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      rd_idx_r[k] <= accept ? i_next_ftq[k] : i_block[k].ftq;
+    end
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_pred_read
     assign pred_wait[k] = a2_valid_r[k] && !a2_r[k].pred.valid;
-    assign o_ftq_rd_idx[k] = pred_wait[k] ? a2_r[k].ftq : i_block[k].ftq;
+    assign o_ftq_rd_idx[k] = pred_wait[k] ? a2_r[k].ftq : rd_idx_r[k];
     assign pred[k] = pred_wait[k] ? i_ftq_rd[k] : a2_r[k].pred;
     assign pred_valid[k] = a2_r[k].pred.valid || i_ftq_rd[k].valid;
     assign room[k] = pred_wait[k] ? a2_r[k].parse[carry[k]].count_le[SLOTS-1] : need[k];
@@ -233,11 +256,11 @@ module lk_align
   end
 
   // Input handshake, kept off the redirect so no loop forms through the arbiter
-  assign o_block_ready = i_rst_n && !fence_hold_r && (halt_r || finish);
+  assign o_block_ready = open_r && !fence_hold_r && (halt_r || finish);
   assign accept = o_block_ready && i_block[0].valid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       a2_valid_r <= '0;
     end else if (i_redirect.valid || halt_r) begin
       a2_valid_r <= '0;
@@ -267,7 +290,7 @@ module lk_align
 
   // Carried first half, stop after a cut and the registered redirect
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       pending_r    <= 1'b0;
       halt_r       <= 1'b0;
       fence_hold_r <= 1'b0;
@@ -312,7 +335,7 @@ module lk_align
   // Actual slot contents reach the FTQ the cycle after the write, with the redirect
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         actual_r[k].valid <= 1'b0;
       end else begin
         actual_r[k] <= actual[k];
@@ -328,7 +351,7 @@ module lk_align
   // block, which keeps the cut and the redirect off the entry muxes.
   lk_align_buf u_buf (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_flush      (i_redirect.valid && (i_redirect.src != SRC_ALIGN)),
       .i_write_valid(|a2_valid_r),
       .i_write_count(write_count),
@@ -340,19 +363,42 @@ module lk_align
   );
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_pair_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block[1].valid |-> i_block[0].valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_block[1].valid |-> i_block[0].valid)
   else $error("fetch block 1 valid without block 0");
 
   for (genvar k = 0; k < 2; k++) begin : g_assert
     a_half_valid_prefix :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         i_block[k].valid |-> (i_block[k].half_valid[0] &&
         ((i_block[k].half_valid & (i_block[k].half_valid + 1'b1)) == '0)))
     else $error("half_valid of block %0d is not a prefix", k);
 
+    a_read_index :
+    assert property (@(posedge i_clk) disable iff (checks_off)
+        (i_block[k].valid && !pred_wait[k]) |-> (rd_idx_r[k] == i_block[k].ftq))
+    else
+      $error(
+          "FTQ read of block %0d at %0d.%0d, fetched %0d.%0d",
+          k,
+          rd_idx_r[k].entry,
+          rd_idx_r[k].pos,
+          i_block[k].ftq.entry,
+          i_block[k].ftq.pos
+      );
+
     a_pred_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (a2_valid_r[k] && pred[k].valid) |-> (pred[k].start == a2_r[k].start))
     else
       $error(
@@ -360,48 +406,48 @@ module lk_align
       );
 
     a_exit_in_block :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (write[k] && pred[k].exit_valid) |-> (pred[k].exit_slot <= a2_r[k].last))
     else $error("predicted exit slot past the fetched slots of block %0d", k);
 
     a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) write[k] |-> (count[k] <= room[k]))
+    assert property (@(posedge i_clk) disable iff (checks_off) write[k] |-> (count[k] <= room[k]))
     else $error("block %0d keeps more instructions than it had room for", k);
 
     a_uncut_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (write[k] && !cut[k]) |-> (count[k] == count_whole[k]))
     else $error("uncut block %0d keeps a count other than its whole count", k);
   end
 
   a_early_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (a2_valid_r[0] && !pred_wait[0]) |-> (pend[0] == fall_straddle))
   else $error("block 0 carry from the register differs from the check");
 
   a_lane_offset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (write[1] && a2_valid_r[0]) |-> (lane_offset == count_whole[0]))
   else $error("block 1 lanes placed at %0d behind %0d of block 0", lane_offset, count_whole[0]);
 
   a_write_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       {1'b0, write_count0} + {1'b0, write_count1} <= (COUNT_W + 1)'(SLOTS))
   else $error("more than %0d instructions written in one cycle", SLOTS);
 
   a_redirect_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_redirect.valid |-> ((o_redirect.clear_slots <= 2'd2) &&
       (o_redirect.refetch ? (!o_redirect.taken && (o_redirect.ras_op == RAS_NONE) &&
       (o_redirect.target[0] == 1'b0)) : (o_redirect.clear_slots == 2'd0))))
   else $error("illegal align redirect");
 
   a_redirect_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_redirect.valid |=> !o_redirect.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) o_redirect.valid |=> !o_redirect.valid)
   else $error("align redirect held for two cycles");
 
   a_halt_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r |-> (write == 2'b00))
+  assert property (@(posedge i_clk) disable iff (checks_off) halt_r |-> (write == 2'b00))
   else $error("instructions written while fetch is stopped");
 `endif
 

@@ -2,7 +2,7 @@
 //
 // Each table has one RAM copy per lookup. P0 presents the row addresses and registers the lookup
 // tags, P1 picks the base entry out of its row, compares the tags and resolves provider and
-// alternate per slot, and the block's direction record is registered onto o_dir for P2. The record
+// alternate per slot, and lk_bp_sel registers the block's direction record for P2. The record
 // carries the link of the lookup's tagged indices, which the FTQ keeps so that the block's update
 // indexes the same entries. An update reads its base row and tagged entries through copy 1 in a cycle without a second lookup and puts
 // the rows that change into the RAMs' write buffers in the next cycle. A tagged RAM row holds the
@@ -14,11 +14,25 @@ module lk_bp_dir
     input  logic              i_rst_n,
     input  p0_lookup_t        i_p0,
     input  hist_snap_t  [1:0] i_p0_snap,
-    output dir_pred_t   [1:0] o_dir,
+    output dir_pred_t   [1:0] o_p1_dir,
+    output logic        [1:0] o_p1_valid,
     input  dir_update_t       i_upd,
     output logic              o_upd_room,
     input  walk_t             i_walk
 );
+
+  // Reset register
+  logic rst_n_r;
+  logic open_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The handshakes are closed by open_r, which is low in exactly the cycles in
+  // which rst_n_r is low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
 
   localparam int LOOKUPS = 2;
   localparam int BASE_IDX_W = BASE_ROW_W + $clog2(BASE_PER_ROW);
@@ -138,7 +152,7 @@ module lk_bp_dir
   dir_link_t   [LOOKUPS-1:0]                                     p1_link_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       p1_valid_r <= '0;
     end else begin
       p1_valid_r <= lookup_en;
@@ -169,7 +183,7 @@ module lk_bp_dir
   logic        [      SLOTS-1:0] upd_pred_taken_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       upd_wr_r <= 1'b0;
     end else begin
       upd_wr_r <= i_upd.valid;
@@ -209,17 +223,17 @@ module lk_bp_dir
       .ENTRIES(WBUF_ENTRIES)
   ) u_base (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+      .i_rst_n    (rst_n_r),
+      .i_rd_en    (rd_en),
       .i_rd_addr  (rd_addr),
       .o_rd_data  (rd_data),
-      .i_upd_en   (i_upd.valid && i_rst_n),
+      .i_upd_en   (i_upd.valid),
       .i_upd_addr (upd_idx[BASE_IDX_W-1:ENTRY_SEL_W]),
       .o_upd_data (upd_rd_data),
-      .i_wr_en    (wr_en && i_rst_n),
+      .i_wr_en    (wr_en),
       .i_wr_addr  (upd_row_r),
       .i_wr_data  (upd_row),
-      .i_fill_en  (i_walk.valid && i_rst_n),
+      .i_fill_en  (i_walk.valid),
       .i_fill_addr(i_walk.row),
       .i_fill_data(walk_row),
       .o_count    (base_count)
@@ -264,17 +278,17 @@ module lk_bp_dir
         .ENTRIES(WBUF_ENTRIES)
     ) u_table (
         .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_rd_en    (rd_en & {LOOKUPS{i_rst_n}}),
+        .i_rst_n    (rst_n_r),
+        .i_rd_en    (rd_en),
         .i_rd_addr  (tagged_addr[t]),
         .o_rd_data  (tagged_rd_data[t]),
-        .i_upd_en   (i_upd.valid && i_rst_n),
+        .i_upd_en   (i_upd.valid),
         .i_upd_addr (upd_tagged_idx[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
         .o_upd_data (upd_rd_data_t),
-        .i_wr_en    (wr_en_t && i_rst_n),
+        .i_wr_en    (wr_en_t),
         .i_wr_addr  (upd_tagged_idx_r[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
         .i_wr_data  (upd_row_t),
-        .i_fill_en  (i_walk.valid && i_rst_n),
+        .i_fill_en  (i_walk.valid),
         .i_fill_addr(i_walk.row[TAGGED_ROW_IDX_W-1:0]),
         .i_fill_data('0),
         .o_count    (tagged_count[t])
@@ -283,7 +297,7 @@ module lk_bp_dir
 
   // Room for the write-back of an update issued now, after the one still to come from the last
   always_comb begin
-    o_upd_room = (int'(base_count) + int'(upd_wr_r)) < WBUF_ENTRIES;
+    o_upd_room = open_r && ((int'(base_count) + int'(upd_wr_r)) < WBUF_ENTRIES);
     for (int t = 0; t < TAGE_TABLES; t++) begin
       if ((int'(tagged_count[t]) + int'(upd_wr_r)) >= WBUF_ENTRIES) o_upd_room = 1'b0;
     end
@@ -313,9 +327,10 @@ module lk_bp_dir
     assign tagged_upd[t].u          = upd_new_u[t];
   end
 
+  // i_check only arms the submodules' assertions, so the reset may stay on it
   lk_bp_dir_update u_update (
       .i_clk       (i_clk),
-      .i_check     (upd_wr_r && i_rst_n),
+      .i_check     (upd_wr_r && rst_n_r),
       .i_cond      (upd_cond_r),
       .i_taken     (upd_taken_r),
       .i_pred_taken(upd_pred_taken_r),
@@ -341,7 +356,6 @@ module lk_bp_dir
   dir_pred_t [LOOKUPS-1:0]                             p1_dir;
   logic      [LOOKUPS-1:0][SLOTS-1:0][TAGE_TABLES-1:0] p1_provider_hot;
   logic      [LOOKUPS-1:0][SLOTS-1:0]                  p1_provider_taken;
-  dir_pred_t [LOOKUPS-1:0]                             dir_r;
 
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p1
     logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0]      rd_tag;
@@ -358,7 +372,7 @@ module lk_bp_dir
 
     lk_bp_dir_resolve u_resolve (
         .i_clk           (i_clk),
-        .i_check         (p1_valid_r[k] && i_rst_n),
+        .i_check         (p1_valid_r[k] && rst_n_r),
         .i_base          (rd_row[k][p1_sel_r[k]]),
         .i_lookup_tag    (p1_tag_r[k]),
         .i_tag           (rd_tag),
@@ -372,30 +386,33 @@ module lk_bp_dir
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LOOKUPS; k++) begin
-      if (p1_valid_r[k]) begin
-        dir_r[k] <= p1_dir[k];
-      end
-    end
-  end
-
-  assign o_dir = dir_r;
+  assign o_p1_dir   = p1_dir;
+  assign o_p1_valid = p1_valid_r;
 
   logic unused_p1;
   assign unused_p1 = ^{p1_provider_hot, p1_provider_taken};
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_no_second_lookup_in_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> !lookup_en[1])
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !lookup_en[1])
   else $error("lk_bp_dir: second lookup in the read cycle of an update");
 
   a_update_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd.valid |-> o_upd_room)
+  assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> o_upd_room)
   else $error("lk_bp_dir: update issued without write buffer room");
 
   a_walk_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
     i_walk.valid |-> !i_p0.valid && !i_upd.valid && !upd_wr_r)
   else $error("lk_bp_dir: lookup or update during the walk");
 `endif

@@ -22,8 +22,10 @@ module lk_bp_sel
     input  l0_result_t         i_p2_claim,
     input  logic               i_pred_enable,
     input  logic               i_dual_enable,
-    input  btb_result_t  [1:0] i_btb,
-    input  dir_pred_t    [1:0] i_dir,
+    input  btb_result_t  [1:0] i_p1_btb,
+    input  logic         [1:0] i_p1_btb_valid,
+    input  dir_pred_t    [1:0] i_p1_dir,
+    input  logic         [1:0] i_p1_dir_valid,
     input  ind_result_t  [1:0] i_ind,
     input  ras_top_t           i_ras_top,
     input  ftq_idx_t           i_ftq_wr_idx,
@@ -41,6 +43,11 @@ module lk_bp_sel
     output logic               o_ev_override,
     output logic               o_ev_misselect
 );
+
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
 
   localparam int BLOCKS = 2;
   localparam int CLAIMS = 2;
@@ -72,7 +79,7 @@ module lk_bp_sel
 
   lk_bp_sel_table u_table (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n_r),
       .i_rd_valid(rd_valid),
       .i_rd_key  (rd_key),
       .o_rd_entry(rd_entry),
@@ -101,7 +108,7 @@ module lk_bp_sel
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       sel_r <= '0;
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
@@ -143,7 +150,7 @@ module lk_bp_sel
   line_t                          restart_line;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       restart_read_r <= 1'b0;
     end else begin
       restart_read_r <= restart_go;
@@ -187,6 +194,30 @@ module lk_bp_sel
       {restart_line, restart_entry.offset, 1'b0};
   assign o_restart_c2.upd = restart_entry.upd;
 
+  // Target array result, registered here at the end of P1 so that no path runs from the target
+  // array's port to the correction. Only the hit bits are reset, so P2 sees no stale hit out of
+  // reset.
+  btb_result_t [BLOCKS-1:0] btb_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      if (!rst_n_r) begin
+        btb_r[k].hit <= 1'b0;
+      end else if (i_p1_btb_valid[k]) begin
+        btb_r[k] <= i_p1_btb[k];
+      end
+    end
+  end
+
+  // Direction records, registered here at the end of P1 for the same reason
+  dir_pred_t [BLOCKS-1:0] dir_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      if (i_p1_dir_valid[k]) dir_r[k] <= i_p1_dir[k];
+    end
+  end
+
   // P2: full predictions. Block 1 sees the stack after block 0's action.
   logic       [BLOCKS-1:0]                             block_valid;
   pc_t        [BLOCKS-1:0]                             ras_top;
@@ -227,14 +258,14 @@ module lk_bp_sel
 
   lk_bp_sel_ras u_ras (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (rst_n_r),
       .i_valid             (block_valid[1]),
       .i_ras_top           (i_ras_top),
       .i_sel               (sel_r),
       .i_claim_second      (i_p2_claim.pair.start[1]),
       .i_claim_hi_inc      (claim_hi_inc),
       .i_claim_hi_dec      (claim_hi_dec),
-      .i_first_lines       (i_btb[0].lines),
+      .i_first_lines       (btb_r[0].lines),
       .i_first_line_above  (lines_ext_r[0][1]),
       .i_first_ras_op      (ras_op[0]),
       .i_first_ret_addr    (ret_addr[0]),
@@ -266,15 +297,15 @@ module lk_bp_sel
         .CLAIMS(CLAIMS)
     ) u_fp (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
+        .i_rst_n          (rst_n_r),
         .i_valid          (block_valid[k]),
         .i_start          (i_p2.start[k]),
         .i_clear_slots    (i_p2.clear_slots[k]),
         .i_slot_ok        (slot_ok_r[k]),
         .i_pred_enable    (i_pred_enable),
-        .i_btb            (i_btb[k]),
+        .i_btb            (btb_r[k]),
         .i_lines_ext      (lines_ext_r[k]),
-        .i_taken          (i_dir[k].taken),
+        .i_taken          (dir_r[k].taken),
         .i_ind            (i_ind[k]),
         .i_ras_top        (ras_top[k]),
         .i_ras_below      (ras_below[k]),
@@ -403,8 +434,8 @@ module lk_bp_sel
     logic counter_weak;
     logic up_to_exit;
 
-    assign counter_weak = (i_dir[0].provider[i] != '0) ?
-        (i_dir[0].prov_ctr[i] inside {3'd3, 3'd4}) : (i_dir[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
+    assign counter_weak = (dir_r[0].provider[i] != '0) ?
+        (dir_r[0].prov_ctr[i] inside {3'd3, 3'd4}) : (dir_r[0].prov_ctr[i][1:0] inside {2'd1, 2'd2});
     assign up_to_exit = !exit_valid[0] || ((exit_hot[0] >> i) != '0);
     assign b1_weak[i] = is_cond(types[0][i]) && counter_weak && up_to_exit;
   end
@@ -437,7 +468,7 @@ module lk_bp_sel
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       from_key_r      <= '0;
       from_indirect_r <= 1'b0;
       from_hit_r      <= 1'b0;
@@ -445,7 +476,7 @@ module lk_bp_sel
     end else if (block_valid[0]) begin
       from_key_r      <= override_write[pair_ok].key;
       from_indirect_r <= !code[pair_ok].valid;
-      from_hit_r      <= i_btb[pair_ok].hit;
+      from_hit_r      <= btb_r[pair_ok].hit;
       from_entry_r    <= sel_r[pair_ok];
     end
   end
@@ -491,18 +522,18 @@ module lk_bp_sel
   for (genvar k = 0; k < BLOCKS; k++) begin : g_out
     assign o_pred[k].valid = write_valid[k];
     assign o_pred[k].start = i_p2.start[k];
-    assign o_pred[k].nslots = i_btb[k].nslots;
+    assign o_pred[k].nslots = btb_r[k].nslots;
     assign o_pred[k].exit_valid = exit_valid[k];
     assign o_pred[k].exit_slot = exit_slot[k];
     assign o_pred[k].next = next[k];
     assign o_pred[k].upd = upd[k];
     assign o_pred[k].ras_op = ras_op[k];
     assign o_pred[k].types = types[k];
-    assign o_pred[k].dir = i_dir[k];
-    assign o_pred[k].btb_hit = i_btb[k].hit;
-    assign o_pred[k].btb_way = i_btb[k].way;
+    assign o_pred[k].dir = dir_r[k];
+    assign o_pred[k].btb_hit = btb_r[k].hit;
+    assign o_pred[k].btb_way = btb_r[k].way;
     assign o_pred[k].ind_hit = i_ind[k].hit;
-    assign o_pred[k].second_target = i_btb[k].second_target;
+    assign o_pred[k].second_target = btb_r[k].second_target;
     assign o_pred[k].snap = i_p2_snap[k];
     assign o_pred[k].alt = alt[k];
 
@@ -519,7 +550,7 @@ module lk_bp_sel
   logic misselect_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       override_r  <= 1'b0;
       misselect_r <= 1'b0;
     end else begin
@@ -545,87 +576,97 @@ module lk_bp_sel
   };
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   function automatic logic [SLOT_CNT_W-1:0] spec_nslots(logic [PAGE_OFF_W-1:1] offset);
     return (offset[PAGE_OFF_W-1:5] != '1) ? SLOT_CNT_W'(SLOTS) : SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(
         offset[4:1]);
   endfunction
 
   a_blk_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2.valid |-> i_p2.blk_valid inside {
+  assert property (@(posedge i_clk) disable iff (checks_off) i_p2.valid |-> i_p2.blk_valid inside {
     2'b01, 2'b11})
   else $error("lk_bp_sel: blk_valid %b in P2", i_p2.blk_valid);
 
   a_second_predicted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[1] |-> i_p2.pred_valid ||
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[1] |-> i_p2.pred_valid ||
       (i_p2.sel_key == restart_key_of(
       i_p2.start[0][22:2]
   )))
   else $error("lk_bp_sel: second block without the block it was predicted from");
 
   a_restart_read_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_go |-> !i_p0.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) restart_go |-> !i_p0.valid)
   else $error("lk_bp_sel: lookup in a restart cycle");
 
   a_correct_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(misselect && override))
+  assert property (@(posedge i_clk) disable iff (checks_off) !(misselect && override))
   else $error("lk_bp_sel: misselect and override at once");
 
   a_correct_needs_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |-> block_valid[0])
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid |-> block_valid[0])
   else $error("lk_bp_sel: correction without a pair in P2");
 
   a_misselect_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid |->
       (o_correct.misselect == misselect))
   else $error("lk_bp_sel: misselect flag disagrees");
 
   a_second_block_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred[1].valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_pred[1].valid |->
       (block_valid[1] && !misselect && o_pred[0].valid && (i_p2.start[1] == next[0]) &&
       (i_p2.sel_upd == upd[0])))
   else $error("lk_bp_sel: second block written without matching FP(B1)");
 
   a_misselect_differs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) misselect |->
       (i_p2.start[1] != next[0]) || (i_p2.sel_upd != upd[0]))
   else $error("lk_bp_sel: misselect although B2 matches FP(B1)");
 
   a_sel_write_in_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |-> i_p2.valid)
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |-> i_p2.valid)
   else $error("lk_bp_sel: select write without a pair in P2");
 
   a_sel_write_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |->
       (code[0].valid ? (o_sel_write.entry.upd == upd[0]) :
       ((o_sel_write.entry == '0) && exit_valid[0] &&
       (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
   else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
 
   a_l0_write_in_p2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_l0_write.valid |-> block_valid[0] &&
+  assert property (@(posedge i_clk) disable iff (checks_off) o_l0_write.valid |-> block_valid[0] &&
       (override || (i_p2.pred_valid && (misselect || fill))))
   else $error("lk_bp_sel: L0 write without a correction or fill");
 
   a_override_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_override |-> $past(
+  assert property (@(posedge i_clk) disable iff (checks_off) o_ev_override |-> $past(
       o_correct.valid && !o_correct.misselect
   ))
   else $error("lk_bp_sel: override event without an override");
 
   a_misselect_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_misselect |-> $past(
+  assert property (@(posedge i_clk) disable iff (checks_off) o_ev_misselect |-> $past(
       o_correct.valid && o_correct.misselect
   ))
   else $error("lk_bp_sel: misselect event without a misselect");
 
   a_claim_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && !misselect |->
       claim_first_by_last[last] == ((i_p2_claim.pair.start[0] == next[last]) &&
       (i_p2_claim.pair.upd[0] == upd[last])))
   else $error("lk_bp_sel: parallel claim compare disagrees with FP");
 
   a_override_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && !misselect |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && !misselect |->
       override == !(i_p2_claim.hit && i_p2_claim.pair.blk_valid[0] &&
       (i_p2_claim.pair.start[0] == next_pair[last].start[0]) &&
       (i_p2_claim.pair.upd[0] == next_pair[last].pred_upd) && (!i_p2_claim.pair.blk_valid[1] ||
@@ -640,39 +681,39 @@ module lk_bp_sel
   end
 
   a_l0_from_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[0] && i_p2.pred_valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) block_valid[0] && i_p2.pred_valid |->
       i_p2.pred_start == from_start_r)
   else $error("lk_bp_sel: pair from %h after block %h", i_p2.pred_start, from_start_r);
 
   a_l0_write_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (checks_off) $onehot0(
       {override_first, override_second, misselect}
   ))
   else $error("lk_bp_sel: two L0 write sources");
 
   a_no_second_when_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_correct.valid && !i_dual_enable |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_correct.valid && !i_dual_enable |->
       o_correct.blk_valid == 2'b01)
   else $error("lk_bp_sel: second block while dual-block prediction is off");
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_btb_check
     a_nslots :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |-> i_btb[k].nslots ==
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |-> btb_r[k].nslots ==
         spec_nslots(
         i_p2.start[k][PAGE_OFF_W-1:1]
     ))
-    else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, i_btb[k].nslots, i_p2.start[k]);
+    else $error("lk_bp_sel: block %0d nslots %0d for start %h", k, btb_r[k].nslots, i_p2.start[k]);
 
     a_fall_through :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
-        i_btb[k].fall_through == i_p2.start[k] + PC_W'({i_btb[k].nslots, 1'b0}))
-    else $error("lk_bp_sel: block %0d fall-through %h", k, i_btb[k].fall_through);
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |->
+        btb_r[k].fall_through == i_p2.start[k] + PC_W'({btb_r[k].nslots, 1'b0}))
+    else $error("lk_bp_sel: block %0d fall-through %h", k, btb_r[k].fall_through);
 
     a_lines :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid[k] |->
-        (i_btb[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] |->
+        (btb_r[k].lines[1] == i_p2.start[k][PC_W-1:LINE_OFF_W]) &&
         (lines_ext_r[k][0] == i_p2.start[k][PC_W-1:LINE_OFF_W] - LINE_W'(2)) &&
-        (lines_ext_r[k][1] == i_btb[k].lines[4] + LINE_W'(1)))
+        (lines_ext_r[k][1] == btb_r[k].lines[4] + LINE_W'(1)))
     else $error("lk_bp_sel: block %0d candidate lines around %h", k, i_p2.start[k]);
   end
 `endif

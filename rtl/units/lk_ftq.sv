@@ -16,7 +16,6 @@ module lk_ftq
     output ftq_idx_t            o_wr_idx,
     output logic                o_stall,
     output logic                o_restart_ok,
-    input  ftq_idx_t            i_hist_rd_idx,
     output ftq_recover_t        o_hist_rd,
     output retire_block_t [1:0] o_retire,
     input  logic                i_retire_ready,
@@ -39,6 +38,23 @@ module lk_ftq
     input logic     i_retire_valid,
     input ftq_idx_t i_retire_ftq
 );
+
+  // Reset register
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // The restart handshake and the store reads are enabled by open_r, which is low in exactly
+  // the cycles in which rst_n_r is low. The store reads every cycle out of reset.
+  logic open_r;
+  logic restart_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= 1'b0;
+    else open_r <= 1'b1;
+  end
+
+  assign o_restart_ok = open_r && restart_ok;
 
   typedef logic [FTQ_ENTRY_W-1:0] entry_t;
 
@@ -83,6 +99,7 @@ module lk_ftq
   ftq_late_t   [          1:0][1:0] late_rd;
   ftq_actual_t [          1:0][1:0] actual_rd;
   ftq_rec_t    [          1:0]      rec_rd;
+  ftq_idx_t                         hist_rd_idx_r;
 
   // Fetch and prefetch
   logic                             fetch_take;
@@ -98,7 +115,7 @@ module lk_ftq
   // their names here for the testbenches and the bound property checker.
   lk_ftq_ptr u_ptr (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_p2_valid      (i_p2_pred[0].valid),
       .i_redirect_valid(i_redirect.valid),
       .i_named_entry   (i_redirect.ftq.entry),
@@ -119,13 +136,13 @@ module lk_ftq
       .o_bad_write     (bad_write),
       .o_wr_idx        (o_wr_idx),
       .o_stall         (o_stall),
-      .o_restart_ok    (o_restart_ok)
+      .o_restart_ok    (restart_ok)
   );
 
   // Which blocks an entry holds and whether align reported their actual slots.
   // Position 1 goes with a redirect at position 0.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int e = 0; e < FTQ_ENTRIES; e++) begin
         written_r[e] <= '0;
         for (int p = 0; p < 2; p++) seen_r[e][p] <= 1'b0;
@@ -167,9 +184,15 @@ module lk_ftq
     end
   end
 
+  // lk_hist reads the block of last cycle's redirect, so the index is taken here from that
+  // redirect rather than from lk_hist. The read then starts at a register of this unit.
+  always_ff @(posedge i_clk) begin
+    hist_rd_idx_r <= i_redirect.ftq;
+  end
+
   lk_ftq_redirect u_redirect (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_p2_write     (p2_write),
       .i_wr_entry     (wr_r[FTQ_ENTRY_W-1:0]),
       .i_bad_write    (bad_write),
@@ -178,7 +201,7 @@ module lk_ftq
       .i_redirect_live(redirect_live),
       .i_blk          (blk_r),
       .i_seen         (seen_r),
-      .i_hist_rd_idx  (i_hist_rd_idx),
+      .i_hist_rd_idx  (hist_rd_idx_r),
       .o_hist_rd      (o_hist_rd),
       .i_rec          (rec_rd),
       .o_cut          (cut_r),
@@ -220,7 +243,8 @@ module lk_ftq
 
   lk_ftq_store u_store (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
+      .i_read_en     (open_r),
       .i_late_write  (late_write),
       .i_late_entry  (late_entry),
       .i_late_mask   (late_mask),
@@ -251,7 +275,7 @@ module lk_ftq
 
   lk_ftq_retire u_retire (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_retire_valid (i_retire_valid),
       .i_retire_ftq   (i_retire_ftq),
       .i_retire_ready (i_retire_ready),
@@ -299,7 +323,7 @@ module lk_ftq
 
   lk_ftq_probe u_probe (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_flush      (i_restart.valid || redirect_live),
       .i_hold       (i_redirect.valid || i_restart.valid),
       .i_flush_entry(probe_from),
@@ -324,48 +348,58 @@ module lk_ftq
   assign unused_views = ^{ret_r, ret_end_r, count};
 
 `ifndef SYNTHESIS
+  // Assertions judge a cycle only when the unit was out of reset in it. The reset register
+  // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
+  // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
+  logic rst_n_seen_r;
+  logic checks_off;
+
+  always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
+
+  assign checks_off = !rst_n_r || !rst_n_seen_r;
+
   a_restart_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       i_restart.valid |-> (i_restart.ftq.entry == wr_base[FTQ_ENTRY_W-1:0]) && !i_restart.ftq.pos)
   else $error("lk_ftq: restart entry %0d is not the next free entry", i_restart.ftq.entry);
 
   a_no_write_on_redirect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       !(i_p2_pred[0].valid && (i_redirect.valid || i_restart.valid)))
   else $error("lk_ftq: P2 write in a redirect or restart cycle");
 
   a_fetch_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (o_fetch_req.valid && !i_fetch_ready && !i_redirect.valid && !i_restart.valid) |=>
       o_fetch_req.valid || i_redirect.valid || i_restart.valid)
   else $error("lk_ftq: fetch request withdrawn without a redirect");
 
   // Pairs: position 1 only with position 0
   a_p2_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       i_p2_pred[1].valid |-> i_p2_pred[0].valid)
   else $error("lk_ftq: P2 block 1 without block 0");
 
   for (genvar e = 0; e < FTQ_ENTRIES; e++) begin : g_pair_check
     a_pair_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) written_r[e][1] |-> written_r[e][0])
+    assert property (@(posedge i_clk) disable iff (checks_off) written_r[e][1] |-> written_r[e][0])
     else $error("lk_ftq: entry %0d holds position 1 without position 0", e);
   end
 
   a_fetch_second_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_fetch_req.valid && fetch_second |-> written_r[fetch_r[FTQ_ENTRY_W-1:0]][1])
   else
     $error("lk_ftq: second block of restart entry %0d fetched but not written", o_fetch_req.entry);
 
   a_fetch_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_fetch_req.valid |-> o_fetch_req.blk_valid[0])
   else $error("lk_ftq: fetch of entry %0d without position 0", o_fetch_req.entry);
 
   for (genvar k = 0; k < 2; k++) begin : g_block_check
     a_actual_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_actual[k].valid |->
+    assert property (@(posedge i_clk) disable iff (checks_off) i_align_actual[k].valid |->
         written_r[i_align_actual[k].ftq.entry][i_align_actual[k].ftq.pos])
     else
       $error(
@@ -382,11 +416,11 @@ module lk_ftq
 
   always_ff @(posedge i_clk) begin
     ahead_entry_r <= ahead_entry;
-    read_r        <= i_rst_n;
+    read_r        <= rst_n_r;
   end
 
   a_ahead_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       (read_r && move0_valid) |-> (move0.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r))
   else
     $error(
@@ -394,7 +428,7 @@ module lk_ftq
     );
 
   a_ahead_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_r && move1_valid) |->
+  assert property (@(posedge i_clk) disable iff (checks_off) (read_r && move1_valid) |->
       (move1.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r) ||
       (move1.entry[FTQ_ENTRY_W-1:0] == ahead_entry_r + FTQ_ENTRY_W'(1)))
   else
@@ -414,7 +448,7 @@ module lk_ftq
   logic                                   shadow_rec_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       for (int e = 0; e < FTQ_ENTRIES; e++) begin
         for (int p = 0; p < 2; p++) begin
           shadow_seen_r[e][p]  <= 1'b0;
@@ -485,8 +519,8 @@ module lk_ftq
   end
 
   always_comb begin
-    automatic entry_t e = i_hist_rd_idx.entry;
-    automatic logic   p = i_hist_rd_idx.pos;
+    automatic entry_t e = hist_rd_idx_r.entry;
+    automatic logic   p = hist_rd_idx_r.pos;
     shadow_rec_ok = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
       shadow_rec_ok &= o_hist_rd.types[i] === ((shadow_seen_r[e][p] && shadow_known_r[e][p][i]) ?
@@ -496,7 +530,7 @@ module lk_ftq
 
   for (genvar k = 0; k < 2; k++) begin : g_read_check
     a_retire_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (checks_off)
         (read_r && o_retire[k].valid) |-> shadow_retire_ok[k])
     else
       $error(
@@ -507,14 +541,12 @@ module lk_ftq
   end
 
   a_rec_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_r && (i_hist_rd_idx == $past(
-      i_redirect.ftq
-  ))) |-> shadow_rec_ok)
+  assert property (@(posedge i_clk) disable iff (checks_off) read_r |-> shadow_rec_ok)
   else
     $error(
         "lk_ftq: recovery types of block %0d.%0d differ from those written",
-        i_hist_rd_idx.entry,
-        i_hist_rd_idx.pos
+        hist_rd_idx_r.entry,
+        hist_rd_idx_r.pos
     );
 `endif
 

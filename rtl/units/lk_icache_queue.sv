@@ -34,6 +34,7 @@ module lk_icache_queue
     output tlb_miss_t                                           o_tlb_miss,
     input  logic                                                i_tlb_miss_ready,
     output fetch_block_t [               1:0]                   o_block,
+    output ftq_idx_t     [               1:0]                   o_next_ftq,
     input  logic                                                i_block_ready,
     output logic                                                o_ev_miss,
     output logic                                                o_ev_conflict
@@ -49,6 +50,7 @@ module lk_icache_queue
   logic [IC_ENTRIES-1:0][1:0][1:0][IC_HALF_BITS-1:0] data_r;
   logic [IC_ENTRIES-1:0][1:0][1:0] data_we_read;
   logic [IC_ENTRIES-1:0][1:0][1:0] data_we_fill;
+  logic [IC_ENTRIES-1:0] clear_r;
   logic [IC_ENTRY_W-1:0] head_r;
   logic [IC_ENTRY_W-1:0] head_nxt;
   logic [IC_ENTRY_W:0] count_r;
@@ -146,7 +148,7 @@ module lk_icache_queue
   assign room          = (count_r < (IC_ENTRY_W + 1)'(IC_ENTRIES)) || leaving;
   assign fetch_take    = !pend_any && room && i_fetch_req.valid;
   assign fetch_go      = !i_flush && fetch_take;
-  assign o_fetch_ready = i_rst_n && !i_flush && !pend_any && room;
+  assign o_fetch_ready = !i_flush && !pend_any && room;
   assign queue_go      = !i_flush && (pend_any || fetch_take);
 
   // F0 group: a restart, the oldest entry with pending reads, or a new pair
@@ -295,7 +297,7 @@ module lk_icache_queue
   end
 
   assign o_tlb_miss = '{
-          valid: i_rst_n && !i_flush && tlb_wait_any,
+          valid: !i_flush && tlb_wait_any,
           vpn: blk_r[tlb_wait_id][tlb_wait_blk].start[PC_W-2:PAGE_OFF_W]
       };
   assign tlb_ack = o_tlb_miss.valid && i_tlb_miss_ready;
@@ -412,6 +414,19 @@ module lk_icache_queue
     end
   end
 
+  // A new entry's half-lines are cleared in the cycle after it is taken, below any read or fill,
+  // so a half-line that is never read, faults in the ITLB or comes from a fill with an AXI error
+  // reaches align as zeros. The clear waits a cycle to keep the late take off the data enables.
+  // The first read of the entry lands in that cycle at the earliest and wins, and the entry
+  // cannot leave before the next one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= '0;
+    end else begin
+      for (int e = 0; e < IC_ENTRIES; e++) clear_r[e] <= grp_new && (new_id == IC_ENTRY_W'(e));
+    end
+  end
+
   // Block fields are only read under ent_valid_r
   always_ff @(posedge i_clk) begin
     blk_r <= blk_nxt;
@@ -420,9 +435,13 @@ module lk_icache_queue
         for (int j = 0; j < 2; j++) begin
           if (data_we_read[e][k][j]) begin
             data_r[e][k][j] <= i_half_data[2*k+j];
+          end else if (data_we_fill[e][k][j] && i_fill_fwd.err) begin
+            data_r[e][k][j] <= '0;
           end else if (data_we_fill[e][k][j]) begin
             data_r[e][k][j] <= (blk_r[e][k].start[5] ^ 1'(j)) ?
                 i_fill_fwd_line[IC_LINE_BITS-1:IC_HALF_BITS] : i_fill_fwd_line[IC_HALF_BITS-1:0];
+          end else if (clear_r[e]) begin
+            data_r[e][k][j] <= '0;
           end
         end
       end
@@ -456,6 +475,13 @@ module lk_icache_queue
       assign o_block[k].fault[i] = (blk.fault != FAULT_NONE) ? blk.fault :
           blk.err[second] ? FAULT_ACCESS : FAULT_NONE;
     end
+  end
+
+  // FTQ indices of the entry behind the head, which align reads for once the head leaves. An
+  // entry allocated in this cycle cannot be ready in the next, so the stale fields it replaces
+  // are never used.
+  for (genvar k = 0; k < 2; k++) begin : g_next
+    assign o_next_ftq[k] = blk_r[head_r+1'b1][k].ftq;
   end
 
   // Miss events, one pulse per block that starts or joins a fill. The new
@@ -526,6 +552,14 @@ module lk_icache_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fetch_req.valid && o_fetch_ready |-> grp_new)
   else $error("lk_icache_queue: fetch pair accepted without an entry");
+
+  for (genvar k = 0; k < 2; k++) begin : g_out_check
+    a_half_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block[k].valid |-> !$isunknown(
+        o_block[k].half
+    ))
+    else $error("lk_icache_queue: block %0d leaves with unknown halfwords", k);
+  end
 
   a_ev_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

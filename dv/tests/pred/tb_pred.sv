@@ -69,7 +69,9 @@ module tb_pred;
   logic                l0_claim;
   logic                l0_lone;
   btb_result_t   [1:0] btb_result;
+  logic          [1:0] btb_result_valid;
   dir_pred_t     [1:0] dir_pred;
+  logic          [1:0] dir_pred_valid;
   ind_result_t   [1:0] ind_result;
   ras_top_t            ras_top;
   ras_spec_op_t  [1:0] ras_spec_op;
@@ -82,7 +84,6 @@ module tb_pred;
   logic                ftq_stall;
   logic                ftq_restart_ok;
   ftq_idx_t            ftq_wr_idx;
-  ftq_idx_t            ftq_hist_rd_idx;
   ftq_recover_t        ftq_hist_rd;
   retire_block_t [1:0] retire_block;
   logic                retire_ready;
@@ -150,7 +151,6 @@ module tb_pred;
       .i_ftq_stall        (ftq_stall),
       .i_ftq_restart_ok   (ftq_restart_ok),
       .i_ftq_wr_idx       (ftq_wr_idx),
-      .o_ftq_rd_idx       (ftq_hist_rd_idx),
       .i_ftq_rd           (ftq_hist_rd),
       .i_retire           (retire_block),
       .o_retire_ready     (retire_ready),
@@ -180,18 +180,20 @@ module tb_pred;
       .i_l0_claim (l0_claim),
       .i_l0_lone  (l0_lone),
       .i_corrected(p2_correct.valid),
-      .o_result   (btb_result),
+      .o_p1_result(btb_result),
+      .o_p1_valid (btb_result_valid),
       .i_upd      (btb_upd),
       .o_upd_room (btb_upd_room),
       .i_walk     (walk)
   );
 
   lk_bp_dir u_bp_dir (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_p0     (p0),
-      .i_p0_snap(p0_snap),
-      .o_dir    (dir_pred),
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_p0      (p0),
+      .i_p0_snap (p0_snap),
+      .o_p1_dir  (dir_pred),
+      .o_p1_valid(dir_pred_valid),
       .i_upd     (dir_upd),
       .o_upd_room(dir_upd_room),
       .i_walk    (walk)
@@ -225,8 +227,10 @@ module tb_pred;
       .i_p2_claim    (p2_claim),
       .i_pred_enable (pred_enable),
       .i_dual_enable (dual_enable),
-      .i_btb         (btb_result),
-      .i_dir         (dir_pred),
+      .i_p1_btb      (btb_result),
+      .i_p1_btb_valid(btb_result_valid),
+      .i_p1_dir      (dir_pred),
+      .i_p1_dir_valid(dir_pred_valid),
       .i_ind         (ind_result),
       .i_ras_top     (ras_top),
       .i_ftq_wr_idx  (ftq_wr_idx),
@@ -252,7 +256,6 @@ module tb_pred;
       .o_wr_idx         (ftq_wr_idx),
       .o_stall          (ftq_stall),
       .o_restart_ok     (ftq_restart_ok),
-      .i_hist_rd_idx    (ftq_hist_rd_idx),
       .o_hist_rd        (ftq_hist_rd),
       .o_retire         (retire_block),
       .i_retire_ready   (retire_ready),
@@ -666,7 +669,7 @@ module tb_pred;
 
     // Coverage
     if (probe.valid && probe_ready) probes++;
-    if (l0.hit) l0_hits++;
+    if (l0.hit && p1.valid && !redirect.valid && l0_enable) l0_hits++;
     if (ev_override) overrides++;
     if (ftq_stall) stall_cycles++;
   endtask
@@ -1521,12 +1524,12 @@ module tb_pred;
     forever begin
       @(posedge clk);
       cycle <= cycle + 1;
-      if (!rst_n) begin
+      if (!rst_n || releasing) begin
         harness_reset();
         drive_idle();
         last_retire_cycle = cycle;
-        if (releasing && reset_redirect_req) begin
-          // Takes effect in the first cycle after reset
+        if (rst_n && releasing && reset_redirect_req) begin
+          // Takes effect in the first cycle after reset, the second with rst_n high
           be_redirect_valid <= 1'b1;
           be_redirect <= '{
               kind: RD_TRAP,
@@ -1566,13 +1569,15 @@ module tb_pred;
       fail($sformatf("fewer than %0d blocks retired in %0d cycles", n, limit));
   endtask
 
-  // The harness sees releasing in the last cycle of reset
+  // The harness sees releasing in the last cycle of reset and in the first cycle with rst_n
+  // high, in which the cluster is still in reset
   task automatic do_reset();
     rst_n <= 1'b0;
     run_cycles(RESET_CYCLES - 1);
     releasing <= 1'b1;
     @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
     releasing <= 1'b0;
     resets_done++;
   endtask
