@@ -18,17 +18,18 @@ set clock_port i_clk
 # as the unit's own. Without that latency every input path of a deep tree misses hold by the
 # depth of the tree and the repair pads thousands of register inputs, and every output that a
 # register drives misses setup by it. The latencies are the mean of the tree's range at WC in a
-# layout run, rounded to 50 ps (lk_bp_dir 289 to 557 ps, lk_bp_sel 205 to 217 ps, lk_dec
-# 130 ps), or the same as a unit of like size where no run has measured them yet.
+# layout run of the unit, rounded to 50 ps, where one has measured it (lk_bp_dir 289 to 557 ps,
+# lk_bp_sel 205 to 217, lk_btb 297 to 601, lk_dec 130, lk_itlb 166 to 171, lk_ras_ind 178 to
+# 184, lk_align 254 in an earlier run). The other units are taken as 300 ps.
 set port_budgets {
   default    {0.40 0.40 0}
   lk_dec     {0.40 0.40 150}
-  lk_align   {0.40 0.40 300}
+  lk_align   {0.40 0.40 250}
   lk_bp_dir  {0.40 0.40 400}
   lk_bp_sel  {0.30 0.30 200}
   lk_ras_ind {0.40 0.40 200}
   lk_itlb    {0.30 0.30 150}
-  lk_btb     {0.30 0.30 500}
+  lk_btb     {0.30 0.30 450}
   lk_ftq     {0.30 0.30 300}
   lk_hist    {0.30 0.30 300}
   lk_icache  {0.30 0.30 300}
