@@ -88,12 +88,12 @@ def budget(entry, period, ifu_input):
     if entry["port"] == "i_clk":
         return None, "clock"
     arrival, slack = entry["arrival"], entry["slack"]
+    if entry["port"] == RESET and arrival is None:
+        # Synthesis leaves the reset input untimed, so it takes the IFU's input delay
+        return ifu_input, "reset"
     if entry["direction"] == "input" and entry["driver"] == "port":
         # The IFU's own input time, which no stretch can move
         return arrival, "ifu_input"
-    if entry["port"] == RESET and arrival is None:
-        # Synthesis leaves the reset input untimed, and it reaches the units through buffers
-        return ifu_input, "reset"
     if entry["driver"] == "none" or arrival is None:
         return None, "no arrival"
     if entry["direction"] == "output" and entry["readers"] == ["port"] and slack is not None:
