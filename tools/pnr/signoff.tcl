@@ -41,6 +41,20 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 puts $out "cells $cells"
 puts $out "macros $macros"
+
+# Mean clock arrival at the registers, the latency that the unit constraints should assume
+set clock_total 0.0
+set clock_count 0
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_max_rise]
+  if {[string is double -strict $arrival]} {
+    set clock_total [expr {$clock_total + $arrival}]
+    incr clock_count
+  }
+}
+if {$clock_count > 0} {
+  puts $out [format "clock_mean_WC %.1f" [expr {$clock_total / $clock_count}]]
+}
 close $out
 
 # Worst paths for the record
