@@ -17,17 +17,16 @@ set clock_port i_clk
 # The neighbours' flops sit on a balanced top-level tree, so their clock arrives about as late
 # as the unit's own. Without that latency every input path of a deep tree misses hold by the
 # depth of the tree and the repair pads thousands of register inputs, and every output that a
-# register drives misses setup by it. The latencies are the mean of the tree's range at WC in a
-# layout run of the unit, rounded to 50 ps, where one has measured it (lk_bp_dir 289 to 557 ps,
-# lk_bp_sel 205 to 217, lk_btb 297 to 601, lk_itlb 166 to 171, lk_ras_ind 178 to 184, lk_align
-# 254 in an earlier run). The other units are taken as 300 ps. lk_dec takes the mean arrival at
-# its registers after routing (104 ps), because its tree of 122 to 131 ps before routing left
-# an input path 4.5 ps short.
+# register drives misses setup by it. The latencies are the mean clock arrival at the unit's
+# registers after routing (lk_bp_dir 343 ps, lk_dec 104 ps), or else the mean of the tree's
+# range at WC after clock tree synthesis (lk_bp_sel 205 to 217 ps, lk_btb 297 to 601, lk_itlb
+# 166 to 171, lk_ras_ind 178 to 184, lk_align 254 in an earlier run), rounded to 50 ps. The
+# other units are taken as 300 ps.
 set port_budgets {
   default    {0.40 0.40 0}
   lk_dec     {0.40 0.40 100}
   lk_align   {0.40 0.40 250}
-  lk_bp_dir  {0.40 0.40 400}
+  lk_bp_dir  {0.40 0.40 350}
   lk_bp_sel  {0.30 0.30 200}
   lk_ras_ind {0.40 0.40 200}
   lk_itlb    {0.30 0.30 150}
