@@ -50,12 +50,32 @@ lassign [dict get $port_budgets $unit_name] input_share output_share latency
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
+# In layout every port time counts from the clock at one of the unit's own registers
+# (-reference_pin), which stands for the neighbours' flops on a balanced top-level tree at each
+# corner, so the latency of the table is dropped there. A single latency overstated the tree at
+# BC by half and left input paths with a hold window at WC that the repair filled with buffers
+# that setup then missed. Synthesis has no tree and keeps the table.
+set reference {}
+set output_delay_min [expr {$flop_delay_min - $latency / 2}]
+set input_delay_min [expr {$latency / 2 + $flop_delay_min}]
+if {[info exists ::env(UNIT_BUDGETS)]} {
+  set clock_pins [all_registers -clock_pins]
+  if {[llength $clock_pins] > 0} {
+    set reference [list -reference_pin [lindex $clock_pins 0]]
+    set latency 0
+    set output_delay_min 0
+    set input_delay_min $flop_delay_min
+  }
+}
+
 # Fallback: one share for every data port, reset included
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$latency + $input_share * $clock_period}] -clock core_clk $data_inputs
-set_input_delay -min [expr {$latency / 2 + $flop_delay_min}] -clock core_clk $data_inputs
-set_output_delay -max [expr {$output_share * $clock_period - $latency}] -clock core_clk [all_outputs]
-set_output_delay -min [expr {$flop_delay_min - $latency / 2}] -clock core_clk [all_outputs]
+set_input_delay -max [expr {$latency + $input_share * $clock_period}] -clock core_clk {*}$reference \
+  $data_inputs
+set_input_delay -min $input_delay_min -clock core_clk {*}$reference $data_inputs
+set_output_delay -max [expr {$output_share * $clock_period - $latency}] -clock core_clk \
+  {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clk {*}$reference [all_outputs]
 
 # Budgets of the unit's ports from the whole IFU, over the fallback. The layout flow reads a
 # copy of this file elsewhere, so the settings name the table (UNIT_BUDGETS).
@@ -69,7 +89,6 @@ if {![file exists $budget_file]} {
 }
 source $budget_file
 set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
-set output_delay_min [expr {$flop_delay_min - $latency / 2}]
 if {[dict exists $port_times $design_name]} {
   dict for {port timing} [dict get $port_times $design_name] {
     set direction [lindex $timing 0]
@@ -96,12 +115,12 @@ if {[dict exists $port_times $design_name]} {
         continue
       }
       if {$direction eq "input"} {
-        set_input_delay -max [expr {$latency + $time}] -clock core_clk $ports
+        set_input_delay -max [expr {$latency + $time}] -clock core_clk {*}$reference $ports
       } else {
         # A deadline within the hold window of the period end is moved earlier, so that no
         # output has a minimum delay above its maximum
         set delay [expr {max($clock_period - $time - $latency, $output_delay_min)}]
-        set_output_delay -max $delay -clock core_clk $ports
+        set_output_delay -max $delay -clock core_clk {*}$reference $ports
       }
     }
   }
