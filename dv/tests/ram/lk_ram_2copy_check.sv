@@ -18,6 +18,7 @@ module lk_ram_2copy_check #(
   localparam int MAX_REPORTS = 8;
 
   logic [COPIES-1:0] rd_en;
+  logic [COPIES-1:0] rd_take;
   logic [COPIES-1:0][ADDR_WIDTH-1:0] rd_addr;
   logic wr_en;
   logic [ADDR_WIDTH-1:0] wr_addr;
@@ -31,6 +32,7 @@ module lk_ram_2copy_check #(
   ) u_dut (
       .i_clk(i_clk),
       .i_rd_en(rd_en),
+      .i_rd_take(rd_take),
       .i_rd_addr(rd_addr),
       .i_wr_en(wr_en),
       .i_wr_addr(wr_addr),
@@ -77,6 +79,14 @@ module lk_ram_2copy_check #(
     check_outputs();
     rd_en = '0;
     rd_addr = {random_addr(), random_addr()};
+
+    // A copy may keep a read address in a write cycle only where it names the written row
+    for (int copy = 0; copy < COPIES; copy++) begin
+      rd_take[copy] = $urandom_range(1);
+      if (rd_take[copy]) begin
+        rd_addr[copy] = where;
+      end
+    end
     wr_en = 1'b1;
     wr_addr = where;
     wr_data = data;
@@ -88,6 +98,7 @@ module lk_ram_2copy_check #(
     @(negedge i_clk);
     check_outputs();
     rd_en   = enable;
+    rd_take = enable;
     rd_addr = where;
     wr_en   = 1'b0;
     wr_addr = random_addr();
@@ -108,6 +119,7 @@ module lk_ram_2copy_check #(
     o_checks = 0;
     expected_valid = '0;
     rd_en = '0;
+    rd_take = '0;
     rd_addr = '0;
     wr_en = 1'b0;
     wr_addr = '0;
