@@ -22,53 +22,156 @@ in the test plan.
      - Misselects (% of second blocks)
      - Redirect latency
    * - loops
-     - 7.18
-     - 3.84
+     - 6.90
+     - 1.76
      - 6
    * - loops_bits
-     - 4.29
-     - 6.10
+     - 4.21
+     - 3.73
      - 6
    * - straight
-     - 7.88
-     - 0.37
+     - 7.85
+     - 0.02
      - 6
    * - interp
-     - 7.65
-     - 0.13
+     - 7.64
+     - 0.06
      - 6
    * - recurse
-     - 4.79
-     - 2.40
+     - 4.37
+     - 2.38
      - 6
    * - ptrchase
-     - 1.73
-     - 13.17
+     - 1.68
+     - 3.95
      - 6
    * - sort
      - 0.98
-     - 10.45
+     - 2.22
      - 6
    * - selfmod
      - 0.32
      - 0.00
      - 6
    * - vm_sv39
-     - 4.36
-     - 23.05
+     - 3.57
+     - 1.86
      - 7
 
-The average fetch rate over the nine kernels is 4.35. Pooled over the set, 3.04% of second blocks
-misselect (8,260 of 272,049), which we print for information only, because the target holds per
-kernel. interp's dispatch jump is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes
-three cycles to its first FTQ write, and a restart pair holds one block alone 0.20 (vm_sv39) to
-1.00 (selfmod) times per restart.
+Every kernel is below the 4% misselect target, ptrchase only just (3.95%). The average fetch rate
+over the nine kernels is 4.17, loops gives 6.90 and straight 7.85, against targets of 4.0 and 6.5.
+Pooled over the set, 0.59% of second blocks misselect (1,389 of 234,267), which we print for
+information only, because the target holds per kernel. interp's dispatch jump is mispredicted on
+10 of 5,412 dispatches (0.18%). A restart takes three cycles to its first FTQ write, and a restart
+pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod) times per restart. The table
+was measured by ``make rates`` on the RTL with the select confidence count at level 7 and the link
+in the select row (commit 5d246c7), and gives the same figures as the kept rows of the rule
+table below.
+
+``make rates`` also splits the misselects after warm-up by cause:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - Ordinary pairs
+     - Restart pairs
+     - Exit changed
+     - Turned weak
+     - Long target
+     - Alias
+     - First changed
+   * - loops
+     - 94
+     - 1
+     - 35
+     - 4
+     - 0
+     - 2
+     - 54
+   * - loops_bits
+     - 340
+     - 0
+     - 40
+     - 2
+     - 48
+     - 0
+     - 250
+   * - straight
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+   * - interp
+     - 3
+     - 0
+     - 0
+     - 0
+     - 3
+     - 0
+     - 0
+   * - recurse
+     - 271
+     - 0
+     - 107
+     - 10
+     - 11
+     - 8
+     - 135
+   * - ptrchase
+     - 351
+     - 3
+     - 41
+     - 9
+     - 0
+     - 32
+     - 272
+   * - sort
+     - 186
+     - 21
+     - 12
+     - 25
+     - 10
+     - 37
+     - 123
+   * - selfmod
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - vm_sv39
+     - 116
+     - 2
+     - 4
+     - 0
+     - 0
+     - 3
+     - 111
+
+"Alias" counts entries last written for a pair from another block, or for a restart pair not by
+a restart at the same target. "First changed" counts entries written by the same block whose next
+block has since changed. "Exit changed" and "turned weak" count entries written for the same first
+block whose code now differs while it is firm or weak, and "long target" a SEL_LONG code that met
+another second-block target. A fifth cause, the same code with another history update, counts 0
+on every kernel. No misselect of the set falls outside these causes (the unnamed
+column of ``make rates`` is 0 on every kernel). Most remaining misselects are on ordinary pairs
+whose first block's next block changed since the write, and most of those were looked up with
+other newest history bits or another path history than at the write (ptrchase 319 of 351), so a
+longer key could tell them apart.
 
 Misselects
 ~~~~~~~~~~
 
-Four kernels miss the 4% target. The released rule lets a select write set the valid bit only
-when no conditional of the first block up to its exit has a weak counter.
+The figures in this section up to the confidence count are of the design at commit db2e000 and
+earlier designs, none of which was kept. On db2e000 four kernels missed the 4% target. Its rule
+let a select write set the valid bit only when no conditional of the first block up to its exit
+had a weak counter.
 
 On a design that was not kept, the rule also required agreement of provider and alternate. It
 gave 5.38%, 11.44%, 8.31% and 15.04% on loops_bits, ptrchase, sort and vm_sv39 (``make rates``).
