@@ -57,10 +57,15 @@ instruction before it retires, and the run makes no progress (seen with ``IRQ_EV
 interrupt also follows every N-th branch redirect,
 ``FOLLOW_GAP`` cycles after it (default 1), when no redirect is pending and no handler runs. The
 branch has then retired, so the interrupt names it with ``after`` set, and the runs count these
-on the ``COVER`` line (``follow_irqs``). The handler is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four
-straight-line words that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its
-instructions are checked against the memory image up to the mret, which returns to the interrupted
-PC and privilege with ``RD_TRAP_RET``.
+on the ``COVER`` line (``follow_irqs``). With ``+IRQ_AT_PC=list`` (hex addresses, comma
+separated) an interrupt also names every instance of an instruction at one of these addresses once
+it has been accepted, when no redirect is pending and no handler runs. The older instructions
+held retire first, so the trap names the aimed one, and the instance that the handler returns to
+is not stopped again. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
+is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four straight-line words
+that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its instructions are
+checked against the memory image up to the mret, which returns to the interrupted PC and
+privilege with ``RD_TRAP_RET``.
 
 Some runs send a redirect before its time, to meet a given cycle.
 

@@ -131,6 +131,9 @@ module lk_be_bfm
   int dispatch_min;
   int follow_every;
   int follow_gap;
+  logic [63:0] irq_at_pc[$];
+  int irq_at_index;
+  longint irq_at_count;
   int aim_gap;
   int decoy_every;
   int after_internal;
@@ -424,6 +427,10 @@ module lk_be_bfm
     void'($value$plusargs("FOLLOW_GAP=%d", follow_gap));
     if (follow_gap < 1) follow_gap = 1;
 
+    // +IRQ_AT_PC=list: an interrupt at every instance of an instruction at these addresses
+    read_hex_list("IRQ_AT_PC", irq_at_pc);
+    irq_at_count = 0;
+
     // +AIM_MISSELECT=N: a redirect at most every N cycles, sent in the cycle a pair enters P2
     // whose first block misselected before. +DECOY_EVERY=N: every N-th branch redirect follows
     // one cycle after a redirect of the youngest wrong-path micro-op. +AFTER_INTERNAL=N: a
@@ -463,7 +470,8 @@ module lk_be_bfm
     handler_installed = 0;
     if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
       handler_addr = DEFAULT_HANDLER;
-      if (irq_every > 0 || follow_every > 0 || aim_gap > 0 || after_internal > 0) begin
+      if (irq_every > 0 || follow_every > 0 || aim_gap > 0 || after_internal > 0 ||
+          irq_at_pc.size() != 0) begin
         foreach (DEFAULT_HANDLER_WORDS[i])
         write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
         handler_installed = 1;
@@ -611,6 +619,7 @@ module lk_be_bfm
     dispatch_mispredicted = 0;
     branch_redirects = 0;
     follow_at = -1;
+    irq_at_index = -1;
     aim_next = 0;
     early_matched = -1;
     wrong_valid = 0;
@@ -871,6 +880,8 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
+    if (irq_at_pc.size() != 0)
+      $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
     if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
@@ -1238,6 +1249,16 @@ module lk_be_bfm
     return 1;
   endfunction
 
+  // Place in the ROB of the oldest held instruction an aimed interrupt names, or -1. The
+  // instance an interrupt has already stopped is skipped when the handler returns to it.
+  function automatic int irq_at_position();
+    foreach (rob[i]) begin
+      if (rob[i].e.handler || rob[i].e.index == irq_at_index || rob[i].act == ACT_TRAP) continue;
+      foreach (irq_at_pc[k]) if (irq_at_pc[k] == rob[i].e.pc) return i;
+    end
+    return -1;
+  endfunction
+
   // Outputs for the next cycle
   task automatic plan();
     longint next;
@@ -1316,6 +1337,19 @@ module lk_be_bfm
         rd_q <= irq_rd;
         rd_src_q <= SRC_IRQ;
         follows++;
+      end
+    end else if (irq_at_pc.size() != 0 && !pend.valid && !in_handler && irq_at_position() >= 0) begin
+      // The instructions before it retire now, so the interrupt names the aimed one
+      int at;
+      at = irq_at_position();
+      irq_at_index = rob[at].e.index;
+      repeat (at) retire_one(rob.pop_front());
+      try_interrupt(irq_sent, irq_rd);
+      if (irq_sent) begin
+        irq_q <= 1'b1;
+        rd_q <= irq_rd;
+        rd_src_q <= SRC_IRQ;
+        irq_at_count++;
       end
     end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler &&
                  (!irq_progress || retired_trace > retired_at_irq)) begin
