@@ -36,8 +36,8 @@ First review
      - ``top_two_exits`` (two exits of one block to one target, history checked after every
        redirect), ``top_pair_two_exits_settle`` (a misselect whose second block starts where the
        first block's prediction goes, so only the updates differ, must happen; the older
-       ``top_pair_two_exits`` no longer reaches it under the select count and is a known failure),
-       and every lookup the
+       ``top_pair_two_exits`` reaches it under the select count only with an interrupt at every
+       call to ``shape_long``), and every lookup the
        reference model compares (``pred_cluster_*``, ``top_*``)
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
@@ -64,9 +64,10 @@ First review
        with its valid bit clear.
      - ``lk_pred_monitor`` checks every restart pair against that rule in every ``top_*`` and
        ``pred_cluster_*`` run, and ``top_restart_pairs`` requires at least 150 restart pairs with
-       a second block. ``top_pair_sel_repl``, which requires a select write of the update queue
-       followed by a pair through that block without a misselect, is a known failure, because
-       the write leaves the entry without a second block until a fill confirms it
+       a second block. ``top_pair_sel_repl`` and ``top_pair_sel_repl_one_key`` require a select
+       write of the update queue followed by the fills that confirm it and a pair through that
+       block without a misselect. ``top_pair_sel_repl`` reaches this only with an interrupt at
+       block A in every pass, which holds A's select key still
    * - 6
      - A new miss to the line of a fill dropped by fence.i takes the stale bytes, or a second
        buffer takes the same line.

@@ -243,15 +243,19 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_pair_pos1``
      - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
        and an interrupt with ``after`` set must each name position 1. The run fails on the
-       align redirect (0 of 1 at seed 66) and is a known failure. Its align redirects come from
-       the chain jumps, and the P2 trace of seed 66 (``+PRED_TRACE``) holds no pair with a
-       chain block as its second block. ``call chain_0`` is an ``auipc`` and ``jalr`` pair, an
-       indirect call, so no second block follows it. The eight chain blocks evict each other
-       from four ways, and the trace shows them predicted at times with their jumps and at
-       times as fall-throughs. The code found for a chain block thus changes from round to
-       round, and the select entry before it, which must find one code in eight passes in a
-       row, is not seen at the level of 7. The chain therefore gives no align redirect at
-       position 1 on the present design. ``top_pair_pos1_evict`` takes over that requirement
+       align redirect and is a known failure (``make run-top_pair_pos1`` at seed 66: align
+       redirects at position 1 0 of 1, 7,364 align redirects in all, ``be_pos1`` 363,
+       ``irq_after_pos1`` 15). Its align redirects come from the chain jumps, and of the 18,923
+       two-block lookups in the P2 trace of seed 66 (``+PRED_TRACE``) none has a chain block as
+       its second block. ``call chain_0`` is an ``auipc`` and ``jalr`` pair, an indirect call,
+       so no second block follows it. The eight chain blocks evict each other from four ways,
+       and the trace shows them predicted at times with their jumps and at times as
+       fall-throughs. The code found for a chain block thus changes from round to round, and
+       the select entry before it, which must find one code in eight passes in a row, is not
+       seen at the level of 7. Interrupts at every pass through two points of the loop body
+       (0x8000_0236 and 0x8000_023e) or through ``chain_4`` or ``chain_5`` (``+IRQ_AT_PC``)
+       gave no align redirect at position 1 either. The chain therefore gives none on the
+       present design, and ``top_pair_pos1_evict`` takes over that requirement
    * - ``top_pair_pos1_evict``
      - ``pos1_evict.S``: a block X jumps to B1, whose branch is always taken to B2 in the same
        line, and B2 ends in a jump. Every sixteenth pass calls the eight-block chain of
@@ -263,8 +267,16 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
        write from the update queue must be followed by the P2 fills that raise its code to the
-       level and then by a pair through that block without a misselect. A known failure, see
-       the next row
+       level and then by a pair through that block without a misselect (``sel_upd_hit``, at
+       least once). The back end interrupts every pass at block A (``+IRQ_AT_PC`` at
+       ``pass``), so A is a restart block, and its select key then does not follow what the
+       branch did in the last passes. Every pass of a phase reads one entry, and a replacement
+       written when the branch turns is the code that the rest of the phase confirms. ``make
+       run-top_pair_sel_repl`` measured 2 at seed 67 (and at seed 68), with 4,986 interrupts
+       in 167,454 cycles. Without the interrupts A's key moves with the branch's recent
+       outcomes, and the tagged tables foresee each change of phase from the loop exit before
+       it (19 mispredictions of the branch in 4,986 passes). At seed 67 the update queue then
+       made 18 select writes, and none of their codes was raised past count 3
    * - ``top_pair_sel_repl_one_key``
      - ``sel_washed.S``: the same branch, followed by eleven taken jumps, with phases of 32 to 63
        passes one way and 2 to 9 the other that no branch ends. Block A then has one select key
@@ -272,16 +284,18 @@ trace has been matched. The kernels are described with the golden path.
        The meeting is the same as above
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
-       prediction goes, so only the history updates differ. The run fails (0 of 1 at seed 68,
-       36 misselects) and is a known failure. The exits of its periodic phase repeat every
-       seven passes, so a select row that sees both exits of a shape is written with a new code
-       at least once in seven passes and never reaches the level of 7, which takes eight passes
-       with one code. A row that sees only one exit never misselects on it. In the random
-       phase a change of the first block's prediction comes from a counter that flips, and the
-       select replacement then writes X's entry with its valid bit clear, so the pair holds the
-       first block alone until eight fills find the new code. A same-start misselect there needs
-       a tagged entry with more history than the select row to predict the other exit, which
-       none did at seed 68. ``top_pair_two_exits_settle`` takes over the requirement
+       prediction goes, so only the history updates differ (``misselect_same_start``, at least
+       once). The back end interrupts every iteration at the call to ``shape_long``
+       (``+IRQ_AT_PC``), so the pair through ``shape_long`` is predicted from the call's block
+       as a restart block. That select key is read with ``shape_long`` leaving through more
+       than one of its three exits, all of which go to one target, and once its entry has
+       reached the level on one exit the first block is predicted through another. ``make
+       run-top_pair_two_exits`` measured 1 at seed 68 (and at seeds 69 and 70), with 700
+       interrupts, so the margin is a single event. Without the interrupts none was reached at
+       seed 68 (36 misselects). The exits of the periodic phase repeat every seven passes, so a
+       select row that sees both exits of a shape never reaches the level of 7, and in the
+       random phase the select row of the block before ``shape_long`` tells its exits apart as
+       the direction tables do
    * - ``top_pair_two_exits_settle``
      - ``two_exits_settle.S``: two shapes of ``if (a && b)`` whose two branches go to one
        target, called one after the other in every pass. Fifteen passes in sixteen take the
@@ -784,16 +798,17 @@ released RTL with the testbench of this table.
        write of the predictor and dual-block bits is not made
    * - A replacement-selector write, then the fills that confirm it and a pair through that
        block without a misselect
-     - ``top_pair_sel_repl_one_key`` (``sel_upd_hit``)
-     - Covered (6 at seed 71). A replacement is written with count 0 and its valid bit clear,
-       and seven fills in a row that find its code with the block firm bring it to the level.
-       ``top_pair_sel_repl`` (``sel_phase.S``, seed 67) no longer reaches it and is a known
-       failure, because A's select key there follows the branch's recent history, so the entry
-       holding the replacement is mostly read again with the other code
+     - ``top_pair_sel_repl_one_key``, ``top_pair_sel_repl`` (``sel_upd_hit``)
+     - Covered (6 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
+       valid bit clear, and seven fills in a row that find its code with the block firm bring
+       it to the level. ``top_pair_sel_repl`` (``sel_phase.S``) reaches it only with an
+       interrupt at block A in every pass, because A's select key otherwise follows the
+       branch's recent history, so the entry holding the replacement is mostly read again with
+       the other code
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits``, ``top_pair_two_exits_settle`` (``misselect_same_start``)
-     - Covered by ``top_pair_two_exits_settle`` (27 at seed 71). ``top_pair_two_exits`` reaches
-       none at seed 68 on the present design and is a known failure
+     - Covered by ``top_pair_two_exits_settle`` (27 at seed 71) and ``top_pair_two_exits`` (1
+       at seed 68, with an interrupt at every call to ``shape_long``)
    * - A restart pair with a second block
      - ``top_restart_pairs`` (``restart_pair``, at least 150)
      - Covered
@@ -936,10 +951,11 @@ count in the last column comes from ``make run-NAME`` of the run named before it
        the level again. A P2 write of another code, or any P2 write to the key before a lookup
        issued after the update-queue write reached P2, ends the sequence, and a new update-queue
        write starts it again
-     - ``top_pair_sel_repl_one_key`` (the first, 6 measured at seed 71)
+     - ``top_pair_sel_repl_one_key`` (the first, 6 measured at seed 71), ``top_pair_sel_repl``
+       (2 at seed 67)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
-     - ``top_pair_two_exits_settle`` (``top_pair_two_exits`` still requires it and fails)
+     - ``top_pair_two_exits_settle`` (27 at seed 71), ``top_pair_two_exits`` (1 at seed 68)
    * - ``align_pos1``, ``irq_after_pos1``
      - Align redirects that win and name position 1, and back-end interrupts with ``after``
        set naming position 1

@@ -90,6 +90,10 @@ CASE_FAULT_ARGS = $(if $(filter $(1),$(CASE_FAULTS)),+FAULT_PC=$(CASE_FAULT_PC_$
 
 CASE_FAULT_RUN = $(MAKE) --no-print-directory run RUN_NAME=$(1) PROG=$(CASE_DIR)/$(2).S SEED=$(3) $(4)
 
+# Addresses of the jal instructions that call a symbol
+CASE_CALL_TO = $(shell riscv64-unknown-elf-objdump -d $(BUILD)/sw/$(1).elf | \
+  awk '$$3 == "jal" && $$NF == "<$(2)>" {sub(":", "", $$1); printf "%s%s", sep, $$1; sep = ","}')
+
 # Patched code must show up as P lines, or the patch never reached the golden path
 CASE_PATCHED = $(SW_GOLDEN) check $(BUILD)/golden/$(1).trace --patch
 
@@ -217,9 +221,11 @@ run-top_pair_pos1:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
 	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+REQUIRE_BE_POS1 +REQUIRE_ALIGN_POS1 +REQUIRE_IRQ_AFTER_POS1"
 
-run-top_pair_sel_repl:
+# An interrupt at block A in every pass makes A a restart block. Its select key then does not
+# follow what the branch did, so the whole phase reads the entry that the replacement went to.
+run-top_pair_sel_repl: $(BUILD)/sw/sel_phase.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_phase.S SEED=67 \
-	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
+	  RUN_ARGS="+IRQ_AT_PC=$(call CASE_SYMBOL,sel_phase,pass) +REQUIRE_SEL_UPD_HIT"
 
 # The same branch with block A on one select key whatever the branch did, so the replacement is
 # written to the entry that the following passes read and raise to the level
@@ -227,9 +233,11 @@ run-top_pair_sel_repl_one_key:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_washed.S SEED=71 \
 	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
 
-run-top_pair_two_exits:
+# An interrupt at the call to shape_long in every iteration, so that the pair through shape_long
+# is predicted from the call's block as a restart block
+run-top_pair_two_exits: $(BUILD)/sw/two_exits.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=68 \
-	  RUN_ARGS="+REQUIRE_MISSELECT_SAME_START"
+	  RUN_ARGS="+IRQ_AT_PC=$(call CASE_CALL_TO,two_exits,shape_long) +REQUIRE_MISSELECT_SAME_START"
 
 # The pair settles on one exit for fifteen passes before the other exit to the same target
 run-top_pair_two_exits_settle:
