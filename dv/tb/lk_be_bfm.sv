@@ -880,8 +880,7 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
-    if (irq_at_pc.size() != 0)
-      $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
+    if (irq_at_pc.size() > 0) $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
     if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
@@ -1338,7 +1337,7 @@ module lk_be_bfm
         rd_src_q <= SRC_IRQ;
         follows++;
       end
-    end else if (irq_at_pc.size() != 0 && !pend.valid && !in_handler && irq_at_position() >= 0) begin
+    end else if (irq_at_pc.size() > 0 && !pend.valid && !in_handler && irq_at_position() >= 0) begin
       // The instructions before it retire now, so the interrupt names the aimed one
       int at;
       at = irq_at_position();
