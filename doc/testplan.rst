@@ -272,11 +272,12 @@ trace has been matched. The kernels are described with the golden path.
        ``pass``), so A is a restart block, and its select key then does not follow what the
        branch did in the last passes. Every pass of a phase reads one entry, and a replacement
        written when the branch turns is the code that the rest of the phase confirms. ``make
-       run-top_pair_sel_repl`` measured 2 at seed 67 (and at seed 68), with 4,986 interrupts
-       in 167,454 cycles. Without the interrupts A's key moves with the branch's recent
-       outcomes, and the tagged tables foresee each change of phase from the loop exit before
-       it (19 mispredictions of the branch in 4,986 passes). At seed 67 the update queue then
-       made 18 select writes, and none of their codes was raised past count 3
+       run-top_pair_sel_repl`` measured 2 at seed 67, with 4,986 interrupts in 167,454
+       cycles, and the same settings at seed 68 gave 2 as well. Without the interrupts A's key
+       moves with the branch's recent outcomes, and the tagged tables foresee each change of
+       phase from the loop exit before it (19 mispredictions of the branch in 4,986 passes). At
+       seed 67 the update queue then made 18 select writes, and none of their codes was raised
+       past count 3
    * - ``top_pair_sel_repl_one_key``
      - ``sel_washed.S``: the same branch, followed by eleven taken jumps, with phases of 32 to 63
        passes one way and 2 to 9 the other that no branch ends. Block A then has one select key
@@ -290,12 +291,12 @@ trace has been matched. The kernels are described with the golden path.
        as a restart block. That select key is read with ``shape_long`` leaving through more
        than one of its three exits, all of which go to one target, and once its entry has
        reached the level on one exit the first block is predicted through another. ``make
-       run-top_pair_two_exits`` measured 1 at seed 68 (and at seeds 69 and 70), with 700
-       interrupts, so the margin is a single event. Without the interrupts none was reached at
-       seed 68 (36 misselects). The exits of the periodic phase repeat every seven passes, so a
-       select row that sees both exits of a shape never reaches the level of 7, and in the
-       random phase the select row of the block before ``shape_long`` tells its exits apart as
-       the direction tables do
+       run-top_pair_two_exits`` measured 1 at seed 68, with 700 interrupts, and the same
+       settings at seeds 69 and 70 gave 1 each, so the margin is a single event. Without the
+       interrupts none was reached at seed 68 (36 misselects). The exits of the periodic phase
+       repeat every seven passes, so a select row that sees both exits of a shape never reaches
+       the level of 7, and in the random phase the select row of the block before
+       ``shape_long`` tells its exits apart as the direction tables do
    * - ``top_pair_two_exits_settle``
      - ``two_exits_settle.S``: two shapes of ``if (a && b)`` whose two branches go to one
        target, called one after the other in every pass. Fifteen passes in sixteen take the
