@@ -288,8 +288,8 @@ trace has been matched. The kernels are described with the golden path.
        prediction goes, so only the history updates differ (``misselect_same_start``, at least
        once). The back end interrupts every iteration at the call to ``shape_long``
        (``+IRQ_AT_PC``), so the pair through ``shape_long`` is predicted from the call's block
-       as a restart block. That select key is read with ``shape_long`` leaving through more
-       than one of its three exits, all of which go to one target, and once its entry has
+       as a restart block. That select key is read while ``shape_long`` is predicted through
+       more than one of its three exits, all of which go to one target, and once its entry has
        reached the level on one exit the first block is predicted through another. ``make
        run-top_pair_two_exits`` measured 1 at seed 68, with 700 interrupts, and the same
        settings at seeds 69 and 70 gave 1 each, so the margin is a single event. Without the
