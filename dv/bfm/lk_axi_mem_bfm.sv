@@ -71,6 +71,46 @@ module lk_axi_mem_bfm
   axi_ar_t                ar_held;
   logic                   ar_waiting;
 
+  // Channel registers, under the beats offered through a mid-run reset
+  logic                   arready_q;
+  logic                   rvalid_q;
+  axi_r_t                 r_q;
+
+  // With +RESET_TRAFFIC, in every reset after the first, arready is offered from R, the first
+  // cycle with i_rst_n low, through E, the first with it high again, and an R beat of no burst
+  // from R+1 to E. The IFU works as usual in R, so no stray beat is offered there. AXI forbids
+  // rvalid from a slave in reset. We break that rule on purpose, to show that the IFU's closed
+  // rready keeps these beats out.
+  bit                     reset_traffic = 1'b0;
+  bit                     booted = 1'b0;
+  logic                   rst_n_q = 1'b0;
+  logic                   offer_ready;
+  logic                   offer_stray;
+  axi_r_t                 offer_beat;
+  int                     offers = 0;
+
+  assign offer_ready = reset_traffic && booted && (!i_rst_n || !rst_n_q);
+  assign offer_stray = reset_traffic && booted && !rst_n_q;
+  assign o_arready   = offer_ready || arready_q;
+  assign o_rvalid    = offer_stray || rvalid_q;
+  assign o_r         = offer_stray ? offer_beat : r_q;
+
+  function automatic axi_r_t stray_beat(int count);
+    axi_r_t beat;
+    beat = '0;
+    beat.id = AXI_ID_W'(count);
+    beat.data = {(AXI_DATA_W / 32) {32'h0bad_f00d ^ 32'(count)}};
+    beat.last = count % AXI_BEATS == AXI_BEATS - 1;
+    return beat;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (offer_stray) offers++;
+    offer_beat <= stray_beat(offers);
+    booted     <= booted || (i_rst_n && rst_n_q);
+    rst_n_q    <= i_rst_n;
+  end
+
   function automatic logic [31:0] next_random();
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 17;
@@ -156,6 +196,7 @@ module lk_axi_mem_bfm
     void'($value$plusargs("L2_LAT=%d", latency));
     void'($value$plusargs("AXI_AR_STALL=%d", ar_stall_pct));
     void'($value$plusargs("AXI_R_GAP=%d", r_gap_pct));
+    reset_traffic = $test$plusargs("RESET_TRAFFIC");
     if ($value$plusargs("AXI_SEED=%d", start) && start != 0) rng_state = 32'(start);
     if (latency < 1) $fatal(1, "lk_axi_mem_bfm: L2_LAT must be at least 1");
 
@@ -192,9 +233,9 @@ module lk_axi_mem_bfm
         reset_seen = 1;
         clear_bursts();
         ar_waiting <= 1'b0;
-        o_arready <= 1'b0;
-        o_rvalid <= 1'b0;
-        o_r <= '0;
+        arready_q <= 1'b0;
+        rvalid_q <= 1'b0;
+        r_q <= '0;
         current_id = NO_BEAT;
       end else begin
         reset_seen = 0;
@@ -203,14 +244,14 @@ module lk_axi_mem_bfm
         // AR stays put until taken
         if (ar_waiting && (!i_arvalid || i_ar != ar_held))
           $error("lk_axi_mem_bfm: AR changed or dropped before arready");
-        if (i_arvalid && o_arready) begin
+        if (i_arvalid && arready_q) begin
           accept(i_ar);
         end
-        ar_waiting <= i_arvalid && !o_arready;
+        ar_waiting <= i_arvalid && !arready_q;
         ar_held <= i_ar;
 
         // R beat taken
-        if (o_rvalid && i_rready) begin
+        if (rvalid_q && i_rready) begin
           if (bursts[current_id].beat == AXI_BEATS - 1) begin
             bursts[current_id].valid = 1'b0;
             locked_id = NO_BEAT;
@@ -222,21 +263,21 @@ module lk_axi_mem_bfm
         end
 
         // next beat, held until rready
-        if (!o_rvalid || i_rready) begin
+        if (!rvalid_q || i_rready) begin
           int id;
           id = chance(r_gap_pct) ? NO_BEAT : pick_burst();
           if (id != NO_BEAT) begin
             if (current_id != NO_BEAT && id != current_id && bursts[current_id].valid && bursts[current_id].beat != 0)
               interleaved++;
             current_id = id;
-            o_r <= beat_of(AXI_ID_W'(id));
-            o_rvalid <= 1'b1;
+            r_q <= beat_of(AXI_ID_W'(id));
+            rvalid_q <= 1'b1;
           end else begin
-            o_rvalid <= 1'b0;
+            rvalid_q <= 1'b0;
           end
         end
 
-        o_arready <= !chance(ar_stall_pct);
+        arready_q <= !chance(ar_stall_pct);
       end
     end
   end

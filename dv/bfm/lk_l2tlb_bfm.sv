@@ -65,6 +65,47 @@ module lk_l2tlb_bfm
   int                     faults;
   int                     reordered;
 
+  // Port registers, under the traffic offered through a mid-run reset
+  logic                   req_ready_q;
+  logic                   resp_valid_q;
+  l2tlb_resp_t            resp_q;
+
+  // With +RESET_TRAFFIC, in every reset after the first, the request ready is offered from R,
+  // the first cycle with i_rst_n low, through E, the first with it high again, and a leaf
+  // response for no walk from R+1 to E. The IFU works as usual in R, so no stray response is
+  // offered there.
+  bit                     reset_traffic = 1'b0;
+  bit                     booted = 1'b0;
+  logic                   rst_n_q = 1'b0;
+  logic                   offer_ready;
+  logic                   offer_stray;
+  l2tlb_resp_t            offer_resp;
+  int                     offers = 0;
+
+  assign offer_ready  = reset_traffic && booted && (!i_rst_n || !rst_n_q);
+  assign offer_stray  = reset_traffic && booted && !rst_n_q;
+  assign o_req_ready  = offer_ready || req_ready_q;
+  assign o_resp_valid = offer_stray || resp_valid_q;
+  assign o_resp       = offer_stray ? offer_resp : resp_q;
+
+  function automatic l2tlb_resp_t stray_leaf(int count);
+    l2tlb_resp_t resp;
+    resp = '0;
+    resp.id = L2TLB_ID_W'(count);
+    resp.ppn = PPN_W'(32'h8_0123 + 32'(count));
+    resp.u = 1'b1;
+    resp.x = 1'b1;
+    resp.r = 1'b1;
+    return resp;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (offer_stray) offers++;
+    offer_resp <= stray_leaf(offers);
+    booted     <= booted || (i_rst_n && rst_n_q);
+    rst_n_q    <= i_rst_n;
+  end
+
   // One request per page: what the ITLB must still hold or wait for
   typedef struct {
     bit                valid;
@@ -298,6 +339,7 @@ module lk_l2tlb_bfm
     void'($value$plusargs("ITLB_LAT=%d", latency));
     void'($value$plusargs("TLB_JITTER=%d", jitter));
     void'($value$plusargs("TLB_REQ_STALL=%d", req_stall_pct));
+    reset_traffic = $test$plusargs("RESET_TRAFFIC");
     if ($value$plusargs("TLB_SEED=%d", seed) && seed != 0) rng_state = 32'(seed);
     if (latency < 1) $fatal(1, "lk_l2tlb_bfm: ITLB_LAT must be at least 1");
     path = IMAGE;
@@ -324,9 +366,9 @@ module lk_l2tlb_bfm
         foreach (walks[i]) walks[i].valid = 1'b0;
         rule_clear();
         req_waiting <= 1'b0;
-        o_req_ready <= 1'b0;
-        o_resp_valid <= 1'b0;
-        o_resp <= '0;
+        req_ready_q <= 1'b0;
+        resp_valid_q <= 1'b0;
+        resp_q <= '0;
       end else begin
         int pick;
         reset_seen = 0;
@@ -339,7 +381,7 @@ module lk_l2tlb_bfm
         // Page rule: the response on the port in this cycle counts, and so do sfence.vma and
         // satp writes of this cycle. A request is judged in the cycle it is raised.
         if (PAGE_RULE) begin
-          if (o_resp_valid) rule_response(o_resp);
+          if (resp_valid_q) rule_response(resp_q);
           // The miss behind a request on the port was taken a cycle earlier, so an sfence.vma
           // in the cycle the request is raised or while it waits drops it as well
           if (i_req_valid && !req_waiting) req_dropped = 1'b0;
@@ -353,7 +395,7 @@ module lk_l2tlb_bfm
           sfence_seen = 1'b0;
           satp_seen   = 1'b0;
           if (i_req_valid && !req_waiting) rule_request(i_req);
-          if (i_req_valid && o_req_ready) begin
+          if (i_req_valid && req_ready_q) begin
             named[int'(i_req.id)] = '{
                 valid: 1'b1,
                 dropped: req_dropped,
@@ -362,22 +404,22 @@ module lk_l2tlb_bfm
             };
           end
         end
-        if (i_req_valid && o_req_ready) accept(i_req);
-        req_waiting <= i_req_valid && !o_req_ready;
+        if (i_req_valid && req_ready_q) accept(i_req);
+        req_waiting <= i_req_valid && !req_ready_q;
         req_held <= i_req;
 
         pick = pick_walk();
         if (pick != NO_WALK) begin
-          o_resp <= walks[pick].resp;
-          o_resp_valid <= 1'b1;
+          resp_q <= walks[pick].resp;
+          resp_valid_q <= 1'b1;
           walks[pick].valid = 1'b0;
           served++;
           faults += int'(walks[pick].resp.fault);
         end else begin
-          o_resp_valid <= 1'b0;
+          resp_valid_q <= 1'b0;
         end
 
-        o_req_ready <= !chance(req_stall_pct);
+        req_ready_q <= !chance(req_stall_pct);
       end
     end
   end

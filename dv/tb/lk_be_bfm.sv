@@ -255,15 +255,51 @@ module lk_be_bfm
   longint fault_cycle;
   bit done;
 
-  assign o_uop_ready = ready_q;
-  assign o_redirect_valid = irq_q || boot_q || early_q || aim_fire ||
+  // With +RESET_TRAFFIC, in every reset after the first, the bundle ready and a write of every
+  // fectl bit are offered from R, the first cycle with i_rst_n low, through E, the first with it
+  // high again, and a redirect off the trace and a retire of no block from R+1 to E. The IFU
+  // works as usual in R, so it may take the write there, but the reset that follows must drop
+  // it. Each of these would break the golden path or the fectl reset value if the IFU kept it.
+  bit reset_traffic = 1'b0;
+  bit booted = 1'b0;
+  logic rst_n_q = 1'b0;
+  logic offer_ready;
+  logic offer_stray;
+  be_redirect_t offer_redirect;
+  ftq_idx_t offer_retire;
+  csr_write_t offer_csr;
+  int offers = 0;
+
+  assign offer_ready = reset_traffic && booted && (!i_rst_n || !rst_n_q);
+  assign offer_stray = reset_traffic && booted && !rst_n_q;
+
+  always @(posedge i_clk) begin
+    be_redirect_t rd;
+    ftq_idx_t idx;
+    if (offer_stray) offers++;
+    rd = '0;
+    rd.kind = RD_TRAP;
+    rd.ftq.entry = FTQ_ENTRY_W'(offers);
+    rd.target = trace.pc.size() != 0 ? trace.pc[0] + 64'h100 + 64'(4 * offers) : 64'h100;
+    rd.priv = PRIV_U;
+    idx = '0;
+    idx.entry = FTQ_ENTRY_W'(offers + FTQ_ENTRIES / 2);
+    offer_redirect <= rd;
+    offer_retire   <= idx;
+    offer_csr      <= '{addr: CSR_FECTL, data: XLEN'(4'hf)};
+    booted         <= booted || (i_rst_n && rst_n_q);
+    rst_n_q        <= i_rst_n;
+  end
+
+  assign o_uop_ready = offer_ready || ready_q;
+  assign o_redirect_valid = offer_stray || irq_q || boot_q || early_q || aim_fire ||
       (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
                     rd_wait_q >= SYNC_WAIT_MAX));
-  assign o_redirect = rd_q;
-  assign o_retire_valid = retire_valid_q;
-  assign o_retire_ftq = retire_ftq_q;
-  assign o_csr_valid = csr_valid_q;
-  assign o_csr = csr_q;
+  assign o_redirect = offer_stray ? offer_redirect : rd_q;
+  assign o_retire_valid = offer_stray || retire_valid_q;
+  assign o_retire_ftq = offer_stray ? offer_retire : retire_ftq_q;
+  assign o_csr_valid = offer_ready || csr_valid_q;
+  assign o_csr = offer_ready ? offer_csr : csr_q;
 
   // A pair with a second block enters P2 whose first block misselected before. P2 drops its
   // pair when the redirect arrives, so the pair is sampled at the falling edge.
@@ -394,6 +430,7 @@ module lk_be_bfm
     reset_csr.addr = reset_csr_addr;
     reset_csr.data = reset_csr_data;
     expect_pred_off = $test$plusargs("EXPECT_PRED_OFF");
+    reset_traffic = $test$plusargs("RESET_TRAFFIC");
     retire_hold = 0;
     retire_hold_every = 0;
     void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));
