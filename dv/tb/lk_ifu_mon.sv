@@ -102,7 +102,9 @@ module lk_ifu_mon
   endtask
 
   always @(posedge ports.clk) begin
-    if (reset_seen) check_closed();
+    bit closed;
+    closed = reset_seen;
+    if (closed) check_closed();
     if (!ports.rst_n && ports.arvalid) $error("lk_ifu_mon: arvalid while i_rst_n is low");
     if (!ports.rst_n) begin
       reset_seen = 1;
@@ -124,7 +126,8 @@ module lk_ifu_mon
         foreach (walk_busy[i]) busy += int'(walk_busy[i]);
         if (busy > max_walks) max_walks = busy;
       end
-      if (ports.tlb_resp_valid) begin
+      // The IFU is still in reset in the first cycle with i_rst_n high and ignores a response
+      if (ports.tlb_resp_valid && !closed) begin
         if (!walk_busy[ports.tlb_resp.id])
           $error("lk_ifu_mon: L2 TLB response for idle ID %0d", ports.tlb_resp.id);
         walk_busy[ports.tlb_resp.id] = 0;

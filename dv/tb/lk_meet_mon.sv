@@ -783,9 +783,12 @@ module lk_meet_mon
     r_open_id = -1;
   endtask
 
+  // The IFU ignores its inputs in the first cycle with i_rst_n high, as it is still in reset
+  logic rst_n_q = 1'b0;
+
   always @(posedge ports.clk) begin
     cycle++;
-    if (!ports.rst_n) reset_state();
+    if (!ports.rst_n || !rst_n_q) reset_state();
     else begin
       watch_live();
       watch_uops();
@@ -795,6 +798,7 @@ module lk_meet_mon
       o_met = 1'b1;
       foreach (required[name]) if (required[name] && count[name] < minimum[name]) o_met = 1'b0;
     end
+    rst_n_q <= ports.rst_n;
   end
 
   final begin
