@@ -12,5 +12,6 @@ dv/tb/lk_rate_mon.sv
 dv/tb/lk_override_mon.sv
 dv/tb/lk_fence_mon.sv
 dv/tb/lk_recover_mon.sv
+dv/tb/lk_reset_traffic_mon.sv
 dv/tb/tb_ifu.sv
 -f dv/formal/formal.f

@@ -140,6 +140,17 @@ module tb_ifu;
       .o_tlb_outstanding   (tlb_outstanding)
   );
 
+  lk_reset_traffic_mon u_reset_traffic (
+      .ports         (ports),
+      .i_retire_valid(retire_valid),
+      .i_retire_ready(u_dut.u_hist.o_retire_ready),
+      .i_fetch_ready (u_dut.u_icache.o_fetch_ready),
+      .i_probe_ready (u_dut.u_icache.o_probe_ready),
+      .i_pred_enable (u_dut.u_hist.o_pred_enable),
+      .i_l0_enable   (u_dut.u_hist.o_l0_enable),
+      .i_dual_enable (u_dut.u_hist.o_dual_enable)
+  );
+
   // Meetings of the directed runs
   lk_meet_mon u_meet (
       .ports           (ports),
