@@ -540,6 +540,46 @@ beat. The first ``+FENCE_TRACE`` rounds (three by default) are printed event by 
 ``tb_ifu: FENCE`` lines, with each event's cycle counted from the fence.i, and the five most
 frequent round shapes follow at the end of the run.
 
+Traffic during reset
+--------------------
+
+With ``+RESET_TRAFFIC`` the models offer transfers through every reset after the first. The
+cycles are named as in the specification's Reset section: R is the first cycle in which
+``i_rst_n`` is sampled low and E the first in which it is sampled high again. From R to E the
+back end holds ``i_uop_ready`` high and writes 0xF to fectl (every bit set), and the bus models
+hold ``arready`` and the L2 TLB request ready high. The IFU still works as usual in R, so only
+these legal transfers are offered there. From R+1 to E the back end also sends an ``RD_TRAP``
+redirect off the trace in U-mode and a retire that names no live block, the memory model an R
+beat of no burst and the L2 TLB model a leaf response of no walk. AXI forbids a slave to raise
+``rvalid`` in reset or with no request outstanding, so these beats break the protocol on
+purpose. The offers are laid over the models' own port registers, so the models never book
+them.
+
+``lk_reset_traffic_mon`` checks each cycle from the specification's text alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycles
+     - Check
+   * - R to E
+     - ``o_axi_arvalid`` low, and every transfer above offered
+   * - R+1 to E
+     - ``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` lane low, and the
+       readies between units that the testbench can see low as well: ``u_hist.o_retire_ready``
+       and the cache's ``o_fetch_ready`` and ``o_probe_ready``
+   * - From E+1
+     - ``u_hist.o_pred_enable``, ``o_l0_enable`` and ``o_dual_enable`` high until a fectl write
+       is taken, because fectl resets to 0 and the writes offered from R to E must be lost
+
+A redirect, retire or leaf kept through the reset shows up as a mismatch against the golden
+trace, as long as the program's path depends on it. The monitor prints a ``reset traffic`` line
+and fails the run when no reset came after the first or a cycle lacked an offer. With
+``+REQUIRE_RESET_AR`` it also fails unless a reset came while an AR was waiting for ``arready``
+in R-1. Only then do the ports show that ``arvalid`` was hidden in R. ``lk_ifu_mon`` and
+``lk_meet_mon`` take nothing from the ports in E, because the IFU ignores its inputs there.
+
 Directed cases
 --------------
 
@@ -583,6 +623,10 @@ Directed cases
    * - ``top_reset_decoy``
      - The same second reset, with the right ``i_boot_pc`` and a redirect off the trace
        (``+RESET_DECOY``) in the cycles in which the IFU is in reset, which it must ignore
+   * - ``top_reset_traffic``
+     - A second reset of six cycles with the traffic of ``+RESET_TRAFFIC``, met by an AR that
+       waits from R-1 (``arready`` low in 95% of cycles). Fails on any transfer taken from R+1
+       to E, on ``arvalid`` from R to E and on a fectl bit kept through the reset
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
      - The design starts from random two-state contents. The last two use seeds whose state
        enabled a read and a write of one RAM in the first reset cycle

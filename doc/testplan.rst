@@ -134,6 +134,16 @@ trace has been matched. The kernels are described with the golden path.
      - Two resets with a back-end redirect to a wrong target and privilege in every cycle from
        the second with reset low through the first with it high, while the IFU is in reset. The
        IFU must ignore it and boot at ``i_boot_pc``, so the golden path fails if it takes one
+   * - ``top_reset_traffic``
+     - A second reset of six cycles, met by a refill in flight and an AR waiting for
+       ``arready``. The back end, the memory model and the L2 TLB model offer a transfer on
+       every input in every cycle of the reset and in the first cycle with reset high: readies
+       and a write of every fectl bit from the first cycle with reset low, and from the second
+       also a redirect off the trace, a retire of no block, an R beat of no burst and an L2 TLB
+       leaf of no walk. The IFU must take none of them in the cycles the specification names,
+       keep none of the fectl bits, and then match the golden path. A known failure: two
+       assertions of the design fire on the retire and the R beat of the first cycle with reset
+       high
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
@@ -738,8 +748,9 @@ released RTL with the testbench of this table.
        is predicted during the table walk and no request is outstanding, so no test sends them
    * - A back-end redirect while the IFU is in reset, in the first cycle with reset high
        included
-     - ``top_reset_decoy``
-     - Covered for redirects. A CSR write, retire or L2 TLB response in those cycles is not sent
+     - ``top_reset_decoy``, ``top_reset_traffic``
+     - Covered for redirects. ``top_reset_traffic`` also sends CSR writes, retires, R beats and
+       L2 TLB responses in those cycles, and fails on the present design (see its row)
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Covered as the specification decides it. The redirect wins and drops the pair in P2, so
@@ -1456,6 +1467,13 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 
 Not covered
 -----------
+
+* ``top_reset_traffic`` sees a kept redirect, retire or L2 TLB leaf only through the golden path.
+  After reset the program runs in M-mode without translation, so a kept leaf would not be used,
+  and a kept retire of a block the program never writes might pass unseen. The fectl bits and
+  the port and unit readies are checked directly. The run has one reset length (six cycles)
+  and one reset point, so a one-cycle reset (E = R+1) is not run with traffic, and the
+  gate-level testbench does not run it.
 
 * The whole recovered state after an align or decode redirect is compared only when the first
   instruction of the restart block retires from that block. Restart blocks on a wrong path, or
