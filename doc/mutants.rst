@@ -529,6 +529,20 @@ also through the reference model.
      - Failed: "state recovered after the redirect of cycle 1056 (RD_TRAP ftq 0.0 slot 1)
        (restart 0000000080000068): history pointer 1 expected 0" at cycle 1059
        (``lk_be_bfm`` with ``lk_recover_mon``)
+   * - t07
+     - ``lk_icache.sv:112``, ``rready`` closed one cycle early, so it is open in E
+     - ``assign o_axi_rready = open_r && axi_rready;``
+     - ``assign o_axi_rready = i_rst_n && axi_rready;``
+     - ``top_reset_traffic``
+     - Failed: "R beat taken in R+6" at the edge that ends E (``lk_reset_traffic_mon``), and
+       "rready during reset" at that reset and at the first one (``lk_ifu_mon``)
+   * - t08
+     - ``lk_ifu.sv:392``, ``arvalid`` closed one cycle late, so it is open in R
+     - ``assign o_axi_arvalid      = i_rst_n && icache_arvalid;``
+     - ``assign o_axi_arvalid      = icache_arvalid;``
+     - ``top_reset_traffic``
+     - Failed: "o_axi_arvalid high in R" (``lk_reset_traffic_mon``) and "arvalid while i_rst_n
+       is low" (``lk_ifu_mon``), on the AR that waited from R-1
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
@@ -540,6 +554,20 @@ history stay consistent with each other. With the whole-state check taken out of
 copies (``u_be.recover`` left unset), top_callret passed on both bugs, so the first-block check
 and the other checkers do not see them. ``make test-bugs`` on commit ``b8e0eca`` then ran all
 six rows in 135 s and failed every test on its bug, after each had passed on its unchanged copy.
+
+Rows t07 and t08 shift the closing of one AXI handshake by a cycle. They were added with
+``top_reset_traffic``, which fails on the unchanged design because two of its assertions fire
+on the retire and the R beat offered in E (``dv/tests/known_failures.txt``). ``make test-bugs``
+runs each test on an unchanged copy first, so while that failure stands it reports both rows
+as errors and judges neither. They were therefore run by hand, each on a copy of commit
+``eab398a`` with its line changed, against a run of the unchanged commit. The unchanged run
+failed on those two assertions alone. Each faulty copy failed on them and also on the reports
+given in its row, which the unchanged run did not give. ``lk_ifu_mon`` catches t07 in every
+run with a reset, since it requires ``rready`` low in E whether or not a beat is offered. t08
+is caught only when an AR is pending in R. With ``arready`` low in 50% of cycles it was
+missed, and at 80% it was caught by an AR raised in R itself, which the ports of a correct
+design cannot show. The run therefore holds ``arready`` low in 95% of cycles and requires an
+AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
