@@ -52,7 +52,7 @@ module lk_axi_mem_bfm
     bit              decode_error;
   } burst_t;
 
-  burst_t                 bursts            [IDS];
+  burst_t                 bursts               [IDS];
   int                     latency;
   int                     ar_stall_pct;
   int                     r_gap_pct;

@@ -50,7 +50,7 @@ module lk_l2tlb_bfm
     l2tlb_resp_t     resp;
   } walk_slot_t;
 
-  walk_slot_t             walks             [IDS];
+  walk_slot_t             walks                [IDS];
   l2tlb_req_t             req_held;
   logic                   req_waiting;
   int                     latency;

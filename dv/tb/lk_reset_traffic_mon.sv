@@ -3,14 +3,14 @@
 module lk_reset_traffic_mon
   import lk_pkg::*;
 (
-    lk_ifu_ports.monitor ports,
-    input logic          i_retire_valid,
-    input logic          i_retire_ready,
-    input logic          i_fetch_ready,
-    input logic          i_probe_ready,
-    input logic          i_pred_enable,
-    input logic          i_l0_enable,
-    input logic          i_dual_enable
+          lk_ifu_ports.monitor ports,
+    input logic                i_retire_valid,
+    input logic                i_retire_ready,
+    input logic                i_fetch_ready,
+    input logic                i_probe_ready,
+    input logic                i_pred_enable,
+    input logic                i_l0_enable,
+    input logic                i_dual_enable
 );
 
   // Every cycle is named from R, the first cycle in which i_rst_n is sampled low, and E, the
@@ -32,6 +32,7 @@ module lk_reset_traffic_mon
   int     taken;
   int     ar_waiting_resets;
   longint fectl_checked;
+  longint fectl_wrong;
 
   initial begin
     active = $test$plusargs("RESET_TRAFFIC");
@@ -49,6 +50,7 @@ module lk_reset_traffic_mon
     closed_cycles = 0;
     taken = 0;
     fectl_checked = 0;
+    fectl_wrong = 0;
   end
 
   function automatic string cycle_name();
@@ -61,14 +63,14 @@ module lk_reset_traffic_mon
     bit readies;
     bit strays;
     readies = ports.uop_ready && ports.csr_valid && ports.arready && ports.tlb_req_ready;
-    strays = ports.redirect_valid && i_retire_valid && ports.rvalid && ports.tlb_resp_valid;
+    strays  = ports.redirect_valid && i_retire_valid && ports.rvalid && ports.tlb_resp_valid;
     return readies && (offset == 0 || strays);
   endfunction
 
   task automatic fail(string what);
     taken++;
-    $error("lk_reset_traffic_mon: %s in %s (i_rst_n %0d at %0t)", what, cycle_name(),
-           ports.rst_n, $time);
+    $error("lk_reset_traffic_mon: %s in %s (i_rst_n %0d at %0t)", what, cycle_name(), ports.rst_n,
+           $time);
   endtask
 
   // Readies between units, closed with the top ports
@@ -86,10 +88,14 @@ module lk_reset_traffic_mon
   // fectl holds its reset value from E+1 until a write is taken
   task automatic check_fectl();
     if (ports.csr_valid && ports.csr.addr == CSR_FECTL) fectl_live = 0;
-    if (!(i_pred_enable && i_l0_enable && i_dual_enable))
+    if (!(i_pred_enable && i_l0_enable && i_dual_enable) && fectl_wrong++ == 0)
       $error(
           "lk_reset_traffic_mon: fectl bits not at their reset value %0d cycles after reset (predictor %0d, L0 %0d, dual %0d enabled)",
-          fectl_checked, i_pred_enable, i_l0_enable, i_dual_enable);
+          fectl_checked,
+          i_pred_enable,
+          i_l0_enable,
+          i_dual_enable
+      );
     fectl_checked++;
   endtask
 
@@ -109,13 +115,20 @@ module lk_reset_traffic_mon
         else
           $error(
               "lk_reset_traffic_mon: traffic not offered in %s: uop_ready %0d redirect %0d retire %0d csr %0d arready %0d rvalid %0d tlb_req_ready %0d tlb_resp %0d",
-              cycle_name(), ports.uop_ready, ports.redirect_valid, i_retire_valid,
-              ports.csr_valid, ports.arready, ports.rvalid, ports.tlb_req_ready,
-              ports.tlb_resp_valid);
+              cycle_name(),
+              ports.uop_ready,
+              ports.redirect_valid,
+              i_retire_valid,
+              ports.csr_valid,
+              ports.arready,
+              ports.rvalid,
+              ports.tlb_req_ready,
+              ports.tlb_resp_valid
+          );
         if (ports.arvalid) fail("o_axi_arvalid high");
         if (!rst_n_q) check_closed();
         if (ports.rst_n) begin
-          in_window = 0;
+          in_window  = 0;
           fectl_live = 1;
         end else begin
           offset++;
@@ -133,9 +146,9 @@ module lk_reset_traffic_mon
   final begin
     if (active) begin
       $display(
-          "tb_ifu: reset traffic %0d mid-run resets (%0d with an AR waiting), %0d of %0d cycles from R to E with every transfer due offered, %0d cycles closed from R+1 to E, %0d transfers taken or ports open, fectl at its reset value for %0d cycles after",
+          "tb_ifu: reset traffic %0d mid-run resets (%0d with an AR waiting), %0d of %0d cycles from R to E with every transfer due offered, %0d cycles closed from R+1 to E, %0d transfers taken or ports open, fectl checked for %0d cycles after (%0d not at its reset value)",
           resets, ar_waiting_resets, offered_cycles, window_cycles, closed_cycles, taken,
-          fectl_checked);
+          fectl_checked, fectl_wrong);
       if (resets == 0) $error("lk_reset_traffic_mon: no reset came after the first");
       if (require_ar && ar_waiting_resets == 0)
         $error("lk_reset_traffic_mon: no mid-run reset met an AR waiting for arready");
