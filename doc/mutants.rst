@@ -559,7 +559,8 @@ Rows t07 and t08 shift the closing of one AXI handshake by a cycle. They were ad
 ``top_reset_traffic``, which fails on the unchanged design because two of its assertions fire
 on the retire and the R beat offered in E (``dv/tests/known_failures.txt``). ``make test-bugs``
 runs each test on an unchanged copy first, so while that failure stands it reports both rows
-as errors and judges neither. They were therefore run by hand, each on a copy of commit
+as errors and judges neither (``make test-bugs TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit
+``b0c64f5``, 20 s). They were therefore run by hand, each on a copy of commit
 ``eab398a`` with its line changed, against a run of the unchanged commit. The unchanged run
 failed on those two assertions alone. Each faulty copy failed on them and also on the reports
 given in its row, which the unchanged run did not give. ``lk_ifu_mon`` catches t07 in every
