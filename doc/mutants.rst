@@ -556,16 +556,14 @@ and the other checkers do not see them. ``make test-bugs`` on commit ``b8e0eca``
 six rows in 135 s and failed every test on its bug, after each had passed on its unchanged copy.
 
 Rows t07 and t08 shift the closing of one AXI handshake by a cycle. They were added with
-``top_reset_traffic``, which fails on the unchanged design because two of its assertions fire
-on the retire and the R beat offered in E (``dv/tests/known_failures.txt``). ``make test-bugs``
-runs each test on an unchanged copy first, so while that failure stands it reports both rows
-as errors and judges neither (``make test-bugs TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit
-``b0c64f5``, 20 s). They were therefore run by hand, each on a copy of commit
-``eab398a`` with its line changed, against a run of the unchanged commit. The unchanged run
-failed on those two assertions alone. Each faulty copy failed on them and also on the reports
-given in its row, which the unchanged run did not give. ``lk_ifu_mon`` catches t07 in every
-run with a reset, since it requires ``rready`` low in E whether or not a beat is offered. t08
-is caught only when an AR is pending in R. With ``arready`` low in 50% of cycles it was
+``top_reset_traffic``, which at first failed on the unchanged design because two of the
+design's assertions fired on the retire and the R beat offered in E, so ``make test-bugs``
+could judge neither row. They were then run by hand, each on a copy of commit ``eab398a`` with
+its line changed, against a run of the unchanged commit. Each faulty copy failed on the reports
+given in its row, which the unchanged run did not give. The two assertions now judge their
+antecedents only out of reset, and the unchanged run passes. ``lk_ifu_mon`` catches t07 in
+every run with a reset, since it requires ``rready`` low in E whether or not a beat is offered.
+t08 is caught only when an AR is pending in R. With ``arready`` low in 50% of cycles it was
 missed, and at 80% it was caught by an AR raised in R itself, which the ports of a correct
 design cannot show. The run therefore holds ``arready`` low in 95% of cycles and requires an
 AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught.

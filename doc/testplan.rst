@@ -141,9 +141,11 @@ trace has been matched. The kernels are described with the golden path.
        and a write of every fectl bit from the first cycle with reset low, and from the second
        also a redirect off the trace, a retire of no block, an R beat of no burst and an L2 TLB
        leaf of no walk. The IFU must take none of them in the cycles the specification names,
-       keep none of the fectl bits, and then match the golden path. A known failure: two
-       assertions of the design fire on the retire and the R beat of the first cycle with reset
-       high
+       keep none of the fectl bits, and then match the golden path. The run first failed on two
+       assertions of the design (``a_retire_in_queue``, ``a_r_live_id``) at the edge that ends
+       the first cycle with reset high. The design ignored both transfers, but the assertions'
+       ``disable iff`` saw the unit's reset register already high at that edge. Their
+       antecedents are now judged only out of reset, as ``a_ar_stable``'s was
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
@@ -765,7 +767,7 @@ released RTL with the testbench of this table.
        included
      - ``top_reset_decoy``, ``top_reset_traffic``
      - Covered for redirects. ``top_reset_traffic`` also sends CSR writes, retires, R beats and
-       L2 TLB responses in those cycles, and fails on the present design (see its row)
+       L2 TLB responses in those cycles
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Covered as the specification decides it. The redirect wins and drops the pair in P2, so

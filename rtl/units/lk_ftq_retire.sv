@@ -204,10 +204,13 @@ module lk_ftq_retire
   assign o_move1_valid = move1_valid;
 
 `ifndef SYNTHESIS
+  // The retire checks judge the antecedent only out of reset. The unit's reset is a register,
+  // so in the first cycle with the IFU's reset input high a retire is offered and ignored, and
+  // disable iff would see the register already high at the edge that ends that cycle.
   a_retire_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> entry_before(
-      retire_named.entry, i_wr
-  ) && i_written[i_retire_ftq.entry][i_retire_ftq.pos])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_retire_valid |->
+      entry_before(retire_named.entry, i_wr) && i_written[i_retire_ftq.entry][i_retire_ftq.pos])
   else
     $error(
         "lk_ftq_retire: retire names block %0d.%0d beyond the write pointer",
@@ -217,7 +220,7 @@ module lk_ftq_retire
 
   a_retire_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> (retire_end == ret_end_r) || block_before(
+      i_rst_n && i_retire_valid |-> (retire_end == ret_end_r) || block_before(
       ret_end_r, retire_end
   ))
   else $error("lk_ftq_retire: retire names a block older than one already retired");

@@ -329,12 +329,12 @@ module lk_icache_fill
 
   a_r_live_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid |-> state_r[i_axi_r.id] == BUF_DATA)
+      i_rst_n && i_axi_rvalid |-> state_r[i_axi_r.id] == BUF_DATA)
   else $error("lk_icache_fill: R beat for ID %0d with no refill in flight", i_axi_r.id);
 
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid && (state_r[i_axi_r.id] == BUF_DATA) |->
+      i_rst_n && i_axi_rvalid && (state_r[i_axi_r.id] == BUF_DATA) |->
       i_axi_r.last == (beat_r[i_axi_r.id] == BEAT_W'(AXI_BEATS - 1)))
   else $error("lk_icache_fill: rlast out of place for ID %0d", i_axi_r.id);
 
