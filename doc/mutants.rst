@@ -101,10 +101,13 @@ default), and ``MUTANT_TREE=head`` copies the committed tree instead of the work
 Results
 -------
 
-``make mutants``, run by ``.ci/run`` on a clean clone of commit ``4898ec1``, killed 28 of the 30
-rows in 619 s. Every row's test passed on an unchanged copy. Nothing failed to build and no line
-was gone. Row m06 survived and stays waived with its reason in ``dv/mutants/waivers.tsv``, and row
-m33 survived and was proved equivalent again. The table below gives the result of each row under
+``make mutants``, run within ``make test`` on commit ``5d246c7``, killed 26 of the 30 rows in
+1,602 s. Every row's test passed on an unchanged copy and nothing failed to build. Row m06
+survived and stays waived with its reason in ``dv/mutants/waivers.tsv``, and row m33 survived and
+was proved equivalent again. The lines of m17 and m18 were gone, because the work that took reset
+off the data paths removed them, so both rows left the table. ``draw.sh --add 2`` drew m39 and m40
+from the RTL of ``5dc02f1`` to replace them, and a run of the two rows alone (``run.sh`` on a
+table of the two) killed both in 119 s. The table below gives the result of each row under
 the test it names.
 
 .. list-table::
@@ -216,20 +219,6 @@ the test it names.
      - ``>= to >``
      - itlb_seed1
      - killed
-   * - m17
-     - lk_itlb
-     - control
-     - ``lk_itlb.sv:310``
-     - ``&& to ||``
-     - top_vm_sv39_lat
-     - killed
-   * - m18
-     - lk_btb
-     - control
-     - ``lk_bp_sel.sv:199``
-     - ``drop !``
-     - top_interp
-     - killed
    * - m20
      - lk_align
      - data
@@ -328,6 +317,20 @@ the test it names.
      - ``index +1``
      - top_straight
      - killed
+   * - m39
+     - lk_icache
+     - control
+     - ``lk_icache_fill.sv:240``
+     - ``index +1``
+     - top_selfmod
+     - killed
+   * - m40
+     - lk_bp_sel
+     - control
+     - ``lk_bp_sel_fp.sv:200``
+     - ``& to |``
+     - top_sort
+     - killed
 
 The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
@@ -385,7 +388,8 @@ hand into ``lk_hist_rec.sv``. The reset branch of m18 (the P2 result registers o
 moved five lines down, to line 229, and because the same text stands four times in that file its
 line column was changed to match. It has since moved to line 252 with the update write buffers,
 and its column follows it again. It then went with those registers into ``lk_bp_sel.sv`` (line
-199), and its file and line columns followed it there. The load of the same registers (m12) was
+199), and its file and line columns followed it there. It left the table when that branch came to test the unit's
+registered reset (see below). The load of the same registers (m12) was
 renamed on the way, so m12 left the table, and m38 was drawn with ``make mutants-draw ADD=1``
 from the RTL of ``c2e795a`` to replace it. A run of m18 and m38 alone (``run.sh`` on a table of
 the two rows) killed both: m18 with top_interp on an assertion of the RAM wrapper, reached
@@ -450,6 +454,18 @@ Rows that left the table
      - control
      - ``lk_bp_dir.sv:108``
      - Line gone. Updates no longer borrow copy 0 for their reads, so the read enable changed.
+   * - m17
+     - lk_itlb
+     - control
+     - ``lk_itlb.sv:310``
+     - Line gone. The L2 TLB request valid is no longer gated with the reset input, because
+       the unit registers its reset and closes its ports from that register.
+   * - m18
+     - lk_btb
+     - control
+     - ``lk_bp_sel.sv:199``
+     - Line gone. The reset branch of the P2 result registers now tests the unit's registered
+       reset, so the text on the raw reset input no longer stands in the file.
 
 Ten rows survived the first run of the first draw, when each row's test was the top-level run of
 its unit. Their test column names the unit or cluster test that catches them: the decode and ITLB
@@ -534,15 +550,16 @@ also through the reference model.
      - ``assign o_axi_rready = open_r && axi_rready;``
      - ``assign o_axi_rready = i_rst_n && axi_rready;``
      - ``top_reset_traffic``
-     - Failed: "R beat taken in R+6" at the edge that ends E (``lk_reset_traffic_mon``), and
-       "rready during reset" at that reset and at the first one (``lk_ifu_mon``)
+     - Failed: "rready during reset" (``lk_ifu_mon``). On the copy of ``eab398a`` it also gave
+       "R beat taken in R+6" at the edge that ends E (``lk_reset_traffic_mon``)
    * - t08
      - ``lk_ifu.sv:392``, ``arvalid`` closed one cycle late, so it is open in R
      - ``assign o_axi_arvalid      = i_rst_n && icache_arvalid;``
      - ``assign o_axi_arvalid      = icache_arvalid;``
      - ``top_reset_traffic``
-     - Failed: "o_axi_arvalid high in R" (``lk_reset_traffic_mon``) and "arvalid while i_rst_n
-       is low" (``lk_ifu_mon``), on the AR that waited from R-1
+     - Failed: "arvalid while i_rst_n is low" (``lk_ifu_mon``). On the copy of ``eab398a`` it
+       also gave "o_axi_arvalid high in R" (``lk_reset_traffic_mon``), on the AR that waited
+       from R-1
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
@@ -566,7 +583,9 @@ every run with a reset, since it requires ``rready`` low in E whether or not a b
 t08 is caught only when an AR is pending in R. With ``arready`` low in 50% of cycles it was
 missed, and at 80% it was caught by an AR raised in R itself, which the ports of a correct
 design cannot show. The run therefore holds ``arready`` low in 95% of cycles and requires an
-AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught.
+AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught. ``make test-bugs
+TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit ``2614a0b``, after the assertion fix, ran both
+rows in 45 s. The test passed on its unchanged copy and failed on each bug.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run

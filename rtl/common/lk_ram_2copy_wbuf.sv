@@ -192,25 +192,34 @@ module lk_ram_2copy_wbuf #(
   assign o_upd_data = rd_out[COPIES];
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (merge || (valid != '1)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_wr_en |-> (merge || (valid != '1)))
   else $error("lk_ram_2copy_wbuf: write with the buffer full");
 
   a_rows_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(same))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $onehot0(same))
   else $error("lk_ram_2copy_wbuf: one row buffered twice");
 
   a_update_read_copy_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_en |-> !i_rd_en[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_upd_en |-> !i_rd_en[1])
   else $error("lk_ram_2copy_wbuf: update read through copy 1 beside a lookup on it");
 
   a_fill_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_fill_en |-> (valid == '0) && !i_wr_en && !i_upd_en && (i_rd_en == '0))
   else $error("lk_ram_2copy_wbuf: fill beside a read, a write or a buffered row");
 
   a_write_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(i_wr_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_wr_en |-> !$isunknown(
+      i_wr_addr
+  ))
   else $error("lk_ram_2copy_wbuf: write to an unknown row");
 
   // Every read returns the last row written to its address in or before its cycle. The expected
@@ -255,22 +264,22 @@ module lk_ram_2copy_wbuf #(
 
   for (genvar r = 0; r < READS; r++) begin : g_check
     a_read_newest :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         expect_known_r[r] |-> (rd_out[r] == expect_r[r]))
     else $error("lk_ram_2copy_wbuf: read %0d of row %0d returned a stale row", r, rd_addr_r[r]);
   end
 
   c_merge :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en && merge);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_wr_en && merge);
 
   c_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) valid == '1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) valid == '1);
 
   c_split_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain[1] && !drain[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) drain[1] && !drain[0]);
 
   c_swap_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) swap && drain[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) swap && drain[0]);
 `endif
 
 endmodule

@@ -371,7 +371,7 @@ module lk_align
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   a_pair_order :
   assert property (@(posedge i_clk) disable iff (checks_off) i_block[1].valid |-> i_block[0].valid)

@@ -89,21 +89,28 @@ module lk_align_buf
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) count_r <= COUNT_W'(DEPTH))
   else $error("instruction buffer count %0d past its depth", count_r);
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       !i_flush |-> ({1'b0, base} + (COUNT_W + 1)'(i_write_count) <= (COUNT_W + 1)'(DEPTH)))
   else $error("instruction buffer written past its depth");
 
   a_write_width :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_count <= WRITE_W'(WRITE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_write_count <= WRITE_W'(WRITE))
   else $error("more than %0d instructions written in one cycle", WRITE);
 
   a_lanes_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (o_inst_valid & (o_inst_valid + 1'b1)) == '0)
   else $error("instruction lanes not contiguous from lane 0");
 `endif

@@ -162,8 +162,8 @@ module lk_bp_dir
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LOOKUPS; k++) begin
       if (lookup_en[k]) begin
-        p1_sel_r[k] <= lookup_idx[k][ENTRY_SEL_W-1:0];
-        p1_tag_r[k] <= lookup_tag[k];
+        p1_sel_r[k]  <= lookup_idx[k][ENTRY_SEL_W-1:0];
+        p1_tag_r[k]  <= lookup_tag[k];
         p1_link_r[k] <= lookup_link[k];
         for (int t = 0; t < TAGE_TABLES; t++) begin
           p1_half_r[k][t] <= lookup_tagged_idx[k][t][TAGGED_HALF_W-1:0];
@@ -401,7 +401,7 @@ module lk_bp_dir
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   a_no_second_lookup_in_update :
   assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !lookup_en[1])

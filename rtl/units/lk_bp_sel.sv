@@ -581,6 +581,13 @@ module lk_bp_sel
   };
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // Assertions judge a cycle only when the unit was out of reset in it. The reset register
   // changes at the clock edge itself, so it alone would arm them at the edge that ends the last
   // reset cycle, and after a one-cycle reset they would judge the stale state of that cycle.
@@ -589,7 +596,7 @@ module lk_bp_sel
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   function automatic logic [SLOT_CNT_W-1:0] spec_nslots(logic [PAGE_OFF_W-1:1] offset);
     return (offset[PAGE_OFF_W-1:5] != '1) ? SLOT_CNT_W'(SLOTS) : SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(
@@ -648,7 +655,7 @@ module lk_bp_sel
   else $error("lk_bp_sel: select write %p after exit slot %0d", o_sel_write.entry, exit_slot[0]);
 
   a_sel_write_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_write.valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel_write.valid |->
       o_sel_write.entry.valid == (code[0].valid && (o_sel_write.entry.conf >= conf_level)))
   else
     $error(
@@ -658,7 +665,7 @@ module lk_bp_sel
     );
 
   a_sel_upd_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_upd.valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_sel_upd.valid |->
       (i_sel_upd.entry.conf == '0) && !i_sel_upd.entry.valid)
   else $error("lk_bp_sel: update-queue select write with count %0d", i_sel_upd.entry.conf);
 

@@ -515,37 +515,46 @@ module lk_bp_sel_fp
   assign unused_fields = ^{i_btb.way, i_btb.long_slot};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_exit_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(exit_hot))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> $onehot0(
+      exit_hot
+  ))
   else $error("lk_bp_sel_fp: exit not one-hot");
 
   a_source_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> $onehot(
       {sel_near, sel_long, sel_ret, sel_ind, sel_fall}
   ))
   else $error("lk_bp_sel_fp: target source not one-hot");
 
   a_line_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> $onehot0(
       line_hot
   ) && (sel_near == (line_hot != '0)))
   else $error("lk_bp_sel_fp: near line select broken");
 
   a_exit_in_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> SLOT_CNT_W'(o_exit_slot) < i_btb.nslots)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> SLOT_CNT_W'(o_exit_slot) < i_btb.nslots)
   else $error("lk_bp_sel_fp: exit slot %0d at or past nslots %0d", o_exit_slot, i_btb.nslots);
 
   a_clear_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_clear_slots <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> i_clear_slots <= 2'd2)
   else $error("lk_bp_sel_fp: clear_slots %0d", i_clear_slots);
 
   a_ret_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_exit_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && o_exit_valid |->
       o_ret_addr == i_start + PC_W'({o_exit_slot, 1'b0}) + PC_W'(2))
   else $error("lk_bp_sel_fp: return address %h", o_ret_addr);
 
   a_alt_below_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_alt.valid && o_exit_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && o_alt.valid && o_exit_valid |->
       o_alt.slot <= o_exit_slot)
   else $error("lk_bp_sel_fp: alternate slot %0d above exit %0d", o_alt.slot, o_exit_slot);
 
@@ -570,7 +579,7 @@ module lk_bp_sel_fp
   endfunction
 
   a_c2_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_c2_match == (o_c2 == i_claim_second))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> o_c2_match == (o_c2 == i_claim_second))
   else
     $error(
         "lk_bp_sel_fp: selected block %h against %h: match %0b, code %0d, source %b",
@@ -584,12 +593,12 @@ module lk_bp_sel_fp
     );
 
   a_ret_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_exit_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && o_exit_valid |->
       o_ret_match == (o_ret_addr == i_claim_second))
   else $error("lk_bp_sel_fp: parallel compare of the return address disagrees");
 
   a_c2_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_c2_valid &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && o_c2_valid &&
       (i_sel.code inside {SEL_FALL, SEL_PREV, SEL_SAME, SEL_NEXT, SEL_NEXT2}) |->
       o_c2 == c2_reference(
       o_next, i_sel.code, i_sel.line, i_sel.offset
@@ -597,7 +606,7 @@ module lk_bp_sel_fp
   else $error("lk_bp_sel_fp: selected block %h, next %h code %0d", o_c2, o_next, i_sel.code);
 
   a_slot_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_slot_ok == slot_reference(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid |-> i_slot_ok == slot_reference(
       i_btb.nslots, i_clear_slots
   ))
   else $error("lk_bp_sel_fp: slot mask %b for nslots %0d", i_slot_ok, i_btb.nslots);
@@ -613,7 +622,7 @@ module lk_bp_sel_fp
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_type_check
     a_type_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && enable && i_slot_ok[i] |->
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && enable && i_slot_ok[i] |->
         i_btb.types[i] <= SLOT_CORET)
     else $error("lk_bp_sel_fp: illegal type %0d in slot %0d", i_btb.types[i], i);
   end

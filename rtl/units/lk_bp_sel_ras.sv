@@ -202,8 +202,15 @@ module lk_bp_sel_ras
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_ret_c2_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (i_first_ras_op inside {RAS_PUSH, RAS_POP_PUSH})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_valid && (i_first_ras_op inside {RAS_PUSH, RAS_POP_PUSH})
       |-> ret_c2_match == (ret_c2 == i_claim_second))
   else $error("lk_bp_sel_ras: parallel compare of the block after a return disagrees");
 `endif

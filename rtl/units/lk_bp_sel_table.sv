@@ -264,53 +264,64 @@ module lk_bp_sel_table
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !overflow)
   else $error("lk_bp_sel_table: write buffer overflow");
 
   // With P0 held from HOLD_AT on, the lookups still in flight and the update
   // queue's writes cannot fill the buffer to FORCE_AT while a lookup keeps a
   // waiting write out of its bank. Only the restart lookup ignores the hold.
   a_no_forced_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(cand_valid & bank_busy) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) |(cand_valid & bank_busy) |->
       pend_count < CNT_W'(FORCE_AT))
   else $error("lk_bp_sel_table: %0d buffered writes while a lookup holds a bank", pend_count);
 
   a_keys_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_unique(pend_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) pend_unique(pend_r))
   else $error("lk_bp_sel_table: one key buffered twice");
 
   a_no_access_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk.valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_walk.valid |->
       !(i_write.valid || i_upd.valid || (i_rd_valid != '0)))
   else $error("lk_bp_sel_table: access during the reset walk");
 
   a_one_drain_per_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(drained) == $countones(drain))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $countones(
+      drained
+  ) == $countones(
+      drain
+  ))
   else $error("lk_bp_sel_table: drained entries and banks disagree");
 
   c_hold :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hold);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_hold);
 
   c_hold_deep :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pend_count >= CNT_W'(FORCE_AT));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) pend_count >= CNT_W'(FORCE_AT));
 
   c_covered_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_covered != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) rd_covered != '0);
 
   // The read a drain covers wants the drained entry
   a_covered_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_read[0] && drain[rd_bank[0]] |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) ram_read[0] && drain[rd_bank[0]] |->
       i_rd_key[0] == cand_key[rd_bank[0]])
   else $error("lk_bp_sel_table: bank %0d drained under a read of another key", rd_bank[0]);
 
   a_covered_key_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_read[1] && drain[rd_bank[1]] |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) ram_read[1] && drain[rd_bank[1]] |->
       i_rd_key[1] == cand_key[rd_bank[1]])
   else $error("lk_bp_sel_table: bank %0d drained under a read of another key", rd_bank[1]);
 
   c_repeat_read :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) (rd_repeat & i_rd_valid) != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (rd_repeat & i_rd_valid) != '0);
 
   function automatic logic pend_unique(pend_t [PEND-1:0] pend);
     for (int a = 0; a < PEND; a++) begin

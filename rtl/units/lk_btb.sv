@@ -372,7 +372,7 @@ module lk_btb
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   a_no_second_lookup_in_update :
   assert property (@(posedge i_clk) disable iff (checks_off) i_upd.valid |-> !lookup_en[1])

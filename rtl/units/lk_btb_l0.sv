@@ -185,35 +185,48 @@ module lk_btb_l0
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_lookup_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1.valid |-> $onehot0(lookup_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_p1.valid |-> $onehot0(
+      lookup_match
+  ))
   else $error("lk_btb_l0: key held by more than one entry on lookup");
 
   a_write_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> $onehot0(write_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_write.valid |-> $onehot0(
+      write_match
+  ))
   else $error("lk_btb_l0: key held by more than one entry on write");
 
   a_victim_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(victim))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $onehot(victim))
   else $error("lk_btb_l0: victim choice not one entry");
 
   a_write_one_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_made_mask))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $onehot0(
+      write_made_mask
+  ))
   else $error("lk_btb_l0: one write made to two entries");
 
   a_write_new_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid && !write_present |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_write.valid && !write_present |->
       $onehot(
       write_made_mask
   ))
   else $error("lk_btb_l0: write of a new key made nowhere");
 
   a_claim_one_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_entry_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $onehot0(claim_entry_r))
   else $error("lk_btb_l0: claim from more than one entry");
 
   a_p1_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_p1.valid |-> lookup_valid_r && (lookup_key_r == p1_key[PC_W-1:1]))
   else
     $error(
@@ -227,11 +240,11 @@ module lk_btb_l0
     );
 
   a_no_write_in_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_write.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_flush |-> !i_write.valid)
   else $error("lk_btb_l0: write during the walk");
 
   a_write_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_write.valid |-> !$isunknown(
       i_write.key
   ))
   else $error("lk_btb_l0: write with an unknown key");

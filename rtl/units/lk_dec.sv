@@ -231,7 +231,7 @@ module lk_dec
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   // Valid lanes are contiguous from lane 0
   assert property (@(posedge i_clk) disable iff (checks_off) ((valid_r & (valid_r + 1'b1)) == '0))

@@ -356,7 +356,7 @@ module lk_ftq
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   a_restart_entry :
   assert property (@(posedge i_clk) disable iff (checks_off)

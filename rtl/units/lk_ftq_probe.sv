@@ -122,12 +122,19 @@ module lk_ftq_probe
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_probe_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ahead_r) <= IC_PROBE_AHEAD)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) int'(ahead_r) <= IC_PROBE_AHEAD)
   else $error("lk_ftq_probe: prefetch ran more than %0d lines ahead", IC_PROBE_AHEAD);
 
   a_probe_after_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe.valid |-> entry_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_probe.valid |-> entry_before(
       i_fetch, probe_r.entry
   ) && entry_before(
       probe_r.entry, i_wr
@@ -135,7 +142,7 @@ module lk_ftq_probe
   else $error("lk_ftq_probe: probe of entry %0d outside the unfetched entries", probe_r.entry);
 
   a_probe_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe.valid |-> i_written[probe_r.pos])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_probe.valid |-> i_written[probe_r.pos])
   else
     $error("lk_ftq_probe: probe of block %0d.%0d that P2 never wrote", probe_r.entry, probe_r.pos);
 `endif

@@ -114,31 +114,38 @@ module lk_ftq_ptr
   assign o_bad_write = bad_write;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count) <= FTQ_ENTRIES)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) int'(count) <= FTQ_ENTRIES)
   else $error("lk_ftq_ptr: more than %0d entries in use", FTQ_ENTRIES);
 
   a_write_free_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_write |-> (int'(count) < FTQ_ENTRIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) p2_write |-> (int'(count) < FTQ_ENTRIES))
   else $error("lk_ftq_ptr: P2 write to an occupied entry");
 
   a_restart_entry_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |-> o_restart_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_restart_valid |-> o_restart_ok)
   else $error("lk_ftq_ptr: restart issued with no free entry");
 
   a_skip_without_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_skip |-> !i_fetch_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) fetch_skip |-> !i_fetch_take)
   else $error("lk_ftq_ptr: restart entry skipped in a fetch cycle");
 
   a_fetch_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (fetch_r == wr_r) || (fetch_r == wr_r + ftq_eptr_t'(1)) || entry_before(
       fetch_r, wr_r
   ))
   else $error("lk_ftq_ptr: fetch pointer beyond the write pointer");
 
   a_head_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head == wr_r) || entry_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (i_head == wr_r) || entry_before(
       i_head, wr_r
   ))
   else $error("lk_ftq_ptr: head pointer passed the write pointer");

@@ -204,13 +204,22 @@ module lk_ftq_retire
   assign o_move1_valid = move1_valid;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // The retire checks judge the antecedent only out of reset. The unit's reset is a register,
   // so in the first cycle with the IFU's reset input high a retire is offered and ignored, and
   // disable iff would see the register already high at the edge that ends that cycle.
   a_retire_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_rst_n && i_retire_valid |->
-      entry_before(retire_named.entry, i_wr) && i_written[i_retire_ftq.entry][i_retire_ftq.pos])
+      entry_before(
+      retire_named.entry, i_wr
+  ) && i_written[i_retire_ftq.entry][i_retire_ftq.pos])
   else
     $error(
         "lk_ftq_retire: retire names block %0d.%0d beyond the write pointer",
@@ -219,27 +228,27 @@ module lk_ftq_retire
     );
 
   a_retire_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_rst_n && i_retire_valid |-> (retire_end == ret_end_r) || block_before(
       ret_end_r, retire_end
   ))
   else $error("lk_ftq_retire: retire names a block older than one already retired");
 
   a_retire_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ret_r == ret_end_r) || block_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (ret_r == ret_end_r) || block_before(
       ret_r, ret_end_r
   ))
   else $error("lk_ftq_retire: retire pointer passed the youngest retired block");
 
   a_retire_behind_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_end_r.entry == i_wr || entry_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) ret_end_r.entry == i_wr || entry_before(
       ret_end_r.entry, i_wr
   ) || ((ret_end_r.entry == i_wr + ftq_eptr_t'(1)) && !ret_end_r.pos) ||
       ((ret_end_r.entry == i_wr) && !ret_end_r.pos))
   else $error("lk_ftq_retire: retire passed the write pointer");
 
   a_head_at_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (ret_r.entry == head_r) || (ret_r.entry == head_r + ftq_eptr_t'(1)))
   else
     $error(
@@ -250,7 +259,7 @@ module lk_ftq_retire
 
   // The two moves are adjacent blocks
   a_retire_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire[1].valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_retire[1].valid |->
       o_retire[0].valid && (move1 == next_block(
       move0, i_written[move0.entry[FTQ_ENTRY_W-1:0]][1]
   )))
@@ -258,7 +267,7 @@ module lk_ftq_retire
 
   for (genvar k = 0; k < 2; k++) begin : g_block_check
     a_retire_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         o_retire[k].valid |-> i_written[o_retire[k].ftq.entry][o_retire[k].ftq.pos])
     else
       $error(

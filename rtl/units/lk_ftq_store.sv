@@ -185,8 +185,15 @@ module lk_ftq_store
       rec_read;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_actual_one_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_actual[0].valid && i_actual[1].valid) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (i_actual[0].valid && i_actual[1].valid) |->
       (i_actual[0].ftq.entry == i_actual[1].ftq.entry) &&
       (i_actual[0].ftq.pos != i_actual[1].ftq.pos))
   else $error("lk_ftq_store: align wrote blocks of two entries in one cycle");

@@ -258,6 +258,13 @@ module lk_hist_ghist
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // History bits the tables reach, newest first
   logic [MAX_HIST_LEN-1:0] history_view;
 
@@ -266,27 +273,27 @@ module lk_hist_ghist
   end
 
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_recover.valid && i_p2_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !(i_recover.valid && i_p2_valid))
   else $error("lk_hist_ghist: recovery and P2 write in one cycle");
 
   a_p2_not_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rec_read && i_p2_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !(i_rec_read && i_p2_valid))
   else $error("lk_hist_ghist: P2 write in a redirect cycle");
 
   a_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       int'(window_used) <= GHIST_BUF - MAX_HIST_LEN)
   else $error("lk_hist_ghist: speculative history overran the recovery window");
 
   a_alt_cut_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alt_use |-> (rec.cut == general))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) alt_use |-> (rec.cut == general))
   else $error("lk_hist_ghist: precomputed cut differs from the corrected history");
 
   c_alt_cut_used :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) alt_use);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) alt_use);
 
   a_second_follows_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[1].valid) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (i_p2_valid && i_p2_pred[1].valid) |->
       (i_p2_before[1] == hist_step(
       i_p2_before[0], i_p2_pred[0].upd, path_bits_of(i_p2_pred[0].next[16:1]), buffer_r
   )))
@@ -294,7 +301,7 @@ module lk_hist_ghist
 
   for (genvar k = 0; k < 2; k++) begin : g_update_length
     a_update_length :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_p2_valid && i_p2_pred[k].valid) |->
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) (i_p2_valid && i_p2_pred[k].valid) |->
         (upd_len(
         i_p2_pred[k].upd
     ) <= UPD_LEN_W'(MAX_UPD_BITS)))

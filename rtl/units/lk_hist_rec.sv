@@ -105,8 +105,15 @@ module lk_hist_rec
   assign o_retired_ptr     = ptr_r[i_retired_idx.entry][i_retired_idx.pos];
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_named_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (i_named_valid && i_wr_en) |-> !(i_wr_entry == i_named_idx.entry && i_wr_pos[i_named_idx.pos]))
   else $error("lk_hist_rec: entry written in the cycle its recovery reads it");
 `endif

@@ -155,9 +155,8 @@ module lk_hist_updq
           (i_retire[k].btb_hit && type_changed[k]) ||
           (exit_taken[k] && uses_stored_target(exit_type[k]) &&
           ((exit_is_pred[k] && (i_retire[k].pred_next != i_retire[k].next)) ||
-           (!exit_is_pred[k] && uses_long_target(exit_type[k])))) ||
-          (ind_wrong[k] && exit_is_pred[k] && !i_retire[k].ind_hit &&
-           (i_retire[k].pred_next == '0));
+           (!exit_is_pred[k] && uses_long_target(exit_type[k])))) || (
+          ind_wrong[k] && exit_is_pred[k] && !i_retire[k].ind_hit && (i_retire[k].pred_next == '0));
       btb_in[k].start = i_retire[k].start;
       btb_in[k].hit = i_retire[k].btb_hit;
       btb_in[k].way = i_retire[k].btb_way;
@@ -322,29 +321,36 @@ module lk_hist_updq
   assign unused_retire = ^{i_retire[0].pred_dir.tag_hit, i_retire[1].pred_dir.tag_hit};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_issue_beside_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pair_lookup |-> !issue)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_pair_lookup |-> !issue)
   else $error("lk_hist_updq: update started beside a second lookup");
 
   a_issue_unblocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_block)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) issue |-> !i_block)
   else $error("lk_hist_updq: update issued during the reset walk");
 
   a_pop_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (o_dir_upd.valid |-> i_dir_room) and (o_btb_upd.valid |-> i_btb_room) and
       (o_ind_upd.valid |-> i_ind_room))
   else $error("lk_hist_updq: update issued to a table without write buffer room");
 
   c_hold :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hold);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_hold);
 
   c_update_without_room :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (dir_count != '0) && !i_dir_room && !i_pair_lookup);
 
   a_pair_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire[1].valid |-> i_retire[0].valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_retire[1].valid |-> i_retire[0].valid)
   else $error("lk_hist_updq: second retired block without a first");
 `endif
 

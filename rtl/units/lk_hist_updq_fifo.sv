@@ -59,13 +59,20 @@ module lk_hist_updq_fifo #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       (int'(count_r) + int'(push_count) - int'(i_pop)) <= DEPTH)
   else $error("lk_hist_updq_fifo: queue overflow");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_pop |-> (count_r != '0))
   else $error("lk_hist_updq_fifo: pop from an empty queue");
 `endif
 

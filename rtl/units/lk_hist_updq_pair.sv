@@ -114,9 +114,16 @@ module lk_hist_updq_pair
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   for (genvar k = 0; k < 2; k++) begin : g_check
     a_alt_hit_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         (i_retire[k].valid && i_retire[k].alt_hit) |-> i_retire[k].alt.valid)
     else $error("lk_hist_updq_pair: alternate outcome hit without an alternate");
   end

@@ -267,7 +267,7 @@ module lk_icache
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   logic [IC_BANKS-1:0] data_busy;
   for (genvar b = 0; b < IC_BANKS; b++) begin : g_data_busy

@@ -227,6 +227,13 @@ module lk_icache_check
                          i_ram_tags[3][IC_DATA_PAR_LSB-1:IC_TAG_PAR_LSB+IC_WAYS]};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // An invalidated way is not hit in the next cycle, a read that matches a
   // bad way misses, and the event pulses with every invalidation
   way_inval_t [IC_FILL_REQS-1:0] inval_r;
@@ -238,11 +245,13 @@ module lk_icache_check
 
   // Judged only from a cycle out of reset, as in lk_icache_fill's a_ar_stable
   a_parity_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && |way_bad |=> o_ev_parity)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_rst_n && |way_bad |=> o_ev_parity)
   else $error("lk_icache_check: invalidation without a parity event");
 
   a_parity_event_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_parity |-> $past(|way_bad))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_ev_parity |-> $past(
+      |way_bad
+  ))
   else $error("lk_icache_check: parity event without an invalidation");
 
   for (genvar h = 0; h < HALVES; h++) begin : g_parity_check
@@ -253,20 +262,20 @@ module lk_icache_check
     end
 
     a_one_way_hits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         req_read[h] && tlb_hit[h/2] |-> $onehot0(
         way_hit[h]
     ))
     else $error("lk_icache_check: half-line %0d hits two ways", h);
 
     a_bad_way_misses :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         req_read[h] && tlb_hit[h/2] && |(tag_match & way_bad[h]) |-> !hit[h] && o_fill_req[h].valid)
     else $error("lk_icache_check: half-line %0d hit a way with bad parity", h);
 
     for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_prev
       a_inval_not_hit :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
           req_read[h] && (meta_set[h] == inval_r[r].set) |-> (way_hit[h] & inval_r[r].ways) == '0)
       else $error("lk_icache_check: half-line %0d hit a way invalidated in the cycle before", h);
     end

@@ -317,39 +317,46 @@ module lk_icache_fill
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // The antecedent is judged only out of reset. Reset reaches this module through a register
   // that changes at the clock edge, so after a one-cycle reset the attempt that starts in the
   // reset cycle would otherwise be armed, and it would meet the reset state one cycle later.
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_ar
   ))
   else $error("lk_icache_fill: AR changed while waiting for arready");
 
   a_r_live_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_rst_n && i_axi_rvalid |-> state_r[i_axi_r.id] == BUF_DATA)
   else $error("lk_icache_fill: R beat for ID %0d with no refill in flight", i_axi_r.id);
 
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_rst_n && i_axi_rvalid && (state_r[i_axi_r.id] == BUF_DATA) |->
       i_axi_r.last == (beat_r[i_axi_r.id] == BEAT_W'(AXI_BEATS - 1)))
   else $error("lk_icache_fill: rlast out of place for ID %0d", i_axi_r.id);
 
   for (genvar b = 0; b < BUFS; b++) begin : g_check
     a_one_alloc_per_buf :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(alloc_by[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) $onehot0(alloc_by[b]))
     else $error("lk_icache_fill: buffer %0d given to two requesters", b);
 
     a_alloc_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[b] |-> !live[b])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) alloc_hit[b] |-> !live[b])
     else $error("lk_icache_fill: buffer %0d allocated while live", b);
 
     for (genvar c = b + 1; c < BUFS; c++) begin : g_pair
       a_one_line_per_buf :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
           live[b] && live[c] |-> pline_r[b] != pline_r[c])
       else $error("lk_icache_fill: buffers %0d and %0d hold one line", b, c);
     end

@@ -110,8 +110,15 @@ module lk_icache_meta
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_install_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_install))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !$isunknown(i_install))
   else $error("lk_icache_meta: install enable unknown");
 
   way_inval_t [IC_FILL_REQS-1:0] inval_r;
@@ -123,18 +130,20 @@ module lk_icache_meta
 
   for (genvar r = 0; r < IC_FILL_REQS; r++) begin : g_inval_check
     a_inval_not_install :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         i_install && |i_inval[r].ways |-> i_inval[r].set != i_install_set)
     else $error("lk_icache_meta: install and invalidation of one set in one cycle");
 
     a_inval_cleared :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         (valid_r[inval_r[r].set] & inval_r[r].ways) == '0)
     else $error("lk_icache_meta: invalidated way still valid");
   end
 
   a_victim_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_install |-> !$isunknown(o_victim_way))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_install |-> !$isunknown(
+      o_victim_way
+  ))
   else $error("lk_icache_meta: victim way unknown at install");
 `endif
 

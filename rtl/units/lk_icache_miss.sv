@@ -120,18 +120,25 @@ module lk_icache_miss
   assign unused_done = ^{i_fill_done.id, i_fill_done.set[IC_SET_W-1:2]};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_probe_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_count_r <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) probe_count_r <= 2'd2)
   else $error("lk_icache_miss: probe queue holds more than two lines");
 
   a_probe_row_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       probe_go && !i_flush |-> !i_fetch_tag_en[probe_bank] &&
       (!i_fill_tag_read || (i_fill_tag_read_set[1:0] != probe_bank)))
   else $error("lk_icache_miss: probe lost its tag bank outside a redirect");
 
   a_install_row_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_busy |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) install_busy |-> $past(
       i_fill_tag_read
   ) && ($past(
       i_fill_tag_read_set

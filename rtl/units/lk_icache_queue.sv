@@ -520,16 +520,23 @@ module lk_icache_queue
                            i_fill_done.ppn};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   for (genvar g = 0; g < HALVES; g++) begin : g_grant_check
     for (genvar h = g + 1; h < HALVES; h++) begin : g_pair
       a_one_row_per_bank :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
           grant[g] && grant[h] && (cand_addr[g][2:0] == cand_addr[h][2:0]) |->
           cand_addr[g] == cand_addr[h])
       else $error("lk_icache_queue: two rows read from one bank");
 
       a_one_row_per_tag_bank :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
           grant[g] && grant[h] && (cand_addr[g][2:1] == cand_addr[h][2:1]) |->
           cand_addr[g][8:1] == cand_addr[h][8:1])
       else $error("lk_icache_queue: two rows read from one tag bank");
@@ -537,11 +544,11 @@ module lk_icache_queue
   end
 
   a_tag_read_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(o_fetch_tag_en & i_tag_busy)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !(|(o_fetch_tag_en & i_tag_busy)))
   else $error("lk_icache_queue: tag bank read while the install uses it");
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       count_r <= (IC_ENTRY_W + 1)'(IC_ENTRIES) &&
       $countones(
       ent_valid_r
@@ -549,20 +556,20 @@ module lk_icache_queue
   else $error("lk_icache_queue: fetch queue count out of step");
 
   a_fetch_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       i_fetch_req.valid && o_fetch_ready |-> grp_new)
   else $error("lk_icache_queue: fetch pair accepted without an entry");
 
   for (genvar k = 0; k < 2; k++) begin : g_out_check
     a_half_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block[k].valid |-> !$isunknown(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_block[k].valid |-> !$isunknown(
         o_block[k].half
     ))
     else $error("lk_icache_queue: block %0d leaves with unknown halfwords", k);
   end
 
   a_ev_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
       ev_count_r < IC_EV_W'((1 << IC_EV_W) - 2))
   else $error("lk_icache_queue: miss event counter overflow");
 
@@ -570,7 +577,7 @@ module lk_icache_queue
     for (genvar k = 0; k < 2; k++) begin : g_blk
       for (genvar j = 0; j < 2; j++) begin : g_half
         a_no_wait_on_dropped :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
             ent_valid_r[e] && blk_r[e][k].state[j] == HL_FILL && i_fill_fwd.valid &&
             i_fill_fwd.id == blk_r[e][k].fill[j] |-> !i_fill_fwd.dropped)
         else $error("lk_icache_queue: half-line waited on a dropped fill");

@@ -452,7 +452,7 @@ module lk_itlb
 
   always_ff @(posedge i_clk) rst_n_seen_r <= rst_n_r;
 
-  assign checks_off = !rst_n_r || !rst_n_seen_r;
+  assign checks_off = !i_rst_n || !rst_n_r || !rst_n_seen_r;
 
   // L2 TLB request handshake
   assert property (@(posedge i_clk) disable iff (checks_off)

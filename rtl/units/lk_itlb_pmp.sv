@@ -114,10 +114,17 @@ module lk_itlb_pmp
   end
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   // A locked entry keeps its configuration, judged from a cycle out of reset as in
   // lk_icache_fill's a_ar_stable
   for (genvar i = 0; i < PMP_ENTRIES; i++) begin : g_lock_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && cfg_r[i].lock |=> $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_rst_n && cfg_r[i].lock |=> $stable(
         cfg_r[i]
     ) && $stable(
         addr_r[i]

@@ -312,6 +312,13 @@ module lk_ras_ind_stack
   assign o_ras_top.top = top_r;
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   logic [FTQ_BLOCKS-1:0] saved_r;
 
   always_ff @(posedge i_clk) begin
@@ -335,37 +342,37 @@ module lk_ras_ind_stack
   end
 
   a_node_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_count <= SEQ_W'(RAS_NODES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) live_count <= SEQ_W'(RAS_NODES))
   else $error("lk_ras_ind_stack: %0d live nodes", live_count);
 
   a_pointers_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !$isunknown(
       {commit_ptr_r, retire_r, spec_ptr_r, alloc_r, stale_r}
   ))
   else $error("lk_ras_ind_stack: pointer unknown");
 
   a_restore_saved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_recover.valid |-> saved_r[i_recover.ftq])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_recover.valid |-> saved_r[i_recover.ftq])
   else $error("lk_ras_ind_stack: recovery of block %0d without a checkpoint", i_recover.ftq);
 
   a_no_action_after_recover :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r && !i_recover.valid |-> !i_spec_op[0].valid &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) stale_r && !i_recover.valid |-> !i_spec_op[0].valid &&
       !i_spec_op[1].valid)
   else $error("lk_ras_ind_stack: stack action in the cycle after a recovery");
 
   a_pair_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_op[1].valid |-> i_spec_op[0].valid &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_spec_op[1].valid |-> i_spec_op[0].valid &&
       i_spec_op[0].ftq != i_spec_op[1].ftq)
   else $error("lk_ras_ind_stack: block 1 action without block 0");
 
   a_commit_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit[1].valid |-> i_commit[0].valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_commit[1].valid |-> i_commit[0].valid)
   else $error("lk_ras_ind_stack: second commit without the first");
 
   // The registered top must always equal the view read from the nodes
   for (genvar j = 0; j < TOPS; j++) begin : g_top_check
     a_top_matches_view :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !stale_r |-> top_r[j] == read_view(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !stale_r |-> top_r[j] == read_view(
         spec_ptr_r - RAS_PTR_W'(j), live, below_alloc, node_pos_r, node_addr_r, commit_entry_r
     ))
     else $error("lk_ras_ind_stack: top %0d differs from the stack view", j);

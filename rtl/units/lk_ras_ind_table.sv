@@ -198,24 +198,31 @@ module lk_ras_ind_table
                            i_ind_upd.target[0], p1_row[0].victim, p1_row[1].victim};
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the unit's reset register powers up unknown and
+  // a coverage simulator judges disable iff on the values before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
   a_update_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ind_upd.valid |-> o_upd_room)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_ind_upd.valid |-> o_upd_room)
   else $error("lk_ras_ind_table: update issued without write buffer room");
 
   a_update_beside_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ind_upd.valid |-> !rd_en[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_ind_upd.valid |-> !rd_en[1])
   else $error("lk_ras_ind_table: update read beside a second lookup");
 
   a_walk_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk.valid |-> !i_ind_upd.valid && !upd_pending_r && !i_p0.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_walk.valid |-> !i_ind_upd.valid && !upd_pending_r && !i_p0.valid)
   else $error("lk_ras_ind_table: update or lookup during the reset walk");
 
   a_lookup_blocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p0.valid |-> i_p0.blk_valid inside {2'b01, 2'b11})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_p0.valid |-> i_p0.blk_valid inside {2'b01, 2'b11})
   else $error("lk_ras_ind_table: blk_valid %b in P0", i_p0.blk_valid);
 
   a_tag_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_pending_r |-> !(&upd_same))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) upd_pending_r |-> !(&upd_same))
   else $error("lk_ras_ind_table: one tag held in both ways of set %0d", upd_set_r);
 `endif
 
