@@ -269,7 +269,18 @@ module lk_itlb_props
 
   always @(posedge i_clk) rst_n_seen_r <= i_rst_n;
 
+`ifdef FORMAL
   assign checks_off = !i_rst_n || !rst_n_seen_r;
+`else
+  // In simulation the checks also wait for the first reset, because the unit's reset register
+  // powers up unknown and a coverage simulator judges disable iff before the clock edge
+  bit checks_armed;
+
+  initial checks_armed = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) checks_armed <= 1'b1;
+
+  assign checks_off = !i_rst_n || !rst_n_seen_r || !checks_armed;
+`endif
 
   a_resp_sent :
   assert property (@(posedge i_clk) disable iff (checks_off) e_resp_sent)
