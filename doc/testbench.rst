@@ -7,6 +7,16 @@ micro-op from the golden trace (``lk_be_bfm``), the AXI4 memory behind the refil
 ``lk_ifu_mon`` watches the ports. The expected behaviour comes from the golden trace and from
 doc/interface.rst only, never from the design.
 
+The DUT, the three models, the port and meeting monitors, the predictor reference model and the
+reset sequence are written once, in ``dv/tb/lk_tb_driver.svh``. Both ``tb_ifu`` and the gate-level
+``tb_ifu_gate`` (``dv/gls``) include it in their module body, so every instance keeps its name
+(``u_dut``, ``u_be``, ``u_mem``) and both file lists take the models from ``dv/tb_common.f``. The
+checkers read the unit ports (``u_ftq.i_p2_pred``, ``u_hist.o_p2`` and the others) through signals
+of the RTL's types, because the netlist with its units kept has these ports too. A width that
+differs stops the run at time zero. Only ``tb_ifu`` adds the monitors that read state inside the
+units (recovered history and stack, parity injection, branch profile, rates, overrides and
+fence.i rounds), since the netlist has none of those nets.
+
 Back end
 --------
 
