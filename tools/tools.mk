@@ -56,7 +56,7 @@ SYNTH_LIBS := $(STD_LIBS_SS) $(MACRO_LIBS)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SDC_FILE ?= syn/lk_ifu.sdc
-SYN_DIR ?= build/syn/$(TOP)
+SYN_DIR ?= $(BUILD)/syn/$(TOP)
 SYNTH_THREADS ?= $(NPROC)
 
 # The script takes the options of the flag form (--same-polarity included) and writes the same
