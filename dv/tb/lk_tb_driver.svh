@@ -1,5 +1,4 @@
-// Body of both top-level testbenches: the DUT, the bus and back-end models, the checkers and the
-// reset sequence. It is included inside the module, so every instance keeps its name there.
+// Shared body of tb_ifu and tb_ifu_gate, included inside each module
 
   localparam longint unsigned MEM_BASE = 64'h8000_0000;
   localparam int MEM_BYTES = 32'h0040_0000;
@@ -7,18 +6,18 @@
   // Top-level ports, shared with the monitors
   lk_ifu_ports ports ();
 
-  logic                        [XLEN-1:0] boot_pc;
-  logic                                   retire_valid;
-  ftq_idx_t                               retire_ftq;
-  logic                                   refill_outstanding;
-  logic                                   tlb_outstanding;
-  logic                                   meet_ok;
-  logic                                   dropped_be;
-  logic                                   dropped_align;
-  logic                                   model_misselect;
-  logic                                   model_misselect_restart;
-  logic                                   model_misselect_history;
-  lk_pred_model::misselect_cause_e        model_misselect_cause;
+  logic                            [XLEN-1:0] boot_pc;
+  logic                                       retire_valid;
+  ftq_idx_t                                   retire_ftq;
+  logic                                       refill_outstanding;
+  logic                                       tlb_outstanding;
+  logic                                       meet_ok;
+  logic                                       dropped_be;
+  logic                                       dropped_align;
+  logic                                       model_misselect;
+  logic                                       model_misselect_restart;
+  logic                                       model_misselect_history;
+  lk_pred_model::misselect_cause_e            model_misselect_cause;
 
   // Clock
   initial ports.clk = 1'b0;
@@ -58,9 +57,8 @@
       .o_events          (ports.events)
   );
 
-  // Unit ports read by the checkers, under the RTL's types. In the netlist synthesis writes each
-  // port as a flat vector, so a width that differs from the type stops the run at time zero rather
-  // than being cut or padded. Against the RTL the widths always agree.
+  // Unit ports read by the checkers, under the RTL's types. The netlist has each port as a flat
+  // vector, so we stop at time zero on a width that differs rather than cut or pad it.
   `define LK_TB_TAP(name, path) \
   assign name = path; \
   initial \
