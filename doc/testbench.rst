@@ -7,15 +7,20 @@ micro-op from the golden trace (``lk_be_bfm``), the AXI4 memory behind the refil
 ``lk_ifu_mon`` watches the ports. The expected behaviour comes from the golden trace and from
 doc/interface.rst only, never from the design.
 
-The DUT, the three models, the port and meeting monitors, the predictor reference model and the
-reset sequence are written once, in ``dv/tb/lk_tb_driver.svh``. Both ``tb_ifu`` and the gate-level
-``tb_ifu_gate`` (``dv/gls``) include it in their module body, so every instance keeps its name
-(``u_dut``, ``u_be``, ``u_mem``) and both file lists take the models from ``dv/tb_common.f``. The
-checkers read the unit ports (``u_ftq.i_p2_pred``, ``u_hist.o_p2`` and the others) through signals
-of the RTL's types, because the netlist with its units kept has these ports too. A width that
-differs stops the run at time zero. Only ``tb_ifu`` adds the monitors that read state inside the
-units (recovered history and stack, parity injection, branch profile, rates, overrides and
-fence.i rounds), since the netlist has none of those nets.
+Both top-level testbenches are built from one body, ``dv/tb/lk_tb_driver.svh``. It holds the
+DUT, the three models, the port and meeting monitors, the predictor reference model and the
+reset sequence. ``tb_ifu`` and the gate-level ``tb_ifu_gate`` (``dv/gls``) each include it at
+the top of their module, so the instance names (``u_dut``, ``u_be``, ``u_mem``) are the same in
+both, and each then adds its own checkers. The files they share are listed once, in
+``dv/tb_common.f``, which ``dv/tb.f`` and ``dv/gls/gls.f`` both read. The DUT instance is the same
+text for both, because the netlist keeps the port names of lk_ifu.
+
+The checkers read the unit ports (``u_ftq.i_p2_pred``, ``u_hist.o_p2`` and the others) through
+signals of the RTL's types, because the netlist with its units kept has these ports too, each as
+a flat vector. A width that differs stops the run at time zero. Only ``tb_ifu`` adds the
+recovery monitor and the parity injector, which read state inside the units, and the rate,
+override, fence.i and branch-profile monitors, which only report figures. The gate-level
+testbench adds its unknown-value monitor and the start-state checker generated from the netlist.
 
 Back end
 --------
