@@ -106,8 +106,8 @@ First review
      - With a 22-cycle block lifetime a 32-block FTQ caps prediction near 1.45 blocks per cycle.
      - high
      - Each of the 32 entries holds a pair, 64 blocks with 64 recovery entries.
-     - ``make rates`` with RESOLVE=14. The target is met on the release: loops gives 7.18
-       instructions per cycle against 6.5
+     - ``make rates`` with RESOLVE=14. The target is met: loops gives 6.90 instructions per
+       cycle against 6.5
    * - 12
      - With the update queue over half full, updates take the RAMs after a redirect and the
        redirect latency exceeds 7 cycles.

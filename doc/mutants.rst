@@ -485,7 +485,7 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
-``make test-bugs`` on the released RTL passed the tests of the first four rows on unchanged
+``make test-bugs`` on the RTL of commit ``db2e000`` passed the tests of the first four rows on unchanged
 copies and failed each of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
 also through the reference model.
 

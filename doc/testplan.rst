@@ -192,7 +192,7 @@ trace has been matched. The kernels are described with the golden path.
        then refilled, and the fence.i run also five flips detected and refilled in all. The
        fence.i run used to wait for fetch to read the line in the fence.i cycle by itself. At
        seed 46 that happened for 3 of 600 flips on the design of ``a262f60``, 2 on that of
-       ``1818e01`` and none on the released design, whose aligner stops at a fence.i, so fetch
+       ``1818e01`` and none on that of ``db2e000``, whose aligner stops at a fence.i, so fetch
        reads nothing while the fence.i resolves. The back end now sends a refetch redirect at
        the fence.i (``RD_BRANCH`` to the next instruction) one cycle before the fence.i redirect
        (``+FENCE_LEAD``), so fetch reads the next line in the fence.i cycle. The specification
@@ -513,8 +513,8 @@ fence.i rounds
 ``selfmod`` runs at a fetch rate of 0.32 after the marker, and nearly all of its time goes to the
 rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
 the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
-of an average round (``lk_fence_mon``, described in the testbench document). On the release a
-round of 20 instructions takes 62.6 cycles and 10.63 refills, and 7.63 of those refills deliver
+of an average round (``lk_fence_mon``, described in the testbench document). A round of 20
+instructions takes 62.6 cycles and 10.62 refills, and 7.62 of those refills deliver
 nothing, because prefetch probes run down the fall-through path of the block behind the fence.i
 (see the measured results).
 
@@ -716,8 +716,8 @@ first break.
 Corner cases
 ------------
 
-A count in the Status column was measured by ``make run-NAME`` of the run it names, on the
-released RTL with the testbench of this table.
+A count in the Status column was measured by ``make run-NAME`` of the run it names. Counts
+were taken when a run was added or changed, and not all of them again on the present RTL.
 
 .. list-table::
    :header-rows: 1
