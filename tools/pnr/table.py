@@ -23,7 +23,7 @@ def timing(fields, side, corner):
 
 def synth_cells(fields):
     words = fields.get("synth_estimate", "").split()
-    return words[1] if len(words) > 1 and words[2] == "cells," else "none"
+    return words[1] if len(words) > 2 and words[2] == "cells," else "none"
 
 
 def verdict(fields):
