@@ -1,10 +1,11 @@
-Measured results of release 1.0
-================================
+Measured results of the RTL at commit 5d246c7
+=============================================
 
-Each table below is of the released RTL of release 1.0 and names the make target that measured
-it. Where it helps to explain a figure of the release, the text also reports measurements on
-designs that were not kept. Each such paragraph says so and names the make target that took the
-figure, where one did.
+Each table below names the make target that measured it. The layout section, with its port
+budgets and combinational crossings, is of the RTL at commit 5d246c7. The sections before it were
+measured on earlier RTL, which they call the release. Where it helps to explain a figure, the text
+also reports measurements on designs that were not kept. Each such paragraph says so and names the
+make target that took the figure, where one did.
 
 Fetch rate and prediction
 -------------------------
@@ -435,160 +436,363 @@ where there is one, and only lk_bp_sel has one (``syn/pnr/lk_bp_sel.mk``). It pl
 pins two tracks apart, because at the default spacing the vias of neighbouring input pins on the
 die edge break the V3 and V4 cut-spacing rule. Each unit is synthesized for layout against
 ``syn/pnr/unit_synth.sdc``, which is the template with reset untimed, because reset reaches every
-register unbuffered until placement builds its tree.
+register unbuffered until placement builds its tree. In layout every port time counts from the
+clock at one of the unit's own registers (``-reference_pin``, the first register clock pin the
+timer lists), which stands for the neighbours' flops on a balanced top-level tree at each corner;
+synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps,
+the repair keeps a hold margin of 20 ps and no setup margin.
 
-The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as modules,
-times that netlist at the slow corner and takes the worst path through every unit port. A
-positive slack on that path is shared equally among the units it crosses, and a negative one in
-proportion to each unit's delay on it, because the kept-module netlist misses the clock by about
-1,200 ps in its own estimate and an equal share left short segments a deficit larger than
-themselves. The time at each border becomes the arrival of the receiving unit's input and the
-deadline of the driving unit's output, so on such a path the two budgets add up to no more than
-the period. The table is ``syn/pnr/budgets.tcl``. 57 of 180 data ports keep fixed shares, because
-their worst path crosses a fan-out that synthesis leaves unbuffered.
+The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as
+modules (``--in-place``), times that netlist at the slow corner in OpenSTA without wires, with an
+ideal clock and without the 75 ps kept for layout, and takes the arrival and the worst slack at
+every unit port bit. Each border time lies on the delay-proportional stretch of the paths through
+it: the part before the border and the part after it each count 100 ps beyond their logic, for the
+port buffer and the wire to the die edge, and both are scaled until the worst path fills the
+period. The time becomes the arrival of the receiving unit's input and the deadline of the driving
+unit's output, rounded in steps of 10 ps (inputs up, outputs down), so on every path between two
+units the two budgets add up to no more than the period. IFU inputs keep the IFU's input time
+(1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
-``make pnr`` gives the table below on the released RTL. Slacks are the worst negative or least
-positive slack in ps, at the slow corner (WC) and the fast corner (BC). Every unit has every net
-routed, no router DRC violation and its routed netlist proved equal to its RTL, and hold is met
-at both corners. Two units meet setup. Eight miss it, each on a path that enters or leaves
-through a port, and three of them miss at the fast corner as well.
+On the RTL at commit 5d246c7, ``make budgets`` gives a kept-hierarchy netlist of 632,866 cells
+and 72,859 registers (296,785 um^2). It meets 2,500 ps with the 75 ps kept: in OpenSTA its worst
+slack is 147.9 ps without the 75 ps (72.9 ps beyond them) and its total negative slack is 0, and
+gatesyn's own estimate meets the clock with 25 ps beyond the 75 ps. The latest path of both runs
+from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``); in OpenSTA it passes
+lk_hist, lk_ftq and lk_hist again on the way. The table changed against the one committed before
+(147 of its lines), and it was committed again.
+
+No data port keeps the fixed shares of ``syn/pnr/unit.sdc`` whole. Of the 184 data ports of the
+ten units (clock and reset aside), 44 have some bits, 73 in all, that the table leaves out and
+that fall back to the shares. 66 of those bits, on 41 ports, are constants:
+the driving unit ties them off (a tie cell, or a buffer of one), so no path crosses them. The
+other seven are IFU inputs that no timed path reads: ``i_csr`` bits 5, 6 and 8 into lk_hist and
+lk_itlb, and ``i_l2_resp`` bit 0 into lk_itlb. No output gets a minimum delay above its maximum.
+In layout the outputs count from the reference register with a minimum delay of 0 and a maximum of
+the period less the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an
+output that no timed path reads). In the units' synthesis, where the minimum output delay is
+50 ps less half the latency, 61 groups of output bits of lk_bp_dir, lk_bp_sel, lk_btb, lk_ftq
+and lk_hist have a deadline within that hold window, and ``syn/pnr/unit.sdc`` moves their maximum
+earlier to the minimum. Neither the flow's logs nor the synthesis logs have a warning about such
+a delay or a skipped budget row.
+
+``make pnr`` gives the table below on the RTL at commit 5d246c7. The ten units were run two at a
+time by ``make tools-pnr-unit TOP=<unit> FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr
+PNR_CORES=2``, the target that ``make pnr`` calls for one unit after another (for all but lk_ftq
+and lk_icache, ``PNR_STEPS=layout`` and then ``PNR_STEPS=eq``, so that a proof ran beside the next
+layout), and the table is that of ``make tools-pnr-table``. Slacks are the worst negative or least
+positive slack in ps on the extracted parasitics, at the slow corner (WC) and the fast corner
+(BC). Synth cells are the estimate of the unit's synthesis, cells the routed cells without fill,
+tap and end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores shared with
+other work (load average 25 to 80).
+
+Every unit has every net routed and its routed netlist proved equal to its RTL (eqcheck exit 0,
+with every macro compared at its pins), and hold is met at both corners, by 23 ps at the least.
+lk_icache's detailed router left three violations, two ``Lef58EolKeepOut`` and one
+``Lef58SpacingEndOfLine`` on M4 at (156.08, 294.96), which the router put down to more nets than
+tracks there. Three units pass: lk_dec, lk_itlb and lk_align. Seven miss setup at WC, and four of
+them (lk_ftq, lk_icache, lk_bp_dir and lk_btb) at BC as well.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Synth cells
      - Cells
      - Macros
+     - Open nets
+     - DRC
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
+     - Eq
+     - Minutes
      - Worst path
      - Result
    * - lk_dec
-     - 18,748
+     - 11,957
+     - 15,202
      - 0
-     - 115.5
-     - 52.5
-     - 157.2
-     - 30.9
+     - 0
+     - 0
+     - 30.4
+     - 29.7
+     - 91.6
+     - 34.1
+     - proved
+     - 1
      -
      - pass
    * - lk_itlb
-     - 38,893
+     - 33,166
+     - 36,720
      - 0
-     - 19.4
-     - 86.8
-     - 269.6
-     - 46.8
+     - 0
+     - 0
+     - 72.0
+     - 30.5
+     - 215.7
+     - 35.3
+     - proved
+     - 3
      -
      - pass
-   * - lk_bp_sel
-     - 40,150
-     - 32
-     - -107.9
-     - 75.3
-     - 271.0
-     - 34.7
-     - ``i_btb`` to ``o_correct``, a path through the unit on the fixed shares
-     - miss
-   * - lk_bp_dir
-     - 45,551
-     - 24
-     - -137.1
-     - 47.3
-     - 77.4
-     - 24.6
-     - ``i_p0_snap`` into a tagged-table RAM address
-     - miss
-   * - lk_ras_ind
-     - 38,260
-     - 6
-     - -184.5
-     - 72.4
-     - 80.4
-     - 20.5
-     - ``i_recover`` into the stack's live bits
-     - miss
-   * - lk_ftq
-     - 111,187
-     - 64
-     - -237.4
-     - 53.5
-     - 130.7
-     - 35.3
-     - ``i_hist_rd_idx`` to ``o_hist_rd``, a register-file read through the unit
-     - miss
-   * - lk_btb
-     - 91,310
-     - 32
-     - -256.5
-     - 56.4
-     - -168.7
-     - 34.6
-     - ``i_upd`` into a way's RAM
-     - miss
    * - lk_align
-     - 136,967
+     - 134,478
+     - 156,479
      - 0
-     - -362.3
-     - 55.6
-     - -322.6
-     - 33.8
-     - ``i_block`` to ``o_ftq_rd_idx``, a path through the unit
-     - miss
-   * - lk_icache
-     - 110,749
-     - 36
-     - -396.7
-     - 67.9
-     - 2.0
-     - 36.6
-     - ``i_tlb_result`` into the fill buffer's line register
-     - miss
-   * - lk_hist
-     - 163,568
-     - 18
-     - -858.9
-     - 58.8
-     - -824.3
+     - 0
+     - 0
+     - 22.3
+     - 29.6
+     - 131.0
      - 34.2
-     - ``i_rst_n`` to the valid bit of ``o_p1``, through redirect arbitration
-     - miss
+     - proved
+     - 22
+     -
+     - pass
+   * - lk_ras_ind
+     - 31,024
+     - 33,648
+     - 6
+     - 0
+     - 0
+     - -16.6
+     - 40.7
+     - 76.6
+     - 37.2
+     - proved
+     - 4
+     - WC: ``i_p0_snap`` into an indirect-table RAM address (256 x 34)
+     - FAIL
+   * - lk_hist
+     - 140,869
+     - 158,198
+     - 18
+     - 0
+     - 0
+     - -129.2
+     - 25.6
+     - 18.4
+     - 34.0
+     - proved
+     - 21
+     - WC: ``i_p2_pred`` into the write data of the recovery register file (32 x 46)
+     - FAIL
+   * - lk_bp_sel
+     - 34,611
+     - 45,084
+     - 48
+     - 0
+     - 0
+     - -180.2
+     - 30.0
+     - 42.0
+     - 35.5
+     - proved
+     - 7
+     - WC: ``i_restart_read`` into a select-table RAM chip enable (512 x 8)
+     - FAIL
+   * - lk_ftq
+     - 79,367
+     - 98,258
+     - 64
+     - 0
+     - 0
+     - -240.6
+     - 23.0
+     - -74.8
+     - 33.0
+     - proved
+     - 30
+     - WC and BC: ``i_p2_pred`` into the write data of a late-bank register file (32 x 46)
+     - FAIL
+   * - lk_icache
+     - 82,367
+     - 99,801
+     - 36
+     - 0
+     - 3
+     - -269.9
+     - 46.4
+     - -60.8
+     - 35.4
+     - proved
+     - 38
+     - WC: ``i_restart`` into a tag-bank RAM address; BC: ``i_restart`` into a data-bank RAM
+       address (64 x 256)
+     - FAIL
+   * - lk_bp_dir
+     - 31,289
+     - 39,392
+     - 24
+     - 0
+     - 0
+     - -272.5
+     - 46.7
+     - -36.9
+     - 35.6
+     - proved
+     - 4
+     - WC and BC: ``i_p0_snap`` into a tagged-table RAM chip enable (256 x 256)
+     - FAIL
+   * - lk_btb
+     - 57,312
+     - 72,417
+     - 32
+     - 0
+     - 0
+     - -460.7
+     - 63.1
+     - -69.6
+     - 34.0
+     - proved
+     - 18
+     - WC: ``i_p0`` into a way RAM address; BC: the same RAM from another ``i_p0`` bit (256 x 256)
+     - FAIL
 
-The misses come from the budgets more than from the units. The whole IFU synthesized flat meets
-2,500 ps with 83 ps to spare, but the kept-module netlist that the budgets are taken from misses
-by 1,206 ps, and its deficit is handed out to the units on its paths. A path that only passes
-through a unit (lk_align, lk_ftq, lk_bp_sel) gets an input arrival and an output deadline from two
-different worst paths, so its own window can be far shorter than it would be on the whole die.
-lk_hist's worst path starts at reset, which gates the stage valids of the back-end, decode and
-align redirects before they reach arbitration, and the reset input arrives 1,000 ps into the
-cycle, the budget of every IFU input. We did not
-build per-path budgets, registers on these ports, or a redirect arbitration without the reset
-term, so the layout target is not met for these eight units.
+Every miss is a path from an input port into a pin of a RAM or register-file macro (an address,
+a chip enable or write data). On each, the input time counts from the reference register's clock,
+while the macro's own clock arrives earlier, so the difference comes off the path. At WC:
 
-The table above is from the RTL before reset was registered in each unit. Since that change no
-unit gates a valid, an enable or an output with reset, and the layout has not been run again. A
-synthesis of lk_hist alone against ``syn/pnr/unit.sdc``, which times reset as the layout does
-(``make tools-synth TOP=lk_hist FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit.sdc`` with
-``DESIGN_NAME=lk_hist``), shows the change. Before it, the estimate missed the clock by 884 ps and
-the latest path ran from ``i_rst_n`` to ``o_p1``. After it, the estimate misses by 640 ps and the
-latest path runs from the align redirect (``i_align_redirect``) through arbitration to ``o_p1``.
-No path from ``i_rst_n`` or from the reset register is among the worst paths of the report, whose
-worst slack is -285 ps (``i_ftq_rd`` to ``o_ras_recover``). lk_hist therefore still misses the
-unit budget, now on its redirect and recovery ports.
+.. list-table::
+   :header-rows: 1
 
-For three outputs of lk_hist (``o_ev_redirect_align`` and two more) the deadline leaves less than
-the clock latency, so the minimum output delay lies above the maximum, and the timer warns that it
-takes both as given.
+   * - Unit
+     - Input time (ps)
+     - Reference clock (ps)
+     - Macro clock (ps)
+     - Difference (ps)
+     - Setup WC
+     - Slack without the difference
+   * - lk_ras_ind
+     - 2,080
+     - 191.1
+     - 110.8
+     - 80.3
+     - -16.6
+     - 63.7
+   * - lk_hist
+     - 2,220
+     - 432.9
+     - 193.5
+     - 239.4
+     - -129.2
+     - 110.2
+   * - lk_bp_sel
+     - 1,910
+     - 379.9
+     - 289.2
+     - 90.7
+     - -180.2
+     - -89.5
+   * - lk_ftq
+     - 2,310
+     - 530.4
+     - 231.3
+     - 299.1
+     - -240.6
+     - 58.5
+   * - lk_icache
+     - 2,030
+     - 470.9
+     - 254.7
+     - 216.2
+     - -269.9
+     - -53.7
+   * - lk_bp_dir
+     - 2,200
+     - 461.6
+     - 194.6
+     - 267.0
+     - -272.5
+     - -5.5
+   * - lk_btb
+     - 2,020
+     - 768.6
+     - 478.7
+     - 289.9
+     - -460.7
+     - -170.8
+
+The figures are read from the worst WC path of each unit (``signoff_setup_WC.rpt`` of ``make
+pnr``). Each unit's tree reaches the macro of its worst path 80 to 300 ps before the reference
+register, whose clock is within 8 ps of the mean over the unit's registers (``clock_mean_WC`` in
+each unit's summary). Measured
+from the macro's own clock, lk_ras_ind, lk_hist and lk_ftq would meet their worst path, and
+lk_bp_dir would miss by 6 ps; lk_bp_sel, lk_icache and lk_btb would still miss by 54 to 171 ps.
+The rest of those three is logic and wire after a late input: lk_btb's ``i_p0`` bit arrives at
+2,020 ps and ends in nine buffers and inverters in a row (247 ps) on its way to a way RAM, and
+lk_icache's ``i_restart`` bit arrives at 2,030 ps and passes six inverters (147 ps) before its
+logic. Which clock the neighbour's flop really has is decided only on the whole die, so the table
+does not say that the macros' early clocks are the error, only that the unit layouts cannot meet
+these budgets while their macros are clocked that early. We did not change the method, the
+budgets or the RTL to meet them.
+
+``make pnr-ifu`` then times lk_ifu from the ten routed netlists (``6_final.v``) with their
+extracted parasitics (``6_final.spef``), at both corners against ``syn/lk_ifu.sdc``, with ideal
+wires between the units and the clock ideal up to each unit's clock port, so no top-level tree
+balances the units. It misses at three of the four checks, and ``make pnr-ifu`` exits 1
+("assembled IFU: negative slack"):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst slack (ps)
+     - Total (ps)
+     - Worst path
+   * - Setup WC
+     - -345.4
+     - -387,050
+     - lk_ftq's ``hist_rd_idx_r[5]`` out through ``o_hist_rd[78]`` into lk_hist's ``i_ftq_rd[78]``,
+       out through ``o_restart_read[0]`` into lk_bp_sel's ``i_restart_read[0]`` and on to a
+       select-table RAM's chip enable (512 x 8). The launching register's clock arrives at
+       499.7 ps, the RAM's at 278.2 ps.
+   * - Setup BC
+     - 462.1
+     - 0
+     - ``i_l2tlb_req_ready`` through lk_itlb (``i_l2_req_ready`` to ``o_ev_miss``) to the IFU
+       output ``o_events[2]``.
+   * - Hold WC
+     - -627.2
+     - -2,830,098
+     - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
+       at 714.7 ps against the input's minimum delay of 50 ps.
+   * - Hold BC
+     - -333.2
+     - -1,794,787
+     - The same path.
+
+The setup miss is a chain of two crossings, ``i_ftq_rd`` to ``o_restart_read`` of lk_hist (new in
+the list below) fed by the FTQ's recovery-row read and feeding lk_bp_sel's restart read, taken
+from a register of the deepest-clocked unit but one (lk_ftq, mean register clock 501.7 ps) to a
+macro of lk_bp_sel, whose RAMs are clocked at about 278 ps. The five worst hold paths at WC all
+start at IFU inputs (``i_rst_n`` into the reset registers of lk_btb, lk_ftq and lk_icache, and
+``i_csr[0]`` and ``i_csr[1]`` into lk_hist's ``fectl_r``), and at BC two of them start at
+``i_redirect_valid`` and end in lk_btb's L0 registers (-185.7 ps). Those misses are the depth of
+each unit's own tree, which the IFU's input delays do not see: the mean register clock of each
+unit (``clock_mean_*`` in the summary) runs from 105.5 ps (lk_dec) and 142.3 ps (lk_itlb) to
+501.7 ps (lk_ftq) and 736.2 ps (lk_btb). The timer found 6,442 drivers without parasitics and
+12,872 with part of them (``annotation.rpt``); it does not list them, and the wires between the
+units are meant to have none.
+
+Hold also misses between registers of two units. A separate OpenSTA run on the same files, with
+the set-up of ``syn/ifu_timing.tcl`` and asked only for paths from register to register (a script
+kept outside the repository, so no make target), gave -201.3 ps at WC and -157.3 ps at BC at the
+same endpoint. At WC the path runs from lk_ras_ind's stack top (``u_stack.top_r[23]``, clock at
+171.4 ps) out through ``o_ras_top[23]``, through lk_bp_sel (``i_ras_top`` to ``o_l0_write[75]``, a
+crossing of the list below) and into lk_btb's L0 registers (``i_l0_write[75]`` to
+``u_l0.pair_r[2519]``, clock at 735.4 ps). The machine ran out of memory and stopped that run
+after these figures.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A path that leaves one unit and enters another should start at a register (or a RAM read) of the
 driving unit, or be a combinational crossing listed here, so that its budget can be split once.
-Since the release, six kinds of path that went straight through a unit were moved, none of them
-adding a cycle (cases 36 to 41 of the design review):
+Six kinds of path that went straight through a unit were moved earlier, none of them adding a
+cycle (cases 36 to 41 of the design review):
 
 * lk_align reads the FTQ with a registered index (``i_block`` to ``o_ftq_rd_idx`` is gone).
 * lk_ftq reads lk_hist's recovery row with a redirect index it registers itself
@@ -601,172 +805,242 @@ adding a cycle (cases 36 to 41 of the design review):
 * lk_hist's ``o_p1`` leaves its P1 register, without the redirect (the paths from the redirect
   inputs to ``o_p1`` are gone).
 
-We found the remaining paths by synthesizing each unit alone as the layout flow does, with
-``syn/pnr/unit_synth.sdc`` and ``DESIGN_NAME`` set to the unit so that its budget rows apply, and
-with ``SYNTH_THROUGH=1`` (``make tools-synth``, see ``tools/README.rst``), which lists every pair
-of an input and an output port that a path joins. lk_bp_dir, lk_btb and
-lk_ras_ind have none. The table lists the others. Reset is untimed in these constraints, so paths
-from ``i_rst_n`` are not in the list. Reading the RTL, ``i_rst_n`` still gates ``o_block_ready``
-and ``o_inst_valid`` of lk_align, ``o_inst_ready``, ``o_uop_valid`` and ``o_redirect`` of lk_dec,
+The list below is of the RTL at commit 5d246c7. Each unit was synthesized alone as the layout flow
+does, with ``syn/pnr/unit_synth.sdc``, ``DESIGN_NAME`` set to the unit so that its rows of the new
+budget table apply, and ``SYNTH_THROUGH=1`` (``DESIGN_NAME=<unit> make tools-synth TOP=<unit>
+FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit_synth.sdc SYNTH_THREADS=1 SYNTH_THROUGH=1``, see
+``tools/README.rst``), which lists every pair of an input and an output port that a path joins.
+Every pair those runs listed is in a row of the table, and every input and output of a row is in
+at least one listed pair of that row, although not every input of a row reaches every output.
+lk_bp_dir, lk_btb and lk_ras_ind have none. Reset is untimed in these constraints, so paths from
+``i_rst_n`` are not in the list. Reading the RTL, ``i_rst_n`` still gates ``o_block_ready`` and
+``o_inst_valid`` of lk_align, ``o_inst_ready``, ``o_uop_valid`` and ``o_redirect`` of lk_dec,
 ``o_walk`` of lk_hist, ``o_fetch_ready``, ``o_probe_ready``, ``o_axi_arvalid`` and
-``o_axi_rready`` of lk_icache, and ``o_miss_ready`` and ``o_l2_req_valid`` of lk_itlb. The unit
-layouts in the table above are of the released RTL. ``make pnr`` and ``make budgets`` were not
-run on these changes, so the budget table has no rows for the new ports and still has rows for
-the two ports that are gone, which ``syn/pnr/unit.sdc`` skips with a message.
+``o_axi_rready`` of lk_icache, and ``o_miss_ready`` and ``o_l2_req_valid`` of lk_itlb.
+
+The budget column gives the split that ``make budgets`` made: the earliest and latest input time
+of the row's inputs and the earliest and latest deadline of its outputs, in ps after the clock
+edge, over the bits that a timed path crosses (a row's ports also carry bits that are not on the
+crossing, so a range can be wider than the crossing's own window). The slack column is the worst
+slack of the row's pairs in that synthesis of the unit alone (report_checks, not the estimate of
+FLOW-040).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 26 18 46
+   :widths: 9 22 17 12 7 33
 
    * - Unit
      - From
      - To
+     - Budget in / out (ps)
+     - Slack (ps)
      - Why it stays combinational
    * - lk_align
      - ``i_ftq_rd``
      - ``o_block_ready``
+     - 700-1550 / 1760
+     - 278
      - A pair goes only with room for its instructions up to the predicted exit, and a block
        waiting in A2 for its prediction goes in the cycle the FTQ read turns valid.
    * - lk_align
      - ``i_inst_ready``
      - ``o_block_ready``
+     - 1150 / 1760
+     - 270
      - The room is worked out for both values of the decoder's ready, which picks one at the end.
    * - lk_dec
      - ``i_uop_ready``
      - ``o_inst_ready``
+     - 1000 / 1140
+     - 109
      - The output register takes a new bundle in the cycle rename takes the one it holds.
    * - lk_icache
      - ``i_block_ready``
      - ``o_fetch_ready``
+     - 1770 / 2010
+     - 76
      - A full fetch queue takes a new pair in the cycle its head leaves for align.
    * - lk_icache
      - ``i_redirect``, ``i_restart``
      - ``o_fetch_ready``, ``o_probe_ready``, ``o_tlb_miss``
+     - 1450-2400 / 1190-2170
+     - 39
      - The specification holds both readies low in a redirect or restart cycle, and a squashed
        block sends no ITLB miss.
    * - lk_itlb
      - ``i_lookup``, ``i_priv``
      - ``o_result``
+     - 130-860 / 950-2080
+     - 111
      - The translation and the PMP and PMA checks answer in the F1 cycle of the lookup, under the
        current privilege.
    * - lk_itlb
      - ``i_priv``
      - ``o_sv39``
+     - 160-170 / 1570
+     - 1,259
      - Sv39 is on for satp mode 8 in S and U mode only.
    * - lk_itlb
      - ``i_miss``, ``i_l2_resp_valid``, ``i_l2_resp``, ``i_l2_req_ready``, ``i_redirect``
      - ``o_miss_ready``
+     - 1000-2180 / 2150
+     - 167
      - A miss is accepted when its page is already held, outstanding or filled by this cycle's
        response, or when a request slot is free and the request register empties in this cycle,
        and never in an sfence.vma cycle.
    * - lk_itlb
      - ``i_l2_req_ready``
      - ``o_ev_miss``
+     - 1000 / 1500
+     - 477
      - The miss event pulses when the L2 TLB takes the request. This is also a path from the
        IFU input ``i_l2tlb_req_ready`` to the output ``o_events``.
    * - lk_ftq
      - ``i_align_rd_idx``
      - ``o_align_rd``
-     - The aligner needs the prediction in the cycle the block enters A1. The index now leaves an
+     - 250-320 / 690-1540
+     - -15
+     - The aligner needs the prediction in the cycle the block enters A1. The index leaves an
        align register, so the crossing is that register, the FTQ's read multiplexers and the
        aligner's room logic.
    * - lk_ftq
      - ``i_redirect``, ``i_restart``
      - ``o_fetch_req``
+     - 1200-2350 / 1000-2200
+     - 39
      - No fetch request is valid in a redirect or restart cycle.
    * - lk_ftq
      - ``i_redirect``
      - ``o_restart_ok``
+     - 1200-2100 / 1720
+     - 27
      - The restart is held in the redirect cycle when no FTQ entry is free.
    * - lk_ftq
      - ``i_redirect``, ``i_restart``, ``i_fetch_ready``, ``i_prefetch_enable``, ``i_p2_pred``
      - ``o_probe``
+     - 650-2350 / 2190-2360
+     - 112
      - Probes are dropped on a redirect, follow the fetch pointer as it moves and start behind
        the entry P2 writes.
    * - lk_bp_sel
      - ``i_p2``, ``i_p2_claim``, ``i_p2_snap``, ``i_ind``, ``i_ras_top``, ``i_pred_enable``,
        ``i_dual_enable``
      - ``o_correct``, ``o_l0_write``, ``o_sel_write``, ``o_l0_lone``, ``o_pred``, ``o_ras_op``
+     - 130-1230 / 660-2330
+     - -298
      - P2 is formed here from the P2 registers of lk_hist (pair, L0 claim, snapshot) and
        lk_ras_ind (indirect target, stack top), and the correction must reach lk_hist's P0
        multiplexer in the same cycle for the one-bubble override. The P2 valid also carries a
        redirect of the same cycle, which drops the pair. ``i_ind`` could move as ``i_dir`` did,
        but the indirect table's P2 register is reset. ``o_ras_top`` is an observation point.
+       The worst pair is ``i_pred_enable`` to ``o_l0_write``.
    * - lk_bp_sel
      - ``i_p2``, ``i_p2_claim``
      - ``o_l0_claim``
+     - 150-1230 / 1850
+     - 503
      - The L0 claim of the pair in P2 is taken up in that cycle, and the P2 valid carries the
        redirect.
    * - lk_bp_sel
      - ``i_ftq_wr_idx``
      - ``o_ras_op``
+     - 760-1000 / 930-1870
+     - 118
      - The stack action leaves with the FTQ index its block is written to in the same cycle.
    * - lk_bp_sel
      - ``i_dual_enable``
      - ``o_restart_c2``
+     - 230 / 1100-2160
+     - 904
      - The restart pair has a second block only while dual-block prediction is on.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_redirect``
+     - 200-1220 / 1180-2090
+     - -51
      - Redirects are arbitrated by age in the cycle they arrive, and a back-end redirect flushes
        the front end in that cycle.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``,
        ``i_csr_valid``, ``i_csr``, ``i_satp_sv39``, ``i_ftq_restart_ok``
-     - ``o_restart``, ``o_restart_read``
+     - ``o_restart``
+     - 200-1730 / 1870-2340
+     - 39
      - Fetch of the target starts in the redirect cycle. Its canonical check follows the mode
-       after the redirect, which a CSR write of the same cycle sets, the restart waits for a free
-       FTQ entry, and the restart select entry is read in that cycle.
+       after the redirect, which a CSR write of the same cycle sets, and the restart waits for a
+       free FTQ entry.
+   * - lk_hist
+     - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``,
+       ``i_ftq_restart_ok``
+     - ``o_restart_read``
+     - 200-1730 / 1740-2380
+     - -2
+     - The restart select entry is read in the redirect cycle, or when a held restart goes.
+   * - lk_hist
+     - ``i_l0``, ``i_p2_correct``, ``i_p2_pred``, ``i_restart_c2``, ``i_ftq_rd``
+     - ``o_restart_read``
+     - 710-2310 / 1740-2380
+     - -210
+     - The select keys of the pair in P0 leave with the restart read, formed for each source
+       before the source mux; in the cycle after a redirect they come from the history
+       recovered from the FTQ row (``i_ftq_rd``). The ``i_ftq_rd`` pair is new in this list and
+       is the worst crossing of lk_hist alone.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_p2``
+     - 200-1220 / 140-1220
+     - 173
      - A winning redirect drops the pair in P2 in its own cycle, before it writes the FTQ or
        corrects P0 (one valid bit).
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
        ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``, ``i_sel_hold``
      - ``o_p0``
+     - 200-2290 / 1750-2380
+     - -27
      - The P0 multiplexer takes the L0 pair in the cycle after P1, a correction in its own cycle
        and the restart pair's second block in the cycle after the restart. A held lookup waits
        for the FTQ and the select tables' write buffers.
    * - lk_hist
-     - ``i_l0``, ``i_p2_correct``, ``i_p2_pred``, ``i_restart_c2``
-     - ``o_restart_read``
-     - The select keys of the pair in P0 leave with the restart read, formed for each source
-       before the source mux. This row was added from the RTL after the select key change and
-       was not listed by a synthesis run.
-   * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
        ``i_p2_correct``, ``i_p2_pred``, ``i_ftq_rd``
      - ``o_p0_snap``
+     - 200-2310 / 1880-2360
+     - -80
      - The snapshot of the pair in P0 is that of its source, with the history of the blocks P2
        writes in that cycle, or the history recovered from the FTQ row after a redirect.
    * - lk_hist
      - ``i_ftq_rd``
      - ``o_ras_recover``
+     - 740-1720 / 280-2120
+     - -39
      - The stack recovery takes the redirected instruction's actual type from the FTQ row in the
-       cycle after the redirect, and adds its slot to the block start for a return address. It
-       is now the worst path of lk_hist alone (the unit misses its clock by 590 ps in the
-       estimate). The FTQ registers the redirect itself, so it could form this recovery and send
-       it to lk_ras_ind, which was not tried.
+       cycle after the redirect, and adds its slot to the block start for a return address. The
+       FTQ registers the redirect itself, so it could form this recovery and send it to
+       lk_ras_ind, which was not tried.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``, ``i_l0``,
-       ``i_p2_correct``, ``i_restart_c2``, ``i_ftq_stall``, ``i_sel_hold``, ``i_dir_room``,
-       ``i_btb_room``, ``i_ind_room``
+       ``i_p2_correct``, ``i_ftq_stall``, ``i_sel_hold``, ``i_dir_room``, ``i_btb_room``,
+       ``i_ind_room``
      - ``o_dir_upd``, ``o_btb_upd``, ``o_ind_upd``
+     - 200-2290 / 1360-2130
+     - -14
      - An update starts only in a cycle without a second lookup and with room in its queue, so
-       its valid bit follows this cycle's P0.
+       its valid bit follows this cycle's P0. ``i_restart_c2``, which the earlier list had here,
+       reaches no update output in this synthesis.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_ev_redirect_be``, ``o_ev_redirect_dec``, ``o_ev_redirect_align``
+     - 200-1220 / 2270-2300
+     - 1,070
      - The event goes to a register in lk_ifu.
 
 Two crossings start at a RAM read and pass P1 logic before the port, because the P2 register
 moved into the receiving unit: ``o_p1_result`` of lk_btb (tag compare, way select and line adds)
-and ``o_p1_dir`` of lk_bp_dir (provider and alternate per slot), both into lk_bp_sel. In the
-synthesis estimate of each unit alone, on the fallback output shares, ``o_p1_result`` has 28 ps
-to spare and ``o_p1_dir`` misses by 21 ps, while lk_bp_sel meets its clock with 13 ps to spare
-(it missed by 13 ps on ``i_dir`` to ``o_correct`` before). These two need budget rows.
+and ``o_p1_dir`` of lk_bp_dir (provider and alternate per slot), both into lk_bp_sel. Both now
+have budget rows: ``o_p1_result`` is due at 1,200 to 2,350 ps and ``o_p1_dir`` at 1,320 to
+2,370 ps over their timed bits, and lk_bp_sel takes them (``i_p1_btb``, ``i_p1_dir``) at 1,210 to
+2,360 and 1,330 to 2,380 ps, each border time rounded up for the input and down for the output.
 
 Gate-level run and equivalence
 ------------------------------
