@@ -1,11 +1,12 @@
-Measured results of the RTL at commit 5d246c7
-=============================================
+Measured results
+================
 
-Each table below names the make target that measured it. The layout section, with its port
-budgets and combinational crossings, is of the RTL at commit 5d246c7. The sections before it were
-measured on earlier RTL, which they call the release. Where it helps to explain a figure, the text
-also reports measurements on designs that were not kept. Each such paragraph says so and names the
-make target that took the figure, where one did.
+Each table below names the make target that measured it and the RTL it was measured on. The
+fetch-rate table and the layout section, with its port budgets and combinational crossings, are of
+the RTL at commit 5d246c7. The RTL since then differs only in checks that synthesis leaves out.
+Where it helps to explain a figure, the text also reports measurements on designs that were not
+kept, among them the design at commit db2e000, on which the select rules were first compared. Each
+such paragraph says so and names the make target that took the figure, where one did.
 
 Fetch rate and prediction
 -------------------------
@@ -183,16 +184,16 @@ lagged select row cannot see), 155 from a first block that turned weak after the
 written, and 57 from the same code with another update or target. No make target prints this
 split.
 
-On a design that was not kept, before the indirect, fault-target and restart-pair changes of the
-release, ptrchase misselected 6.59% and vm_sv39 13.98% (``make rates``). The release predicts more
+On a design that was not kept, before the indirect, fault-target and restart-pair changes of
+db2e000, ptrchase misselected 6.59% and vm_sv39 13.98% (``make rates``). db2e000 predicts more
 of ptrchase's indirect calls and gives 13.17%.
 
 Confidence count and link
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the release, each select entry got a confidence count, and the select row took the lookup's
+After db2e000, each select entry got a confidence count, and the select row took the lookup's
 link (see the specification's Select tables and Select writes). Every rule below was measured with
-``make rates`` on the whole set while the reference model still followed the release rule, so each
+``make rates`` on the whole set while the reference model still followed the rule of db2e000, so each
 of those runs reported model mismatches and failed, and its figures only served to compare rules.
 "Level" is the count at which an ordinary and a restart entry name a second block, and "link" says
 whether the row takes the link. Misselects in percent of second blocks:
@@ -210,7 +211,7 @@ whether the row takes the link. Misselects in percent of second blocks:
      - sort
      - selfmod
      - vm_sv39
-   * - Release (firm rule)
+   * - db2e000 (firm rule)
      - 3.84
      - 6.10
      - 0.37
@@ -332,7 +333,7 @@ every run, and also 7 on selfmod with level 7 and no link.
      - straight
      - Average
      - vm_sv39
-   * - Release (firm rule)
+   * - db2e000 (firm rule)
      - 7.18
      - 7.88
      - 4.35
@@ -383,7 +384,7 @@ spread loops and loops_bits over more rows and raised their misselects, so it wa
 lowered the figure on five kernels and raised it slightly on loops_bits and recurse, and it was
 kept. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
 (3.95%) is only just below. Without the link, level 7 leaves loops_bits at 4.59%. A lower restart level changed little and raised sort, so both levels
-are 7. Higher levels cost loops 0.28 instructions per cycle against the release, because a loop
+are 7. Higher levels cost loops 0.28 instructions per cycle against db2e000, because a loop
 exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
 moves by more than a point between rules whose misselects differ little, which we did not trace.
 
@@ -392,8 +393,8 @@ Restart pairs and vm_sv39
 
 The restart pair did not raise vm_sv39's misselects. We ran the vm_sv39 long build with the
 arguments that ``make rates`` gives it (``make run PROG=sw/vm_sv39.c LONG=1 SEED=1 STALL=0
-RESOLVE=14 IRQ_EVERY=0``) on the release, on the two lines the release merged, on the commit they
-started from, and on copies of the release and of the restart line with the restart pair's second
+RESOLVE=14 IRQ_EVERY=0``) on db2e000, on the two lines db2e000 merged, on the commit they
+started from, and on copies of db2e000 and of the restart line with the restart pair's second
 block tied off. The copies were made for this experiment alone.
 
 .. list-table::
@@ -429,13 +430,13 @@ block tied off. The copies were made for this experiment alone.
      - 17.43
      - 493
      - 268
-   * - Release
+   * - db2e000
      - 1,672
      - 7,254
      - 23.05
      - 550
      - 353
-   * - Release, restart second block tied off
+   * - db2e000, restart second block tied off
      - 1,103
      - 4,995
      - 22.08
@@ -446,7 +447,7 @@ With or without the restart pair's second block, each design misselects about as
 came with the other changes on both lines, and each of them also cut the mispredicts of the
 data-dependent branch at 0x40000020 from 865 to between 380 and 550. That branch sits in the
 checksum loop, whose block at 0x4000000a either loops to itself or exits to 0x40000024 on a bit of
-the data. A trace of the release's select writes over the last two thirds of the run put 1,880 of
+the data. A trace of db2e000's select writes over the last two thirds of the run put 1,880 of
 its 1,935 misselects on pairs predicted from those two blocks, and 1,810 of those had a firm first
 block. The trace came from a display added to a copy of the RTL for this purpose. We read this as follows, without a run that tests it. Once the tagged tables follow
 the data at 0x40000020, the predicted exit of the loop block changes from pass to pass, and a
@@ -460,14 +461,14 @@ On a design that was not kept, a restart lookup in the redirect cycle itself was
 snapshot before each block in flops beside the recovery entries (about 9,600 registers) and
 synthesized twice at full size (``make synth``). It missed 2,500 ps by 98 ps and then 54 ps on the
 path from the redirect input through arbitration, the snapshot mux and the select key into a
-select-table RAM address, so the released restart takes three cycles.
+select-table RAM address, so the restart takes three cycles.
 
-The released restart pair holds a second block from a select entry keyed by the restart target.
+The restart pair holds a second block from a select entry keyed by the restart target.
 Without it a restart pair holds one block by construction (1.00 per restart). With it, lone-block
 pairs fall to between 0.20 and 0.83 per restart on each kernel but selfmod (``make rates``).
 
 On designs that were not kept, adding the restart pair alone raised vm_sv39's fetch rate from 3.54
-to 5.09 (``make rates``), against 4.36 on the release. Its branch at 0x40000020 was then
+to 5.09 (``make rates``), against 4.36 on db2e000. Its branch at 0x40000020 was then
 mispredicted 392 times instead of 865, with no difference from the reference model. Why the
 restart pair has that effect on the direction tables was not traced.
 
@@ -497,13 +498,13 @@ Synthesis
 ---------
 
 ``make synth`` builds the whole IFU flat at the slow corner against 2,500 ps, with 75 ps kept for
-layout as a setup uncertainty. The released RTL gives 656,008 cells, 71,331 registers and
+layout as a setup uncertainty. The RTL of db2e000 gave 656,008 cells, 71,331 registers and
 296,672 um^2, and meets the clock with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest
 path runs from the redirect input into a select-table RAM address (a 512 x 8 macro). The macros are
 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34 and 32 of 512 x 8, and 82 register
 files of 32 x 46.
 
-The select confidence count and the link in the select row came after that release. On that RTL
+The select confidence count and the link in the select row came after db2e000. On that RTL
 ``make synth`` gave 646,186 cells, 71,222 registers and 298,383 um^2 and missed the 75 ps by 19 ps.
 Its latest path ran inside the cache, from the fetch queue's ``f1_id_r`` to the fill unit's
 ``set_hi_r``, and the redirect input reached the select RAM address with 60 ps to spare. We then
@@ -518,14 +519,14 @@ The present RTL gives 640,520 cells, 71,221 registers and 298,287 um^2, and meet
 19 ps beyond the 75 ps kept. The latest path is again the cache path above. The redirect input
 reaches the select write buffer with 54 ps and the select RAMs' write enables with 68 ps to spare,
 and the select RAM addresses are no longer among the worst paths listed. The macros are those of
-the release, except that the select tables now take 48 of 512 x 8, three for each 19-bit entry. The
+db2e000, except that the select tables now take 48 of 512 x 8, three for each 19-bit entry. The
 cache path moved by 38 ps between these runs without a change to the cache, so margins of this
 size can come and go with changes elsewhere in the design.
 
 Reset is kept off the predictor's stage valids, which removes a path from the reset input through
 each predictor unit. On a design that was not kept, with that change alone, ``make synth`` missed
 the 75 ps by 27 ps on the path from the redirect input into the select table's kill registers.
-The released select table decides a read's kill and cover bits in the cycle after the read, from
+The select table decides a read's kill and cover bits in the cycle after the read, from
 registers, and gives the same outputs in every cycle as the form that decided them in the read
 cycle (``make rates`` prints the same lines on both designs).
 
