@@ -560,7 +560,7 @@ units the two budgets add up to no more than the period. IFU inputs keep the IFU
 On the RTL at commit 5d246c7, ``make budgets`` gives a kept-hierarchy netlist of 632,866 cells
 and 72,859 registers (296,785 um^2). It meets 2,500 ps with the 75 ps kept: in OpenSTA its worst
 slack is 147.9 ps without the 75 ps (72.9 ps beyond them) and its total negative slack is 0, and
-gatesyn's own estimate meets the clock with 25 ps beyond the 75 ps. The latest path of both runs
+the synthesis estimate meets the clock with 25 ps beyond the 75 ps. The latest path of both runs
 from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``); in OpenSTA it passes
 lk_hist, lk_ftq and lk_hist again on the way. The table changed against the one committed before
 (147 of its lines), and it was committed again.
@@ -589,7 +589,7 @@ positive slack in ps on the extracted parasitics, at the slow corner (WC) and th
 tap and end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores shared with
 other work (load average 25 to 80).
 
-Every unit has every net routed and its routed netlist proved equal to its RTL (eqcheck exit 0,
+Every unit has every net routed and its routed netlist proved equal to its RTL (the proof ends with exit 0,
 with every macro compared at its pins), and hold is met at both corners, by 23 ps at the least.
 lk_icache's detailed router left three violations, two ``Lef58EolKeepOut`` and one
 ``Lef58SpacingEndOfLine`` on M4 at (156.08, 294.96), which the router put down to more nets than
