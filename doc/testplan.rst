@@ -774,7 +774,8 @@ were taken when a run was added or changed, and not all of them again on the pre
        no misselect is made in that cycle, and a correction, select write or L0 write there, or
        a ``misselect`` event after it, is an error in every run. The two runs used to require a
        misselect on ``u_bp_sel.o_correct`` in a redirect cycle and failed. They now require the
-       drop of a pair that would have misselected (925 at seed 63, 210 at seed 64)
+       drop of a pair that would have misselected (87 at seed 63, 13 at seed 64 in ``make test`` on
+       commit d5f06d8)
    * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
      - ``top_pair_dropped_misselect_be`` (``dropped_misselect_be``),
        ``top_pair_dropped_misselect_align`` (``dropped_misselect_align``)
@@ -923,12 +924,12 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - ``top_redirect_meet``, ``top_redirect_meet_dec``
    * - ``be_after_align``, ``be_after_dec``
      - Back-end redirects in the cycle after an align, or a decode, redirect that won
-     - ``top_be_after_align``, ``top_be_after_dec`` (at least 100 each, 4,030 and 353
+     - ``top_be_after_align``, ``top_be_after_dec`` (at least 100 each, 4,018 and 362
        measured)
    * - ``be_then_older``
      - Back-end redirects in the cycle after a back-end redirect that named a younger micro-op,
        by the order in which the micro-ops were accepted
-     - ``top_be_then_older`` (at least 100, 771 measured)
+     - ``top_be_then_older`` (at least 100, 779 measured)
    * - ``false_exit_wide``
      - Align refetch redirects that clear two slots (a false exit in a 32-bit instruction)
      - ``top_false_half``
@@ -990,7 +991,7 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - Pairs due in P2 that would have misselected, dropped by a winning back-end or align
        redirect without trace (``lk_pred_monitor``, see the testbench description)
      - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``,
-       ``top_pair_misselect_be``, ``top_pair_misselect_align`` (104, 147, 925 and 210 measured)
+       ``top_pair_misselect_be``, ``top_pair_misselect_align`` (24, 6, 87 and 13 measured)
    * - ``l0_off_pairs``, ``l0_hits_restored``
      - FTQ writes checked while the L0 bit of fectl is in force, and writes without a P2
        correction after it was cleared again
@@ -1043,7 +1044,7 @@ if one of those points was hit. The RAM wrappers choose their macro shape in the
 ``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
 for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
-.. list-table:: Coverage measured by ``make coverage`` on the released RTL
+.. list-table:: Coverage measured by ``make coverage`` on commit d5f06d8
    :header-rows: 1
    :widths: 30 35 35
 
@@ -1051,72 +1052,68 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100.0% (42 of 42)
+     - 100.0% (43 of 43)
      - 100.0% (58 of 58)
    * - lk_bp_sel
-     - 100.0% (171 of 171)
-     - 98.1% (155 of 158)
+     - 100.0% (186 of 186)
+     - 98.2% (167 of 170)
    * - lk_btb
-     - 100.0% (36 of 36)
-     - 100.0% (54 of 54)
+     - 100.0% (40 of 40)
+     - 100.0% (62 of 62)
    * - lk_ras_ind
-     - 100.0% (55 of 55)
-     - 100.0% (44 of 44)
+     - 100.0% (63 of 63)
+     - 100.0% (50 of 50)
    * - lk_hist
-     - 100.0% (86 of 86)
-     - 98.0% (147 of 150)
+     - 100.0% (109 of 109)
+     - 98.2% (167 of 170)
    * - lk_ftq
-     - 100.0% (82 of 82)
-     - 96.9% (124 of 128)
+     - 100.0% (94 of 94)
+     - 97.8% (135 of 138)
    * - lk_itlb
-     - 98.3% (57 of 58)
-     - 98.4% (63 of 64)
+     - 98.4% (62 of 63)
+     - 98.5% (67 of 68)
    * - lk_icache
-     - 99.0% (96 of 97)
-     - 98.8% (162 of 164)
+     - 100.0% (114 of 114)
+     - 99.4% (177 of 178)
    * - lk_align
-     - 100.0% (125 of 125)
-     - 100.0% (120 of 120)
+     - 100.0% (132 of 132)
+     - 100.0% (126 of 126)
    * - lk_dec
-     - 100.0% (122 of 122)
-     - 100.0% (54 of 54)
+     - 100.0% (125 of 125)
+     - 100.0% (52 of 52)
    * - ``rtl/common``
-     - 100.0% (30 of 30)
-     - 97.9% (47 of 48)
+     - 100.0% (32 of 32)
+     - 100.0% (50 of 50)
    * - ``rtl/top``
-     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
      - 100.0% (2 of 2)
    * - Total
-     - 99.8% (903 of 905)
-     - 98.7% (1030 of 1044)
+     - 99.9% (1002 of 1003)
+     - 99.0% (1113 of 1124)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-on the released RTL. Seven of the runs listed as known failures fail there too and give no data,
-so the figures come from the other 119 simulations (``top_sfence_fault_gaps`` passes, because
-Verilator has no unknown values). No point is excluded, and the six cover-point pairs of the Cover points
-section are all hit. The points never hit are these:
+within ``.ci/run`` on a clean clone of commit d5f06d8. The three runs listed as known failures fail
+there too and give no data, so the figures come from the other 135 of 138 simulations. No point is
+excluded, and the six cover-point pairs of the Cover points section are all hit. The points never
+hit are these:
 
 ::
 
-   rtl/common/lk_ram_2copy_wbuf.sv:236 branch else
-   rtl/units/lk_bp_sel_fp.sv:558 branch if
+   rtl/units/lk_bp_sel_fp.sv:567 branch if
    rtl/units/lk_bp_sel_table.sv:160 branch if
-   rtl/units/lk_bp_sel_table.sv:291 user c_hold_deep
-   rtl/units/lk_bp_sel_table.sv:313 branch if
-   rtl/units/lk_ftq_probe.sv:118 branch if
+   rtl/units/lk_bp_sel_table.sv:307 user c_hold_deep
+   rtl/units/lk_bp_sel_table.sv:329 branch if
    rtl/units/lk_ftq_redirect.sv:69 branch if
    rtl/units/lk_ftq_redirect.sv:75 branch if
    rtl/units/lk_ftq_redirect.sv:80 branch if
    rtl/units/lk_hist_updq.sv:95 branch if
    rtl/units/lk_hist_updq.sv:96 branch if
    rtl/units/lk_hist_updq.sv:97 branch if
-   rtl/units/lk_icache_fill.sv:284 branch else
-   rtl/units/lk_icache_fill.sv:286 line case
-   rtl/units/lk_icache_queue.sv:114 branch if
-   rtl/units/lk_itlb.sv:336 line else
-   rtl/units/lk_itlb.sv:386 branch if
+   rtl/units/lk_icache_queue.sv:116 branch if
+   rtl/units/lk_itlb.sv:349 line else
+   rtl/units/lk_itlb.sv:399 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
 sources beside it.

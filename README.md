@@ -124,176 +124,171 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 ## Measured results
 
-The table is of the released RTL. The rate figures come from the long build of each kernel, with
-RESOLVE=14 and a back end that does not stall, counted after a warm-up pass (the rule and each
-kernel's class are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
-gives the details and also reports measurements on designs that were not kept, each marked as
-such.
+The table is of the RTL at the head of this branch. The rate and layout figures were taken on
+commit 5d246c7, whose synthesized logic is the same (the RTL since then changes only checks that
+synthesis leaves out). The rate figures come from the long build of each kernel, with RESOLVE=14
+and a back end that does not stall, counted after a warm-up pass (the rule and each kernel's class
+are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst) gives the details
+and also reports measurements on designs that were not kept, each marked as such.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 7.18 | `make rates` |
-| Fetch rate, straight | >= 6.5 instructions per cycle | 7.88 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.35 | `make rates` |
-| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.29 / 7.65 / 4.79 / 1.73 / 0.98 / 0.32 / 4.36 | `make rates` |
-| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 3.84, loops_bits 6.10, straight 0.37, interp 0.13, recurse 2.40, ptrchase 13.17, sort 10.45, selfmod 0.00, vm_sv39 23.05 (four kernels miss) | `make rates` |
+| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.90 | `make rates` |
+| Fetch rate, straight | >= 6.5 instructions per cycle | 7.85 | `make rates` |
+| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.17 | `make rates` |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.21 / 7.64 / 4.37 / 1.68 / 0.98 / 0.32 / 3.57 | `make rates` |
+| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.76, loops_bits 3.73, straight 0.02, interp 0.06, recurse 2.38, ptrchase 3.95, sort 2.22, selfmod 0.00, vm_sv39 1.86 (every kernel met, ptrchase by 0.05 points), each split by cause | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups and updates that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,472,211 lookups in the 76 `top_*` runs, the 8 known failures included, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
-| Tests of the list that pass (golden path, reference model and every checker) | all | 122 of 130 tests pass. The 8 failures are the known failures listed below | `make test` |
-| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_commit_model` (history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 70 `top_*` runs matched their whole trace (1,833,618 instructions) with 36,988 history checks, and none of the 8 known failures stops on an invariant check | `make test` |
-| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`), both blocks in one bank with a parity error in one (`icache_parity_pair_bank`, `top_pair_bank_parity`), a call and a return in one cycle (`top_pair_callret`), a redirect with the refill return of a squashed line (`icache_redirect_rlast`, `top_rlast_redirect`), fence.i or sfence.vma with the FTQ full and fills outstanding (`top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | all five hit | all five hit, every named test passes | `make test` |
-| Resets of the one reset domain: at the start of every run, in mid-traffic (`top_reset_mid`, `icache_reset_mid`, `pred_cluster_*`), and a CSR write and a redirect in the first cycle after each reset (`top_reset_first`) | each reset tested alone, in mid-traffic and with an access in the first cycle after it ends | all named tests pass, with reset at the start of every run | `make test` |
-| Lint, Verilator -Wall and slang on each shipped build | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
+| Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,828,058 lookups in the 86 `top_*` runs, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
+| Tests of the list that pass (golden path, reference model and every checker) | all | 139 of 142 pass. The 3 failures are the known failures listed below | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 84 `top_*` runs matched their whole trace (2,475,241 instructions). The whole-state check ran after 71,674 back-end redirects and 37,472 align or decode redirects, and the first-block check 68,552 times | `make test` |
+| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
+| Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic`, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
+| Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 15.5 minutes (928 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine, and 21.5 minutes in an earlier run on the same machine under load. The two parts were not timed apart. With two test jobs on a loaded machine `make test` took 57 minutes | `make ci`, `make coverage formal mutants` |
-| A test that has passed keeps passing | all | Not met. Four of the known failures passed on designs that were not kept: `top_pair_sel_repl`, `top_parity_fence_cycle` (named `top_parity_fence` there), `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` | `make test` |
-| Cells, registers, area | | 656,008 cells, 71,331 registers, 296,672 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps (83 ps at 2,500 ps) | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), at the stated clock of 2,500 ps with separate minimum and maximum delays on all ports, and each routed netlist proved equal to its RTL | Not met. All ten units: every net routed, 0 router DRC, hold met at both corners, routed netlist proved. lk_dec and lk_itlb meet setup; eight units miss it at WC by 107.9 (lk_bp_sel) to 858.9 ps (lk_hist), three of them also at BC ([doc/results.rst](doc/results.rst)) | `make pnr` |
-| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone, 0 of 20 control output bits unknown at the end of each reset or after it | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | proved: the ten unit modules against their RTL and the top with the ten units as boxes, 11 of 11 in one run of 2,637 s | `make equiv` |
-| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.8% (903 of 905), branch 98.7% (1,030 of 1,044), no exclusion, the six cover-point pairs of the test plan hit. The meetings that the failing runs require are not reached (Known issues) | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived | `make mutants` |
-| Deliberate test bugs caught | all | 4 of 4, each by its own test ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine with an empty HOME | `.ci/run` |
+| A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
+| Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 16.6 (lk_ras_ind), 129.2 (lk_hist), 180.2 (lk_bp_sel), 240.6 (lk_ftq), 269.9 (lk_icache), 272.5 (lk_bp_dir) and 460.7 ps (lk_btb), four of them also at BC (lk_ftq 74.8, lk_btb 69.6, lk_icache 60.8, lk_bp_dir 36.9), and lk_icache has 3 router DRC violations | `make pnr` |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -345.4 ps, setup BC +462.1 ps, hold WC -627.2 ps and hold BC -333.2 ps (table below) | `make pnr` (`pnr-ifu`) |
+| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_RESULT | `make equiv` |
+| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
+| Deliberate test bugs caught | all | 8 of 8, each by its own test: t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
 constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size.
-Only lk_bp_sel adds settings of its own, a wider pin spacing ([doc/results.rst](doc/results.rst)). The
-port budgets come from `make budgets`, which times the IFU synthesized with its ten units kept.
-Along the worst path through each unit port, a positive slack is shared equally among the units
-the path crosses and a negative one in proportion to each unit's delay on it. The time at each
-border is both the driver's output deadline and the receiver's input arrival, so on every path
-between two units the two budgets add up to no more than the period. The rule holds for the 123
-data ports in `syn/pnr/budgets.tcl`. The other 57 keep the fixed shares of the template, because
-their worst path crosses a fan-out that synthesis leaves unbuffered, and for them it is not
-established (Known issues).
+Only lk_bp_sel adds settings of its own, a wider pin spacing. The port budgets come from
+`make budgets`, which times the IFU synthesized with its ten units kept (632,866 cells, meeting
+2,500 ps with 72.9 ps beyond the 75 ps kept). Each border time lies on the delay-proportional
+stretch of the worst paths through it, and it is both the driver's output deadline and the
+receiver's input arrival, so on every path between two units the two budgets add up to no more
+than the period. No data port keeps the template's fixed shares whole. 73 bits on 44 ports fall
+back to them: 66 are constants tied off in the driving unit, and 7 are IFU input bits that no
+timed path reads. The combinational crossings between units, each with its budget split, are
+listed in [doc/results.rst](doc/results.rst).
+
+| Unit | Cells | Macros | Setup WC (ps) | Hold WC | Setup BC | Hold BC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| lk_dec | 15,202 | 0 | 30.4 | 29.7 | 91.6 | 34.1 | pass |
+| lk_itlb | 36,720 | 0 | 72.0 | 30.5 | 215.7 | 35.3 | pass |
+| lk_align | 156,479 | 0 | 22.3 | 29.6 | 131.0 | 34.2 | pass |
+| lk_ras_ind | 33,648 | 6 | -16.6 | 40.7 | 76.6 | 37.2 | miss |
+| lk_hist | 158,198 | 18 | -129.2 | 25.6 | 18.4 | 34.0 | miss |
+| lk_bp_sel | 45,084 | 48 | -180.2 | 30.0 | 42.0 | 35.5 | miss |
+| lk_ftq | 98,258 | 64 | -240.6 | 23.0 | -74.8 | 33.0 | miss |
+| lk_icache | 99,801 | 36 | -269.9 | 46.4 | -60.8 | 35.4 | miss (and 3 DRC) |
+| lk_bp_dir | 39,392 | 24 | -272.5 | 46.7 | -36.9 | 35.6 | miss |
+| lk_btb | 72,417 | 32 | -460.7 | 63.1 | -69.6 | 34.0 | miss |
+
+All figures of the two tables come from `make pnr` on commit 5d246c7. The assembled run
+(`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
+extracted parasitics, at both corners against the IFU's own constraints. The wires between the
+units are taken as ideal, and the clock is ideal up to each unit's clock port, so no top-level
+tree balances the units.
+
+| Check | Worst slack (ps) | Worst path |
+| --- | --- | --- |
+| Setup WC | -345.4 | lk_ftq's `hist_rd_idx_r` out through `o_hist_rd`, through lk_hist (`i_ftq_rd` to `o_restart_read`) into lk_bp_sel's `i_restart_read` and a select-table RAM chip enable. The launching clock arrives at 499.7 ps, the RAM's at 278.2 ps |
+| Setup BC | +462.1 | `i_l2tlb_req_ready` through lk_itlb to `o_events[2]` |
+| Hold WC | -627.2 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, whose clock arrives at 714.7 ps against the input's minimum delay of 50 ps |
+| Hold BC | -333.2 | the same path |
 
 ## Known issues
 
 Missed targets:
 
-- Misselects are above 4% on loops_bits (6.10%), ptrchase (13.17%), sort (10.45%) and vm_sv39
-  (23.05%), because the select row lags one block and cannot see a loop exit or a first block
-  that turns weak. Two rules were measured ([doc/results.rst](doc/results.rst)).
-- The meeting counters `misselect_be`, `misselect_align`, `dropped_misselect_be`,
-  `dropped_misselect_align` and `sel_upd_hit`, which the test plan requires of five runs, are
-  not reached, for the reasons given below for those runs.
-- A test that has passed must keep passing, and four of the failing tests below passed on
-  designs that were not kept (named in the table).
-- Place and route: eight of ten units miss setup in layout, on paths that enter or leave through
-  a port: lk_hist by 858.9 ps (reset into the redirect winner's valid), lk_icache 396.7, lk_align
-  362.3, lk_btb 256.5, lk_ftq 237.4, lk_ras_ind 184.5, lk_bp_dir 137.1 and lk_bp_sel 107.9 at the
-  slow corner. The port budgets come from a kept-module netlist that misses the clock by 1,206 ps,
-  a path through a unit takes its two ends from different paths, and reset gates the redirect
-  valids in lk_hist. Per-path budgets, registers at these ports and a redirect arbitration without
-  reset were not built ([doc/results.rst](doc/results.rst)).
-  Release 1.0 therefore does not pass `make pnr`, which a release is required to pass.
+- Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
+  (see the table above, worst lk_btb by 460.7 ps at WC), four of them also at BC, and lk_icache's
+  router leaves 3 DRC violations on M4 where more nets than tracks meet. Every unit miss is a path
+  from an input port into a RAM or register-file pin. The unit constraints count input times from
+  one of the unit's registers, whose clock arrives 80 to 300 ps after the macro's own clock.
+  Measured from the macro's clock, lk_ras_ind, lk_hist and lk_ftq would meet, lk_bp_dir would miss
+  by 6 ps, and lk_bp_sel, lk_icache and lk_btb would still miss by 54 to 171 ps, from late inputs
+  followed by long buffer chains. Two attempts at the unit layouts were made before this one (on
+  the RTL of db2e000 and of 84432c0), with best figures per unit of lk_btb -256.5, lk_ftq -237.4,
+  lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and lk_ras_ind +27.7 ps (84432c0). The
+  budgets and the constraint method were not changed again.
+- The assembled IFU misses setup at WC by 345.4 ps and hold by 627.2 ps (WC) and 333.2 ps (BC).
+  The hold figures mostly show the clock skew between the units' own trees (mean register clock
+  from 105 ps in lk_dec to 736 ps in lk_btb), which no top-level tree balances in this run. A
+  diagnostic timing run outside the make targets also found hold violations between unit
+  registers (-201.3 ps at WC, lk_ras_ind's `o_ras_top` through lk_bp_sel into lk_btb's L0
+  registers). The worst setup path crosses lk_hist from `i_ftq_rd` to `o_restart_read`, a
+  combinational crossing that the budget list now names.
+- `top_pair_pos1` passed on designs before the select confidence count and fails now, against
+  the rule that a test that has passed keeps passing (see below).
+- Restart pairs still misselect when one restart target is reached from several contexts
+  (`top_restart_contexts`), because the restart select key holds no history.
 
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
-golden path. Six of them fail because a count they require is not reached,
-`top_counted_loops` fails because a back-end redirect names a loop exit after warm-up, and
-`top_sfence_fault_gaps` fails on the cache's assertions.
+golden path and the reference model, and neither differs.
 
-- `top_pair_misselect_be` and `top_pair_misselect_align` require a misselect in the cycle of a
-  back-end or align redirect, which the specification rules out (the redirect drops the pair).
-- `top_pair_dropped_misselect_be` and `top_pair_dropped_misselect_align` reach no redirect that
-  meets a pair due in P2 that would misselect (seeds 69 and 70 to 73). Whether the restart and
-  L0 rules or a gap in the monitor's follow logic causes this is not settled.
-- `top_pair_sel_repl` requires a pair with a second block right after an update-queue select
-  write, but such a write leaves the entry without a second block until a fill confirms it.
 - `top_counted_loops` sees 2 of 128 loop exits mispredicted after warm-up, because the first
-  measured pass follows the mispredicted exit of the warm-up loop, a history seen only once.
-- `top_parity_fence_cycle` requires a parity flip read in the fence.i cycle itself and five
-  flips detected in all. At seed 46 the released design reads none of its 600 flips, because
-  every flipped line is dropped by the fence.i first, and whether a read meets that cycle
-  depends on timing. `top_parity_fence` arms its flips from the fence.i and passes.
-- `top_sfence_fault_gaps`, drawn by a soak run, sends blocks whose translation faults to the
-  aligner with halfwords the cache never read, which are unknown in simulation. The unknown
-  room count reaches the aligner's ready, the cache's fetch ready and the prefetch queue for a
-  cycle, and the cache's assertions on the probe queue and on invalidated ways fire. The golden
-  path and the model match. In silicon the room count and the writes come from the same parse of
-  old data, so we expect no lost or extra instruction, but no run shows it. Zeroing or masking
-  faulted halfwords before the parse was not done.
+  measured pass follows the warm-up loop's exit, a history that occurs once per run, so every
+  tagged table misses and the base counter mispredicts.
+- `top_restart_contexts` requires no restart pair misselect once the entry's count has settled.
+  At seed 102, 29 of 421 restart pairs at one target misselect: a context keeps the target for
+  about eight restarts, long enough to raise the count to the restart level of 7, and the first
+  restart pair of the next context then misselects.
+- `top_pair_pos1` requires an align redirect naming position 1 of an FTQ entry. In `pair_mix.S`
+  no pair has a chain block as its second block, because the chain blocks evict each other and
+  change their code from round to round, so the select entry before them stays below the level.
+  Aimed interrupts at four places did not reach it either. `top_pair_pos1_evict` reaches the
+  meeting (8 at seed 72).
 
 Weaknesses:
 
-- Of 798 soak runs (`make soak`, all draws, settings seeds 5000 to 5071), 785 passed. Eight
-  stopped at the cycle limit because timer interrupts 60 to 73 cycles apart with `RESOLVE=30`
-  came faster than the handler's round trip and were taken again at one instruction. The back-end
-  model now counts the interval from the handler's mret in those draws (`+IRQ_PROGRESS`), and
-  all eight rerun with it pass. Four failed on the parity injector's counts or its check
-  by physical line (test plan, Not covered), and one is `top_sfence_fault_gaps`.
-
-- Synthesis meets 2,500 ps with only 8 ps beyond the 75 ps kept for layout, so a layout of the
-  whole IFU that parts from the estimate by more than 3.3% would miss the clock.
-- For three outputs of lk_hist (`o_ev_redirect_align` and two more) the budget leaves less than
-  the clock latency, so the minimum output delay of the unit layout lies above the maximum and
-  the timer warns that it takes both as given.
-- Seven of the eight known failures also fail in the coverage simulator and give no coverage
-  data, so the coverage figures come from the other 119 simulations. `top_sfence_fault_gaps`
-  passes there, because that simulator has no unknown values.
-- A restart takes three cycles to its first FTQ write. A lookup in the redirect cycle itself
-  missed 2,500 ps by 98 and then 54 ps in two full syntheses and was not kept. The
-  redirect-latency target (at most 7 cycles) is met.
-- At the top level the history invariant is checked on the first block written into the FTQ
-  after each redirect and after reset, by its start, path history, index and tag folds and the
-  three top return-stack entries. The full global history and the stack below its top three
-  entries are not compared there, because the specification's observation points show only
-  these.
-- The kept-module netlist behind the port budgets misses the clock by about 1,200 ps in its own
-  estimate, 57 of 180 data ports keep fixed shares, on whose paths two budgets can add up to
-  more than the period, and a port takes the time of its worst bit, so the budget of a late
-  field also binds the early fields of one port.
+- ptrchase's misselects (3.95%) are 0.05 points below the 4% target, so a small change elsewhere
+  can take the kernel over it. loops (6.90) keeps 0.40 above its fetch-rate target, and the
+  select count costs loops 0.28 instructions per cycle against the design without it.
+- `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
+  one instruction in every pass (`+IRQ_AT_PC`), which make the first block a restart block. The
+  meeting no longer comes from the program's own phases, `top_pair_two_exits` reaches it exactly
+  once at each of three seeds, and the aimed interrupt retires the older held instructions
+  before their resolve time.
+- The directed runs added for the meetings and resets run one pattern at one seed each.
+- The whole-state recovery check compares the align and decode recoveries only where the restart
+  block retires, and a redirect aimed at a pair is chosen by its start.
+- `top_reset_traffic` sees a kept redirect, retire or L2 TLB leaf only through the golden path, runs
+  one reset length and point, sends no stray traffic in the first reset cycle, and depends on a
+  95% `arready` stall to catch an AR raised in that cycle. It is not run at gate level.
+- The design's assertions and the bound property checkers start only after the first reset in
+  simulation, and the units' own checks also wait while the reset input is low. The coverage
+  simulator judges `disable iff` on the values before the clock edge and randomizes the units'
+  reset registers, and without that guard it judged the random power-up state.
+- A unit's reset register powers up unknown, so in the first cycle of the first reset a unit can
+  act on its random state. Its ports are only closed from the second cycle of reset.
+- `rlast_squashed` is counted only while translation is off.
+- `top_pair_misselect_be` and `top_pair_misselect_align` now require the specification's outcome
+  (the redirect drops the pair), because the misselect they first required is ruled out.
+- Synthesis meets the clock with 19 ps beyond the 75 ps kept, and the latest path moved by 38 ps
+  between runs without a change to its logic, so the margin can come and go.
+- The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
+  redirect can name is not counted by any run.
+- In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
+  so BC timing of those cells may be incomplete. The assembled run reports 6,442 drivers with no
+  parasitics, which were not shown to be only the ideal wires between units.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
-  or the block writes the array anyway, and that test uses the lookup's view, so a later pass can
-  overwrite a conditional's new long target (review row 30).
-- An all-zero select entry matches a fall-through code with update zero, so the first fill of
-  such a block can give a second block one pass early (review row 22). No run counts it.
+  or the block writes the array anyway, so a later pass can overwrite a conditional's new long
+  target (review row 30). An all-zero select entry matches a fall-through code with update zero
+  (review row 22). No run counts either.
 - No run counts a redirect meeting a bundle whose wrong direct target is first shown at decode
   (review row 19), a misaligned superpage leaf or which ITLB entry a new leaf replaces (rows 23
   and 24), and no checker requires an update in every cycle the write-buffer room rule allows
-  (row 25). The update hold threshold and the rule that the first lookup after a redirect is
-  never held are not checked by the monitor.
-- Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
-  direction update and got none is not detected (`tb_pred` detects it).
-- Two back-end branch redirects in a row, and a back-end redirect right after an align or decode
-  redirect, are not forced. Only an interrupt in the cycle after a back-end branch redirect is
-  required.
-- A redirect in the cycle of the refill return of a squashed line is required only in the unit
-  test (`icache_redirect_rlast`). At the top level a redirect meets a taken last beat, but
-  whether that line was squashed is not confirmed.
+  (row 25). Aging of u in tables T1 to T3 is not forced.
 - selfmod spends 62.6 cycles on each fence.i round of 20 instructions, because prefetch runs down
-  the fall-through path of the block behind the fence.i (7.63 unneeded refills a round).
-- Why vm_sv39's fetch rate and misselects changed with the restart pair was not traced.
-- In the first cycle of a reset, a lookup already in the predictor may still read and write its
-  tables. Control registers are reset at the end of that cycle and the walk rewrites every row.
-- The history buffer stalls the predictor when more than 256 speculative history bits lie beyond
-  the oldest block a redirect can name. It ends as the blocks in flight retire, which never waits
-  on the predictor, so it cannot hang fetch. No run counts how often it happens.
+  the fall-through path of the block behind the fence.i (7.62 unneeded refills a round).
 - The rate monitor charges an empty cycle to a cache miss, ITLB miss or bank conflict that pulsed
-  while the next block waited, which may belong to a later pair, and it does not attribute the
-  bandwidth lost to a pair taken in two cycles.
-- The fectl checks start from the redirect after the write, the predictor and dual-block bits are
-  written only at reset, and the prefetch-off check rests on the cache's probe port, because
-  prefetch refills look like demand refills at the AXI port.
-- The override monitor's check for an unnamed cause was never reached by a planted fault, the
-  monitor sees the L0 write that P2 tries but not whether the entry took it, and a direction
-  update is matched to its lookup by start, snapshot and link, which two lookups can share.
+  while the next block waited, which may belong to a later pair.
 - The testbench's interrupt handler must be straight-line code ending in mret, and sfence.vma
   operands are sent as a full flush except in `top_sfence_ops` and `top_sfence_spare`, because
   the golden trace carries no register values.
-- interp's short build interprets once, because the compiler merges its repeated calls. The long
-  build keeps its passes through the marker call.
-- `sw_golden_check` builds about 1.5 million instructions of golden trace through QEMU, which takes
-  several minutes. Under heavy load one run took more than 300 s, so QEMU is given 900 s per
-  program, and one QEMU log line arrived cut in two. Both runs passed again when run alone.
 - No formal cover reaches a full FTQ or a pointer wrap, the ITLB proof takes the unit's page match
   as given, and the FTQ and cache unit testbenches do not bind the formal checkers.
 - The gate-level run leaves out the parity injector and the rate and profile monitors, which reach
-  the design by RTL names, and `make -n` on the sign-off targets runs their inner make calls.
-- The coverage build of the cache unit testbench is compiled without C++ optimization, because
-  the inlined array-access functions take the compiler over ten minutes at -O1.
-- In the deliberate test bugs of the fectl bits, the testbench still prints its PASS line, because
-  the golden path matches. The run fails through the monitor's error and the exit code.
+  the design by RTL names.
