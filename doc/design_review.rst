@@ -169,9 +169,10 @@ Second review
      - The neighbouring lines and fall-through of every candidate next start are computed in P1
        and carried into P2 with the target-array result (``btb_result_t``) and lk_bp_sel's own
        P1 registers, so the second block is picked with the exit's select signals.
-     - ``make synth`` of the release at 2,500 ps
+     - ``make synth`` at 2,500 ps
 
-       Met with 8 ps beyond the 75 ps kept for layout, so 83 ps at 2,500 ps.
+       Met with 19 ps beyond the 75 ps kept for layout, so 94 ps at 2,500 ps, on the present
+       RTL (8 ps beyond on db2e000).
 
 Review of the predictor and timing changes
 ------------------------------------------
