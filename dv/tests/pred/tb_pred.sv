@@ -303,6 +303,22 @@ module tb_pred;
       .o_dropped_align()
   );
 
+  // Room rule of the table updates
+  lk_upd_room_mon u_upd_room (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_p0          (u_hist.o_p0),
+      .i_walk        (u_hist.o_walk),
+      .i_retire      (u_hist.i_retire),
+      .i_retire_ready(u_hist.o_retire_ready),
+      .i_dir_upd     (u_bp_dir.i_upd),
+      .i_btb_upd     (u_btb.i_upd),
+      .i_ind_upd     (u_ras_ind.i_ind_upd),
+      .i_dir_room    (u_bp_dir.o_upd_room),
+      .i_btb_room    (u_btb.o_upd_room),
+      .i_ind_room    (u_ras_ind.o_ind_upd_room)
+  );
+
   // Program and committed path
   tb_program                       prog;
   tb_program_gen                   gen;
@@ -1666,6 +1682,23 @@ module tb_pred;
     retire_skip_pct = 30;
   endtask
 
+  // After a reset every target-array write allocates, and the lowest invalid way takes them
+  // all, so a burst of retires released against running lookups gives back-to-back writes
+  // into one way's buffer
+  task automatic case_update_buffers();
+    repeat (4) begin
+      do_reset();
+      run_cycles(WALK_WAIT + 100);
+      retire_hold = 1'b1;
+      run_cycles(200);
+      retire_hold = 1'b0;
+      retire_skip_pct = 0;
+      retire_bursts++;
+      run_cycles(300);
+    end
+    retire_skip_pct = 30;
+  endtask
+
   task automatic case_ftq_full();
     int count;
     // Redirect at the youngest block of a full FTQ, then a second one before anything retires
@@ -1760,6 +1793,9 @@ module tb_pred;
 
   int unsigned mon_compared;
   int unsigned mon_mismatched;
+  int unsigned room_taken;
+  int unsigned room_refused;
+  int unsigned room_errors;
 
   initial begin
     upd_trace = $test$plusargs("UPD_TRACE");
@@ -1813,6 +1849,7 @@ module tb_pred;
     case_l0_off_and_on();
     case_redirects();
     case_update_queue_burst();
+    case_update_buffers();
     case_ftq_full();
     case_interrupts();
     case_pred_off();
@@ -1823,6 +1860,7 @@ module tb_pred;
 
     // Final checks
     u_pred_mon.report(mon_compared, mon_mismatched);
+    u_upd_room.report(room_taken, room_refused, room_errors);
     $display("[tb_pred] %0d cycles, %0d blocks retired, %0d history checks", cycle, retired_blocks,
              hist_checks);
     $display("[tb_pred] redirects: back end %0d, decode %0d, align %0d, two or more at once %0d",
@@ -1903,14 +1941,21 @@ module tb_pred;
     if (straddles == 0) fail("no instruction straddling two blocks");
     if (callret_pairs == 0) fail("no return block right after a call block");
     if (probes == 0) fail("no prefetch probe");
-    if (errors == 0 && mon_mismatched == 0 && u_pred_mon.l0_mismatches == 0)
+    if (room_taken == 0 || room_refused == 0)
+      fail($sformatf(
+           "room rule judged %0d updates taken by right and %0d refused at a full buffer, needs both",
+           room_taken,
+           room_refused
+           ));
+    if (errors == 0 && mon_mismatched == 0 && u_pred_mon.l0_mismatches == 0 && room_errors == 0)
       $display("[tb_pred] PASS");
     else
       $display(
-          "[tb_pred] FAIL: %0d testbench errors, %0d model mismatches, %0d L0 write mismatches",
+          "[tb_pred] FAIL: %0d testbench errors, %0d model mismatches, %0d L0 write mismatches, %0d room rule breaks",
           errors,
           mon_mismatched,
-          u_pred_mon.l0_mismatches
+          u_pred_mon.l0_mismatches,
+          room_errors
       );
     $finish;
   end
