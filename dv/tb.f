@@ -13,5 +13,6 @@ dv/tb/lk_override_mon.sv
 dv/tb/lk_fence_mon.sv
 dv/tb/lk_recover_mon.sv
 dv/tb/lk_reset_traffic_mon.sv
+dv/models/lk_upd_room_mon.sv
 dv/tb/tb_ifu.sv
 -f dv/formal/formal.f

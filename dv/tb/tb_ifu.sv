@@ -34,6 +34,29 @@ module tb_ifu;
       .i_dual_enable (u_dut.u_hist.o_dual_enable)
   );
 
+  // Room rule of the table updates, at the unit ports
+  lk_upd_room_mon u_upd_room (
+      .i_clk         (ports.clk),
+      .i_rst_n       (u_dut.u_hist.i_rst_n),
+      .i_p0          (u_dut.u_hist.o_p0),
+      .i_walk        (u_dut.u_hist.o_walk),
+      .i_retire      (u_dut.u_hist.i_retire),
+      .i_retire_ready(u_dut.u_hist.o_retire_ready),
+      .i_dir_upd     (u_dut.u_bp_dir.i_upd),
+      .i_btb_upd     (u_dut.u_btb.i_upd),
+      .i_ind_upd     (u_dut.u_ras_ind.i_ind_upd),
+      .i_dir_room    (u_dut.u_bp_dir.o_upd_room),
+      .i_btb_room    (u_dut.u_btb.o_upd_room),
+      .i_ind_room    (u_dut.u_ras_ind.o_ind_upd_room)
+  );
+
+  final begin
+    int unsigned taken;
+    int unsigned refused;
+    int unsigned failed;
+    u_upd_room.report(taken, refused, failed);
+  end
+
   // Parity flips into the cache arrays and the parity event checks
   bind lk_icache lk_icache_arrays u_tb_arrays ();
 
