@@ -73,7 +73,7 @@ module lk_upd_room_mon
   int unsigned               refused_full [   TABLES];
   int unsigned               refused_read [   TABLES];
   int unsigned               owner_unknown[   TABLES];
-  int unsigned               full_judged  [   TABLES];
+  int unsigned               refused_right[   TABLES];
   int unsigned               errors;
 
   initial begin
@@ -87,7 +87,7 @@ module lk_upd_room_mon
       refused_full[t]  = 0;
       refused_read[t]  = 0;
       owner_unknown[t] = 0;
-      full_judged[t]   = 0;
+      refused_right[t] = 0;
     end
     clear();
   end
@@ -256,10 +256,9 @@ module lk_upd_room_mon
         full[table_of(b)] = 1'b1;
     end
     for (int t = 0; t < TABLES; t++) begin
-      if (full[t]) begin
-        full_judged[t]++;
-        if (room[t]) fail($sformatf("%s room is high with a buffer at its depth", TABLE_NAMES[t]));
-      end
+      if (full[t] && room[t])
+        fail($sformatf("%s room is high with a buffer at its depth", TABLE_NAMES[t]));
+      else if (full[t]) refused_right[t]++;
     end
 
     // Starts and waits of the update queue
@@ -327,11 +326,11 @@ module lk_upd_room_mon
     refused = 0;
     for (int t = 0; t < TABLES; t++) begin
       $display(
-          "[upd_room] %s: %0d taken by right, %0d waits refused by the unit (%0d with a buffer surely at its depth), %0d waits behind a second-block lookup or restart pair, %0d starts with no owner found; %0d cycles with a buffer surely at its depth",
-          TABLE_NAMES[t], taken_right[t], refused_room[t], refused_full[t], refused_read[t],
-          owner_unknown[t], full_judged[t]);
+          "[upd_room] %s: %0d updates taken by right, %0d cycles refused by right with a buffer surely full; %0d waits refused by the unit (%0d with a buffer surely full), %0d waits behind a second-block lookup or restart pair, %0d starts with no owner found",
+          TABLE_NAMES[t], taken_right[t], refused_right[t], refused_room[t], refused_full[t],
+          refused_read[t], owner_unknown[t]);
       taken += taken_right[t];
-      refused += refused_full[t];
+      refused += refused_right[t];
     end
     failed = errors;
     if (errors > 0) $error("[upd_room] %0d breaks of the room rule", errors);

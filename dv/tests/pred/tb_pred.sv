@@ -1943,7 +1943,7 @@ module tb_pred;
     if (probes == 0) fail("no prefetch probe");
     if (room_taken == 0 || room_refused == 0)
       fail($sformatf(
-           "room rule judged %0d updates taken by right and %0d refused at a full buffer, needs both",
+           "room rule judged %0d updates taken by right and %0d cycles refused by right, needs both",
            room_taken,
            room_refused
            ));
