@@ -560,6 +560,29 @@ also through the reference model.
      - Failed: "arvalid while i_rst_n is low" (``lk_ifu_mon``). On the copy of ``eab398a`` it
        also gave "o_axi_arvalid high in R" (``lk_reset_traffic_mon``), on the AR that waited
        from R-1
+   * - t09
+     - ``tb_pred.sv:160``, the update queue shown no direction room while a full FTQ holds the
+       lookups
+     - ``.i_dir_room         (dir_upd_room),``
+     - ``.i_dir_room         (dir_upd_room && !ftq_stall),``
+     - ``pred_cluster_s1``
+     - Failed: "direction write of block 0080003012 waited in cycle 3531 with room and no lookup
+       in the way" at cycle 3533, 6,114 such breaks (``lk_upd_room_mon``). Every other check of
+       the run passed
+   * - t10
+     - ``tb_pred.sv:161``, the update queue shown target-array room in every cycle
+     - ``.i_btb_room         (btb_upd_room),``
+     - ``.i_btb_room         (1'b1),``
+     - ``pred_cluster_s1``
+     - Failed: "target-array update started without room" at cycle 1245, 114 breaks
+       (``lk_upd_room_mon``), and the reference model reported 113 mismatches
+   * - t11
+     - ``lk_upd_room_mon.sv:255``, the checker takes a two-row buffer for one row deep
+     - ``if (held_row[b].valid && back_row[b].valid && held_row[b].row != back_row[b].row)``
+     - ``if (back_row[b].valid)``
+     - ``pred_cluster_s1``
+     - Failed: "target-array room is high with a buffer at its depth" at cycle 1049, 1,192
+       breaks (``lk_upd_room_mon``)
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
@@ -586,6 +609,16 @@ design cannot show. The run therefore holds ``arready`` low in 95% of cycles and
 AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught. ``make test-bugs
 TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit ``2614a0b``, after the assertion fix, ran both
 rows in 45 s. The test passed on its unchanged copy and failed on each bug.
+
+Rows t09 to t11 were added with the room-rule checker of the table updates. They break the
+testbench, not the design. t09 hides the direction room from the update queue whenever the FTQ
+is full, so the queue holds its direction writes while the lookups wait, as an update path that
+waits for held lookups would. t10 lets the queue start target-array writes that its unit
+refused, and t11 puts the wrong depth into the checker itself. ``make test-bugs
+TEST_BUG_UNITS="tb_pred lk_upd_room_mon"`` on commit ``28fdc01`` with the three rows added ran
+them in 44 s after the kernels were built. The test passed on its unchanged copy and failed on
+each bug with the reports in the table. In t09 no other check of ``tb_pred`` noticed the held
+writes.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
