@@ -36,8 +36,8 @@ module lk_upd_room_mon
   // Rows that surely wait in a two-row buffer. The row changed by an update started two cycles
   // ago is held in this cycle whatever the drain does, and the one started a cycle ago is the
   // write-back the rule adds. Two different rows fill the buffer. We count no row that an
-  // update leaves unchanged, and none of the four-row direction buffers, which a drain in every
-  // cycle keeps below three held rows.
+  // update leaves unchanged. A four-row direction buffer is never judged, because one that
+  // drains a row in every cycle holds at most one, and it takes three to fill it.
   typedef struct packed {
     logic                 valid;
     logic [BTB_SET_W-1:0] row;
