@@ -246,8 +246,10 @@ had no part in them. The review worked cases by hand and ran nothing.
      - low
      - The depths (4 rows for the base and each tagged table, 2 for each target way and the
        indirect table) and the room rule are in the specification.
-     - ``make rates`` (``table_update`` and ``update_hold``) and the RAM assertions. No checker
-       requires an update in every cycle the rule allows (listed)
+     - ``lk_upd_room_mon`` in every ``pred_cluster_*`` run and in ``tb_ifu`` requires an update
+       in every cycle with room, no second-block lookup and no restart pair, and none in any
+       other cycle (test bugs t09 to t11 fail it). The room outputs are judged only where a
+       two-row buffer is surely full, because the drain time is open (listed)
    * - 26
      - The design note said the select row takes the low bits of the block before, which the
        specification and the model had dropped.

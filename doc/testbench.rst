@@ -18,8 +18,9 @@ text for both, because the netlist keeps the port names of lk_ifu.
 The checkers read the unit ports (``u_ftq.i_p2_pred``, ``u_hist.o_p2`` and the others) through
 signals of the RTL's types, because the netlist with its units kept has these ports too, each as
 a flat vector. A width that differs stops the run at time zero. Only ``tb_ifu`` adds the
-recovery monitor and the parity injector, which read state inside the units, and the rate,
-override, fence.i and branch-profile monitors, which only report figures. The gate-level
+recovery monitor and the parity injector, which read state inside the units, the rate,
+override, fence.i and branch-profile monitors, which only report figures, and the update room
+checker, which reads the unit ports in the RTL's types. The gate-level
 testbench adds its unknown-value monitor and the start-state checker generated from the netlist.
 
 Back end
@@ -302,6 +303,44 @@ indirect table, and when the block's lookup predicted that exit, missed the indi
 actual target as long target at the exit's slot. Every target-array write
 of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
+
+Update room
+-----------
+
+``lk_upd_room_mon`` (dv/models) judges the table updates against the room rule of the write
+buffers. It reads only unit ports: ``o_p0``, ``o_walk``, ``i_retire`` and ``o_retire_ready`` of
+lk_hist, and the update input and room output of lk_bp_dir, lk_btb and lk_ras_ind. Both
+``tb_pred`` and ``tb_ifu`` bind it. Nothing is judged from reset to the end of the walk.
+
+The room outputs carry the rule's verdict for each table, so the update queue is judged against
+them exactly. An update may start only while its table's room is high, no second block is looked
+up (``o_p0.blk_valid[1]``) and no restart pair enters P0 (``o_p0`` valid with ``pred_valid``
+clear). A waiting write must start in every cycle in which all three allow it. Whether a write
+was waiting is known only when it starts, so the checker keeps the cycles since the table's
+previous start and judges them then, from the cycle after the write's block was handed to the
+queue. For that block we take the latest handover that can have brought the write: the same
+start and snapshot for a direction write, the same start and ``ipath`` for an indirect write,
+and the same start for a target-array write. A second-block target write of A comes in with the
+block after A, so for it we also take the latest block that followed a block with A's start. The
+true owner can only be older, which lengthens the wait, so no cycle is judged before the write
+arrived.
+
+The room outputs themselves can be judged only in part, because the specification leaves open
+when a buffered row reaches the RAM. The row changed by an update that started two cycles
+before is still held, and the row of the update that started in the cycle before is the
+write-back the rule adds. Two different rows in a two-row buffer (the indirect table or one
+target-array way) therefore leave no room, and the room output must be low. The checker keeps its
+own copy of the target-array and indirect tables (``lk_pred_model``) to find the way of each
+write and whether the row changes, and it counts only rows that change. A four-row direction
+buffer cannot be shown full this way, since a buffer that drains a row in every cycle never holds
+more than one, and no cycle can be shown to need room, since a buffer may keep a row for any
+number of cycles.
+
+At the end of the run the checker prints for each table the updates taken by right (room high,
+no second-block lookup or restart pair, and no buffer surely full) and the cycles refused by
+right (a buffer surely full and the room low). It also prints the waits that the unit refused,
+how many of them came with a buffer surely full, and the waits behind a lookup. ``tb_pred`` fails
+unless both counts by right are above zero.
 
 Parity injection
 ----------------

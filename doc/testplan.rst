@@ -91,7 +91,9 @@ Unit tests
        mid-traffic. History and return stack are compared after every redirect. A direction
        update must be issued exactly when the specification's conditions hold, and trap-entered
        program gadgets must make every tagged table provide, allocate and merge a slot, and make
-       T4 age u.
+       T4 age u. Four resets, each followed by a retire burst against running lookups, fill the
+       target-array way buffers, and ``lk_upd_room_mon`` holds every update start to the room
+       rule (see Predictor rule checks).
    * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
      - The same from a random start state of ``lk_ftq`` and of ``lk_hist``
 
@@ -674,9 +676,9 @@ Invariants
 Predictor rule checks
 ---------------------
 
-Besides comparing every block with the reference model, ``lk_pred_monitor`` and
-``lk_override_mon`` check these rules of the specification on their own, and a run fails on the
-first break.
+Besides comparing every block with the reference model, ``lk_pred_monitor``,
+``lk_override_mon`` and ``lk_upd_room_mon`` check these rules of the specification on their own,
+and a run fails on the first break.
 
 .. list-table::
    :header-rows: 1
@@ -700,6 +702,12 @@ first break.
        fell back on a zero long target also writes the target array's long target at the exit slot
      - ``tb_pred`` requires that target-array write of every such retired block
      - ``pred_cluster_*``
+   * - The update queue starts the oldest waiting write of a table in every cycle in which
+       the table's unit shows room, no second block is looked up and no restart pair enters P0,
+       and in no other cycle. A room output is low while a two-row buffer surely holds two rows
+     - ``lk_upd_room_mon`` on the update, room, retire and P0 ports of the predictor units
+       (see Update room counts)
+     - Every ``pred_cluster_*`` and ``top_*`` run (``tb_ifu`` only, not at gate level)
    * - Every override has a cause that the specification names
      - ``lk_override_mon`` on every ``u_bp_sel.o_correct`` override (see Override and restart
        counts)
@@ -712,6 +720,55 @@ first break.
      - ``make rates`` lists a kernel with an ``unnamed`` misselect, or with causes that do not
        add up, among the misses (see Misselect causes)
      - ``make rates``
+
+Update room counts
+~~~~~~~~~~~~~~~~~~
+
+``lk_upd_room_mon`` counts the update starts it judged allowed (taken by right) and the cycles
+in which a two-row buffer surely held two rows and its unit's room was low (refused by right).
+``tb_pred`` fails unless both are above zero. The table gives the counts of the present RTL,
+measured on commit ``28fdc01``. The direction buffers have four rows, so they give no refusal
+that the checker can confirm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - Run
+     - Taken by right (direction, target array, indirect)
+     - Refused by right (target array, indirect)
+     - Run time
+   * - ``pred_cluster_s1``
+     - 4,485, 1,319, 257
+     - 74, 9
+     - 11 s
+   * - ``pred_cluster_s2``
+     - 4,406, 1,618, 173
+     - 94, 1
+     - 12 s
+   * - ``pred_cluster_s3``
+     - 4,323, 1,695, 187
+     - 100, 0
+     - 12 s
+   * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
+     - 4,295, 1,659, 244
+     - 76, 1
+     - 10 s, 7 s
+   * - ``top_callret``
+     - 187, 55, 0
+     - 6, 0
+     - 5 s
+   * - ``top_ptrchase``
+     - 2,512, 100, 291
+     - 11, 0
+     - 8 s
+
+None of these runs broke the rule, and neither did ``top_interp``, ``top_reset_mid`` and
+``top_random_init``. The other ``top_*`` runs have not been run with the checker yet. The four
+resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array refusals at seed 1.
+Of the waits that the units refused at seed 1 (32 direction, 127 target array, 12 indirect), the
+checker could confirm 10 with a buffer surely full. The others fall in cycles that the
+specification's rule leaves to the design, as Not covered explains.
 
 Corner cases
 ------------
@@ -1505,6 +1562,18 @@ Not covered
   checks refills by physical line, so a refill of the same line into another set counts as a
   refill without a parity event (one soak run). Both are faults of the draw or the injector.
 
+* A unit's room output is never required to be high. The specification lets a buffered row
+  reach the RAM in any later cycle in which no read uses it, so the rows a buffer holds cannot
+  be known from the ports, and a unit that refused updates with empty buffers would pass. For
+  the same reason a four-row direction buffer is never judged full. A probe at seed 1, before
+  the burst case was added, took the tightest reading instead, in which each RAM copy writes the
+  oldest row in the first cycle in which that copy is not read. The design then disagreed in
+  both directions: the target-array room was high in 415 cycles in which that reading held two
+  rows in a way buffer (the direction and indirect rooms in 11 and 9 cycles at their depths), and
+  low in 7 in which no way held two rows with the write-back (one way held a row and the
+  write-back went to another). The checker therefore judges the room outputs
+  only where every reading agrees. A rule that fixes when a row reaches the RAM would let a
+  run require room.
 * Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
   direction update and got none is not detected (``tb_pred`` detects it).
 * The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
