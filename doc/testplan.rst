@@ -764,7 +764,7 @@ that the checker can confirm.
      - 8 s
 
 None of these runs broke the rule. All 86 ``top_*`` runs of the list were also run with the
-checker on commit ``28fdc01`` (two at a time, 10 minutes), and none broke it: 83 passed and the
+checker of that commit (two at a time, 10 minutes), and none broke it: 83 passed and the
 three known issues failed on their own checks. Together they took 140,575 updates and refused
 871 cycles by right. The four
 resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array refusals at seed 1.
