@@ -763,13 +763,13 @@ that the checker can confirm.
      - 11, 0
      - 8 s
 
-None of these runs broke the rule. All 86 ``top_*`` runs of the list were also run with the checker
-of that commit (two at a time, 10 minutes), and none broke it: 83 passed and the three known issues
-failed on their own checks. Together they took 140,575 updates and refused 871 cycles by right. The
-four resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array refusals at seed
-1. Of the waits that the units refused at seed 1 (32 direction, 127 target array, 12 indirect), the
-checker could confirm 10 with a buffer surely full. The others fall in cycles that the
-specification's rule leaves to the design, as Not covered explains.
+None of these runs broke the rule. All 86 ``top_*`` runs of the list were also run with the
+checker of that commit (two at a time, 10 minutes), and none broke it: 83 passed and the three
+known issues failed on their own checks. Together they took 140,575 updates and refused 871 cycles
+by right. The four resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array
+refusals at seed 1. Of the waits that the units refused at seed 1 (32 direction, 127 target array,
+12 indirect), the checker could confirm 10 with a buffer surely full. The others fall in cycles
+that the specification's rule leaves to the design, as Not covered explains.
 
 Corner cases
 ------------
