@@ -157,7 +157,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_RESULT | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
-| Deliberate test bugs caught | all | 8 of 8, each by its own test: t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
+| Deliberate test bugs caught | all | 11 of 11, each by its own test: t01 to t06 on earlier commits, t07 and t08 on 2614a0b and t09 to t11 on 28fdc01, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
@@ -279,8 +279,11 @@ Weaknesses:
   (review row 22). No run counts either.
 - No run counts a redirect meeting a bundle whose wrong direct target is first shown at decode
   (review row 19), a misaligned superpage leaf or which ITLB entry a new leaf replaces (rows 23
-  and 24), and no checker requires an update in every cycle the write-buffer room rule allows
-  (row 25). Aging of u in tables T1 to T3 is not forced.
+  and 24). Aging of u in tables T1 to T3 is not forced.
+- The update queue is held to the units' room outputs in every cycle, but a room output is
+  judged only where a two-row buffer surely holds two rows (review row 25). The specification
+  lets a buffered row reach the RAM in any later free cycle, so no run can require room of a
+  unit, and the four-row direction buffers are never judged full.
 - selfmod spends 62.6 cycles on each fence.i round of 20 instructions, because prefetch runs down
   the fall-through path of the block behind the fence.i (7.62 unneeded refills a round).
 - The rate monitor charges an empty cycle to a cache miss, ITLB miss or bank conflict that pulsed
