@@ -154,7 +154,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 16.6 (lk_ras_ind), 129.2 (lk_hist), 180.2 (lk_bp_sel), 240.6 (lk_ftq), 269.9 (lk_icache), 272.5 (lk_bp_dir) and 460.7 ps (lk_btb), four of them also at BC (lk_ftq 74.8, lk_btb 69.6, lk_icache 60.8, lk_bp_dir 36.9), and lk_icache has 3 router DRC violations | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -345.4 ps, setup BC +462.1 ps, hold WC -627.2 ps and hold BC -333.2 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_RESULT | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
 | Deliberate test bugs caught | all | 8 of 8, each by its own test: t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
@@ -213,6 +213,9 @@ Missed targets:
   the RTL of db2e000 and of 84432c0), with best figures per unit of lk_btb -256.5, lk_ftq -237.4,
   lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and lk_ras_ind +27.7 ps (84432c0). The
   budgets and the constraint method were not changed again.
+- `make equiv` did not decide lk_align on its last run on the present RTL: the proof ended
+  without an answer (exit 2), which counts as a failure. The other ten proofs of that run passed,
+  and the routed lk_align netlist of `make pnr` was proved.
 - The assembled IFU misses setup at WC by 345.4 ps and hold by 627.2 ps (WC) and 333.2 ps (BC).
   The hold figures mostly show the clock skew between the units' own trees (mean register clock
   from 105 ps in lk_dec to 736 ps in lk_btb), which no top-level tree balances in this run. A
