@@ -214,8 +214,9 @@ had no part in them. The review worked cases by hand and ran nothing.
        a confirm or used bit was not stated.
      - low
      - Only pairs that P2 writes into the FTQ set or clear confirm and used bits.
-     - The ``pred_cluster_*`` runs with redirects against pairs in P2. ``top_pair_dropped_misselect_be``
-       asks for the case but does not reach it (a known failure)
+     - The ``pred_cluster_*`` runs with redirects against pairs in P2, and
+       ``top_pair_dropped_misselect_be``, whose back end aims its redirects at pairs entering P2.
+       Every run compares each L0 write with the model
    * - 22
      - After reset, or after an indirect exit, a select entry is all zero, and the first fill of a
        falling-through block writes the same all-zero code, so the compare could set the valid

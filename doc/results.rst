@@ -163,9 +163,9 @@ block whose code now differs while it is firm or weak, and "long target" a SEL_L
 another second-block target. A fifth cause, the same code with another history update, counts 0
 on every kernel. No misselect of the set falls outside these causes (the unnamed
 column of ``make rates`` is 0 on every kernel). Most remaining misselects are on ordinary pairs
-whose first block's next block changed since the write, and most of those were looked up with
-other newest history bits or another path history than at the write (ptrchase 319 of 351), so a
-longer key could tell them apart.
+whose first block's next block changed since the write. Of ptrchase's 351 misselects on
+ordinary pairs, 319 were looked up with other newest history bits or another path history than at
+the write (other_history), so a longer key could tell them apart.
 
 Misselects
 ~~~~~~~~~~
@@ -380,10 +380,12 @@ when pooled over the set (1,389 of 234,267).
 
 The count does most of the work. An entry that a data-dependent branch sends one way or the other
 rarely finds the same code eight times in a row, so it stops naming a second block. The T2 fold
-spread loops and loops_bits over more rows and raised their misselects, so it was dropped. The link
-lowered the figure on five kernels and raised it slightly on loops_bits and recurse, and it was
-kept. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
-(3.95%) is only just below. Without the link, level 7 leaves loops_bits at 4.59%. A lower restart level changed little and raised sort, so both levels
+spread loops and loops_bits over more rows and raised their misselects, so it was dropped. With
+the two-bit count at level 3 the link lowered the figure on six kernels and raised it on
+loops_bits and recurse. At level 7 it lowers only loops_bits (4.59% to 3.73%) and sort, and raises
+loops, recurse and ptrchase (3.86% to 3.95%). We kept it because without it loops_bits misses
+4%. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
+(3.95%) is only just below. A lower restart level changed little and raised sort, so both levels
 are 7. Higher levels cost loops 0.28 instructions per cycle against db2e000, because a loop
 exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
 moves by more than a point between rules whose misselects differ little, which we did not trace.

@@ -307,7 +307,9 @@ Parity injection
 ----------------
 
 With ``+PARITY_EVERY=N`` (and ``+PARITY_SEED=S``) the testbench flips one bit every N cycles,
-while no earlier flip is waiting and Sv39 has never been turned on. The line is the one holding
+while no earlier flip is waiting and Sv39 has never been turned on. With ``+PARITY_SV39`` flips
+go on under Sv39 too: the set then comes from the delivered virtual PC and the line from the
+translations seen on the L2 TLB port (``top_parity_sv39``). The line is the one holding
 the newest delivered instruction, or else the newest installed line, and only a line that is
 surely cached (at most four lines came into its set since the last fence.i). The flip goes into
 the tag or into the half-line of that instruction, in every way whose tag names the line, since
@@ -389,7 +391,8 @@ its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts com
 blocks the update queue takes, as the queue forms their conditional masks, with the exit slot of
 each block for the indirect jumps and returns. After the warm-up, the profile also prints the
 indirect mispredictions by kind and the dispatch share, the share of the executions of the
-indirect jump executed most often that were mispredicted::
+indirect jump executed most often that were mispredicted. The lines below show the format only,
+with figures of an earlier design::
 
     tb_ifu: RATE interp indirect_mispredicts after warm-up: jumps 6 of 1758, calls 0 of 0, returns 3 of 3
     tb_ifu: RATE interp dispatch_mispredict_pct 0.34 (6 mispredicts, 1758 executed, pc 008000023c: 0 direction, 6 target)
@@ -663,9 +666,8 @@ Directed cases
        arriving, eight virtual pages on one physical page, an ITLB miss on the upper half of a
        straddling instruction only, a PMP fault on the upper half only (cause 1, ``upper``
        set), back-end and align redirects in one cycle, and decode redirects on jump targets
-       patched under fence.i. Only the runs with ``REQUIRE_*`` arguments fail when their
-       meeting does not happen; the others were seen to reach it in a probe run, and the
-       testbench does not count it
+       patched under fence.i. Each run fails when its meeting does not happen, through its
+       ``REQUIRE_*`` arguments or its fault check
    * - ``top_dispatch_pairs``
      - ``dispatch_pairs.S``: a dispatch over twelve handlers that the two handlers before it
        decide. Fails on any mispredicted dispatch in the measured passes
@@ -676,5 +678,3 @@ Directed cases
      - A back-end redirect after one that named a younger micro-op, and after an align or a
        decode redirect, with ``+DECOY_EVERY`` and ``+AFTER_INTERNAL``
 
-Not covered yet: parity flips under Sv39, because the set is chosen by virtual address bits the
-testbench does not see on the AXI port.

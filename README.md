@@ -147,7 +147,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic`, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine with an empty HOME | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of d5f06d8, on an 8-core machine with an empty HOME | `.ci/run` |
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
@@ -156,8 +156,8 @@ and also reports measurements on designs that were not kept, each marked as such
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
-| Deliberate test bugs caught | all | 8 of 8, each by its own test: t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
+| Deliberate test bugs caught | all | 8 of 8, each failing its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic): t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
@@ -185,7 +185,7 @@ listed in [doc/results.rst](doc/results.rst).
 | lk_bp_dir | 39,392 | 24 | -272.5 | 46.7 | -36.9 | 35.6 | miss |
 | lk_btb | 72,417 | 32 | -460.7 | 63.1 | -69.6 | 34.0 | miss |
 
-All figures of the two tables come from `make pnr` on commit 5d246c7. The assembled run
+All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each unit, two at a time) and from `make pnr-ifu`, on commit 5d246c7. The assembled run
 (`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
 extracted parasitics, at both corners against the IFU's own constraints. The wires between the
 units are taken as ideal, and the clock is ideal up to each unit's clock port, so no top-level
