@@ -332,7 +332,9 @@ the test it names.
      - top_sort
      - killed
 
-The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
+The line column gives the line where each row was drawn or, for the rows below that moved with a split, the line it was followed to at that time.
+Later edits have moved many of these lines inside their files, and the runner finds the old text
+there, as described above, so a line number can be older than the RTL. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
 table, so the table again holds 15 control and 15 data rows.
 
@@ -367,7 +369,7 @@ Only their file and line columns were changed.
 
    * - Row
      - Drawn at
-     - Now at
+     - Followed to at the split
    * - m02
      - ``lk_icache.sv:591``
      - ``lk_icache_queue.sv:357``
@@ -500,21 +502,21 @@ also through the reference model.
      - Test
      - What the test reported
    * - t01
-     - ``lk_hist.sv:287``, the L0-off bit ignored
+     - ``lk_hist.sv:330``, the L0-off bit ignored
      - ``assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];``
      - ``assign o_l0_enable       = 1'b1;``
      - ``top_fectl_mid_l0``
      - Failed: "block 00800002e0 written without a correction while the L0 is off" at cycle
        2233, 228 such errors (``lk_meet_mon``)
    * - t02
-     - ``lk_hist.sv:289``, the prefetch-off bit ignored
+     - ``lk_hist.sv:332``, the prefetch-off bit ignored
      - ``assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];``
      - ``assign o_prefetch_enable = 1'b1;``
      - ``top_fectl_mid_prefetch``
      - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2925, 63 such
        errors (``lk_meet_mon``)
    * - t03
-     - ``lk_itlb.sv:377``, every sfence.vma flushes every entry
+     - ``lk_itlb.sv:390``, every sfence.vma flushes every entry
      - ``if (sfence_kill[e] || fill_kill[e]) begin``
      - ``if (sfence || fill_kill[e]) begin``
      - ``top_sfence_spare``
@@ -530,7 +532,7 @@ also through the reference model.
        be, and the reference model found 2,661 of 19,530 lookups different
 
    * - t05
-     - ``lk_hist.sv:182``, the stack action of align and decode redirects ignored
+     - ``lk_hist.sv:212``, the stack action of align and decode redirects ignored
      - ``winner.ras_op      = internal.ras_op;``
      - ``winner.ras_op      = RAS_NONE;``
      - ``top_callret``
