@@ -1151,12 +1151,12 @@ have budget rows: ``o_p1_result`` is due at 1,200 to 2,350 ps and ``o_p1_dir`` a
 Gate-level run and equivalence
 ------------------------------
 
-``make gls`` runs the kept-hierarchy netlist alone, with no RTL of the design beside it, from every
-register and RAM read port unknown. top_straight and top_reset_mid pass with the golden path and
-the predictor checks (3,639 and 8,315 lookups, none differing from the reference model), and none
-of the 20 control output bits is unknown in the last cycle of each reset, in the first cycle after
-it, or in any cycle out of reset. This run was made before reset was registered in each unit and
-has not been made again since.
+``make gls`` runs the kept-hierarchy netlist of the present RTL alone, with no RTL of the design
+beside it, from every register and RAM read port unknown (72,859 register outputs and 228 macro
+read ports). top_straight and top_reset_mid pass with the golden path and the predictor checks
+(3,585 and 8,242 lookups, none differing from the reference model), and none of the 20 control
+output bits is unknown in the last cycle of each reset, in the first cycle after it, or in any of
+the 10,359 cycles out of reset of top_reset_mid. The two runs took 4.6 minutes after synthesis.
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
