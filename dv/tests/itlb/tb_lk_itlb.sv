@@ -22,6 +22,21 @@ module tb_lk_itlb;
   localparam int MIN_RULE_JOINS = 8;
   localparam int MIN_RULE_SAME_CYCLE = 5;
   localparam int RULE_WAIT_LIMIT = 2000;
+  localparam int MIN_VICTIM_FILLS = 40;
+  localparam int MIN_HOLE_FILLS = 3;
+  localparam int MIN_REFETCHES = 10;
+  localparam int MIN_HELD_JOINS = 10;
+  localparam int MIN_MISALIGNED_EACH = 1;
+  localparam int MIN_MISALIGNED_WALKED = 4;
+  localparam int MIN_MISALIGNED_CLEARED = 12;
+
+  // A fault record answers from the cycle after its response
+  localparam int RECORD_GRACE = 1;
+
+  // Replacement phase: pages past the 32 entries, and the entries an sfence empties
+  localparam int REPLACE_PAGES = 96;
+  localparam int REPLACE_ROUNDS = 48;
+  localparam logic [VPN_W-1:0] REPLACE_VPN = 27'h03000;
 
   // Page table: ASIDs and leaves
   localparam logic [ASID_W-1:0] ASID_A = 16'd5;
@@ -43,6 +58,7 @@ module tb_lk_itlb;
     logic [VPN_W-1:0] vpn;
     bit               fresh;
     int               cycle;
+    int               misaligned_level;
   } fault_rec_t;
 
   typedef struct {
@@ -113,10 +129,13 @@ module tb_lk_itlb;
   logic [ASID_W-1:0] satp_asid;
   logic [7:0] pmpcfg[PMP_ENTRIES];
   logic [53:0] pmpaddr[PMP_ENTRIES];
-  entry_t installed[$];
+  entry_t slots[ITLB_ENTRIES];
+  bit slot_valid[ITLB_ENTRIES];
+  int victim;
+  entry_t replaced[$];
+  logic [VPN_W-1:0] evicted[$];
   fault_rec_t records[$];
   l2_pending_t pending[$];
-  int fills_since_flush;
   int cycle;
   int reset_cycles;
   int priv_changed;
@@ -140,6 +159,15 @@ module tb_lk_itlb;
   int rule_joins;
   int rule_same_cycle;
   int rule_errors;
+  int victim_fills;
+  int hole_fills;
+  int overlap_fills;
+  int refetches;
+  int held_joins;
+  int misaligned_responses[3];
+  int misaligned_first_hits[3];
+  int misaligned_uncovered;
+  int misaligned_cleared;
 
   // A miss presented with the response that fills its page
   logic [VPN_W-1:0] shadow_vpn;
@@ -151,6 +179,8 @@ module tb_lk_itlb;
   // Stimulus controls
   priv_e priv_list[3] = '{PRIV_M, PRIV_S, PRIV_U};
   bit sfence_all_req;
+  bit redirect_req;
+  redirect_t redirect_next;
   int l2_ready_pct;
   int sfence_pct;
   int same_cycle_pct;
@@ -223,11 +253,22 @@ module tb_lk_itlb;
     logic [PPN_W-1:0] ppn;
     fault_e           fault;
     string            what;
+    int               misaligned_level;
+    bit               first_cycle;
   } expect_t;
 
   function automatic expect_t expect_lookup(tlb_lookup_t l);
     expect_t x;
-    x = '{must_hit: 0, may_hit: 0, check_ppn: 0, ppn: '0, fault: FAULT_NONE, what: "miss"};
+    x = '{
+        must_hit: 0,
+        may_hit: 0,
+        check_ppn: 0,
+        ppn: '0,
+        fault: FAULT_NONE,
+        what: "miss",
+        misaligned_level: 0,
+        first_cycle: 0
+    };
     if (!l.valid) return x;
 
     // Translation off
@@ -250,30 +291,95 @@ module tb_lk_itlb;
       x.what = "non-canonical";
       return x;
     end
-    foreach (installed[i]) begin
-      entry_t e;
-      e = installed[i];
-      if ((e.g || e.asid == satp_asid) && covers(e.level, e.vpn, l.vpn)) begin
-        x.may_hit = 1;
-        x.must_hit = (cycle >= e.cycle + FILL_GRACE) && (fills_since_flush <= ITLB_ENTRIES);
-        x.ppn = leaf_ppn(e, l.vpn);
-        x.what = $sformatf("leaf level %0d asid %0d g %0d", e.level, e.asid, e.g);
-        if (!e.x || (priv == PRIV_U && !e.u) || (priv == PRIV_S && e.u)) x.fault = FAULT_PAGE;
-        else if (!pma_ok(x.ppn) || !pmp_ok(x.ppn, priv)) x.fault = FAULT_ACCESS;
-        else x.check_ppn = 1;
+    for (int i = 0; i < ITLB_ENTRIES; i++) begin
+      if (slot_valid[i] && entry_covers(slots[i], l.vpn, satp_asid)) begin
+        leaf_expect(slots[i], l.vpn, x);
+        x.must_hit = cycle >= slots[i].cycle + FILL_GRACE;
         return x;
       end
     end
+
+    // An entry being replaced still answers in the install cycle
+    foreach (replaced[i]) begin
+      if (cycle <= replaced[i].cycle + 1 && entry_covers(replaced[i], l.vpn, satp_asid)) begin
+        leaf_expect(replaced[i], l.vpn, x);
+        x.what = {x.what, " being replaced"};
+        return x;
+      end
+    end
+
     foreach (records[i]) begin
       if (records[i].vpn == l.vpn) begin
         x.may_hit = 1;
-        x.must_hit = records[i].fresh && (cycle >= records[i].cycle + FILL_GRACE);
+        x.must_hit = records[i].fresh && (cycle >= records[i].cycle + RECORD_GRACE);
         x.fault = FAULT_PAGE;
-        x.what = "fault record";
+        x.misaligned_level = records[i].misaligned_level;
+        x.first_cycle = cycle == records[i].cycle + RECORD_GRACE;
+        if (x.misaligned_level != 0)
+          x.what = $sformatf("misaligned level %0d record", x.misaligned_level);
+        else x.what = "fault record";
         return x;
       end
     end
     return x;
+  endfunction
+
+  function automatic void leaf_expect(entry_t e, logic [VPN_W-1:0] vpn, inout expect_t x);
+    x.may_hit = 1;
+    x.ppn = leaf_ppn(e, vpn);
+    x.what = $sformatf("leaf level %0d asid %0d g %0d", e.level, e.asid, e.g);
+    if (!e.x || (priv == PRIV_U && !e.u) || (priv == PRIV_S && e.u)) x.fault = FAULT_PAGE;
+    else if (!pma_ok(x.ppn) || !pmp_ok(x.ppn, priv)) x.fault = FAULT_ACCESS;
+    else x.check_ppn = 1;
+  endfunction
+
+  // A superpage leaf whose PPN is not aligned to its size
+  function automatic bit misaligned(l2tlb_resp_t r);
+    logic [PPN_W-1:0] mask;
+    mask = (44'd1 << (9 * int'(r.level))) - 1;
+    return !r.fault && r.level != 2'd0 && (r.ppn & mask) != '0;
+  endfunction
+
+  // Replacement: the overlapping entry, else the lowest invalid one, else the victim counter
+  function automatic bit overlaps(entry_t a, entry_t b);
+    int level;
+    level = (a.level > b.level) ? a.level : b.level;
+    return (a.g || b.g || a.asid == b.asid) && covers(level, a.vpn, b.vpn);
+  endfunction
+
+  function automatic int choose_slot(entry_t e);
+    for (int i = 0; i < ITLB_ENTRIES; i++) if (slot_valid[i] && overlaps(slots[i], e)) return i;
+    for (int i = 0; i < ITLB_ENTRIES; i++) if (!slot_valid[i]) return i;
+    return victim;
+  endfunction
+
+  function automatic void install(entry_t e);
+    int slot;
+    bit overlap;
+    bit higher_valid;
+    slot = choose_slot(e);
+    overlap = slot_valid[slot] && overlaps(slots[slot], e);
+    higher_valid = 0;
+    for (int i = slot + 1; i < ITLB_ENTRIES; i++) if (slot_valid[i]) higher_valid = 1;
+
+    if (overlap) overlap_fills++;
+    else if (slot_valid[slot]) begin
+      victim = (victim + 1) % ITLB_ENTRIES;
+      victim_fills++;
+    end else if (higher_valid) hole_fills++;
+
+    for (int i = 0; i < ITLB_ENTRIES; i++) begin
+      if (slot_valid[i] && (i == slot || overlaps(slots[i], e))) begin
+        entry_t old;
+        old = slots[i];
+        old.cycle = cycle;
+        replaced.push_back(old);
+        if (!overlap) evicted.push_back(old.vpn);
+        slot_valid[i] = 0;
+      end
+    end
+    slots[slot] = e;
+    slot_valid[slot] = 1;
   endfunction
 
   // Page-table walk of the L2 model
@@ -300,18 +406,16 @@ module tb_lk_itlb;
   endfunction
 
   function automatic void apply_sfence(sfence_t s);
-    entry_t keep[$];
     fault_rec_t keep_rec[$];
-    foreach (installed[i]) begin
+    for (int i = 0; i < ITLB_ENTRIES; i++) begin
       entry_t e;
       bit hit_addr;
       bit hit_asid;
-      e = installed[i];
+      e = slots[i];
       hit_addr = !s.addr_valid || covers(e.level, e.vpn, s.addr[38:12]);
       hit_asid = !s.asid_valid || (!e.g && e.asid == s.asid);
-      if (!(hit_addr && hit_asid)) keep.push_back(e);
+      if (hit_addr && hit_asid) slot_valid[i] = 0;
     end
-    installed = keep;
     foreach (records[i]) begin
       if (s.addr_valid && records[i].vpn != s.addr[38:12]) begin
         records[i].fresh = 0;
@@ -320,7 +424,6 @@ module tb_lk_itlb;
     end
     records = keep_rec;
     foreach (pending[i]) pending[i].dropped = 1;
-    if (!s.addr_valid && !s.asid_valid) fills_since_flush = 0;
   endfunction
 
   function automatic void write_csr_model(csr_write_t w);
@@ -349,24 +452,25 @@ module tb_lk_itlb;
       pmpcfg[i]  = '0;
       pmpaddr[i] = '0;
     end
-    installed.delete();
+    foreach (slot_valid[i]) slot_valid[i] = 0;
+    victim = 0;
+    replaced.delete();
+    evicted.delete();
     records.delete();
     pending.delete();
-    fills_since_flush = 0;
-    accepted_unsent   = 0;
+    accepted_unsent = 0;
     unsent.delete();
     req_held_prev = 0;
   endfunction
 
   // One request per page: a page that a live request names or a held entry covers, counting
-  // the response of this cycle, is never requested. Entries are trusted while no more fills
-  // than entries came in since the last full flush, as for required hits.
+  // the response of this cycle and an entry in its install cycle, is never requested
   function automatic bit entry_covers(entry_t e, logic [VPN_W-1:0] vpn, logic [ASID_W-1:0] asid);
     return (e.g || e.asid == asid) && covers(e.level, e.vpn, vpn);
   endfunction
 
   function automatic bit response_now(output entry_t e);
-    if (!l2_resp_valid || in_sfence_cycle) return 0;
+    if (!l2_resp_valid || in_sfence_cycle || misaligned(l2_resp)) return 0;
     foreach (pending[i]) begin
       if (pending[i].id == l2_resp.id && !pending[i].dropped && !l2_resp.fault) begin
         e = '{
@@ -385,6 +489,11 @@ module tb_lk_itlb;
     return 0;
   endfunction
 
+  function automatic bit under_misaligned_response(logic [VPN_W-1:0] vpn);
+    if (!l2_resp_valid || in_sfence_cycle || !misaligned(l2_resp)) return 0;
+    return covers(int'(l2_resp.level), pending_vpn_of(l2_resp.id), vpn);
+  endfunction
+
   function automatic string page_taken(logic [VPN_W-1:0] vpn, logic [ASID_W-1:0] asid);
     entry_t e;
     foreach (pending[i]) begin
@@ -393,13 +502,15 @@ module tb_lk_itlb;
     end
     if (response_now(e) && entry_covers(e, vpn, asid))
       return $sformatf("the response of this cycle fills VPN %h level %0d", e.vpn, e.level);
-    if (fills_since_flush <= ITLB_ENTRIES) begin
-      foreach (installed[i]) begin
-        if (entry_covers(installed[i], vpn, asid))
-          return $sformatf(
-              "the entry of VPN %h level %0d holds it", installed[i].vpn, installed[i].level
-          );
-      end
+    for (int i = 0; i < ITLB_ENTRIES; i++) begin
+      if (slot_valid[i] && entry_covers(slots[i], vpn, asid))
+        return $sformatf("entry %0d (VPN %h level %0d) holds it", i, slots[i].vpn, slots[i].level);
+    end
+    foreach (replaced[i]) begin
+      if (cycle <= replaced[i].cycle + 1 && entry_covers(replaced[i], vpn, asid))
+        return $sformatf(
+            "the replaced entry of VPN %h is valid until its install", replaced[i].vpn
+        );
     end
     return "";
   endfunction
@@ -427,6 +538,8 @@ module tb_lk_itlb;
         fail("satp_sv39", $sformatf("o_satp_sv39 %b, satp mode %0d", satp_sv39, satp_mode));
       if (cycle > priv_changed + 1 && sv39 !== (satp_mode == 4'd8 && priv != PRIV_M))
         fail("sv39", $sformatf("o_sv39 %b, satp mode %0d priv %0d", sv39, satp_mode, priv));
+
+      while (replaced.size() != 0 && cycle > replaced[0].cycle + 1) void'(replaced.pop_front());
 
       // Lookup results
       in_sfence_cycle = redirect.valid && redirect.kind == RD_SFENCE;
@@ -460,6 +573,8 @@ module tb_lk_itlb;
                      "%s: ppn %h, expected %h", where, result[p].ppn, x.ppn));
               if (x.fault == FAULT_PAGE) page_faults++;
               if (x.fault == FAULT_ACCESS) access_faults++;
+              if (x.first_cycle && x.misaligned_level != 0 && result[p].fault === FAULT_PAGE)
+                misaligned_first_hits[x.misaligned_level]++;
             end
           end else if (result[p].hit === 1'b0) begin
             if (x.must_hit) fail({"miss ", x.what}, {where, ": miss, expected a hit"});
@@ -484,6 +599,7 @@ module tb_lk_itlb;
           if (response_now(filled) && entry_covers(filled, miss.vpn, satp_asid)) rule_same_cycle++;
         end else begin
           unsent.push_back('{vpn: miss.vpn, asid: satp_asid});
+          if (under_misaligned_response(miss.vpn)) misaligned_uncovered++;
         end
         if (shadow_live && miss.vpn == shadow_vpn) begin
           shadow_live  = 0;
@@ -548,12 +664,14 @@ module tb_lk_itlb;
           for (int a = 0; a < AGENTS; a++) if (lock_valid[a] && locked[a] == p.vpn) resp_seen[a]++;
           if (in_sfence_cycle) same_cycle_drops++;
           else if (!p.dropped) begin
-            if (l2_resp.fault) begin
+            if (l2_resp.fault || misaligned(l2_resp)) begin
               fault_rec_t r;
-              r.vpn   = p.vpn;
+              r.vpn = p.vpn;
               r.fresh = 1;
               r.cycle = cycle;
+              r.misaligned_level = l2_resp.fault ? 0 : int'(l2_resp.level);
               records.push_back(r);
+              if (r.misaligned_level != 0) misaligned_responses[r.misaligned_level]++;
             end else begin
               entry_t e;
               e.asid = p.asid;
@@ -564,9 +682,8 @@ module tb_lk_itlb;
               e.u = l2_resp.u;
               e.x = l2_resp.x;
               e.cycle = cycle;
-              installed.push_back(e);
+              install(e);
               fills++;
-              fills_since_flush++;
             end
           end
         end
@@ -597,6 +714,10 @@ module tb_lk_itlb;
       redirect.kind  = RD_SFENCE;
       redirect.priv  = priv;
       sfence_all_req = 0;
+    end else if (rst_n && redirect_req) begin
+      redirect = redirect_next;
+      redirect.priv = priv;
+      redirect_req = 0;
     end else if (rst_n) begin
       int due[$];
       due.delete();
@@ -718,10 +839,49 @@ module tb_lk_itlb;
     pool.push_back(27'h7fc0000);
     pool.push_back(27'h7fd2345);
 
+    // Superpages whose PPN is not aligned to their size
+    e.level = 1;
+    e.vpn = 27'h00800;
+    e.asid = ASID_A;
+    e.ppn = RAM_PPN + 44'h801;
+    e.u = 0;
+    leaves.push_back(e);
+    e.asid = ASID_B;
+    e.ppn = RAM_PPN + 44'ha10;
+    e.u = 1;
+    leaves.push_back(e);
+    pool.push_back(27'h00800);
+    pool.push_back(27'h00955);
+
+    // The 1 GiB leaf of ASID A is 2 MiB aligned, so only its upper PPN bits are wrong
+    e.level = 2;
+    e.vpn = 27'h7f80000;
+    e.asid = ASID_A;
+    e.ppn = RAM_PPN + 44'h40200;
+    e.u = 0;
+    leaves.push_back(e);
+    e.asid = ASID_B;
+    e.ppn = RAM_PPN + 44'h40003;
+    e.u = 1;
+    leaves.push_back(e);
+    pool.push_back(27'h7f80000);
+    pool.push_back(27'h7f9abcd);
+
     // Unmapped pages give an L2 fault
     for (int k = 0; k < 3; k++) begin
       fault_vpns.push_back(27'h00180 + k);
       pool.push_back(27'h00180 + k);
+    end
+
+    // Pages for the replacement phase, outside the pool
+    e.level = 0;
+    e.asid = ASID_A;
+    e.u = 0;
+    e.x = 1;
+    for (int k = 0; k < REPLACE_PAGES; k++) begin
+      e.vpn = REPLACE_VPN + 27'(k);
+      e.ppn = RAM_PPN + 44'h3000 + 44'(k);
+      leaves.push_back(e);
     end
   endtask
 
@@ -762,7 +922,8 @@ module tb_lk_itlb;
       do begin
         vpn = pool[$urandom_range(pool.size()-1)];
         if (vpn >= 27'h400 && vpn < 27'h600) vpn = 27'h400 + ($urandom_range(511));
-        if (vpn >= 27'h7fc0000) vpn = 27'h7fc0000 + $urandom_range(27'h3ffff);
+        if (vpn >= 27'h800 && vpn < 27'ha00) vpn = 27'h800 + ($urandom_range(511));
+        if (vpn >= 27'h7f80000) vpn = {vpn[26:18], 18'($urandom_range(27'h3ffff))};
         ok = 1;
         for (int b = 0; b < AGENTS; b++)
         if (b != a && lock_valid[b] && same_leaf(locked[b], vpn)) ok = 0;
@@ -897,6 +1058,13 @@ module tb_lk_itlb;
     step();
   endtask
 
+  task automatic send_redirect(redirect_t r);
+    redirect_next = r;
+    redirect_req  = 1;
+    while (redirect_req) step();
+    step();
+  endtask
+
   // One request per page at the unit ports
   task automatic wait_l2_idle();
     int waited;
@@ -1005,6 +1173,208 @@ module tb_lk_itlb;
     end
   endtask
 
+  task automatic translate_from_reset(logic [ASID_W-1:0] asid);
+    do_reset();
+    quiet = 1;
+    write_csr(CSR_PMPADDR0, 64'h3f_ffff_ffff_ffff);
+    write_csr(CSR_PMPCFG0, 64'h0d);
+    write_csr(CSR_SATP, {4'd8, asid, 44'h0_0008_0000});
+    set_priv(PRIV_S);
+  endtask
+
+  function automatic redirect_t sfence_of_page(logic [VPN_W-1:0] vpn, logic [ASID_W-1:0] asid);
+    redirect_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.src = SRC_BE;
+    r.kind = RD_SFENCE;
+    r.sfence.addr_valid = 1'b1;
+    r.sfence.addr = {25'd0, vpn, 12'h0};
+    r.sfence.asid_valid = 1'b1;
+    r.sfence.asid = asid;
+    return r;
+  endfunction
+
+  // One miss with nothing else in flight: the model decides whether it must reach the L2 TLB
+  task automatic bring_in(logic [VPN_W-1:0] vpn);
+    bit must_request;
+    bit was_evicted;
+    int requests_before;
+    must_request = page_taken(vpn, satp_asid) == "";
+    was_evicted  = 0;
+    foreach (evicted[i]) if (evicted[i] == vpn) was_evicted = 1;
+    requests_before = req_count;
+    rule_miss(0, vpn);
+    wait_l2_idle();
+    repeat (FILL_GRACE) step();
+    if (must_request && req_count != requests_before + 1)
+      fail("replace", $sformatf(
+           "miss for VPN %h, which no entry holds, sent %0d requests",
+           vpn,
+           req_count - requests_before
+           ));
+    if (!must_request && req_count != requests_before)
+      fail("replace", $sformatf(
+           "miss for VPN %h, which an entry holds, sent %0d requests",
+           vpn,
+           req_count - requests_before
+           ));
+    if (must_request && was_evicted) refetches++;
+    if (!must_request) held_joins++;
+  endtask
+
+  // Look up every page the model holds and the last pages it evicted, so the monitor sees each
+  // required hit and each required miss
+  task automatic probe_entries();
+    logic [VPN_W-1:0] vpns[$];
+    for (int i = 0; i < ITLB_ENTRIES; i++) if (slot_valid[i]) vpns.push_back(slots[i].vpn);
+    for (int i = evicted.size() - 4; i < evicted.size(); i++)
+      if (i >= 0) vpns.push_back(evicted[i]);
+    for (int i = 0; i < vpns.size(); i += ITLB_PORTS) begin
+      for (int p = 0; p < ITLB_PORTS; p++) begin
+        if (i + p < vpns.size())
+          agent_lookup[p] = '{valid: 1'b1, va_hi: vpns[i+p][VPN_W-1], vpn: vpns[i+p]};
+        else agent_lookup[p] = '0;
+      end
+      step();
+    end
+    foreach (agent_lookup[p]) agent_lookup[p] = '0;
+    step();
+  endtask
+
+  function automatic logic [VPN_W-1:0] oldest_evicted();
+    foreach (evicted[i]) if (page_taken(evicted[i], satp_asid) == "") return evicted[i];
+    return '0;
+  endfunction
+
+  // Replacement with every entry valid, and after an sfence of a few entries
+  task automatic replace_phase();
+    logic [VPN_W-1:0] next_page;
+    int victim_before;
+    int hole_before;
+    int hole_slots[3] = '{3, 17, 30};
+    translate_from_reset(ASID_A);
+    next_page = REPLACE_VPN;
+
+    // Fill every entry
+    repeat (ITLB_ENTRIES) begin
+      bring_in(next_page);
+      next_page++;
+    end
+    probe_entries();
+
+    // New pages, pages the counter evicted, and pages still held
+    victim_before = victim_fills;
+    for (int round = 0; round < REPLACE_ROUNDS; round++) begin
+      bring_in(next_page);
+      next_page++;
+      if (round % 3 == 2) bring_in(oldest_evicted());
+      if (round % 4 == 1) bring_in(slots[(victim+5)%ITLB_ENTRIES].vpn);
+      probe_entries();
+    end
+    if (victim_fills - victim_before < MIN_VICTIM_FILLS)
+      fail("count", $sformatf(
+           "%0d fills by the victim counter, %0d required",
+           victim_fills - victim_before,
+           MIN_VICTIM_FILLS
+           ));
+
+    // Empty three entries, refill them lowest first, then the counter again
+    hole_before = hole_fills;
+    foreach (hole_slots[k]) send_redirect(sfence_of_page(slots[hole_slots[k]].vpn, ASID_A));
+    probe_entries();
+    repeat (5) begin
+      bring_in(next_page);
+      next_page++;
+      probe_entries();
+    end
+    $display("replacement phase: %0d fills by the victim counter, %0d to a lower invalid entry",
+             victim_fills - victim_before, hole_fills - hole_before);
+    if (hole_fills - hole_before < MIN_HOLE_FILLS)
+      fail("count", $sformatf(
+           "%0d fills to the lowest invalid entry below a valid one, %0d required",
+           hole_fills - hole_before,
+           MIN_HOLE_FILLS
+           ));
+  endtask
+
+  // Misaligned superpage leaves: a fault record from the cycle after the response, no entry, and
+  // no cover for another miss under the leaf
+  task automatic misaligned_phase();
+    logic [ASID_W-1:0] asids  [2] = '{ASID_A, ASID_B};
+    logic [ VPN_W-1:0] firsts [2] = '{27'h00812, 27'h7f80123};
+    logic [ VPN_W-1:0] shadows[2] = '{27'h009a0, 27'h7fb0000};
+    logic [ VPN_W-1:0] others [2] = '{27'h00800, 27'h7f80000};
+    foreach (asids[a]) begin
+      translate_from_reset(asids[a]);
+      foreach (firsts[k]) begin
+        logic [VPN_W-1:0] pages[3];
+        redirect_t branch;
+        int requests_before;
+        int waited;
+        pages = '{firsts[k], shadows[k], others[k]};
+        redirect_sfence_all();
+
+        // The monitor checks both ports in every cycle of the walk
+        agent_lookup[1] = '{valid: 1'b1, va_hi: others[k][VPN_W-1], vpn: others[k]};
+        agent_lookup[2] = '{valid: 1'b1, va_hi: firsts[k][VPN_W-1], vpn: firsts[k]};
+        shadow_vpn = shadows[k];
+        shadow_armed = 1;
+        requests_before = req_count;
+        rule_miss(0, firsts[k]);
+        waited = 0;
+        while (shadow_armed && waited < RULE_WAIT_LIMIT) begin
+          step();
+          waited++;
+        end
+        if (shadow_armed) begin
+          fail("misaligned", $sformatf("miss for VPN %h never met the response", shadows[k]));
+          shadow_armed = 0;
+          shadow_live  = 0;
+        end
+        wait_l2_idle();
+        repeat (FILL_GRACE) step();
+        if (req_count != requests_before + 2)
+          fail("misaligned", $sformatf(
+               "misses for VPN %h and, in its response cycle, VPN %h sent %0d requests, expected 2",
+               firsts[k],
+               shadows[k],
+               req_count - requests_before
+               ));
+
+        // A redirect clears the records, and then no page of the leaf may hit
+        branch = '0;
+        branch.valid = 1'b1;
+        branch.src = SRC_BE;
+        branch.kind = RD_BRANCH;
+        send_redirect(branch);
+        foreach (pages[p])
+        agent_lookup[p] = '{valid: 1'b1, va_hi: pages[p][VPN_W-1], vpn: pages[p]};
+        step();
+        step();
+        foreach (pages[p]) begin
+          if (result[p].hit !== 1'b0)
+            fail("misaligned", $sformatf(
+                 "VPN %h under a misaligned leaf hit after the redirect", pages[p]));
+          else misaligned_cleared++;
+        end
+        foreach (agent_lookup[p]) agent_lookup[p] = '0;
+
+        // The page is walked again
+        requests_before = req_count;
+        rule_miss(0, firsts[k]);
+        wait_l2_idle();
+        if (req_count != requests_before + 1)
+          fail("misaligned", $sformatf(
+               "second miss for VPN %h sent %0d requests, expected 1",
+               firsts[k],
+               req_count - requests_before
+               ));
+        repeat (FILL_GRACE) step();
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     csr_valid = 1'b0;
@@ -1016,6 +1386,7 @@ module tb_lk_itlb;
     same_cycle_pct = 25;
     quiet = 1;
     sfence_all_req = 0;
+    redirect_req = 0;
     foreach (agent_lookup[p]) agent_lookup[p] = '0;
     shadow_armed = 0;
     shadow_live = 0;
@@ -1055,6 +1426,8 @@ module tb_lk_itlb;
     repeat (5) step();
 
     page_rule_phase();
+    replace_phase();
+    misaligned_phase();
 
     foreach (hit_by_kind[key]) $display("hits %6d  %s", hit_by_kind[key], key);
     foreach (err_by_key[key]) $display("mismatches %6d  %s", err_by_key[key], key);
@@ -1066,6 +1439,26 @@ module tb_lk_itlb;
     $display(
         "page rule: %0d requests judged, %0d misses joined a request or entry, %0d of them in the cycle of the filling response, %0d broke it",
         rule_requests, rule_joins, rule_same_cycle, rule_errors);
+    $display(
+        "replacement: %0d fills by the victim counter, %0d to a lower invalid entry, %0d over an overlapping entry, %0d evicted pages walked again, %0d held pages joined",
+        victim_fills, hole_fills, overlap_fills, refetches, held_joins);
+    $display(
+        "misaligned leaves: %0d of 2 MiB and %0d of 1 GiB, %0d and %0d record hits in the cycle after, %0d misses under them walked, %0d lookups missed after the redirect",
+        misaligned_responses[1], misaligned_responses[2], misaligned_first_hits[1],
+        misaligned_first_hits[2], misaligned_uncovered, misaligned_cleared);
+    if (refetches < MIN_REFETCHES) fail("count", "too few evicted pages walked again");
+    if (held_joins < MIN_HELD_JOINS) fail("count", "too few misses to held pages");
+    for (int level = 1; level <= 2; level++) begin
+      if (misaligned_responses[level] < MIN_MISALIGNED_EACH)
+        fail("count", $sformatf("too few misaligned level %0d leaves", level));
+      if (misaligned_first_hits[level] < MIN_MISALIGNED_EACH)
+        fail("count", $sformatf(
+             "too few misaligned level %0d records seen in the cycle after the response", level));
+    end
+    if (misaligned_uncovered < MIN_MISALIGNED_WALKED)
+      fail("count", "too few misses under a misaligned leaf");
+    if (misaligned_cleared < MIN_MISALIGNED_CLEARED)
+      fail("count", "too few lookups after a misaligned leaf");
     if (rule_joins < MIN_RULE_JOINS) fail("count", "too few misses joined a request or entry");
     if (rule_same_cycle < MIN_RULE_SAME_CYCLE)
       fail("count", "too few misses in the cycle of the filling response");
