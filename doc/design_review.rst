@@ -231,15 +231,19 @@ had no part in them. The review worked cases by hand and ran nothing.
      - low
      - It is handled as a fault response, with its record set in the response cycle, and it
        covers no miss.
-     - No run sends a misaligned leaf yet (listed)
+     - ``itlb_seed1``, ``itlb_seed2`` and ``itlb_random_init`` send misaligned 2 MiB and 1 GiB
+       leaves and require the page fault in the cycle after the response, a request for another
+       page of the leaf missed in the response cycle, and a miss on the leaf's pages after a
+       redirect
    * - 24
      - With all 32 ITLB entries valid, the entry a new leaf replaces was not specified, so a model
        could not predict which page is requested again.
      - low
      - Lowest invalid entry, else the entry of a five-bit victim counter that advances each time
        it is used (reset 0).
-     - ``itlb_seed1`` and ``itlb_seed2`` bring in more pages than entries, but no run checks which
-       entry is replaced (listed)
+     - ``itlb_seed1``, ``itlb_seed2`` and ``itlb_random_init``, whose model places every leaf by
+       this rule and checks each hit, miss and request against it, with 66 fills by the counter
+       and three refills of entries emptied by sfence.vma in the replacement phase
    * - 25
      - The depths of the update write buffers and the room rule were only in the design notes, so
        an update path that waits for held lookups would pass every check.

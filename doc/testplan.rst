@@ -59,7 +59,18 @@ Unit tests
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
        with two fetch agents missing at once, L2 faults, and sfence.vma, and one L2 TLB request
        per page: a second miss for a page whose request is out, and 40 misses presented with the
-       response that fills their page (4 KiB, under a 2 MiB and a 1 GiB leaf, and a global page)
+       response that fills their page (4 KiB, under a 2 MiB and a 1 GiB leaf, and a global page).
+       The model keeps the 32 entries by index and places each leaf by the replacement rule, so
+       every required hit, required miss and L2 TLB request in the run follows the entries that
+       rule keeps. A replacement phase fills all 32 entries, brings in 48 more pages, walks
+       evicted pages again and misses on held pages (which must send no request), then empties
+       entries 3, 17 and 30 with sfence.vma and brings in five pages, which must take those
+       three entries in order before the victim counter again. Misaligned 2 MiB and 1 GiB leaves
+       of both ASIDs come back from the L2 TLB in every phase, and a directed phase requires
+       their page fault in the cycle after the response, a request for a second page of the leaf
+       missed in the response cycle, no hit on any page of the leaf after a redirect, and a new
+       request for the page (ITLB counts below). The newest fault record, of an L2 fault or of a
+       misaligned leaf, must answer from the cycle after its response
    * - ``icache_*``
      - ``lk_icache`` against a memory model and an ITLB stub, one case each: hits and misses,
        bank conflicts, fills meeting hits in their banks, eight fills busy, two blocks on one
@@ -1025,6 +1036,59 @@ count in the last column comes from ``make run-NAME`` of the run named before it
 
 The parity runs print a second ``PARITY`` line for their kind of flip and fail unless the
 required number of flips of that kind met their case and were refilled.
+
+ITLB counts
+~~~~~~~~~~~
+
+The ITLB testbench prints its counts at the end of every run, and each of ``itlb_seed1``,
+``itlb_seed2`` and ``itlb_random_init`` fails when one falls below its minimum. The measured
+column gives seeds 1, 2 and 3 on the present RTL. The counts of the replacement phase are its
+own, and the others cover the whole run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 10 16
+
+   * - Count
+     - Counts
+     - Minimum
+     - Measured
+   * - Fills by the victim counter
+     - Leaves placed in the entry the counter names, with all 32 valid, in the replacement phase
+     - 40
+     - 66, 66, 66
+   * - Fills to a lower invalid entry
+     - Leaves placed in an invalid entry while a higher-numbered entry is valid, in the
+       replacement phase
+     - 3
+     - 3, 3, 3
+   * - Evicted pages walked again
+     - Misses for a page the model had evicted, each of which must send exactly one request
+     - 10
+     - 16, 16, 16
+   * - Held pages joined
+     - Misses for a page the model holds, each of which must send none
+     - 10
+     - 12, 12, 12
+   * - Misaligned leaves
+     - Misaligned 2 MiB and 1 GiB responses taken as fault responses, each kind counted alone
+     - 1 each
+     - 326 and 318, 310 and 342, 316 and 324
+   * - Misaligned records in the next cycle
+     - Lookups in the cycle after a misaligned response that hit with a page fault, each kind
+       counted alone
+     - 1 each
+     - 2 and 2 in every run
+   * - Misses under a misaligned leaf
+     - Misses in the response cycle of a misaligned leaf for another page the leaf spans, each
+       of which must send a request
+     - 4
+     - 4, 4, 4
+   * - Lookups after the redirect
+     - Lookups of three pages of a misaligned leaf after a redirect cleared its records, each of
+       which must miss
+     - 12
+     - 12, 12, 12
 
 Code coverage
 -------------

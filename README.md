@@ -278,9 +278,8 @@ Weaknesses:
   target (review row 30). An all-zero select entry matches a fall-through code with update zero
   (review row 22). No run counts either.
 - No run counts a redirect meeting a bundle whose wrong direct target is first shown at decode
-  (review row 19), a misaligned superpage leaf or which ITLB entry a new leaf replaces (rows 23
-  and 24), and no checker requires an update in every cycle the write-buffer room rule allows
-  (row 25). Aging of u in tables T1 to T3 is not forced.
+  (review row 19), and no checker requires an update in every cycle the write-buffer room rule
+  allows (row 25). Aging of u in tables T1 to T3 is not forced.
 - selfmod spends 62.6 cycles on each fence.i round of 20 instructions, because prefetch runs down
   the fall-through path of the block behind the fence.i (7.62 unneeded refills a round).
 - The rate monitor charges an empty cycle to a cache miss, ITLB miss or bank conflict that pulsed
