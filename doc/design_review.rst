@@ -242,8 +242,8 @@ had no part in them. The review worked cases by hand and ran nothing.
      - Lowest invalid entry, else the entry of a five-bit victim counter that advances each time
        it is used (reset 0).
      - ``itlb_seed1``, ``itlb_seed2`` and ``itlb_random_init``, whose model places every leaf by
-       this rule and checks each hit, miss and request against it, with 66 fills by the counter
-       and three refills of entries emptied by sfence.vma in the replacement phase
+       this rule and checks each hit, miss and request against it, with 70 fills by the counter
+       and seven refills of entries emptied by sfence.vma in the replacement phase
    * - 25
      - The depths of the update write buffers and the room rule were only in the design notes, so
        an update path that waits for held lookups would pass every check.

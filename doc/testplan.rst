@@ -65,7 +65,9 @@ Unit tests
        rule keeps. A replacement phase fills all 32 entries, brings in 48 more pages, walks
        evicted pages again and misses on held pages (which must send no request), then empties
        entries 3, 17 and 30 with sfence.vma and brings in five pages, which must take those
-       three entries in order before the victim counter again. Misaligned 2 MiB and 1 GiB leaves
+       three entries in order before the victim counter again. It ends with four rounds of two
+       requests under one 2 MiB leaf, whose second fill must replace the first one's entry
+       without moving the counter. Misaligned 2 MiB and 1 GiB leaves
        of both ASIDs come back from the L2 TLB in every phase, and a directed phase requires
        their page fault in the cycle after the response, a request for a second page of the leaf
        missed in the response cycle, no hit on any page of the leaf after a redirect, and a new
@@ -1056,12 +1058,16 @@ own, and the others cover the whole run.
    * - Fills by the victim counter
      - Leaves placed in the entry the counter names, with all 32 valid, in the replacement phase
      - 40
-     - 66, 66, 66
+     - 70, 70, 70
    * - Fills to a lower invalid entry
      - Leaves placed in an invalid entry while a higher-numbered entry is valid, in the
        replacement phase
      - 3
-     - 3, 3, 3
+     - 7, 7, 7
+   * - Fills over an overlapping entry
+     - Leaves placed in the entry of an overlapping leaf, in the replacement phase
+     - 1
+     - 4, 4, 4
    * - Evicted pages walked again
      - Misses for a page the model had evicted, each of which must send exactly one request
      - 10

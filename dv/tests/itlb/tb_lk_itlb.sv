@@ -24,6 +24,7 @@ module tb_lk_itlb;
   localparam int RULE_WAIT_LIMIT = 2000;
   localparam int MIN_VICTIM_FILLS = 40;
   localparam int MIN_HOLE_FILLS = 3;
+  localparam int MIN_OVERLAP_FILLS = 1;
   localparam int MIN_REFETCHES = 10;
   localparam int MIN_HELD_JOINS = 10;
   localparam int MIN_MISALIGNED_EACH = 1;
@@ -185,6 +186,7 @@ module tb_lk_itlb;
   int sfence_pct;
   int same_cycle_pct;
   bit quiet;
+  bit l2_hold;
   tlb_lookup_t agent_lookup[ITLB_PORTS];
   tlb_miss_t agent_miss[AGENTS];
   bit agent_miss_done[AGENTS];
@@ -721,7 +723,7 @@ module tb_lk_itlb;
     end else if (rst_n) begin
       int due[$];
       due.delete();
-      foreach (pending[i]) if (cycle >= pending[i].due) due.push_back(i);
+      foreach (pending[i]) if (cycle >= pending[i].due && !l2_hold) due.push_back(i);
       if (due.size() != 0) begin
         int pick;
         pick = due[$urandom_range(due.size()-1)];
@@ -1252,6 +1254,7 @@ module tb_lk_itlb;
     logic [VPN_W-1:0] next_page;
     int victim_before;
     int hole_before;
+    int overlap_before;
     int hole_slots[3] = '{3, 17, 30};
     translate_from_reset(ASID_A);
     next_page = REPLACE_VPN;
@@ -1288,14 +1291,47 @@ module tb_lk_itlb;
       next_page++;
       probe_entries();
     end
-    $display("replacement phase: %0d fills by the victim counter, %0d to a lower invalid entry",
-             victim_fills - victim_before, hole_fills - hole_before);
     if (hole_fills - hole_before < MIN_HOLE_FILLS)
       fail("count", $sformatf(
            "%0d fills to the lowest invalid entry below a valid one, %0d required",
            hole_fills - hole_before,
            MIN_HOLE_FILLS
            ));
+
+    // Two requests under one 2 MiB leaf, so the second fill overlaps the first
+    overlap_before = overlap_fills;
+    for (int round = 0; round < 4; round++) begin
+      logic [VPN_W-1:0] vpns[2];
+      int waited;
+      vpns = '{27'h00400 + 27'(2 * round + 1), 27'h00400 + 27'(2 * round + 2)};
+      l2_hold = 1;
+      foreach (vpns[k]) begin
+        rule_miss(k, vpns[k]);
+        waited = 0;
+        while (!named(
+            vpns[k]
+        ) && waited < RULE_WAIT_LIMIT) begin
+          step();
+          waited++;
+        end
+        if (!named(vpns[k])) fail("replace", $sformatf("no request for VPN %h", vpns[k]));
+      end
+      l2_hold = 0;
+      wait_l2_idle();
+      repeat (FILL_GRACE) step();
+      probe_entries();
+
+      // Evict the leaf again, so each round overlaps one entry
+      send_redirect(sfence_of_page(27'h00400, ASID_A));
+      bring_in(next_page);
+      next_page++;
+      probe_entries();
+    end
+    $display(
+        "replacement phase: %0d fills by the victim counter, %0d to a lower invalid entry, %0d over an overlapping entry",
+        victim_fills - victim_before, hole_fills - hole_before, overlap_fills - overlap_before);
+    if (overlap_fills - overlap_before < MIN_OVERLAP_FILLS)
+      fail("count", "no fill over an overlapping entry in the replacement phase");
   endtask
 
   // Misaligned superpage leaves: a fault record from the cycle after the response, no entry, and
@@ -1387,6 +1423,7 @@ module tb_lk_itlb;
     quiet = 1;
     sfence_all_req = 0;
     redirect_req = 0;
+    l2_hold = 0;
     foreach (agent_lookup[p]) agent_lookup[p] = '0;
     shadow_armed = 0;
     shadow_live = 0;
