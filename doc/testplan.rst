@@ -1601,6 +1601,13 @@ Not covered
   forced. The younger one of ``top_be_then_older`` goes to a target of the back end's own. The
   cover task of ``ftq.sby`` has no point for the restart entry's second block going to fetch
   alone.
+* The ITLB testbench requires a redirect to clear the fault records only in its misaligned-leaf
+  phase. Elsewhere its model still lets a cleared record hit, and it matches a record by VPN
+  without the record's ASID.
+* No ITLB run lets a global leaf overlap a leaf of one ASID, so the entry such a fill takes is
+  not checked, and no run counts a miss for a page in the install cycle of the fill that evicts
+  it. The check that a misaligned leaf's page fault answers in the cycle after its response has
+  not been shown to fail (deliberate test bugs in the mutant description).
 * The dispatch share takes the indirect jump executed most often after the warm-up as the
   dispatch. That is interp's switch jump today, and the profile prints its PC so that a change
   can be seen.
