@@ -72,7 +72,8 @@ Unit tests
        their page fault in the cycle after the response, a request for a second page of the leaf
        missed in the response cycle, no hit on any page of the leaf after a redirect, and a new
        request for the page (ITLB counts below). The newest fault record, of an L2 fault or of a
-       misaligned leaf, must answer from the cycle after its response
+       misaligned leaf, must answer from the cycle after its response, and no record may answer
+       another ASID or a lookup after a redirect (one set at the redirect's own edge may still)
    * - ``icache_*``
      - ``lk_icache`` against a memory model and an ITLB stub, one case each: hits and misses,
        bank conflicts, fills meeting hits in their banks, eight fills busy, two blocks on one
@@ -1601,9 +1602,6 @@ Not covered
   forced. The younger one of ``top_be_then_older`` goes to a target of the back end's own. The
   cover task of ``ftq.sby`` has no point for the restart entry's second block going to fetch
   alone.
-* The ITLB testbench requires a redirect to clear the fault records only in its misaligned-leaf
-  phase. Elsewhere its model still lets a cleared record hit, and it matches a record by VPN
-  without the record's ASID.
 * No ITLB run lets a global leaf overlap a leaf of one ASID, so the entry such a fill takes is
   not checked, and no run counts a miss for a page in the install cycle of the fill that evicts
   it. The check that a misaligned leaf's page fault answers in the cycle after its response has

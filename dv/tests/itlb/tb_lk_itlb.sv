@@ -56,10 +56,11 @@ module tb_lk_itlb;
   } entry_t;
 
   typedef struct {
-    logic [VPN_W-1:0] vpn;
-    bit               fresh;
-    int               cycle;
-    int               misaligned_level;
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+    bit                fresh;
+    int                cycle;
+    int                misaligned_level;
   } fault_rec_t;
 
   typedef struct {
@@ -311,7 +312,7 @@ module tb_lk_itlb;
     end
 
     foreach (records[i]) begin
-      if (records[i].vpn == l.vpn) begin
+      if (records[i].vpn == l.vpn && records[i].asid == satp_asid) begin
         x.may_hit = 1;
         x.must_hit = records[i].fresh && (cycle >= records[i].cycle + RECORD_GRACE);
         x.fault = FAULT_PAGE;
@@ -407,8 +408,19 @@ module tb_lk_itlb;
     return r;
   endfunction
 
+  // Any redirect clears the fault records. One set at the same edge may still answer.
+  function automatic void clear_records();
+    fault_rec_t keep[$];
+    foreach (records[i]) begin
+      if (records[i].cycle == cycle) begin
+        records[i].fresh = 0;
+        keep.push_back(records[i]);
+      end
+    end
+    records = keep;
+  endfunction
+
   function automatic void apply_sfence(sfence_t s);
-    fault_rec_t keep_rec[$];
     for (int i = 0; i < ITLB_ENTRIES; i++) begin
       entry_t e;
       bit hit_addr;
@@ -418,13 +430,7 @@ module tb_lk_itlb;
       hit_asid = !s.asid_valid || (!e.g && e.asid == s.asid);
       if (hit_addr && hit_asid) slot_valid[i] = 0;
     end
-    foreach (records[i]) begin
-      if (s.addr_valid && records[i].vpn != s.addr[38:12]) begin
-        records[i].fresh = 0;
-        keep_rec.push_back(records[i]);
-      end
-    end
-    records = keep_rec;
+    clear_records();
     foreach (pending[i]) pending[i].dropped = 1;
   endfunction
 
@@ -669,6 +675,7 @@ module tb_lk_itlb;
             if (l2_resp.fault || misaligned(l2_resp)) begin
               fault_rec_t r;
               r.vpn = p.vpn;
+              r.asid = p.asid;
               r.fresh = 1;
               r.cycle = cycle;
               r.misaligned_level = l2_resp.fault ? 0 : int'(l2_resp.level);
@@ -696,7 +703,7 @@ module tb_lk_itlb;
         sfences++;
         apply_sfence(redirect.sfence);
       end else if (redirect.valid) begin
-        foreach (records[i]) records[i].fresh = 0;
+        clear_records();
       end
       if (csr_valid) write_csr_model(csr);
     end
