@@ -562,7 +562,7 @@ also through the reference model.
        from R-1
 
    * - t09
-     - ``tb_lk_itlb.sv:355``, the ITLB model fills the entry after the one the victim counter
+     - ``tb_lk_itlb.sv:356``, the ITLB model fills the entry after the one the victim counter
        names
      - ``return victim;``
      - ``return (victim + 1) % ITLB_ENTRIES;``
@@ -570,14 +570,14 @@ also through the reference model.
      - Failed: "port 0 va_hi 0 vpn 0003000 (leaf level 0 asid 5 g 0, priv 1, asid 5): miss,
        expected a hit" at cycle 41962, the first fill by the counter, 46 errors
    * - t10
-     - ``tb_lk_itlb.sv:369``, the ITLB model's victim counter never advances
+     - ``tb_lk_itlb.sv:370``, the ITLB model's victim counter never advances
      - ``victim = (victim + 1) % ITLB_ENTRIES;``
      - ``victim = victim;``
      - ``itlb_seed1``
      - Failed: "vpn 0003001 ... miss, expected a hit" at cycle 41986, the second fill by the
        counter, 1,718 errors, among them 16 misses whose request count the model got wrong
    * - t11
-     - ``tb_lk_itlb.sv:354``, the ITLB model passes over invalid entries once the counter has
+     - ``tb_lk_itlb.sv:355``, the ITLB model passes over invalid entries once the counter has
        been used
      - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (!slot_valid[i]) return i;``
      - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (!slot_valid[i] && victim_fills == 0) return i;``
@@ -585,14 +585,14 @@ also through the reference model.
      - Failed: "vpn 0003038 (miss ...): hit, expected a miss" at cycle 43493, after the sfence
        of three entries, and the count of fills to a lower invalid entry (1 of 3), 46 errors
    * - t12
-     - ``tb_lk_itlb.sv:342``, the ITLB model installs misaligned superpage leaves
+     - ``tb_lk_itlb.sv:343``, the ITLB model installs misaligned superpage leaves
      - ``return !r.fault && r.level != 2'd0 && (r.ppn & mask) != '0;``
      - ``return 1'b0;``
      - ``itlb_seed1``
      - Failed: "vpn 7f9ed9a (leaf level 2 asid 5 g 0 ...): fault FAULT_PAGE, expected
        FAULT_NONE" at cycle 4390, in the first Sv39 phase, 3,610 errors
    * - t13
-     - ``tb_lk_itlb.sv:475``, the ITLB model lets a misaligned leaf cover a miss in its response
+     - ``tb_lk_itlb.sv:481``, the ITLB model lets a misaligned leaf cover a miss in its response
        cycle
      - ``if (!l2_resp_valid || in_sfence_cycle || misaligned(l2_resp)) return 0;``
      - ``if (!l2_resp_valid || in_sfence_cycle) return 0;``
@@ -600,20 +600,31 @@ also through the reference model.
      - Failed: "L2 request for VPN 00009a0 without a miss" at cycle 43850, one for each of the
        four directed cases, and the count of misses under a misaligned leaf
    * - t14
-     - ``tb_lk_itlb.sv:353``, the ITLB model ignores an overlapping entry
+     - ``tb_lk_itlb.sv:354``, the ITLB model ignores an overlapping entry
      - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (slot_valid[i] && overlaps(slots[i], e)) return i;``
      - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (1'b0) return i;``
      - ``itlb_seed1``
      - Failed: "vpn 0003050 (miss ...): hit, expected a miss" at cycle 43631, in the overlap
        rounds, and the count of fills over an overlapping entry (0 of 1), 9 errors
+   * - t15
+     - ``tb_lk_itlb.sv:1393``, no redirect before the lookups that follow a misaligned leaf
+     - ``send_redirect(branch);``
+     - ``step();``
+     - ``itlb_seed1``
+     - Failed: "VPN 0000812 under a misaligned leaf hit after the redirect" at cycle 43860, the
+       requested page and the one missed in the response cycle in each of the four cases (8
+       errors), and the count of lookups after the redirect
 
-Rows t09 to t14 are faults of the ITLB testbench's own model, not of the RTL. Each one makes the
+Rows t09 to t15 are faults of the ITLB testbench, not of the RTL. Rows t09 to t14 each make its
 model wrong about one replacement or misaligned-leaf rule, so the unchanged design must fail the
-test, which shows that the test holds the design to that rule. No row shows the check that a
-misaligned leaf's page fault answers in the cycle after its response: a fault in the model
-cannot make a correct design answer late, so that check has only been seen to pass. ``make
-test-bugs TEST_BUG_UNITS=tb_lk_itlb`` on the testbench of commit ``3abb0d0`` ran the six rows
-in 7 s, after ``itlb_seed1`` passed on its unchanged copy, and failed the test on each of them
+test, which shows that the test holds the design to that rule. Row t15 leaves out the redirect
+that clears the fault records, so the records of a misaligned leaf still answer when the test
+requires a miss, which shows that the check of those lookups can see a hit. No row shows the
+check that a misaligned leaf's page fault answers in the cycle after its response: a fault in
+the model cannot make a correct design answer late, so that check has only been seen to pass.
+``make
+test-bugs TEST_BUG_UNITS=tb_lk_itlb`` on the testbench of commit ``a7a5145`` ran the seven rows
+in 13 s, after ``itlb_seed1`` passed on its unchanged copy, and failed the test on each of them
 with the reports given in the rows.
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
