@@ -6,6 +6,7 @@
 // prefixes.
 module lk_meet_mon
   import lk_pkg::*;
+  import lk_tb_pkg::target_wrong;
 (
            lk_ifu_ports.monitor       ports,
     input  pred_block_t         [1:0] i_p2_pred,
@@ -75,6 +76,8 @@ module lk_meet_mon
       "be_after_align",
       "be_after_dec",
       "be_then_older",
+      "be_on_wrong_target",
+      "dec_after_align",
       "false_exit_wide",
       "two_exits_seen",
       "jump_to_call",
@@ -184,6 +187,15 @@ module lk_meet_mon
   longint seq_of[named_t];
   bit be_last;
   named_t be_last_named;
+
+  // Bundle at decode's output, and a meeting in the cycle one with a wrong direct target first
+  // showed there
+  bit bundle_held;
+  uop_t held_first;
+  bit be_on_wrong_last;
+  bit align_on_wrong_last;
+  uop_t wrong_uop;
+  pc_t wrong_target;
 
   // fectl as written at the ports, live for every block looked up after the next redirect
   bit dual_off;
@@ -322,6 +334,101 @@ module lk_meet_mon
           last: i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2)
       });
     end
+  endtask
+
+  function automatic int first_lane();
+    for (int lane = 0; lane < DEC_WIDTH; lane++) if (ports.uop_valid[lane]) return lane;
+    return -1;
+  endfunction
+
+  function automatic string describe_uop(uop_t u);
+    return $sformatf(
+        "pc %h (ftq %0d.%0d slot %0d) predicted to %h",
+        u.pc,
+        u.ftq.entry,
+        u.ftq.pos,
+        u.slot,
+        u.pred_next
+    );
+  endfunction
+
+  // Back-end and align redirects in the cycle a bundle with a wrong direct target first shows
+  // at decode's output. Decode would raise its own redirect for it one cycle later.
+  task automatic watch_dec_target();
+    int first;
+    bit fresh;
+
+    // Outcome of last cycle's meeting
+    if (be_on_wrong_last && i_dec_redirect.valid)
+      error($sformatf(
+            "decode raised a redirect (ftq %0d.%0d slot %0d to %h) after the back end redirected in the cycle %s first showed",
+            i_dec_redirect.ftq.entry,
+            i_dec_redirect.ftq.pos,
+            i_dec_redirect.slot,
+            i_dec_redirect.target,
+            describe_uop(
+                wrong_uop
+            )
+            ));
+    if (align_on_wrong_last && !ports.redirect_valid) begin
+      if (!i_dec_redirect.valid || !i_dec_redirect.taken || i_dec_redirect.refetch ||
+          i_dec_redirect.ftq != wrong_uop.ftq || i_dec_redirect.slot != wrong_uop.slot ||
+          i_dec_redirect.target != wrong_target)
+        error($sformatf(
+              "after an align redirect met %s, decode raised %0d (ftq %0d.%0d slot %0d taken %0d refetch %0d to %h), expected a taken redirect at it to %h",
+              describe_uop(
+                  wrong_uop
+              ),
+              i_dec_redirect.valid,
+              i_dec_redirect.ftq.entry,
+              i_dec_redirect.ftq.pos,
+              i_dec_redirect.slot,
+              i_dec_redirect.taken,
+              i_dec_redirect.refetch,
+              i_dec_redirect.target,
+              wrong_target
+              ));
+      else if (!i_win_redirect.valid || i_win_redirect.src != SRC_DEC)
+        error($sformatf(
+              "decode's redirect for %s lost to source %s in the cycle after an align redirect",
+              describe_uop(
+                  wrong_uop
+              ),
+              i_win_redirect.valid ? i_win_redirect.src.name() : "none"
+              ));
+      else bump("dec_after_align");
+    end
+    be_on_wrong_last = 0;
+    align_on_wrong_last = 0;
+
+    // A bundle is new unless last cycle's one is still waiting
+    first = first_lane();
+    fresh = first >= 0 && !(bundle_held && ports.uop[first].pc == held_first.pc &&
+                            ports.uop[first].ftq == held_first.ftq &&
+                            ports.uop[first].slot == held_first.slot);
+    if (fresh) begin
+      for (int lane = first; lane < DEC_WIDTH; lane++) begin
+        pc_t target;
+        if (!ports.uop_valid[lane] || !target_wrong(ports.uop[lane], target)) continue;
+        wrong_uop = ports.uop[lane];
+        wrong_target = target;
+        if (ports.redirect_valid) begin
+          if (!i_win_redirect.valid || i_win_redirect.src != SRC_BE)
+            error($sformatf(
+                  "a back-end redirect did not win in the cycle %s first showed",
+                  describe_uop(
+                      wrong_uop
+                  )
+                  ));
+          bump("be_on_wrong_target");
+          be_on_wrong_last = 1;
+        end else if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN)
+          align_on_wrong_last = 1;
+        break;
+      end
+    end
+    bundle_held = first >= 0 && !ports.uop_ready && !ports.redirect_valid;
+    if (first >= 0) held_first = ports.uop[first];
   endtask
 
   // AXI and L2 TLB traffic against redirects and CSR writes
@@ -760,6 +867,9 @@ module lk_meet_mon
     accept_seq = 0;
     be_last = 0;
     internal_last = 0;
+    bundle_held = 0;
+    be_on_wrong_last = 0;
+    align_on_wrong_last = 0;
     last_valid = 0;
     misselect_last = 0;
     restart_pending = 1;
@@ -794,6 +904,7 @@ module lk_meet_mon
       watch_uops();
       watch_ports();
       watch_spared();
+      watch_dec_target();
       watch_predictor();
       o_met = 1'b1;
       foreach (required[name]) if (required[name] && count[name] < minimum[name]) o_met = 1'b0;

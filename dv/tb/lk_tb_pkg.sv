@@ -128,6 +128,20 @@ package lk_tb_pkg;
     return c.cond || c.jal || c.jalr;
   endfunction
 
+  // A delivered direct branch or jump predicted taken to a next PC other than its own target,
+  // which decode must redirect
+  function automatic bit target_wrong(uop_t u, output pc_t target);
+    logic [31:0] enc;
+    ctrl_t c;
+    pc_t fall;
+    enc = u.raw[1:0] == 2'b11 ? u.raw : {16'b0, u.raw[15:0]};
+    c = decode_ctrl(enc);
+    target = pc_t'(u.pc + c.offset);
+    fall = pc_t'(u.pc + 64'(inst_len(enc)));
+    if (u.exc.valid || !(c.jal || c.cond)) return 0;
+    return pc_t'(u.pred_next) != fall && pc_t'(u.pred_next) != target;
+  endfunction
+
   function automatic string priv_name(priv_e p);
     case (p)
       PRIV_M:  return "M";
