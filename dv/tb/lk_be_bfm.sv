@@ -137,6 +137,7 @@ module lk_be_bfm
   int aim_gap;
   int decoy_every;
   int after_internal;
+  int at_wrong_target;
   bit fence_lead;
 
   // Golden stream and back-end state
@@ -250,6 +251,13 @@ module lk_be_bfm
   longint internal_wins;
   longint decoys;
   longint decoy_branches;
+  // A bundle at the IFU's output with a wrong direct target, first shown this cycle
+  logic wrong_q;
+  logic wrong_fire;
+  bit bundle_held;
+  uop_t held_first;
+  longint wrong_shown;
+  longint wrong_aims;
   bit wrong_valid;
   ftq_idx_t wrong_ftq;
   slot_t wrong_slot;
@@ -295,7 +303,7 @@ module lk_be_bfm
   end
 
   assign o_uop_ready = offer_ready || ready_q;
-  assign o_redirect_valid = offer_stray || irq_q || boot_q || early_q || aim_fire ||
+  assign o_redirect_valid = offer_stray || irq_q || boot_q || early_q || aim_fire || wrong_fire ||
       (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
                     rd_wait_q >= SYNC_WAIT_MAX));
   assign o_redirect = offer_stray ? offer_redirect : rd_q;
@@ -313,6 +321,22 @@ module lk_be_bfm
         aim_hit = 1'b1;
     end
   end
+
+  // A bundle with a wrong direct target that was not waiting at the output in the cycle before
+  function automatic bit wrong_bundle();
+    int first;
+    first = -1;
+    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
+    if (first < 0) return 0;
+    if (bundle_held && i_uop[first].pc == held_first.pc && i_uop[first].ftq == held_first.ftq &&
+        i_uop[first].slot == held_first.slot)
+      return 0;
+    for (int lane = first; lane < DEC_WIDTH; lane++) begin
+      pc_t target;
+      if (i_uop_valid[lane] && target_wrong(i_uop[lane], target)) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic logic [31:0] next_random();
     rng ^= rng << 13;
@@ -478,6 +502,12 @@ module lk_be_bfm
     void'($value$plusargs("AIM_MISSELECT=%d", aim_gap));
     void'($value$plusargs("DECOY_EVERY=%d", decoy_every));
     void'($value$plusargs("AFTER_INTERNAL=%d", after_internal));
+    // +AT_WRONG_TARGET=N: a redirect in the cycle every N-th bundle with a wrong direct target
+    // first shows, one cycle before decode would raise its own
+    at_wrong_target = 0;
+    void'($value$plusargs("AT_WRONG_TARGET=%d", at_wrong_target));
+    wrong_shown = 0;
+    wrong_aims = 0;
     // +FENCE_LEAD: every fence.i redirect follows one cycle after a refetch redirect at the
     // same fence.i, so fetch reads its next line in the fence.i cycle
     fence_lead = $test$plusargs("FENCE_LEAD");
@@ -508,6 +538,7 @@ module lk_be_bfm
     if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
       handler_addr = DEFAULT_HANDLER;
       if (irq_every > 0 || follow_every > 0 || aim_gap > 0 || after_internal > 0 ||
+          at_wrong_target > 0 ||
           irq_at_pc.size() != 0) begin
         foreach (DEFAULT_HANDLER_WORDS[i])
         write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
@@ -661,6 +692,7 @@ module lk_be_bfm
     early_matched = -1;
     wrong_valid = 0;
     early_pending = 0;
+    bundle_held = 0;
     hist_armed = 1;
     hist_after_reset = 1;
     hist_rd_cycle = 0;
@@ -671,6 +703,7 @@ module lk_be_bfm
     irq_q <= 1'b0;
     aim_q <= 1'b0;
     early_q <= 1'b0;
+    wrong_q <= 1'b0;
     rd_wait_q <= 0;
     retire_valid_q <= 1'b0;
     csr_valid_q <= 1'b0;
@@ -805,6 +838,7 @@ module lk_be_bfm
         aims++;
         aim_next = cycle + longint'(aim_gap);
       end
+      if (wrong_fire) wrong_aims++;
       if (early_irq) begin
         bit sent;
         be_redirect_t rd;
@@ -922,6 +956,13 @@ module lk_be_bfm
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
           prog_name, earlies, aims, decoys, internal_wins);
+    if (at_wrong_target > 0)
+      $display(
+          "tb_ifu: COVER %s wrong_target_shown %0d wrong_target_aims %0d",
+          prog_name,
+          wrong_shown,
+          wrong_aims
+      );
     done = 1;
     $finish;
   endtask
@@ -1333,6 +1374,7 @@ module lk_be_bfm
     rd_arm_q <= 1'b0;
     aim_q <= 1'b0;
     early_q <= 1'b0;
+    wrong_q <= 1'b0;
     if (pend.valid && pend.due <= next && (pend.act != ACT_CSR || pend.csr_sent)) begin
       rd_arm_q <= 1'b1;
       rd_q <= pend.rd;
@@ -1404,6 +1446,13 @@ module lk_be_bfm
       rd_src_q <= SRC_EARLY;
       early_pending = from_pend;
       early_irq = as_irq;
+    end else if (at_wrong_target > 0 && (wrong_shown + 1) % at_wrong_target == 0 &&
+                 early_redirect(early_rd, from_pend, as_irq)) begin
+      wrong_q <= 1'b1;
+      rd_q <= early_rd;
+      rd_src_q <= SRC_EARLY;
+      early_pending = from_pend;
+      early_irq = as_irq;
     end
 
     retire_valid_q <= 1'b0;
@@ -1420,6 +1469,9 @@ module lk_be_bfm
 
   // Everything seen in the cycle that just ended
   task automatic observe();
+    int first;
+
+    if (at_wrong_target > 0 && wrong_bundle()) wrong_shown++;
     if (aim_gap > 0 && i_correct.valid && i_correct.misselect && i_p2.valid) begin
       bit known;
       known = 0;
@@ -1444,6 +1496,11 @@ module lk_be_bfm
         lat_armed = 0;
       end
     end
+
+    first = -1;
+    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
+    bundle_held = first >= 0 && !o_uop_ready && !o_redirect_valid;
+    if (first >= 0) held_first = i_uop[first];
 
     if (o_redirect_valid) on_redirect_sent();
     else if (o_uop_ready && |i_uop_valid) begin
@@ -1481,6 +1538,8 @@ module lk_be_bfm
   // Sampled at the falling edge and dropped at the rising one. An align or decode redirect
   // that wins in the same cycle is left alone, or the two could keep meeting with no progress.
   always @(i_clk) aim_fire <= !i_clk && i_rst_n && ifu_rst_n_q && aim_q && aim_hit && !i_win_redirect.valid;
+  always @(i_clk)
+    wrong_fire <= !i_clk && i_rst_n && ifu_rst_n_q && wrong_q && !i_win_redirect.valid && wrong_bundle();
 
   always @(posedge i_clk) begin
     ifu_rst_n_q <= i_rst_n;
