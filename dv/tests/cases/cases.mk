@@ -12,7 +12,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
-  top_be_after_align top_be_after_dec top_sel_history top_restart_contexts
+  top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -361,6 +361,15 @@ run-top_be_after_dec: $(BUILD)/golden/redirect_meet_dec.trace
 	@$(call CASE_PATCHED,redirect_meet_dec)
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=76 \
 	  RESOLVE=4 RUN_ARGS="+AFTER_INTERNAL=1 +REQUIRE_BE_AFTER_DEC=100"
+
+# A back-end redirect in the cycle a bundle with a wrong direct target first shows, aimed at
+# every such bundle, and an align redirect in that cycle from the wrong path the program places
+# behind the stale jump
+run-top_redirect_meet_target: $(BUILD)/golden/redirect_meet_target.trace
+	@$(call CASE_PATCHED,redirect_meet_target)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_target.S \
+	  SEED=53 RESOLVE=4 STALL=20 \
+	  RUN_ARGS="+AT_WRONG_TARGET=1 +REQUIRE_BE_ON_WRONG_TARGET=100 +REQUIRE_DEC_AFTER_ALIGN=10"
 
 # X's select row cannot see the history bit that decides the first block's exit, so its entry
 # must not name a second block it cannot tell: misselects after the 600 warm-up passes must
