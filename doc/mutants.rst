@@ -562,6 +562,22 @@ also through the reference model.
      - Failed: "arvalid while i_rst_n is low" (``lk_ifu_mon``). On the copy of ``eab398a`` it
        also gave "o_axi_arvalid high in R" (``lk_reset_traffic_mon``), on the AR that waited
        from R-1
+   * - t09
+     - ``redirect_meet_target.S:74``, the old target left as it was, so align raises nothing
+       behind the stale jump
+     - ``sw s6, 0(a1)``
+     - ``sw s5, 0(a1)``
+     - ``top_redirect_meet_target``
+     - Failed: "meeting dec_after_align reached 0 times, fewer than the 10 required", with
+       ``be_on_wrong_target`` at 530
+   * - t10
+     - ``lk_be_bfm.sv:508``, the plusarg of the wrong-target aim misspelt, so the back end aims
+       at nothing
+     - ``void'($value$plusargs("AT_WRONG_TARGET=%d", at_wrong_target));``
+     - ``void'($value$plusargs("AT_WRONG_TARGETS=%d", at_wrong_target));``
+     - ``top_redirect_meet_target``
+     - Failed: "meeting be_on_wrong_target reached 0 times, fewer than the 100 required", with
+       ``dec_after_align`` at 41
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
@@ -588,6 +604,16 @@ design cannot show. The run therefore holds ``arready`` low in 95% of cycles and
 AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught. ``make test-bugs
 TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit ``2614a0b``, after the assertion fix, ran both
 rows in 45 s. The test passed on its unchanged copy and failed on each bug.
+
+Rows t09 and t10 are faults in the stimulus of ``top_redirect_meet_target``, not in the RTL. Each
+takes away one of the two meetings that the run was written for, the align redirect behind a stale
+jump (t09) and the back-end redirect aimed at the stale jump's bundle (t10), and shows that the run
+fails with its own message when the meeting is not reached. t10 also shows that without the aim no
+back-end redirect meets such a bundle in this program at seed 53. Neither row shows that the run
+catches a decoder that keeps its redirect after the back end's or drops it after align's, and no RTL
+row for that has been run. ``make test-bugs TEST_BUG_UNITS=tb`` on commit ``5fe1a3a`` ran both rows,
+whose unit is ``tb``, in 66 s. The test passed on its unchanged copy (``be_on_wrong_target`` 438,
+``dec_after_align`` 46) and failed on each bug.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
