@@ -199,8 +199,10 @@ had no part in them. The review worked cases by hand and ran nothing.
      - Two rows in "Requests that meet": the back-end redirect cancels decode's, and decode's
        redirect still wins in the next cycle after an align redirect. The decoder already did
        both.
-     - ``top_redirect_meet_dec`` and ``top_redirect_meet`` check the stream against the golden
-       path. No run counts these two exact meetings (listed)
+     - ``top_redirect_meet_target`` counts both meetings at decode's output and requires each
+       (``be_on_wrong_target`` at least 100, no decode redirect after it, and
+       ``dec_after_align`` at least 10, decode's redirect winning next). ``top_redirect_meet_dec``
+       and ``top_redirect_meet`` check the stream against the golden path
    * - 20
      - A fill that confirms a select code and an override both write the L0 in one cycle. The
        select rule let the fill's write win and the L0 rule tried only the override's write

@@ -97,6 +97,12 @@ Some runs send a redirect before its time, to meet a given cycle.
        arrives. A cycle in which an align or decode redirect wins is left alone
    * - ``+AFTER_INTERNAL=N``
      - In the cycle after every N-th align or decode redirect that won (``u_hist.o_redirect``)
+   * - ``+AT_WRONG_TARGET=N``
+     - In the cycle in which every N-th bundle with a wrong direct target first shows at the
+       output: a lane holds a jal or conditional branch whose ``pred_next`` is neither the
+       next instruction nor its own target, and the bundle was not waiting there in the cycle
+       before. The bundle is judged at the falling edge. Decode would raise its own redirect
+       for it in the next cycle. A cycle in which an align redirect wins is left alone
    * - ``+DECOY_EVERY=N``
      - One cycle before every N-th branch redirect, a ``RD_BRANCH`` naming the youngest
        wrong-path micro-op accepted, taken to a target up to 126 bytes after it. The older
@@ -105,12 +111,12 @@ Some runs send a redirect before its time, to meet a given cycle.
      - One cycle before every fence.i redirect, a ``RD_BRANCH`` at the same fence.i to the next
        instruction, so fetch reads that line in the fence.i cycle
 
-An early redirect of the first two kinds is the pending branch redirect, or else a refetch
+An early redirect of the first three kinds is the pending branch redirect, or else a refetch
 (``RD_BRANCH``) after the youngest instruction held, or else, when the back end holds nothing, an
 interrupt after the youngest retired instruction. Whatever the back end holds retires when it is
 sent. The next one waits until a new instruction of the program has been accepted, because a
-refetch restarts in front of the align or decode redirect it follows, and the two would
-otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
+refetch restarts in front of the align or decode redirect it follows, or of the bundle it met,
+and the two would otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
 path expects next.
 
 Committed path
@@ -677,4 +683,12 @@ Directed cases
    * - ``top_be_then_older``, ``top_be_after_align``, ``top_be_after_dec``
      - A back-end redirect after one that named a younger micro-op, and after an align or a
        decode redirect, with ``+DECOY_EVERY`` and ``+AFTER_INTERNAL``
+   * - ``top_redirect_meet_target``
+     - ``redirect_meet_target.S``: 32 direct jumps whose targets are patched under fence.i every
+       round, with the old target turned into a jump the predictor has not seen. Each bundle
+       holding a stale jump meets either a back-end redirect aimed at it with
+       ``+AT_WRONG_TARGET=1``, or an align redirect from the wrong path behind it. Fails when
+       decode raises a redirect after the back end's, when decode's redirect does not win in
+       the cycle after the align redirect, and unless each meeting is reached (at least 100
+       and 10 times)
 

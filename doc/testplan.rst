@@ -249,6 +249,16 @@ trace has been matched. The kernels are described with the golden path.
        (``be_after_align``, ``be_after_dec``). The back end sends its pending branch redirect
        early, or a refetch after the youngest instruction it holds, or an interrupt after the
        youngest retired one
+   * - ``top_redirect_meet_target``
+     - ``redirect_meet_target.S``: 32 direct jumps whose targets are patched under fence.i every
+       round, so each jump's bundle shows at decode's output with the old target. The old target
+       is turned into a jump the predictor has not seen, so align redirects on the wrong path
+       behind the bundle. The back end aims a redirect at every such bundle in the cycle it first
+       shows (``+AT_WRONG_TARGET=1``), when it has an early redirect to send. The run requires a
+       back-end redirect in that cycle at least 100 times (``be_on_wrong_target``), with no
+       decode redirect in the next cycle, and an align redirect winning in that cycle at least 10
+       times (``dec_after_align``), each followed by decode's own redirect, at the stale jump and
+       to its own target, winning in the next cycle
    * - ``top_pair_misselect_full``
      - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
        followed by the FTQ stall in the next cycle
@@ -839,6 +849,12 @@ were taken when a run was added or changed, and not all of them again on the pre
      - ``top_be_after_align`` (``be_after_align``), ``top_be_after_dec`` (``be_after_dec``), at
        least 100 each
      - Covered (4,030 at seed 75, 353 at seed 76)
+   * - A back-end redirect, and an align redirect, in the cycle a bundle with a wrong direct
+       target first shows at decode's output
+     - ``top_redirect_meet_target`` (``be_on_wrong_target`` at least 100, ``dec_after_align``
+       at least 10)
+     - Covered (438 and 46 at seed 53). ``top_redirect_meet_dec`` also reaches the first, 8
+       times at seed 52, without requiring it
 
 Cover points
 ------------
@@ -871,12 +887,12 @@ listed run and fails when the counter is zero. The pairs are kept in
      - ``top_vm_sv39``
 
 The meetings of the directed runs are counted by ``lk_meet_mon`` from the top ports and the
-specification's observation points, and printed on one ``MEET`` line. A run that names a
-counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
-``+REQUIRE_<COUNTER>=N`` when it is below N. The
-counters ``be_align_meet`` and ``be_dec_meet`` also read the align and decode redirect inputs
-of ``lk_hist``, because the observation points show only the redirect that won. A measured
-count in the last column comes from ``make run-NAME`` of the run named before it.
+specification's observation points, and printed on one ``MEET`` line. A run that names a counter
+with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
+``+REQUIRE_<COUNTER>=N`` when it is below N. The counters ``be_align_meet``, ``be_dec_meet``,
+``be_on_wrong_target`` and ``dec_after_align`` also read the align and decode redirect inputs of
+``lk_hist``, because the observation points show only the redirect that won. A measured count in the
+last column comes from ``make run-NAME`` of the run named before it.
 
 .. list-table::
    :header-rows: 1
@@ -926,6 +942,19 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - Back-end redirects in the cycle after an align, or a decode, redirect that won
      - ``top_be_after_align``, ``top_be_after_dec`` (at least 100 each, 4,018 and 362
        measured)
+   * - ``be_on_wrong_target``
+     - Back-end redirects in the first cycle in which a bundle shows at the IFU's output with a
+       wrong direct target: a jal or conditional branch whose ``pred_next`` is neither the next
+       instruction nor its own target. A bundle is first shown unless the same bundle was
+       there in the cycle before with ``i_uop_ready`` low and no back-end redirect. A decode
+       redirect (``u_hist.i_dec_redirect``) in the next cycle is an error
+     - ``top_redirect_meet_target`` (at least 100, 438 measured)
+   * - ``dec_after_align``
+     - Align redirects that win (``u_hist.o_redirect``) in that first cycle, followed in the
+       next cycle by decode's redirect winning, taken, at the bundle's wrong-target micro-op
+       (its FTQ index and slot) and to that micro-op's own target. Any other decode redirect
+       or winner in the next cycle is an error, unless the back end redirects then
+     - ``top_redirect_meet_target`` (at least 10, 46 measured)
    * - ``be_then_older``
      - Back-end redirects in the cycle after a back-end redirect that named a younger micro-op,
        by the order in which the micro-ops were accepted
