@@ -1446,7 +1446,7 @@ module lk_be_bfm
       rd_src_q <= SRC_EARLY;
       early_pending = from_pend;
       early_irq = as_irq;
-    end else if (at_wrong_target > 0 && (wrong_shown + 1) % at_wrong_target == 0 &&
+    end else if (at_wrong_target > 0 && (wrong_shown + 1) % longint'(at_wrong_target) == 0 &&
                  early_redirect(early_rd, from_pend, as_irq)) begin
       wrong_q <= 1'b1;
       rd_q <= early_rd;
