@@ -611,8 +611,8 @@ jump (t09) and the back-end redirect aimed at the stale jump's bundle (t10), and
 fails with its own message when the meeting is not reached. t10 also shows that without the aim no
 back-end redirect meets such a bundle in this program at seed 53. Neither row shows that the run
 catches a decoder that keeps its redirect after the back end's or drops it after align's, and no RTL
-row for that has been run. ``make test-bugs TEST_BUG_UNITS=tb`` on commit ``5fe1a3a`` ran both rows,
-whose unit is ``tb``, in 66 s. The test passed on its unchanged copy (``be_on_wrong_target`` 438,
+row for that has been run. ``make test-bugs TEST_BUG_UNITS=tb`` on commit ``7bb5cb6`` ran both rows,
+whose unit is ``tb``, in 41 s. The test passed on its unchanged copy (``be_on_wrong_target`` 438,
 ``dec_after_align`` 46) and failed on each bug.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
