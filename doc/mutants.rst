@@ -562,7 +562,7 @@ also through the reference model.
      - Failed: "arvalid while i_rst_n is low" (``lk_ifu_mon``). On the copy of ``eab398a`` it
        also gave "o_axi_arvalid high in R" (``lk_reset_traffic_mon``), on the AR that waited
        from R-1
-   * - t09
+   * - t16
      - ``redirect_meet_target.S:74``, the old target left as it was, so align raises nothing
        behind the stale jump
      - ``sw s6, 0(a1)``
@@ -570,7 +570,7 @@ also through the reference model.
      - ``top_redirect_meet_target``
      - Failed: "meeting dec_after_align reached 0 times, fewer than the 10 required", with
        ``be_on_wrong_target`` at 530
-   * - t10
+   * - t17
      - ``lk_be_bfm.sv:508``, the plusarg of the wrong-target aim misspelt, so the back end aims
        at nothing
      - ``void'($value$plusargs("AT_WRONG_TARGET=%d", at_wrong_target));``
@@ -605,10 +605,10 @@ AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught. ``mak
 TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit ``2614a0b``, after the assertion fix, ran both
 rows in 45 s. The test passed on its unchanged copy and failed on each bug.
 
-Rows t09 and t10 are faults in the stimulus of ``top_redirect_meet_target``, not in the RTL. Each
+Rows t16 and t17 are faults in the stimulus of ``top_redirect_meet_target``, not in the RTL. Each
 takes away one of the two meetings that the run was written for, the align redirect behind a stale
-jump (t09) and the back-end redirect aimed at the stale jump's bundle (t10), and shows that the run
-fails with its own message when the meeting is not reached. t10 also shows that without the aim no
+jump (t16) and the back-end redirect aimed at the stale jump's bundle (t17), and shows that the run
+fails with its own message when the meeting is not reached. t17 also shows that without the aim no
 back-end redirect meets such a bundle in this program at seed 53. Neither row shows that the run
 catches a decoder that keeps its redirect after the back end's or drops it after align's, and no RTL
 row for that has been run. ``make test-bugs TEST_BUG_UNITS=tb`` on commit ``7bb5cb6`` ran both rows,
