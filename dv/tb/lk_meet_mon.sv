@@ -39,11 +39,17 @@ module lk_meet_mon
   typedef logic [PADDR_W-LINE_OFF_W-1:0] pline_t;
   typedef logic [$bits(ftq_idx_t)+$bits(slot_t)-1:0] named_t;
 
-  // Bytes a block in the FTQ may still fetch, with the halfword after it for a straddle
+  // Bytes a block in the FTQ may still fetch, with the halfword after it for a straddle. Under
+  // Sv39 the physical pages of its first and last byte are kept from the cycle it was written.
   typedef struct {
-    ftq_idx_t idx;
-    pc_t      first;
-    pc_t      last;
+    ftq_idx_t         idx;
+    pc_t              first;
+    pc_t              last;
+    bit               mapped;
+    bit               first_ok;
+    bit               last_ok;
+    logic [PPN_W-1:0] first_ppn;
+    logic [PPN_W-1:0] last_ppn;
   } live_t;
 
   typedef struct packed {
@@ -66,6 +72,7 @@ module lk_meet_mon
       "sfence_resp",
       "rlast_target",
       "rlast_squashed",
+      "sv39_rlast_squashed",
       "redirect_onto_fill",
       "refill_again",
       "align_raised",
@@ -178,6 +185,7 @@ module lk_meet_mon
   longint refill_ar_cycle[IDS];
   priv_e priv;
   logic [3:0] satp_mode;
+  logic [PPN_W-1:0] satp_root;
 
   // Order of accepted micro-ops, to tell which of two redirects names the older one
   longint accept_seq;
@@ -264,25 +272,84 @@ module lk_meet_mon
     return !(satp_mode == 4'd8 && priv != PRIV_M);
   endfunction
 
+  // Physical page of a virtual address, walked in the image's tables from the root a satp write
+  // gave. A superpage leaf gives the 4 KiB page inside it.
+  function automatic bit translate(pc_t va, logic [PPN_W-1:0] root, output logic [PPN_W-1:0] ppn);
+    l2tlb_resp_t leaf;
+    logic [VPN_W-1:0] vpn;
+    logic [PPN_W-1:0] in_leaf;
+    vpn  = va[VADDR_W-1:PAGE_OFF_W];
+    leaf = u_l2tlb.walk(vpn, root);
+    ppn  = '0;
+    if (leaf.fault) return 0;
+    in_leaf = (PPN_W'(1) << (9 * int'(leaf.level))) - 1'b1;
+    ppn = leaf.ppn | (PPN_W'(vpn) & in_leaf);
+    return 1;
+  endfunction
+
+  function automatic live_t map_block(ftq_idx_t idx, pc_t first, pc_t last, bit mapped,
+                                      logic [PPN_W-1:0] root);
+    live_t block;
+    block = '{idx: idx, first: first, last: last, mapped: mapped, default: '0};
+    if (block.mapped) begin
+      block.first_ok = translate(first, root, block.first_ppn);
+      block.last_ok  = translate(last, root, block.last_ppn);
+    end
+    return block;
+  endfunction
+
+  // Physical line of one virtual line of a block, none when its page faults
+  function automatic bit block_line(live_t block, pc_t va, output pline_t line);
+    bit in_first;
+    line = line_of(64'(va));
+    if (!block.mapped) return 1;
+    in_first = va[PC_W-1:PAGE_OFF_W] == block.first[PC_W-1:PAGE_OFF_W];
+    if (in_first ? !block.first_ok : !block.last_ok) return 0;
+    line = {in_first ? block.first_ppn : block.last_ppn, va[PAGE_OFF_W-1:LINE_OFF_W]};
+    return 1;
+  endfunction
+
   function automatic bit live_covers(pline_t line);
     foreach (live[i]) begin
-      if (line_of(64'(live[i].first)) <= line && line_of(64'(live[i].last)) >= line) return 1;
+      for (pc_t va = live[i].first & ~pc_t'(63); va <= live[i].last; va += 64) begin
+        pline_t held;
+        if (block_line(live[i], va, held) && held == line) return 1;
+      end
     end
     return 0;
   endfunction
 
-  function automatic void note_dropped(pc_t first, pc_t last);
-    for (pline_t line = line_of(64'(first)); line <= line_of(64'(last)); line++)
-    dropped_at[line] = cycle;
+  function automatic void note_dropped(live_t block, pc_t first, pc_t last);
+    for (pc_t va = first & ~pc_t'(63); va <= last; va += 64) begin
+      pline_t line;
+      if (block_line(block, va, line)) dropped_at[line] = cycle;
+    end
   endfunction
 
   // The line's fill lost the block it was wanted for, no block left in the FTQ after this
-  // cycle's redirect covers it, and the restart does not fetch from it
-  function automatic bit fill_squashed(pline_t line, pline_t target);
+  // cycle's redirect covers it, and the restart does not fetch from it. A back-end redirect
+  // and a satp write of this cycle set the mode of the target.
+  function automatic bit fill_squashed(pline_t line, pc_t target);
     int id;
+    live_t restart;
+    pline_t near;
+    priv_e target_priv;
+    logic [3:0] target_mode;
+    logic [PPN_W-1:0] target_root;
     id = int'(ports.r.id);
     if (!dropped_at.exists(line) || dropped_at[line] + SQUASH_WINDOW < refill_ar_cycle[id]) return 0;
-    if (line == target || line == target + 1'b1) return 0;
+    target_priv = ports.redirect_valid ? ports.redirect.priv : priv;
+    target_mode = satp_mode;
+    target_root = satp_root;
+    if (ports.csr_valid && ports.csr.addr == CSR_SATP) begin
+      target_mode = ports.csr.data[63:60];
+      target_root = ports.csr.data[PPN_W-1:0];
+    end
+    restart = map_block(i_win_redirect.ftq, target, target + pc_t'(64),
+                        target_mode == 4'd8 && target_priv != PRIV_M, target_root);
+    for (pc_t va = target & ~pc_t'(63); va <= target + pc_t'(64); va += 64) begin
+      if (block_line(restart, va, near) && near == line) return 0;
+    end
     return !live_covers(line);
   endfunction
 
@@ -298,14 +365,14 @@ module lk_meet_mon
         end
       end
       for (int i = live.size() - 1; i > at; i--) begin
-        note_dropped(live[i].first, live[i].last);
+        note_dropped(live[i], live[i].first, live[i].last);
         live.delete(i);
       end
       if (at >= 0) begin
         pc_t cut;
         cut = live[at].first + pc_t'(2 * int'(i_win_redirect.slot) + 2);
         if (cut < live[at].last) begin
-          note_dropped(cut, live[at].last);
+          note_dropped(live[at], cut, live[at].last);
           live[at].last = cut;
         end
       end
@@ -316,11 +383,9 @@ module lk_meet_mon
       idx = i_wr_idx;
       idx.pos = 1'(k);
       for (int i = live.size() - 1; i >= 0; i--) if (live[i].idx == idx) live.delete(i);
-      live.push_back('{
-          idx: idx,
-          first: i_p2_pred[k].start,
-          last: i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2)
-      });
+      live.push_back(map_block(idx, i_p2_pred[k].start,
+                               i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2),
+                               !bare(), satp_root));
     end
   endtask
 
@@ -368,9 +433,10 @@ module lk_meet_mon
       if (ports.redirect.kind == RD_TRAP && ports.redirect.after && ports.redirect.ftq.pos)
         bump("irq_after_pos1");
     end
-    if (i_win_redirect.valid && last_beat && bare() &&
-        fill_squashed(last_line, line_of(i_win_redirect.target)))
+    if (i_win_redirect.valid && last_beat && fill_squashed(last_line, i_win_redirect.target)) begin
       bump("rlast_squashed");
+      if (!bare()) bump("sv39_rlast_squashed");
+    end
     if (ports.csr_valid && ports.csr.addr == CSR_SATP && walk_out) bump("satp_walk");
     if (i_align_redirect.valid) bump("align_raised");
     if (i_dec_redirect.valid) bump("dec_raised");
@@ -432,7 +498,10 @@ module lk_meet_mon
     be_last = ports.redirect_valid;
     internal_last = i_win_redirect.valid && i_win_redirect.src != SRC_BE;
     internal_src_last = i_win_redirect.src;
-    if (ports.csr_valid && ports.csr.addr == CSR_SATP) satp_mode = ports.csr.data[63:60];
+    if (ports.csr_valid && ports.csr.addr == CSR_SATP) begin
+      satp_mode = ports.csr.data[63:60];
+      satp_root = ports.csr.data[PPN_W-1:0];
+    end
   endtask
 
   function automatic bit leaf_covers(leaf_t leaf, logic [VPN_W-1:0] vpn);
@@ -756,6 +825,7 @@ module lk_meet_mon
     foreach (refill_ar_cycle[id]) refill_ar_cycle[id] = 0;
     priv = PRIV_M;
     satp_mode = 4'd0;
+    satp_root = '0;
     seq_of.delete();
     accept_seq = 0;
     be_last = 0;

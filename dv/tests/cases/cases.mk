@@ -4,7 +4,7 @@ BUILD ?= build
 
 CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
   top_two_exits top_jump_to_call top_irq_empty top_pmp_straddle top_fence_stale top_sfence_walk \
-  top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
+  top_sfence_walk_full top_rlast_squash top_rlast_squash_sv39 top_synonym top_straddle_itlb top_redirect_meet \
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_sel_repl_one_key top_pair_two_exits top_pair_two_exits_settle top_pair_pos1_evict \
@@ -75,6 +75,11 @@ $(CASE_FAULTS:%=$(BUILD)/golden/%.trace): $(BUILD)/golden/%.trace: $(BUILD)/gold
 $(BUILD)/sw/sv39_top_straddle.elf: $(CASE_DIR)/sv39_top.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSTRADDLE -o $@ $(SW_COMMON) $< -lgcc
+
+# The same chunks in S-mode under Sv39
+$(BUILD)/sw/rlast_squash_sv39.elf: $(CASE_DIR)/rlast_squash.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSV39 -o $@ $(SW_COMMON) $< -lgcc
 
 # The alias target keeps bits 38:0 equal to the RAM base, so a PC cut to 39 or 40 bits
 # would fetch real code instead of faulting
@@ -158,6 +163,13 @@ run-top_sfence_walk_full:
 run-top_rlast_squash:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=46 \
 	  L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_REDIRECT_ONTO_FILL"
+
+# The same meeting while translating: refills of lines that a redirect squashed, met by a
+# redirect held for their last beat, with short walks so that fetch runs ahead across pages
+run-top_rlast_squash_sv39:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash_sv39.S SEED=55 \
+	  ITLB_LAT=20 L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT \
+	  +REQUIRE_SV39_RLAST_SQUASHED"
 
 run-top_synonym:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/synonym.S SEED=47 \
