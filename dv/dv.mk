@@ -98,7 +98,8 @@ soak: $(SOAK_PROGS:%=$(BUILD)/sw/%.hex) $(SOAK_PROGS:%=$(BUILD)/golden/%.trace)
 TOP_TESTS := \
   top_loops top_loops_dense top_straight top_interp top_recurse top_ptrchase top_sort top_selfmod top_vm_sv39 \
   top_loops_stall top_interp_irq top_recurse_irq_stall top_vm_sv39_lat top_sort_lat1 \
-  top_random_init top_random_init_recurse top_reset_mid top_reset_first top_reset_decoy top_reset_traffic top_fence_full top_sfence_full top_rlast_redirect \
+  top_random_init top_random_init_recurse top_reset_mid top_reset_first top_reset_decoy top_reset_traffic \
+  top_reset_traffic_one top_reset_traffic_late top_reset_traffic_long top_reset_traffic_walk top_fence_full top_sfence_full top_rlast_redirect \
   top_callret top_straddle top_straddle_axi_fault top_straddle_tlb_fault \
   top_parity_loops top_parity_interp top_parity_selfmod top_parity_sv39 top_parity_redirect \
   top_parity_fence top_parity_fence_cycle top_parity_multi
@@ -129,6 +130,18 @@ run-top_reset_decoy: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) P
 run-top_reset_traffic: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=27 L2_LAT=40 \
   RUN_ARGS="+RESET_AT=1060 +REQUIRE_RESET_OUTSTANDING +RESET_LEN=6 +AXI_AR_STALL=95 \
   +RESET_TRAFFIC +REQUIRE_RESET_AR"
+run-top_reset_traffic_one: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/interp.c SEED=28 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=1200 +REQUIRE_RESET_OUTSTANDING +RESET_LEN=1 +AXI_AR_STALL=95 \
+  +RESET_ON_AR +RESET_TRAFFIC +RESET_STRAY_R +REQUIRE_RESET_AR"
+run-top_reset_traffic_late: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=29 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=6000 +REQUIRE_RESET_OUTSTANDING +RESET_LEN=2 +AXI_AR_STALL=95 \
+  +RESET_ON_AR +RESET_TRAFFIC +RESET_STRAY_R +REQUIRE_RESET_AR"
+run-top_reset_traffic_long: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/recurse.c SEED=30 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=1100 +REQUIRE_RESET_OUTSTANDING +RESET_LEN=40 +AXI_AR_STALL=95 \
+  +RESET_ON_AR +RESET_TRAFFIC +RESET_STRAY_R +REQUIRE_RESET_AR"
+run-top_reset_traffic_walk: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=31 ITLB_LAT=60 L2_LAT=40 \
+  RUN_ARGS="+RESET_AT=3000 +RESET_ON_WALK +REQUIRE_RESET_OUTSTANDING +RESET_LEN=3 +AXI_AR_STALL=95 \
+  +RESET_ON_AR +RESET_TRAFFIC +RESET_STRAY_R +REQUIRE_RESET_AR"
 run-top_fence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/selfmod.c SEED=18 L2_LAT=150 \
   RUN_ARGS="+FENCE_HOLD=100 +FENCE_HOLD_COUNT=40 +REQUIRE_FENCE_FULL +REQUIRE_FENCE_FILL"
 run-top_sfence_full: ; @$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=sw/vm_sv39.c SEED=19 L2_LAT=60 \

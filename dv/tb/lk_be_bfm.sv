@@ -263,18 +263,44 @@ module lk_be_bfm
   // high again, and a redirect off the trace and a retire of no block from R+1 to E. The IFU
   // works as usual in R, so it may take the write there, but the reset that follows must drop
   // it. Each of these would break the golden path or the fectl reset value if the IFU kept it.
+  // With +RESET_STRAY_R a redirect and a retire are offered in R as well. The IFU takes inputs
+  // as usual there, so they keep to the port rules: an interrupt at the oldest instruction held,
+  // or after the youngest retired one, to a target off the trace in U-mode, and the last retire
+  // named once more. The reset must then drop both.
   bit reset_traffic = 1'b0;
+  bit stray_r = 1'b0;
   bit booted = 1'b0;
   logic rst_n_q = 1'b0;
   logic offer_ready;
   logic offer_stray;
+  logic offer_first;
   be_redirect_t offer_redirect;
   ftq_idx_t offer_retire;
   csr_write_t offer_csr;
   int offers = 0;
+  logic first_redirect_ok;
+  logic first_retire_ok;
+  be_redirect_t first_redirect;
+  ftq_idx_t first_retire;
 
   assign offer_ready = reset_traffic && booted && (!i_rst_n || !rst_n_q);
   assign offer_stray = reset_traffic && booted && !rst_n_q;
+  assign offer_first = reset_traffic && booted && stray_r && !i_rst_n && rst_n_q;
+
+  // Taken between edges while i_rst_n is high, so in R the offer names what the back end knew
+  // in R-1. The image is reloaded in R, which clears that.
+  always @(negedge i_clk) if (i_rst_n) begin
+    first_redirect = '0;
+    first_redirect.kind = RD_TRAP;
+    first_redirect.ftq = rob.size() != 0 ? rob[0].ftq : last_exec.ftq;
+    first_redirect.slot = rob.size() != 0 ? rob[0].slot : last_exec.slot;
+    first_redirect.after = rob.size() == 0;
+    first_redirect.target = trace.pc.size() != 0 ? trace.pc[0] + 64'h200 : 64'h200;
+    first_redirect.priv = PRIV_U;
+    first_redirect_ok = rob.size() != 0 || last_exec_valid;
+    first_retire = named_ftq;
+    first_retire_ok = named_valid;
+  end
 
   always @(posedge i_clk) begin
     be_redirect_t rd;
@@ -295,12 +321,14 @@ module lk_be_bfm
   end
 
   assign o_uop_ready = offer_ready || ready_q;
-  assign o_redirect_valid = offer_stray || irq_q || boot_q || early_q || aim_fire ||
-      (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
-                    rd_wait_q >= SYNC_WAIT_MAX));
-  assign o_redirect = offer_stray ? offer_redirect : rd_q;
-  assign o_retire_valid = offer_stray || retire_valid_q;
-  assign o_retire_ftq = offer_stray ? offer_retire : retire_ftq_q;
+  assign o_redirect_valid = offer_stray || (offer_first && first_redirect_ok) || irq_q || boot_q ||
+      early_q || aim_fire || (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
+                                           rd_wait_q >= SYNC_WAIT_MAX));
+  assign o_redirect = offer_stray ? offer_redirect :
+      offer_first && first_redirect_ok ? first_redirect : rd_q;
+  assign o_retire_valid = offer_stray || (offer_first && first_retire_ok) || retire_valid_q;
+  assign o_retire_ftq = offer_stray ? offer_retire :
+      offer_first && first_retire_ok ? first_retire : retire_ftq_q;
   assign o_csr_valid = offer_ready || csr_valid_q;
   assign o_csr = offer_ready ? offer_csr : csr_q;
 
@@ -434,6 +462,7 @@ module lk_be_bfm
     reset_csr.data = reset_csr_data;
     expect_pred_off = $test$plusargs("EXPECT_PRED_OFF");
     reset_traffic = $test$plusargs("RESET_TRAFFIC");
+    stray_r = $test$plusargs("RESET_STRAY_R");
     retire_hold = 0;
     retire_hold_every = 0;
     void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));

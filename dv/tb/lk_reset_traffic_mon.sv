@@ -23,11 +23,13 @@ module lk_reset_traffic_mon
   bit     fectl_live;
   bit     ar_waiting;
   bit     require_ar;
+  bit     stray_r;
 
   // Figures of the report
   int     resets;
   int     window_cycles;
   int     offered_cycles;
+  int     stray_r_cycles;
   int     closed_cycles;
   int     taken;
   int     ar_waiting_resets;
@@ -37,6 +39,7 @@ module lk_reset_traffic_mon
   initial begin
     active = $test$plusargs("RESET_TRAFFIC");
     require_ar = $test$plusargs("REQUIRE_RESET_AR");
+    stray_r = $test$plusargs("RESET_STRAY_R");
     booted = 0;
     rst_n_q = 1'b0;
     in_window = 0;
@@ -47,6 +50,7 @@ module lk_reset_traffic_mon
     resets = 0;
     window_cycles = 0;
     offered_cycles = 0;
+    stray_r_cycles = 0;
     closed_cycles = 0;
     taken = 0;
     fectl_checked = 0;
@@ -57,14 +61,22 @@ module lk_reset_traffic_mon
     return offset == 0 ? "R" : $sformatf("R+%0d", offset);
   endfunction
 
-  // The IFU works as usual in R, so the models offer only legal transfers there: the readies
-  // and a CSR write. Stray redirects, retires, R beats and L2 TLB responses follow from R+1.
+  // The IFU works as usual in R, so the models offer only legal transfers there: the readies and
+  // a CSR write, and with +RESET_STRAY_R a redirect and a retire. Stray redirects, retires, R
+  // beats and L2 TLB responses follow from R+1.
+  function automatic bit strays_offered();
+    return ports.redirect_valid && i_retire_valid && ports.rvalid && ports.tlb_resp_valid;
+  endfunction
+
+  function automatic bit first_offered();
+    return ports.redirect_valid && i_retire_valid;
+  endfunction
+
   function automatic bit all_offered();
     bit readies;
-    bit strays;
     readies = ports.uop_ready && ports.csr_valid && ports.arready && ports.tlb_req_ready;
-    strays  = ports.redirect_valid && i_retire_valid && ports.rvalid && ports.tlb_resp_valid;
-    return readies && (offset == 0 || strays);
+    if (offset == 0) return readies && (!stray_r || first_offered());
+    return readies && strays_offered();
   endfunction
 
   task automatic fail(string what);
@@ -111,6 +123,7 @@ module lk_reset_traffic_mon
 
       if (in_window) begin
         window_cycles++;
+        if (offset == 0 && first_offered()) stray_r_cycles++;
         if (all_offered()) offered_cycles++;
         else
           $error(
@@ -146,15 +159,18 @@ module lk_reset_traffic_mon
   final begin
     if (active) begin
       $display(
-          "tb_ifu: reset traffic %0d mid-run resets (%0d with an AR waiting), %0d of %0d cycles from R to E with every transfer due offered, %0d cycles closed from R+1 to E, %0d transfers taken or ports open, fectl checked for %0d cycles after (%0d not at its reset value)",
-          resets, ar_waiting_resets, offered_cycles, window_cycles, closed_cycles, taken,
-          fectl_checked, fectl_wrong);
+          "tb_ifu: reset traffic %0d mid-run resets (%0d with an AR waiting), %0d of %0d cycles from R to E with every transfer due offered, %0d R cycles with a redirect and retire, %0d cycles closed from R+1 to E, %0d transfers taken or ports open, fectl checked for %0d cycles after (%0d not at its reset value)",
+          resets, ar_waiting_resets, offered_cycles, window_cycles, stray_r_cycles, closed_cycles,
+          taken, fectl_checked, fectl_wrong);
       if (resets == 0) $error("lk_reset_traffic_mon: no reset came after the first");
       if (require_ar && ar_waiting_resets == 0)
         $error("lk_reset_traffic_mon: no mid-run reset met an AR waiting for arready");
       if (offered_cycles == 0 || offered_cycles != window_cycles)
         $error("lk_reset_traffic_mon: traffic was not offered in every cycle from R to E");
       if (fectl_checked == 0) $error("lk_reset_traffic_mon: fectl was never checked after reset");
+      if (stray_r && stray_r_cycles != resets)
+        $error("lk_reset_traffic_mon: a redirect and retire offered in R of %0d of %0d resets only",
+               stray_r_cycles, resets);
     end
   end
 

@@ -200,12 +200,15 @@
 
   localparam int RESET_CYCLES = 8;
   localparam int RESET_WAIT_MAX = 400;
+  localparam int RESET_WALK_WAIT_MAX = 40000;
 
   // Reset, then an optional second reset in mid-traffic, with the images loaded again because
   // the golden path starts over
   int reset_at;
   int reset_len;
   bit require_reset_outstanding;
+  bit reset_on_walk;
+  bit reset_on_ar;
   bit reset_met_refill;
   bit reset_met_walk;
   logic [VPN_W-1:0] fault_vpn;
@@ -218,6 +221,8 @@
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("RESET_LEN=%d", reset_len));
     require_reset_outstanding = $test$plusargs("REQUIRE_RESET_OUTSTANDING");
+    reset_on_walk = $test$plusargs("RESET_ON_WALK");
+    reset_on_ar = $test$plusargs("RESET_ON_AR");
     reset_met_refill = 0;
     reset_met_walk = 0;
 
@@ -227,17 +232,36 @@
 
     if (reset_at > 0) begin
       repeat (reset_at) @(posedge ports.clk);
-      // Wait for a refill or walk in flight, so the reset cuts into traffic
-      for (int i = 0; i < RESET_WAIT_MAX && !(refill_outstanding || tlb_outstanding); i++)
+      // Wait for a refill or walk in flight, so the reset cuts into traffic. +RESET_ON_WALK
+      // waits for an L2 TLB walk alone, and longer, because walks are rare.
+      for (
+          int i = 0;
+          i < (reset_on_walk ? RESET_WALK_WAIT_MAX : RESET_WAIT_MAX) &&
+          !(tlb_outstanding || (refill_outstanding && !reset_on_walk));
+          i++
+      )
       @(posedge ports.clk);
+      // +RESET_ON_AR then waits for an AR held by arready low, judged between edges, so that
+      // the reset starts right after a cycle in which arvalid is waiting
+      if (reset_on_ar) begin
+        for (int i = 0; i < (reset_on_walk ? RESET_WALK_WAIT_MAX : RESET_WAIT_MAX); i++) begin
+          @(negedge ports.clk);
+          if (ports.arvalid && !ports.arready &&
+              (tlb_outstanding || (refill_outstanding && !reset_on_walk)))
+            break;
+        end
+        @(posedge ports.clk);
+      end
       reset_met_refill = refill_outstanding;
       reset_met_walk   = tlb_outstanding;
       $display(
           "tb_ifu: reset in mid-traffic at %0t, refill outstanding %0d, L2 TLB walk outstanding %0d",
           $time, reset_met_refill, reset_met_walk);
-      if (require_reset_outstanding && !(reset_met_refill || reset_met_walk)) begin
-        $display("tb_ifu: FAIL no refill or walk outstanding at the mid-traffic reset");
-        $fatal(1, "no refill or walk outstanding at the mid-traffic reset");
+      if (require_reset_outstanding && !(reset_met_walk || (reset_met_refill && !reset_on_walk)))
+      begin
+        $display("tb_ifu: FAIL no %s outstanding at the mid-traffic reset",
+                 reset_on_walk ? "L2 TLB walk" : "refill or walk");
+        $fatal(1, "nothing outstanding at the mid-traffic reset");
       end
       ports.rst_n <= 1'b0;
       @(negedge ports.clk);
