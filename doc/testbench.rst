@@ -575,6 +575,21 @@ beat of no burst and the L2 TLB model a leaf response of no walk. AXI forbids a 
 purpose. The offers are laid over the models' own port registers, so the models never book
 them.
 
+With ``+RESET_STRAY_R`` the back end also sends a redirect and a retire in R. They keep to the
+port rules, because the IFU takes them there: a ``RD_TRAP`` at the oldest instruction the back
+end holds (or, holding none, after the youngest retired one, with ``after`` set) to a target off
+the trace in U-mode, and the retire it named last, once more. Both are formed from what the back
+end knew in R-1. The reset must drop them, so the first fetch after it is at the boot address in
+M-mode and a kept redirect fails the golden path. No R beat or L2 TLB response is sent in R,
+because there they are allowed only for an outstanding request.
+
+The reset point is set by ``+RESET_AT=N`` (cycles after the first reset, then up to 400 more for a
+refill or walk in flight) and its length by ``+RESET_LEN=N`` (cycles with ``i_rst_n`` low, so
+E = R+N). ``+RESET_ON_WALK`` waits for an L2 TLB walk alone, up to 40,000 cycles.
+``+RESET_ON_AR`` then waits, up to 400 cycles (40,000 with ``+RESET_ON_WALK``), for a cycle in
+which an AR is held by ``arready`` low while the refill or walk is still outstanding, and the
+reset starts right after it, so R-1 shows the waiting AR.
+
 ``lk_reset_traffic_mon`` checks each cycle from the specification's text alone:
 
 .. list-table::
@@ -584,7 +599,8 @@ them.
    * - Cycles
      - Check
    * - R to E
-     - ``o_axi_arvalid`` low, and every transfer above offered
+     - ``o_axi_arvalid`` low, and every transfer above offered (with ``+RESET_STRAY_R`` also
+       the redirect and retire in R)
    * - R+1 to E
      - ``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` lane low, and the
        readies between units that the testbench can see low as well: ``u_hist.o_retire_ready``
@@ -630,8 +646,14 @@ Directed cases
        monitor keeps the blocks written into the FTQ and cuts them at each winning redirect as
        the specification does. A line counts as squashed when a block covering it was dropped
        no more than 64 cycles before its AR or later, no block left after the redirect covers
-       it, and it is neither the redirect target's line nor the next. Lines are compared only
-       while translation is off
+       it, and it is neither the redirect target's line nor the next
+   * - ``top_rlast_squash_sv39``
+     - The same meeting in S-mode under Sv39 (``sv39_rlast_squashed``). Lines are compared as
+       physical lines. When a block is written into the FTQ under Sv39, the monitor walks the
+       pages of its first and last byte in the image's tables (the L2 TLB model's own walk),
+       from the root of the last satp write on the port, and keeps the two pages with the
+       block. The target and the next line are walked in the mode after the redirect, taking a
+       satp write or a new privilege of the same cycle into account
    * - ``top_fence_full``, ``top_sfence_full``
      - Retire naming is held and each fence.i or sfence.vma resolves ``FENCE_HOLD`` cycles late,
        so wrong-path blocks fill the FTQ. Fails unless one of them is sent while the FTQ is full,
@@ -647,6 +669,11 @@ Directed cases
      - A second reset of six cycles with the traffic of ``+RESET_TRAFFIC``, met by an AR that
        waits from R-1 (``arready`` low in 95% of cycles). Fails on any transfer taken from R+1
        to E, on ``arvalid`` from R to E and on a fectl bit kept through the reset
+   * - ``top_reset_traffic_one``, ``top_reset_traffic_late``, ``top_reset_traffic_long``,
+       ``top_reset_traffic_walk``
+     - The same with ``+RESET_STRAY_R`` and ``+RESET_ON_AR``: resets of 1, 2, 40 and 3 cycles,
+       on ``interp`` early in the run, ``selfmod`` 6,000 cycles in, ``recurse`` and ``vm_sv39``
+       with a walk outstanding (``+RESET_ON_WALK``, walks of 60 cycles)
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
      - The design starts from random two-state contents. The last two use seeds whose state
        enabled a read and a write of one RAM in the first reset cycle

@@ -146,11 +146,28 @@ trace has been matched. The kernels are described with the golden path.
        the first cycle with reset high. The design ignored both transfers, but the assertions'
        ``disable iff`` saw the unit's reset register already high at that edge. Their
        antecedents are now judged only out of reset, as ``a_ar_stable``'s was
+   * - ``top_reset_traffic_one``, ``top_reset_traffic_late``, ``top_reset_traffic_long``,
+       ``top_reset_traffic_walk``
+     - The same traffic and checks, with resets of one cycle (E = R+1) on ``interp``, two
+       cycles on ``selfmod`` 6,000 cycles in, 40 cycles on ``recurse`` and three cycles on
+       ``vm_sv39`` while an L2 TLB walk is outstanding in S-mode. In R the back end also sends
+       a redirect and a retire that keep to the port rules: an interrupt at the oldest
+       instruction it holds (or after the youngest retired one) to a target off the trace in
+       U-mode, and the last retire named once more. The IFU may take both, and the reset must
+       drop them. Each run starts its reset right after a cycle in which an AR waits for
+       ``arready``, and requires that AR, the outstanding refill or walk and the offers in R
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
      - Redirects held for the last beat of a refill. At least one redirect must meet the last
        beat of a line whose fill a redirect squashed (``rlast_squashed``)
+   * - ``top_rlast_squash_sv39``
+     - ``rlast_squash.S`` built with ``SV39``: the chunks run in S-mode at 0x4000_0000 on eight
+       4 KiB pages mapped to 0x8020_0000, and the redirects are held for the last refill beat
+       as above. Branches resolve after three cycles, refills take 30 and walks 20, so the
+       squashed fall-through lines are still refilling when the redirect is due, and each new
+       page is walked before the refills it needs. At least one redirect must meet the last
+       beat of a squashed line while translation is on (``sv39_rlast_squashed``)
    * - ``top_callret``
      - Calls whose target is a return, pop-then-push, compressed call and return, recursion past
        the return stack, with interrupts
@@ -748,7 +765,7 @@ were taken when a run was added or changed, and not all of them again on the pre
      - Covered. The unit test squashes the fill and requires three such redirects. At the top
        the meeting monitor confirms from the FTQ writes and the winning redirects that no block
        left wants the line, and ``top_rlast_redirect`` requires one such redirect (5 at
-       seed 20)
+       seed 20). ``top_rlast_squash_sv39`` requires one while translation is on (71 at seed 55)
    * - fence.i or sfence.vma with the FTQ full and fills outstanding
      - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
        (sfence.vma), ``icache_fence``
@@ -767,7 +784,9 @@ were taken when a run was added or changed, and not all of them again on the pre
        included
      - ``top_reset_decoy``, ``top_reset_traffic``
      - Covered for redirects. ``top_reset_traffic`` also sends CSR writes, retires, R beats and
-       L2 TLB responses in those cycles
+       L2 TLB responses in those cycles. The four ``top_reset_traffic_*`` runs do the same with
+       resets of one, two, three and 40 cycles, one of them during an L2 TLB walk, and also send
+       a redirect and a retire in R
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Covered as the specification decides it. The redirect wins and drops the pair in P2, so
@@ -913,8 +932,13 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - Winning redirects in the cycle of a taken last beat of a line whose fill was squashed: a
        block covering the line was dropped no more than 64 cycles before the AR or later, no
        block left in the FTQ after the redirect covers it, and the restart does not fetch from
-       it (counted while translation is off)
+       it. Under Sv39 each block's lines are the physical lines of its pages, walked in the
+       image's tables from the satp root written on the port when the block is written, and the
+       restart's two lines are walked in the mode that follows the redirect
      - ``top_rlast_redirect`` (5 measured)
+   * - ``sv39_rlast_squashed``
+     - The same redirects while Sv39 is in force (satp mode 8, privilege S or U)
+     - ``top_rlast_squash_sv39`` (71 measured, 73 ``rlast_squashed``)
    * - ``refill_again``
      - Refills of a line already installed since the last fence.i. In ``synonym.S`` no line
        is evicted, so these are synonyms
@@ -1025,6 +1049,34 @@ count in the last column comes from ``make run-NAME`` of the run named before it
 
 The parity runs print a second ``PARITY`` line for their kind of flip and fail unless the
 required number of flips of that kind met their case and were refilled.
+
+The counts added for Sv39 and for traffic in R were each shown to fail once on a deliberate
+test bug. These are faults of the testbench, not of the design, each applied by hand to a copy
+of the tree and run with ``make run-NAME``, with the unchanged tree passing the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Deliberate test bug
+     - Run
+     - Result
+   * - ``lk_meet_mon`` keeps the blocks written into the FTQ untranslated, as if Bare
+     - ``top_rlast_squash_sv39``
+     - Failed: ``sv39_rlast_squashed`` 0 of the 1 required (``rlast_squashed`` 2, from the
+       M-mode exit path)
+   * - ``lk_meet_mon`` matches a redirect with the last beat of the cycle before
+     - ``top_rlast_squash_sv39``
+     - Passed with ``sv39_rlast_squashed`` 3, so a count late by one cycle is not caught by a
+       minimum of one
+   * - The back end offers its R redirect and retire in R+1 instead of R
+     - ``top_reset_traffic_one``
+     - Failed: "traffic not offered in R", and "a redirect and retire offered in R of 0 of 1
+       resets only" (``lk_reset_traffic_mon``)
+   * - The reset sequence waits 100 more cycles after finding the walk and the waiting AR
+     - ``top_reset_traffic_walk``
+     - Failed: "no L2 TLB walk outstanding at the mid-traffic reset" (refill outstanding
+       instead)
 
 Code coverage
 -------------
@@ -1484,12 +1536,16 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
-* ``top_reset_traffic`` sees a kept redirect, retire or L2 TLB leaf only through the golden path.
-  After reset the program runs in M-mode without translation, so a kept leaf would not be used,
-  and a kept retire of a block the program never writes might pass unseen. The fectl bits and
-  the port and unit readies are checked directly. The run has one reset length (six cycles)
-  and one reset point, so a one-cycle reset (E = R+1) is not run with traffic, and the
-  gate-level testbench does not run it.
+* The reset traffic runs see a kept redirect, retire or L2 TLB leaf only through the golden
+  path. After reset the program runs in M-mode without translation, and ``vm_sv39`` flushes the
+  ITLB before it turns Sv39 on, so a kept leaf would not be used, and a kept retire of a block
+  the program never writes might pass unseen. The fectl bits and the port and unit readies are
+  checked directly. The retire sent in R names a block already retired, so keeping it would
+  change nothing. No R beat or L2 TLB response is sent in R, because the IFU still takes them
+  there and the ports allow them only for an outstanding request, which the models' own traffic
+  already gives. The gate-level testbench runs none of these runs. With a one-cycle reset, a
+  retire in R that names a block past the FTQ write pointer (broken input, not sent by these
+  runs) fired the design's ``a_retire_behind_write`` at the edge that ends E.
 
 * The whole recovered state after an align or decode redirect is compared only when the first
   instruction of the restart block retires from that block. Restart blocks on a wrong path, or
@@ -1516,8 +1572,12 @@ Not covered
   confirms for a dropped pair.
 * The aimed back-end redirects pick pairs by the start of their first block alone, and about
   one in fifty of them (27 of 1,374 at seed 69 before restart pairs were judged) meets a pair
-  that would have misselected. ``rlast_squashed`` is counted only while translation is off,
-  because the FTQ holds virtual starts and the AXI port physical lines.
+  that would have misselected.
+* ``rlast_target`` and ``redirect_onto_fill`` still compare the redirect target's virtual line
+  with the physical lines at the AXI port, so they count only while translation is off.
+  ``rlast_squashed`` takes its translation from the image's tables, not from the ITLB, so it
+  counts the meeting as the program's page map gives it, whether or not the ITLB held the
+  leaf.
 * A mid-run fectl write of the predictor and dual-block bits is not made. fectl bits set at a
   marker count from the redirect that follows the write, not from the cycle after it.
 * Prefetch refills are not told apart from demand refills at the AXI port, because one

@@ -289,18 +289,19 @@ module lk_be_bfm
 
   // Taken between edges while i_rst_n is high, so in R the offer names what the back end knew
   // in R-1. The image is reloaded in R, which clears that.
-  always @(negedge i_clk) if (i_rst_n) begin
-    first_redirect = '0;
-    first_redirect.kind = RD_TRAP;
-    first_redirect.ftq = rob.size() != 0 ? rob[0].ftq : last_exec.ftq;
-    first_redirect.slot = rob.size() != 0 ? rob[0].slot : last_exec.slot;
-    first_redirect.after = rob.size() == 0;
-    first_redirect.target = trace.pc.size() != 0 ? trace.pc[0] + 64'h200 : 64'h200;
-    first_redirect.priv = PRIV_U;
-    first_redirect_ok = rob.size() != 0 || last_exec_valid;
-    first_retire = named_ftq;
-    first_retire_ok = named_valid;
-  end
+  always @(negedge i_clk)
+    if (i_rst_n) begin
+      first_redirect = '0;
+      first_redirect.kind = RD_TRAP;
+      first_redirect.ftq = rob.size() != 0 ? rob[0].ftq : last_exec.ftq;
+      first_redirect.slot = rob.size() != 0 ? rob[0].slot : last_exec.slot;
+      first_redirect.after = rob.size() == 0;
+      first_redirect.target = trace.pc.size() != 0 ? trace.pc[0] + 64'h200 : 64'h200;
+      first_redirect.priv = PRIV_U;
+      first_redirect_ok = rob.size() != 0 || last_exec_valid;
+      first_retire = named_ftq;
+      first_retire_ok = named_valid;
+    end
 
   always @(posedge i_clk) begin
     be_redirect_t rd;

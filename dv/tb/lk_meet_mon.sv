@@ -337,7 +337,8 @@ module lk_meet_mon
     logic [3:0] target_mode;
     logic [PPN_W-1:0] target_root;
     id = int'(ports.r.id);
-    if (!dropped_at.exists(line) || dropped_at[line] + SQUASH_WINDOW < refill_ar_cycle[id]) return 0;
+    if (!dropped_at.exists(line) || dropped_at[line] + SQUASH_WINDOW < refill_ar_cycle[id])
+      return 0;
     target_priv = ports.redirect_valid ? ports.redirect.priv : priv;
     target_mode = satp_mode;
     target_root = satp_root;
@@ -345,8 +346,13 @@ module lk_meet_mon
       target_mode = ports.csr.data[63:60];
       target_root = ports.csr.data[PPN_W-1:0];
     end
-    restart = map_block(i_win_redirect.ftq, target, target + pc_t'(64),
-                        target_mode == 4'd8 && target_priv != PRIV_M, target_root);
+    restart = map_block(
+        i_win_redirect.ftq,
+        target,
+        target + pc_t'(64),
+        target_mode == 4'd8 && target_priv != PRIV_M,
+        target_root
+    );
     for (pc_t va = target & ~pc_t'(63); va <= target + pc_t'(64); va += 64) begin
       if (block_line(restart, va, near) && near == line) return 0;
     end
@@ -383,9 +389,13 @@ module lk_meet_mon
       idx = i_wr_idx;
       idx.pos = 1'(k);
       for (int i = live.size() - 1; i >= 0; i--) if (live[i].idx == idx) live.delete(i);
-      live.push_back(map_block(idx, i_p2_pred[k].start,
-                               i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2),
-                               !bare(), satp_root));
+      live.push_back(map_block(
+                     idx,
+                     i_p2_pred[k].start,
+                     i_p2_pred[k].start + pc_t'(2 * int'(i_p2_pred[k].nslots) + 2),
+                     !bare(),
+                     satp_root
+                     ));
     end
   endtask
 

@@ -169,8 +169,11 @@ module lk_reset_traffic_mon
         $error("lk_reset_traffic_mon: traffic was not offered in every cycle from R to E");
       if (fectl_checked == 0) $error("lk_reset_traffic_mon: fectl was never checked after reset");
       if (stray_r && stray_r_cycles != resets)
-        $error("lk_reset_traffic_mon: a redirect and retire offered in R of %0d of %0d resets only",
-               stray_r_cycles, resets);
+        $error(
+            "lk_reset_traffic_mon: a redirect and retire offered in R of %0d of %0d resets only",
+            stray_r_cycles,
+            resets
+        );
     end
   end
 
