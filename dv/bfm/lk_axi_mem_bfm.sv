@@ -78,9 +78,9 @@ module lk_axi_mem_bfm
 
   // With +RESET_TRAFFIC, in every reset after the first, arready is offered from R, the first
   // cycle with i_rst_n low, through E, the first with it high again, and an R beat of no burst
-  // from R+1 to E. AXI forbids rvalid from a slave in reset. We break that rule on purpose, to
-  // show that the IFU's closed rready keeps these beats out. The IFU works as usual in R, where
-  // AXI allows only a beat of an outstanding burst, so no stray beat is offered there.
+  // from R+1 to E. The IFU works as usual in R, so no stray beat is offered there. AXI forbids
+  // rvalid from a slave in reset. We break that rule on purpose, to show that the IFU's closed
+  // rready keeps these beats out.
   bit                     reset_traffic = 1'b0;
   bit                     booted = 1'b0;
   logic                   rst_n_q = 1'b0;
