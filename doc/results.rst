@@ -466,8 +466,9 @@ path from the redirect input through arbitration, the snapshot mux and the selec
 select-table RAM address, so the restart takes three cycles.
 
 The restart pair holds a second block from a select entry keyed by the restart target.
-Without it a restart pair holds one block by construction (1.00 per restart). With it, lone-block
-pairs fall to between 0.20 and 0.83 per restart on each kernel but selfmod (``make rates``).
+Without it a restart pair holds one block by construction (1.00 per restart). With it, on the
+present design, lone-block pairs run from 0.19 per restart (vm_sv39) and 0.25 (recurse) to 0.93
+(sort), and stay at 1.00 on loops and selfmod (``make rates``).
 
 On designs that were not kept, adding the restart pair alone raised vm_sv39's fetch rate from 3.54
 to 5.09 (``make rates``), against 4.36 on db2e000. Its branch at 0x40000020 was then
@@ -477,24 +478,25 @@ restart pair has that effect on the direction tables was not traced.
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
-P2 overrides cost sort 17,578 cycles (wrong_start 8,116, sel_invalid 6,351, l0_miss 2,747,
-wrong_history 363, long_miss 1) and ptrchase 15,444 (``make rates``).
+On the present design P2 overrides cost sort 14,812 cycles (wrong_start 8,521, sel_invalid 3,922,
+l0_miss 1,991, wrong_history 378) and ptrchase 15,203 (``make rates``).
 
 Two L0 rules were measured on designs that were not kept. A history term in the L0 key raised
 sort's overrides from 6,643 to 11,871, because 64 entries cannot hold a key per history. A strike
 bit that holds a key's pair until a second wrong write lowered the average fetch rate from 3.79 to
 3.73 in one form, and in the other left it within 0.01 of 3.79, slightly below (``make rates``).
 
-selfmod spends 62.6 cycles on each fence.i round of 20 instructions. About 40 of them run from the
-fence.i redirect to the first micro-op, of which the three refills the round needs take the L2
-latency and R beats shared with unneeded bursts. About 7 go to delivering up to the fence.i, and 14
-to the back end resolving it. 7.63 of the 10.63 refills of a round deliver nothing, because
+selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). On db2e000,
+with the same round time, about 40 of them ran from the fence.i redirect to the first micro-op, of
+which the three refills the round needs take the L2 latency and R beats shared with unneeded
+bursts, about 7 went to delivering up to the fence.i, and 14 to the back end resolving it. On the
+present design 7.62 of the 10.62 refills of a round deliver nothing, because
 prefetch probes run down the fall-through path of the block behind the fence.i, which does not
 retire and so does not train. Stopping prefetch at a fence.i, not fetching a block's half-line past
 its exit and giving fetch reads priority over install writes were not done.
 
-Table updates take predictor cycles only on loops (288 of 14,992), recurse (685 of 21,375),
-vm_sv39 (481 of 26,193), sort (108) and loops_bits (2).
+Table updates take predictor cycles only on vm_sv39 (490 of 32,001 cycles after warm-up), loops
+(274 of 15,588), recurse (263 of 23,476) and sort (116 of 112,616) (``make rates``).
 
 Synthesis
 ---------
