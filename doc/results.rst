@@ -487,7 +487,7 @@ bit that holds a key's pair until a second wrong write lowered the average fetch
 3.73 in one form, and in the other left it within 0.01 of 3.79, slightly below (``make rates``).
 
 selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). On db2e000,
-with the same round time, about 40 of them ran from the fence.i redirect to the first micro-op, of
+about 40 cycles of a round ran from the fence.i redirect to the first micro-op, of
 which the three refills the round needs take the L2 latency and R beats shared with unneeded
 bursts, about 7 went to delivering up to the fence.i, and 14 to the back end resolving it. On the
 present design 7.62 of the 10.62 refills of a round deliver nothing, because
