@@ -143,8 +143,8 @@ and also reports measurements on designs that were not kept, each marked as such
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,828,058 lookups in the 86 `top_*` runs, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
 | Tests of the list that pass (golden path, reference model and every checker) | all | 139 of 142 pass. The 3 failures are the known failures listed below | `make test` |
 | Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 84 `top_*` runs matched their whole trace (2,475,241 instructions). The whole-state check ran after 71,674 back-end redirects and 37,472 align or decode redirects, and the first-block check 68,552 times | `make test` |
-| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
-| Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic`, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
+| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_rlast_squash_sv39` with `sv39_rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
+| Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of d5f06d8, on an 8-core machine with an empty HOME | `.ci/run` |
@@ -257,16 +257,22 @@ Weaknesses:
 - The directed runs added for the meetings and resets run one pattern at one seed each.
 - The whole-state recovery check compares the align and decode recoveries only where the restart
   block retires, and a redirect aimed at a pair is chosen by its start.
-- `top_reset_traffic` sees a kept redirect, retire or L2 TLB leaf only through the golden path, runs
-  one reset length and point, sends no stray traffic in the first reset cycle, and depends on a
-  95% `arready` stall to catch an AR raised in that cycle. It is not run at gate level.
+- The reset traffic runs (`top_reset_traffic` and its `_one`, `_late`, `_long` and `_walk`
+  variants) see a kept redirect, retire or L2 TLB leaf only through the golden path. In the first
+  reset cycle they send only a redirect and a retire within the port rules, and that retire names
+  a block already retired, so no R beat or L2 TLB response is sent there. `top_reset_traffic`
+  depends on a 95% `arready` stall to meet an AR waiting before the reset, while the others aim
+  the reset at one. None runs at gate level.
 - The design's assertions and the bound property checkers start only after the first reset in
   simulation, and the units' own checks also wait while the reset input is low. The coverage
   simulator judges `disable iff` on the values before the clock edge and randomizes the units'
   reset registers, and without that guard it judged the random power-up state.
 - A unit's reset register powers up unknown, so in the first cycle of the first reset a unit can
   act on its random state. Its ports are only closed from the second cycle of reset.
-- `rlast_squashed` is counted only while translation is off.
+- `rlast_target` and `redirect_onto_fill` compare the redirect target's virtual line with physical
+  AXI lines, so they count only while translation is off. `top_rlast_squash_sv39` requires
+  `sv39_rlast_squashed` at least once (71 at seed 55), and a monitor late by one cycle would still
+  meet that minimum (3 counted on such a deliberate test bug).
 - `top_pair_misselect_be` and `top_pair_misselect_align` now require the specification's outcome
   (the redirect drops the pair), because the misselect they first required is ruled out.
 - Synthesis meets the clock with 19 ps beyond the 75 ps kept, and the latest path moved by 38 ps
