@@ -436,6 +436,10 @@ package lk_pred_model;
     int unsigned                      l0_used_clears;
     int unsigned                      l0_stale_claims;
 
+    // Corners of the select compare and the indirect fallback write
+    int unsigned                      zero_sel_fills;
+    int unsigned                      ind_over_cond;
+
     // Tagged-table activity, per table
     int unsigned                      tage_provided  [ TAGE_TABLES];
     int unsigned                      tage_allocs    [ TAGE_TABLES];
@@ -471,6 +475,8 @@ package lk_pred_model;
       l0_confirms = 0;
       l0_used_clears = 0;
       l0_stale_claims = 0;
+      zero_sel_fills = 0;
+      ind_over_cond = 0;
       reset();
     endfunction
 
@@ -510,6 +516,12 @@ package lk_pred_model;
 
     function sel_writer_t read_sel_writer(sel_key_t key);
       return sel_writer[key.table_id][key.row];
+    endfunction
+
+    // A fill that reads an entry left all zero, after reset or an indirect exit, takes it for a
+    // fall-through code with update zero, so such a code counts one from its first fill
+    function void note_fill(sel_entry_t code, sel_entry_t read, bit firm);
+      if (firm && code.valid && read == '0 && sel_code_same(read, code)) zero_sel_fills++;
     endfunction
 
     function void apply_sel(sel_write_t wr, sel_writer_t writer = '0);
@@ -729,6 +741,10 @@ package lk_pred_model;
       logic       [BTB_TAG_W-1:0] tag;
       btb_entry_t                 entry;
       int                         way;
+      slot_t                      old_slot;
+      pc_t                        old_target;
+      slot_type_e                 old_type;
+      bit                         types_kept;
       if (!upd.valid) return;
       set = btb_set(upd.start);
       tag = btb_tag(upd.start);
@@ -746,13 +762,25 @@ package lk_pred_model;
 
       if (way >= 0) begin
         entry = btb[set][way];
+        old_slot = entry.long_slot;
+        old_target = entry.long_target;
+        old_type = entry.types[old_slot];
+        types_kept = 1'b1;
         for (int s = 0; s < SLOTS; s++) begin
+          if (upd.known[s] && upd.types[s] != entry.types[s]) types_kept = 1'b0;
           if (upd.known[s]) begin
             entry.types[s]   = upd.types[s];
             entry.offsets[s] = upd.offsets[s];
           end
         end
         if (upd.long_valid) begin
+          // The fallback write of an indirect exit, which changes no slot type, over a long
+          // conditional's target
+          if (types_kept && old_type == SLOT_COND_LONG && old_target != '0 &&
+              upd.long_slot != old_slot &&
+              entry.types[upd.long_slot] inside {SLOT_ICALL, SLOT_IJUMP} &&
+              upd.long_target != old_target)
+            ind_over_cond++;
           entry.long_target = upd.long_target;
           entry.long_slot   = upd.long_slot;
           entry.long_known  = 1'b1;

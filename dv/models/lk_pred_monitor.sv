@@ -35,7 +35,10 @@ module lk_pred_monitor
     output logic                        o_misselect,
     output logic                        o_misselect_restart,
     output logic                        o_misselect_history,
-    output misselect_cause_e            o_misselect_cause
+    output misselect_cause_e            o_misselect_cause,
+    // Running counts of the model's corner events, for the runs that require them
+    output int unsigned                 o_zero_sel_fills,
+    output int unsigned                 o_ind_over_cond
 );
 
   // An update that starts at t is seen by lookups issued from t+1 on, through the write buffer
@@ -347,6 +350,8 @@ module lk_pred_monitor
     o_misselect_history = 1'b0;
     misselect_other_history = 0;
     o_misselect_cause = MS_UNNAMED;
+    o_zero_sel_fills = 0;
+    o_ind_over_cond = 0;
     p2_writer = '0;
     last_sel_writer = '0;
     foreach (misselect_by_cause[c]) misselect_by_cause[c] = 0;
@@ -933,6 +938,7 @@ module lk_pred_monitor
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
         if (want_sel.entry.valid) fills_confirmed++;
+        model.note_fill(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk));
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
@@ -1615,6 +1621,8 @@ module lk_pred_monitor
         o_misselect_restart <= misselect_restart_now;
         o_misselect_history <= misselect_history_now;
         o_misselect_cause <= misselect_cause_now;
+        o_zero_sel_fills <= model.zero_sel_fills;
+        o_ind_over_cond <= model.ind_over_cond;
         // Pairs held by the FTQ stall are not followed
         if (ahead_valid && i_ftq_stall && cycle < ahead_due) ahead_valid = 1'b0;
 
@@ -1770,6 +1778,10 @@ module lk_pred_monitor
         "[pred_mon] applied: %0d direction, %0d target merges (%0d into another way holding the tag), %0d allocations (%0d victims), %0d indirect",
         model.dir_updates, model.btb_merges, model.btb_tag_merges, model.btb_allocs,
         model.btb_victims, model.ind_updates);
+    $display(
+        "[pred_mon] corners: %0d fills matched an all-zero select entry, %0d indirect fallback writes replaced a long conditional's target, u aged in T1 %0d, T2 %0d, T3 %0d, T4 %0d",
+        model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
+        model.tage_aged[2], model.tage_aged[3]);
     line = "";
     for (int t = 0; t < TAGE_TABLES; t++)
     line = {

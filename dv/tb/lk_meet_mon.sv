@@ -22,6 +22,8 @@ module lk_meet_mon
     input  int_redirect_t             i_dec_redirect,
     input  logic                      i_dropped_be,
     input  logic                      i_dropped_align,
+    input  int unsigned               i_zero_sel_fills,
+    input  int unsigned               i_ind_over_cond,
     input  probe_t                    i_probe,
     input  logic                      i_probe_ready,
     output logic                      o_met
@@ -128,7 +130,9 @@ module lk_meet_mon
       "probes_restored",
       "spared_by_va",
       "spared_by_asid",
-      "spared_by_both"
+      "spared_by_both",
+      "zero_sel_fills",
+      "ind_over_cond"
   };
 
   int unsigned count[string];
@@ -867,6 +871,10 @@ module lk_meet_mon
     // Pairs that would have misselected, dropped by a redirect without trace (lk_pred_monitor)
     if (i_dropped_be) bump("dropped_misselect_be");
     if (i_dropped_align) bump("dropped_misselect_align");
+
+    // Corners the reference model counts from its own tables
+    count["zero_sel_fills"] = i_zero_sel_fills;
+    count["ind_over_cond"] = i_ind_over_cond;
     misselect_last = misselect && !i_ftq_stall;
 
     // The misselect event pulses one cycle after the misselect, and at no other time

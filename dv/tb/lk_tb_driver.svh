@@ -18,6 +18,8 @@
   logic                                       model_misselect_restart;
   logic                                       model_misselect_history;
   lk_pred_model::misselect_cause_e            model_misselect_cause;
+  int unsigned                                model_zero_sel_fills;
+  int unsigned                                model_ind_over_cond;
 
   // Clock
   initial ports.clk = 1'b0;
@@ -193,6 +195,8 @@
       .i_dec_redirect  (dec_redirect),
       .i_dropped_be    (dropped_be),
       .i_dropped_align (dropped_align),
+      .i_zero_sel_fills(model_zero_sel_fills),
+      .i_ind_over_cond (model_ind_over_cond),
       .i_probe         (probe),
       .i_probe_ready   (probe_ready),
       .o_met           (meet_ok)
@@ -333,7 +337,9 @@
       .o_misselect        (model_misselect),
       .o_misselect_restart(model_misselect_restart),
       .o_misselect_history(model_misselect_history),
-      .o_misselect_cause  (model_misselect_cause)
+      .o_misselect_cause  (model_misselect_cause),
+      .o_zero_sel_fills   (model_zero_sel_fills),
+      .o_ind_over_cond    (model_ind_over_cond)
   );
 
   final begin
