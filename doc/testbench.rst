@@ -76,7 +76,10 @@ on the ``COVER`` line (``follow_irqs``). With ``+IRQ_AT_PC=list`` (hex addresses
 separated) an interrupt also names every instance of an instruction at one of these addresses once
 it has been accepted, when no redirect is pending and no handler runs. The older instructions
 held retire first, so the trap names the aimed one, and the instance that the handler returns to
-is not stopped again. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
+is not stopped again. With ``+IRQ_AT_ONCE`` each address takes only its first aimed interrupt,
+and that interrupt is also sent while a younger branch waits for its redirect. The branch is
+then replayed after the handler with everything else held, as a back end that traps at its
+oldest instruction would do. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
 is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four straight-line words
 that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its instructions are
 checked against the memory image up to the mret, which returns to the interrupted PC and

@@ -132,6 +132,7 @@ module lk_be_bfm
   int follow_every;
   int follow_gap;
   logic [63:0] irq_at_pc[$];
+  bit irq_at_once;
   int irq_at_index;
   longint irq_at_count;
   int aim_gap;
@@ -519,8 +520,10 @@ module lk_be_bfm
     void'($value$plusargs("FOLLOW_GAP=%d", follow_gap));
     if (follow_gap < 1) follow_gap = 1;
 
-    // +IRQ_AT_PC=list: an interrupt at every instance of an instruction at these addresses
+    // +IRQ_AT_PC=list: an interrupt at every instance of an instruction at these addresses, or
+    // only at the first one with +IRQ_AT_ONCE
     read_hex_list("IRQ_AT_PC", irq_at_pc);
+    irq_at_once = $test$plusargs("IRQ_AT_ONCE");
     irq_at_count = 0;
 
     // +AIM_MISSELECT=N: a redirect at most every N cycles, sent in the cycle a pair enters P2
@@ -982,7 +985,8 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
-    if (irq_at_pc.size() > 0) $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
+    if (irq_at_pc.size() > 0 || irq_at_once)
+      $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
     if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
@@ -1367,6 +1371,15 @@ module lk_be_bfm
     return -1;
   endfunction
 
+  // With +IRQ_AT_ONCE an aimed instruction older than the pending branch takes its interrupt
+  // first, as a back end that traps at its oldest instruction would
+  function automatic bit aimed_before_pend();
+    int at;
+    if (!irq_at_once || !pend.valid || pend.act != ACT_BRANCH || pend.held || rd_arm_q) return 0;
+    at = irq_at_position();
+    return at >= 0 && rob[at].e.index < pend.e.index;
+  endfunction
+
   // Outputs for the next cycle
   task automatic plan();
     longint next;
@@ -1447,11 +1460,14 @@ module lk_be_bfm
         rd_src_q <= SRC_IRQ;
         follows++;
       end
-    end else if (irq_at_pc.size() > 0 && !pend.valid && !in_handler && irq_at_position() >= 0) begin
+    end else if (irq_at_pc.size() > 0 && (!pend.valid || aimed_before_pend()) && !in_handler &&
+                 irq_at_position() >= 0) begin
       // The instructions before it retire now, so the interrupt names the aimed one
       int at;
+      logic [63:0] aimed_pc;
       at = irq_at_position();
       irq_at_index = rob[at].e.index;
+      aimed_pc = rob[at].e.pc;
       repeat (at) retire_one(rob.pop_front());
       try_interrupt(irq_sent, irq_rd);
       if (irq_sent) begin
@@ -1459,6 +1475,10 @@ module lk_be_bfm
         rd_q <= irq_rd;
         rd_src_q <= SRC_IRQ;
         irq_at_count++;
+        if (irq_at_once) irq_at_pc = irq_at_pc.find(pc) with (pc != aimed_pc);
+        // The younger branch is replayed after the handler, and its redirect with it
+        pend.valid = 0;
+        squash = 0;
       end
     end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler &&
                  (!irq_progress || retired_trace > retired_at_irq)) begin
