@@ -12,7 +12,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
-  top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts
+  top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
+  top_ind_fallback
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -398,3 +399,16 @@ run-top_restart_contexts: $(BUILD)/sw/restart_contexts.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_contexts.S SEED=102 \
 	  RUN_ARGS="+RESTART_SETTLE_PC=$(call CASE_SYMBOL,restart_contexts,restart_target) \
 	  +RESTART_SETTLE=8 +REQUIRE_RESTART_PAIR=50"
+
+# A long conditional at slot 1 and an indirect jump at slot 5 of one block, whose first pass is
+# cut by an interrupt just before the jump. Retire is held for 150 of every 200 cycles, so that
+# the next three passes (jump, conditional, jump) are looked up before the first of them
+# updates and all see the zero long target. In at least one of the 32 sites the third pass's
+# indirect fallback write must replace the conditional's target that the second wrote.
+CASE_IND_CUTS = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | \
+  awk '$$3 ~ /^ind_fallback_cut_/ {printf "%s%s", sep, $$1; sep = ","}')
+
+run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
+	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
+	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND"
