@@ -404,11 +404,12 @@ run-top_restart_contexts: $(BUILD)/sw/restart_contexts.elf
 # cut by an interrupt just before the jump. Retire is held for 150 of every 200 cycles, so that
 # the next three passes (jump, conditional, jump) are looked up before the first of them
 # updates and all see the zero long target. In at least one of the 32 sites the third pass's
-# indirect fallback write must replace the conditional's target that the second wrote.
+# indirect fallback write must replace the conditional's target that the second wrote. The run
+# also requires a fill that matched an all-zero select entry, which every cold start gives.
 CASE_IND_CUTS = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | \
   awk '$$3 ~ /^ind_fallback_cut_/ {printf "%s%s", sep, $$1; sep = ","}')
 
 run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
 	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
-	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND"
+	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND +REQUIRE_ZERO_SEL_FILLS"
