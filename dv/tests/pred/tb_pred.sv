@@ -15,6 +15,8 @@ module tb_pred;
   localparam int TAGE_VISIT_MAX = 40000;
   // Visits to the tagged-table gadget, half of them to each copy
   localparam int TAGE_VISITS = 8;
+  // Visits to the aging gadget with +TAGE_AGING, AGE_ROUNDS rounds each
+  localparam int AGE_VISITS = 2;
 
   // Minimum activity for a passing run
   localparam int MIN_COMPARES = 3000;
@@ -1758,6 +1760,31 @@ module tb_pred;
     if (aged[TAGE_TABLES-1] == 0) fail("gadget never aged u in T4");
   endtask
 
+  // With +TAGE_AGING the aging gadget runs twice, and u must age in each of T1 to T3
+  task automatic case_aging();
+    int unsigned aged[TAGE_TABLES];
+    for (int t = 0; t < TAGE_TABLES; t++) aged[t] = u_pred_mon.model.tage_aged[t];
+    for (int v = 0; v < AGE_VISITS; v++) begin
+      int waited;
+      run_cycles($urandom_range(50, 200));
+      tage_target = AGE_PC;
+      tage_req = 1'b1;
+      waited = 0;
+      while ((tage_req || gold.in_handler) && waited < TAGE_VISIT_MAX) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= TAGE_VISIT_MAX) fail("aging gadget visit did not return");
+      tage_req = 1'b0;
+    end
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      aged[t] = u_pred_mon.model.tage_aged[t] - aged[t];
+      $display("[tb_pred] aging gadget T%0d: aged %0d", t + 1, aged[t]);
+      if (t < TAGE_TABLES - 1 && aged[t] == 0)
+        fail($sformatf("aging gadget never aged u in T%0d", t + 1));
+    end
+  endtask
+
   int unsigned mon_compared;
   int unsigned mon_mismatched;
 
@@ -1810,6 +1837,7 @@ module tb_pred;
 
     case_random_traffic(6000);
     case_tagged_tables(TAGE_VISITS);
+    if ($test$plusargs("TAGE_AGING")) case_aging();
     case_l0_off_and_on();
     case_redirects();
     case_update_queue_burst();

@@ -318,6 +318,20 @@ package tb_pred_pkg;
   localparam int TAGE_ROUNDS = 32;
   localparam int TAGE_PERIOD = 61;
   localparam bit [63:0] TAGE_SEED = 64'h5eed_7a6e_0000_0001;
+  // Aging gadget: block Y and its alias X = Y ^ TAGE_FLIP, each reached through its own copy
+  // of three counted loops, so both are looked up with one history and share one entry in every
+  // tagged table. The X path starts AGE_X_PATH past the Y path, which keeps the block layout.
+  localparam pc_t AGE_PC = 40'h00_8000_b000;
+  localparam pc_t AGE_X_PATH = 40'h00_0000_0400;
+  localparam pc_t AGE_JOIN_PC = 40'h00_8000_b800;
+  localparam pc_t AGE_Y_PC = 40'h00_8000_c100;
+  localparam int AGE_LOOPS = 3;
+  localparam int AGE_LOOP_TRIPS = 60;
+  localparam int AGE_ROUNDS = 48;
+  // Jumps between the loops and the block, so that the loop exit's redirect, taken or not,
+  // leaves the block's lookup the same snapshot and link
+  localparam int AGE_HOPS = 3;
+  localparam pc_t AGE_HOP_PC = 40'h00_0000_0100;
   localparam int NUM_FUNCS = 8;
   localparam int REC_DEPTH = 39;
 
@@ -524,6 +538,45 @@ package tb_pred_pkg;
       return gadget_state;
     endfunction
 
+    // Rounds run Y four times, then X twice. Y's conditional goes N six times, T four times and
+    // N twice, and X's two conditionals follow patterns of 12 and 6 passes. This leaves Y's
+    // entries useful in all four tables when X misses with the base table as provider, so the
+    // allocation ages u from T1 up. age_rules.py steps the table rules over these patterns: two
+    // agings in each of T1 to T3 from a clean start, and at least one from every random start
+    // state of the base counters and of foreign entries it tried.
+    function void age_path(pc_t path_pc, pc_t block_pc);
+      prog.org(path_pc);
+      for (int k = 0; k < AGE_LOOPS; k++) fill_loop(AGE_LOOP_TRIPS);
+      for (int h = 0; h < AGE_HOPS; h++) begin
+        void'(prog.jal(2, 0, path_pc + AGE_HOP_PC + pc_t'(64 * h)));
+        prog.org(path_pc + AGE_HOP_PC + pc_t'(64 * h));
+      end
+      void'(prog.jal(2, 0, block_pc));
+    endfunction
+
+    function void age_gadget();
+      pc_t x_pc;
+      x_pc = AGE_Y_PC ^ TAGE_FLIP;
+      prog.org(AGE_PC);
+      void'(prog.cond(2, AGE_PC + AGE_X_PATH + 4, 6, 64'h30));
+      age_path(AGE_PC + 4, AGE_Y_PC);
+      age_path(AGE_PC + AGE_X_PATH + 4, x_pc);
+
+      prog.org(AGE_Y_PC);
+      void'(prog.cond(2, AGE_JOIN_PC, 12, 64'h3c0));
+      void'(prog.plain(1));
+      void'(prog.jal(2, 0, AGE_JOIN_PC));
+      prog.org(x_pc);
+      void'(prog.cond(2, AGE_JOIN_PC, 12, 64'hd09));
+      void'(prog.cond(2, AGE_JOIN_PC, 6, 64'h24));
+      void'(prog.plain(1));
+      void'(prog.jal(2, 0, AGE_JOIN_PC));
+
+      prog.org(AGE_JOIN_PC);
+      void'(prog.cond(2, AGE_PC, AGE_ROUNDS, ~(64'd1 << (AGE_ROUNDS - 1))));
+      void'(prog.emit(2, K_MRET));
+    endfunction
+
     function void tage_gadget();
       pc_t late_x;
       late_x = TAGE_LATE_PC ^ TAGE_FLIP;
@@ -561,6 +614,7 @@ package tb_pred_pkg;
       void'(prog.emit(2, K_MRET));
 
       tage_gadget();
+      age_gadget();
 
       // Boot entry
       prog.org(ENTRY_PC);
