@@ -227,7 +227,10 @@ had no part in them. The review worked cases by hand and ran nothing.
      - None yet. The compare takes the stored code whatever its valid bit, so an all-zero entry
        matches a fall-through code with update zero and that entry gives a second block from the
        first fill. The cost is one possible misselect, with no effect on the committed stream.
-     - Listed as a known issue. No run counts it
+     - Listed as a known issue. The reference model counts such fills (``zero_sel_fills``), and
+       ``top_ind_fallback`` requires one (869 at seed 103, with 0 lookups different from the
+       model). With the level at 7 the match raises the count to 1 and does not yet set the
+       valid bit
    * - 23
      - A misaligned superpage leaf was called a page fault without saying whether it acts as a
        leaf or as a fault response for the request rule and the fault timing.
@@ -313,7 +316,9 @@ alone, by a reviewer who had no part in them. The review worked cases by hand an
      - None yet. The cost is a mispredicted long conditional until its next target-array write,
        with no effect on the committed stream. Deciding on the long target that the update reads
        in its set would close it.
-     - Listed as a known issue. No run counts it
+     - Listed as a known issue. ``top_ind_fallback`` runs this case in 32 blocks and requires
+       one such write (``ind_over_cond``, counted by the reference model, 16 at seed 103, with
+       0 lookups different from the model)
    * - 31
      - The architecture justified the link carried to the update with a share of updates that
        landed elsewhere, but every block that retires with another update than its pair claimed

@@ -684,3 +684,36 @@ whose unit is ``tb``, in 41 s. The test passed on its unchanged copy (``be_on_wr
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
 on a copy of the indirect-table work alone, with the same result.
+
+Three more deliberate test bugs show that the corner counts of the reference model can fail the
+runs that require them. They change a copy of the model, of the predictor testbench or of a
+directed program rather than a line of RTL, so they are not rows of ``dv/mutants/test_bugs.tsv``
+and ``make test-bugs`` does not run them. Each was run once by hand with the arguments of its
+test: c01 on a copy of the program beside the original, removed afterwards, and c02 and c03 on
+copies in the build folder named by file lists of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 16 40
+
+   * - Bug
+     - Change in the copy
+     - Test
+     - What the test reported
+   * - c01
+     - ``ind_fallback.S``: the second of the three passes leaves ``s3`` at 0, so the long
+       conditional is never taken there (the program's own sums changed to match)
+     - ``top_ind_fallback``
+     - Failed: "meeting ind_over_cond reached 0 times, fewer than the 1 required" at cycle
+       10685, with ``zero_sel_fills`` still 775
+   * - c02
+     - ``tb_pred_pkg.sv``: ``AGE_HOPS`` 0, so the aging gadget's block follows the loop exit
+       directly and its lookup's snapshot and link depend on whether the exit redirected
+     - ``pred_cluster_aging``
+     - Failed: "aging gadget never aged u in T1" and the same for T2 (0 each, T3 3, T4 6)
+   * - c03
+     - ``lk_pred_model.sv``: a fill counts for ``zero_sel_fills`` only when the entry read has
+       its valid bit set, which an all-zero entry never has
+     - ``top_ind_fallback``
+     - Failed: "meeting zero_sel_fills reached 0 times, fewer than the 1 required", with
+       ``ind_over_cond`` still 16 and 0 lookups different from the model

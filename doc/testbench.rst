@@ -247,7 +247,11 @@ block is looked up, since both read the same RAM copy. The L0's claim is read wi
 the fectl bits of the cycle in which the pair was in P1, and while fectl bit 2 is set the claimed
 pair has no second block. A new target-array entry starts with zero long and second-block targets,
 so the model knows every target it predicts. Should one still be unknown, a decision that depends
-on it is taken from the design, and the report counts these.
+on it is taken from the design, and the report counts these. The model also counts three
+corners of its own tables, printed on the monitor's ``corners`` line: P2 fills whose select entry
+was all zero and matched a fall-through code with update zero, target-array writes that change no
+slot type and put an indirect exit's target over a long conditional's, and u aging in each tagged
+table. The first two reach ``lk_meet_mon`` as ``zero_sel_fills`` and ``ind_over_cond``.
 
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
 ``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. Two writes can

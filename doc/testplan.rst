@@ -108,6 +108,16 @@ Unit tests
        T4 age u.
    * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
      - The same from a random start state of ``lk_ftq`` and of ``lk_hist``
+   * - ``pred_cluster_aging``
+     - The same on seed 5, with two visits to an aging gadget after the tagged-table gadget
+       (``+TAGE_AGING``). A block Y and its alias X, which differ in start bits 1 and 11, are
+       reached through their own copies of three 60-trip loops and three jumps, so both are
+       looked up with one history and link and share one entry in each tagged table. Y runs
+       four times and X twice in each of 96 rounds. u must age in each of T1, T2 and T3, which
+       the other runs do not force. Seeds 1, 2, 3 and 5 each gave 2, 2, 2 and 5 agings in T1
+       to T4.
+       ``dv/tests/pred/age_rules.py`` steps the table rules of the specification over the
+       gadget's patterns and gives two agings in each of T1 to T3 from a clean start
 
 Top-level runs
 --------------
@@ -437,6 +447,16 @@ trace has been matched. The kernels are described with the golden path.
        have found one code, which raises the restart select entry's count from 0 to the restart
        level of 7, no restart pair at R may misselect (``+RESTART_SETTLE_PC``,
        ``+RESTART_SETTLE=8``), and at least 50 restart pairs must hold a second block
+   * - ``top_ind_fallback``
+     - ``ind_fallback.S``: 32 blocks, each with a long conditional at slot 1 and an indirect
+       jump at slot 5. The first pass through each block takes an aimed interrupt at the
+       instruction before the jump (``+IRQ_AT_PC`` with ``+IRQ_AT_ONCE``), so the block's new
+       target-array entry holds both slots and a zero long target. Three passes follow with
+       retire held for 150 of every 200 cycles: the jump, the conditional taken, the jump. When
+       all three are looked up before the first update, the third pass's indirect fallback
+       write replaces the conditional's target that the second wrote (design review row 30).
+       The run requires at least one such write (``ind_over_cond``) and one fill that matched
+       an all-zero select entry (``zero_sel_fills``, design review row 22)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -924,8 +944,9 @@ specification's observation points, and printed on one ``MEET`` line. A run that
 with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
 ``+REQUIRE_<COUNTER>=N`` when it is below N. The counters ``be_align_meet``, ``be_dec_meet``,
 ``be_on_wrong_target`` and ``dec_after_align`` also read the align and decode redirect inputs of
-``lk_hist``, because the observation points show only the redirect that won. A measured count in the
-last column comes from ``make run-NAME`` of the run named before it.
+``lk_hist``, because the observation points show only the redirect that won. ``zero_sel_fills``
+and ``ind_over_cond`` are the reference model's own counts, passed on by ``lk_pred_monitor``. A
+measured count in the last column comes from ``make run-NAME`` of the run named before it.
 
 .. list-table::
    :header-rows: 1
@@ -1080,6 +1101,16 @@ last column comes from ``make run-NAME`` of the run named before it.
    * - ``redirect_follows``
      - Redirects that win (``u_hist.o_redirect``) in the cycle after a redirect that won
      - ``top_redirect_follows``, ``top_sort_follows``
+   * - ``zero_sel_fills``
+     - P2 fills that read a select entry with every field zero, as after reset or after an
+       indirect exit, and found it equal to a fall-through code with update zero, so the count
+       written is 1. The reference model counts them from its own select tables
+     - ``top_ind_fallback`` (869 measured at seed 103)
+   * - ``ind_over_cond``
+     - Target-array writes that change no slot type and put an indirect exit's target in place
+       of a nonzero long target whose slot holds a long conditional, counted by the reference
+       model as it applies the updates
+     - ``top_ind_fallback`` (16 of 32 blocks at seed 103)
    * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
        ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``, ``fills``,
        ``overrides``, ``fill_override``, ``dec_pos1``
@@ -1661,8 +1692,19 @@ Not covered
   checks refills by physical line, so a refill of the same line into another set counts as a
   refill without a parity event (one soak run). Both are faults of the draw or the injector.
 
-* Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
-  direction update and got none is not detected (``tb_pred`` detects it).
+* At the top level a block that needed a direction update and got none is not detected
+  (``tb_pred`` detects it). u aging in T1 to T3 is forced only by ``pred_cluster_aging``, and no
+  top-level run requires it.
+* The model applies the target-array updates that the design makes, and no top-level check
+  compares their contents with the specification, so ``ind_over_cond`` counts the design's own
+  fallback writes. The lookups after each one are compared with the model, and ``tb_pred``
+  checks the update contents in its own runs.
+* A jalr whose target is its own fall-through address, in a block the predictor did not name as
+  exiting there, is delivered with ``pred_next`` equal to that address, so the back-end model
+  sends no redirect, while the commit model adds the jump's taken history bit. The
+  recovered-state check then fails at the next align redirect, as it did on a draft of
+  ``ind_fallback.S`` (cycle 1170). No kernel or directed program holds such a jump, and the
+  specification does not say whether the back end must redirect there.
 * The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
   P2. The monitor follows a pair behind a written pair and the restart pair, and for both kinds
   the judgement of the pairs that did reach P2 agreed with P2 in every run measured for the
