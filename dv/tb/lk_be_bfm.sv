@@ -1475,7 +1475,9 @@ module lk_be_bfm
         rd_q <= irq_rd;
         rd_src_q <= SRC_IRQ;
         irq_at_count++;
-        if (irq_at_once) irq_at_pc = irq_at_pc.find(pc) with (pc != aimed_pc);
+        if (irq_at_once)
+          for (int k = irq_at_pc.size() - 1; k >= 0; k--)
+          if (irq_at_pc[k] == aimed_pc) irq_at_pc.delete(k);
         // The younger branch is replayed after the handler, and its redirect with it
         pend.valid = 0;
         squash = 0;
