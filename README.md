@@ -285,9 +285,14 @@ Weaknesses:
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
   target (review row 30). An all-zero select entry matches a fall-through code with update zero
-  (review row 22). No run counts either.
+  (review row 22). `top_ind_fallback` counts both from the reference model and requires each
+  (16 and 869 at seed 103).
 - No checker requires an update in every cycle the write-buffer room rule allows (review row 25).
-  Aging of u in tables T1 to T3 is not forced.
+  Aging of u in tables T1 to T3 is forced only by `pred_cluster_aging`, not at the top level.
+- A jalr to its own fall-through address, in a block not predicted to exit there, gets no
+  back-end redirect, so the front end's history lacks its taken bit and the recovered-state check
+  fails at the next align redirect. No program holds such a jump, and the specification does not
+  say whether the back end must redirect there.
 - In `top_redirect_meet_target` the back end aims its redirect at the wrong-target bundle, but
   the align redirect in that cycle (`dec_after_align`, 46 at seed 53) comes from where the program
   places the wrong path, so a change of pipeline timing can take it away. Its deliberate test bugs
