@@ -199,8 +199,10 @@ had no part in them. The review worked cases by hand and ran nothing.
      - Two rows in "Requests that meet": the back-end redirect cancels decode's, and decode's
        redirect still wins in the next cycle after an align redirect. The decoder already did
        both.
-     - ``top_redirect_meet_dec`` and ``top_redirect_meet`` check the stream against the golden
-       path. No run counts these two exact meetings (listed)
+     - ``top_redirect_meet_target`` counts both meetings at decode's output and requires each
+       (``be_on_wrong_target`` at least 100, no decode redirect after it, and
+       ``dec_after_align`` at least 10, decode's redirect winning next). ``top_redirect_meet_dec``
+       and ``top_redirect_meet`` check the stream against the golden path
    * - 20
      - A fill that confirms a select code and an override both write the L0 in one cycle. The
        select rule let the fill's write win and the L0 rule tried only the override's write
@@ -214,8 +216,9 @@ had no part in them. The review worked cases by hand and ran nothing.
        a confirm or used bit was not stated.
      - low
      - Only pairs that P2 writes into the FTQ set or clear confirm and used bits.
-     - The ``pred_cluster_*`` runs with redirects against pairs in P2. ``top_pair_dropped_misselect_be``
-       asks for the case but does not reach it (a known failure)
+     - The ``pred_cluster_*`` runs with redirects against pairs in P2, and
+       ``top_pair_dropped_misselect_be``, whose back end aims its redirects at pairs entering P2.
+       Every run compares each L0 write with the model
    * - 22
      - After reset, or after an indirect exit, a select entry is all zero, and the first fill of a
        falling-through block writes the same all-zero code, so the compare could set the valid
@@ -224,22 +227,29 @@ had no part in them. The review worked cases by hand and ran nothing.
      - None yet. The compare takes the stored code whatever its valid bit, so an all-zero entry
        matches a fall-through code with update zero and that entry gives a second block from the
        first fill. The cost is one possible misselect, with no effect on the committed stream.
-     - Listed as a known issue. No run counts it
+     - Listed as a known issue. The reference model counts such fills (``zero_sel_fills``), and
+       ``top_ind_fallback`` requires one (869 at seed 103, with 0 lookups different from the
+       model). With the level at 7 the match raises the count to 1 and does not yet set the
+       valid bit
    * - 23
      - A misaligned superpage leaf was called a page fault without saying whether it acts as a
        leaf or as a fault response for the request rule and the fault timing.
      - low
      - It is handled as a fault response, with its record set in the response cycle, and it
        covers no miss.
-     - No run sends a misaligned leaf yet (listed)
+     - ``itlb_seed1``, ``itlb_seed2`` and ``itlb_random_init`` send misaligned 2 MiB and 1 GiB
+       leaves and require the page fault in the cycle after the response, a request for another
+       page of the leaf missed in the response cycle, and a miss on the leaf's pages after a
+       redirect
    * - 24
      - With all 32 ITLB entries valid, the entry a new leaf replaces was not specified, so a model
        could not predict which page is requested again.
      - low
      - Lowest invalid entry, else the entry of a five-bit victim counter that advances each time
        it is used (reset 0).
-     - ``itlb_seed1`` and ``itlb_seed2`` bring in more pages than entries, but no run checks which
-       entry is replaced (listed)
+     - ``itlb_seed1``, ``itlb_seed2`` and ``itlb_random_init``, whose model places every leaf by
+       this rule and checks each hit, miss and request against it, with 70 fills by the counter
+       and seven refills of entries emptied by sfence.vma in the replacement phase
    * - 25
      - The depths of the update write buffers and the room rule were only in the design notes, so
        an update path that waits for held lookups would pass every check.
@@ -308,7 +318,9 @@ alone, by a reviewer who had no part in them. The review worked cases by hand an
      - None yet. The cost is a mispredicted long conditional until its next target-array write,
        with no effect on the committed stream. Deciding on the long target that the update reads
        in its set would close it.
-     - Listed as a known issue. No run counts it
+     - Listed as a known issue. ``top_ind_fallback`` runs this case in 32 blocks and requires
+       one such write (``ind_over_cond``, counted by the reference model, 16 at seed 103, with
+       0 lookups different from the model)
    * - 31
      - The architecture justified the link carried to the update with a share of updates that
        landed elsewhere, but every block that retires with another update than its pair claimed

@@ -332,7 +332,9 @@ the test it names.
      - top_sort
      - killed
 
-The line column gives the line the run found the old text at. Rows m32 to m35 were drawn with
+The line column gives the line where each row was drawn or, for the rows below that moved with a split, the line it was followed to at that time.
+Later edits have moved many of these lines inside their files, and the runner finds the old text
+there, as described above, so a line number can be older than the RTL. Rows m32 to m35 were drawn with
 ``make mutants-draw ADD=4`` from the RTL of commit ``cae28ab``, after four data rows had left the
 table, so the table again holds 15 control and 15 data rows.
 
@@ -367,7 +369,7 @@ Only their file and line columns were changed.
 
    * - Row
      - Drawn at
-     - Now at
+     - Followed to at the split
    * - m02
      - ``lk_icache.sv:591``
      - ``lk_icache_queue.sv:357``
@@ -500,21 +502,21 @@ also through the reference model.
      - Test
      - What the test reported
    * - t01
-     - ``lk_hist.sv:287``, the L0-off bit ignored
+     - ``lk_hist.sv:330``, the L0-off bit ignored
      - ``assign o_l0_enable       = !fectl_r[FECTL_L0_OFF];``
      - ``assign o_l0_enable       = 1'b1;``
      - ``top_fectl_mid_l0``
      - Failed: "block 00800002e0 written without a correction while the L0 is off" at cycle
        2233, 228 such errors (``lk_meet_mon``)
    * - t02
-     - ``lk_hist.sv:289``, the prefetch-off bit ignored
+     - ``lk_hist.sv:332``, the prefetch-off bit ignored
      - ``assign o_prefetch_enable = !fectl_r[FECTL_PREFETCH_OFF];``
      - ``assign o_prefetch_enable = 1'b1;``
      - ``top_fectl_mid_prefetch``
      - Failed: "probe of line 002000053 taken while prefetch is off" at cycle 2925, 63 such
        errors (``lk_meet_mon``)
    * - t03
-     - ``lk_itlb.sv:377``, every sfence.vma flushes every entry
+     - ``lk_itlb.sv:390``, every sfence.vma flushes every entry
      - ``if (sfence_kill[e] || fill_kill[e]) begin``
      - ``if (sfence || fill_kill[e]) begin``
      - ``top_sfence_spare``
@@ -530,7 +532,7 @@ also through the reference model.
        be, and the reference model found 2,661 of 19,530 lookups different
 
    * - t05
-     - ``lk_hist.sv:182``, the stack action of align and decode redirects ignored
+     - ``lk_hist.sv:212``, the stack action of align and decode redirects ignored
      - ``winner.ras_op      = internal.ras_op;``
      - ``winner.ras_op      = RAS_NONE;``
      - ``top_callret``
@@ -560,8 +562,90 @@ also through the reference model.
      - Failed: "arvalid while i_rst_n is low" (``lk_ifu_mon``). On the copy of ``eab398a`` it
        also gave "o_axi_arvalid high in R" (``lk_reset_traffic_mon``), on the AR that waited
        from R-1
+   * - t16
+     - ``redirect_meet_target.S:74``, the old target left as it was, so align raises nothing
+       behind the stale jump
+     - ``sw s6, 0(a1)``
+     - ``sw s5, 0(a1)``
+     - ``top_redirect_meet_target``
+     - Failed: "meeting dec_after_align reached 0 times, fewer than the 10 required", with
+       ``be_on_wrong_target`` at 530
+   * - t17
+     - ``lk_be_bfm.sv:508``, the plusarg of the wrong-target aim misspelt, so the back end aims
+       at nothing
+     - ``void'($value$plusargs("AT_WRONG_TARGET=%d", at_wrong_target));``
+     - ``void'($value$plusargs("AT_WRONG_TARGETS=%d", at_wrong_target));``
+     - ``top_redirect_meet_target``
+     - Failed: "meeting be_on_wrong_target reached 0 times, fewer than the 100 required", with
+       ``dec_after_align`` at 41
+
    * - t09
-     - ``tb_pred.sv:160``, the update queue shown no direction room while a full FTQ holds the
+     - ``tb_lk_itlb.sv:356``, the ITLB model fills the entry after the one the victim counter
+       names
+     - ``return victim;``
+     - ``return (victim + 1) % ITLB_ENTRIES;``
+     - ``itlb_seed1``
+     - Failed: "port 0 va_hi 0 vpn 0003000 (leaf level 0 asid 5 g 0, priv 1, asid 5): miss,
+       expected a hit" at cycle 41962, the first fill by the counter, 46 errors
+   * - t10
+     - ``tb_lk_itlb.sv:370``, the ITLB model's victim counter never advances
+     - ``victim = (victim + 1) % ITLB_ENTRIES;``
+     - ``victim = victim;``
+     - ``itlb_seed1``
+     - Failed: "vpn 0003001 ... miss, expected a hit" at cycle 41986, the second fill by the
+       counter, 1,718 errors, among them 16 misses whose request count the model got wrong
+   * - t11
+     - ``tb_lk_itlb.sv:355``, the ITLB model passes over invalid entries once the counter has
+       been used
+     - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (!slot_valid[i]) return i;``
+     - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (!slot_valid[i] && victim_fills == 0) return i;``
+     - ``itlb_seed1``
+     - Failed: "vpn 0003038 (miss ...): hit, expected a miss" at cycle 43493, after the sfence
+       of three entries, and the count of fills to a lower invalid entry (1 of 3), 46 errors
+   * - t12
+     - ``tb_lk_itlb.sv:343``, the ITLB model installs misaligned superpage leaves
+     - ``return !r.fault && r.level != 2'd0 && (r.ppn & mask) != '0;``
+     - ``return 1'b0;``
+     - ``itlb_seed1``
+     - Failed: "vpn 7f9ed9a (leaf level 2 asid 5 g 0 ...): fault FAULT_PAGE, expected
+       FAULT_NONE" at cycle 4390, in the first Sv39 phase, 3,610 errors
+   * - t13
+     - ``tb_lk_itlb.sv:481``, the ITLB model lets a misaligned leaf cover a miss in its response
+       cycle
+     - ``if (!l2_resp_valid || in_sfence_cycle || misaligned(l2_resp)) return 0;``
+     - ``if (!l2_resp_valid || in_sfence_cycle) return 0;``
+     - ``itlb_seed1``
+     - Failed: "L2 request for VPN 00009a0 without a miss" at cycle 43850, one for each of the
+       four directed cases, and the count of misses under a misaligned leaf
+   * - t14
+     - ``tb_lk_itlb.sv:354``, the ITLB model ignores an overlapping entry
+     - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (slot_valid[i] && overlaps(slots[i], e)) return i;``
+     - ``for (int i = 0; i < ITLB_ENTRIES; i++) if (1'b0) return i;``
+     - ``itlb_seed1``
+     - Failed: "vpn 0003050 (miss ...): hit, expected a miss" at cycle 43631, in the overlap
+       rounds, and the count of fills over an overlapping entry (0 of 1), 9 errors
+   * - t15
+     - ``tb_lk_itlb.sv:1393``, no redirect before the lookups that follow a misaligned leaf
+     - ``send_redirect(branch);``
+     - ``step();``
+     - ``itlb_seed1``
+     - Failed: "VPN 0000812 under a misaligned leaf hit after the redirect" at cycle 43860, the
+       requested page and the one missed in the response cycle in each of the four cases (8
+       errors), and the count of lookups after the redirect
+
+Rows t09 to t15 are faults of the ITLB testbench, not of the RTL. Rows t09 to t14 each make its
+model wrong about one replacement or misaligned-leaf rule, so the unchanged design must fail the
+test, which shows that the test holds the design to that rule. Row t15 leaves out the redirect
+that clears the fault records, so the records of a misaligned leaf still answer when the test
+requires a miss, which shows that the check of those lookups can see a hit. No row shows the
+check that a misaligned leaf's page fault answers in the cycle after its response: a fault in
+the model cannot make a correct design answer late, so that check has only been seen to pass.
+``make
+test-bugs TEST_BUG_UNITS=tb_lk_itlb`` on the testbench of commit ``a7a5145`` ran the seven rows
+in 13 s, after ``itlb_seed1`` passed on its unchanged copy, and failed the test on each of them
+with the reports given in the rows.
+   * - t18
+     - ``tb_pred.sv:162``, the update queue shown no direction room while a full FTQ holds the
        lookups
      - ``.i_dir_room         (dir_upd_room),``
      - ``.i_dir_room         (dir_upd_room && !ftq_stall),``
@@ -569,14 +653,14 @@ also through the reference model.
      - Failed: "direction write of block 0080003012 waited in cycle 3531 with room and no lookup
        in the way" at cycle 3533, 6,114 such breaks (``lk_upd_room_mon``). Every other check of
        the run passed
-   * - t10
-     - ``tb_pred.sv:161``, the update queue shown target-array room in every cycle
+   * - t19
+     - ``tb_pred.sv:163``, the update queue shown target-array room in every cycle
      - ``.i_btb_room         (btb_upd_room),``
      - ``.i_btb_room         (1'b1),``
      - ``pred_cluster_s1``
      - Failed: "target-array update started without room" at cycle 1245, 114 breaks
        (``lk_upd_room_mon``), and the reference model reported 113 mismatches
-   * - t11
+   * - t20
      - ``lk_upd_room_mon.sv:255``, the checker takes a two-row buffer for one row deep
      - ``if (held_row[b].valid && back_row[b].valid && held_row[b].row != back_row[b].row)``
      - ``if (back_row[b].valid)``
@@ -610,16 +694,59 @@ AR waiting from R-1 (``+REQUIRE_RESET_AR``), and with that t08 was caught. ``mak
 TEST_BUG_UNITS="lk_icache lk_ifu"`` on commit ``2614a0b``, after the assertion fix, ran both
 rows in 45 s. The test passed on its unchanged copy and failed on each bug.
 
-Rows t09 to t11 were added with the room-rule checker of the table updates. They break the
-testbench, not the design. t09 hides the direction room from the update queue whenever the FTQ
+Rows t16 and t17 are faults in the stimulus of ``top_redirect_meet_target``, not in the RTL. Each
+takes away one of the two meetings that the run was written for, the align redirect behind a stale
+jump (t16) and the back-end redirect aimed at the stale jump's bundle (t17), and shows that the run
+fails with its own message when the meeting is not reached. t17 also shows that without the aim no
+back-end redirect meets such a bundle in this program at seed 53. Neither row shows that the run
+catches a decoder that keeps its redirect after the back end's or drops it after align's, and no RTL
+row for that has been run. ``make test-bugs TEST_BUG_UNITS=tb`` on commit ``7bb5cb6`` ran both rows,
+whose unit is ``tb``, in 41 s. The test passed on its unchanged copy (``be_on_wrong_target`` 438,
+``dec_after_align`` 46) and failed on each bug.
+
+Rows t18 to t20 were added with the room-rule checker of the table updates. They break the
+testbench, not the design. t18 hides the direction room from the update queue whenever the FTQ
 is full, so the queue holds its direction writes while the lookups wait, as an update path that
-waits for held lookups would. t10 lets the queue start target-array writes that its unit
-refused, and t11 puts the wrong depth into the checker itself. ``make test-bugs
-TEST_BUG_UNITS="tb_pred lk_upd_room_mon"`` on commit ``28fdc01`` with the three rows added ran
+waits for held lookups would. t19 lets the queue start target-array writes that its unit
+refused, and t20 puts the wrong depth into the checker itself. ``make test-bugs
+TEST_BUG_UNITS="tb_pred lk_upd_room_mon"`` on commit ``28fdc01``, where the rows were numbered t09 to t11, ran
 them in 44 s after the kernels were built. The test passed on its unchanged copy and failed on
-each bug with the reports in the table. In t09 no other check of ``tb_pred`` noticed the held
+each bug with the reports in the table. In t18 no other check of ``tb_pred`` noticed the held
 writes.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run
 on a copy of the indirect-table work alone, with the same result.
+
+Three more deliberate test bugs show that the corner counts of the reference model can fail the
+runs that require them. They change a copy of the model, of the predictor testbench or of a
+directed program rather than a line of RTL, so they are not rows of ``dv/mutants/test_bugs.tsv``
+and ``make test-bugs`` does not run them. Each was run once by hand with the arguments of its
+test: c01 on a copy of the program beside the original, removed afterwards, and c02 and c03 on
+copies in the build folder named by file lists of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 16 40
+
+   * - Bug
+     - Change in the copy
+     - Test
+     - What the test reported
+   * - c01
+     - ``ind_fallback.S``: the second of the three passes leaves ``s3`` at 0, so the long
+       conditional is never taken there (the program's own sums changed to match)
+     - ``top_ind_fallback``
+     - Failed: "meeting ind_over_cond reached 0 times, fewer than the 1 required" at cycle
+       10685, with ``zero_sel_fills`` still 775
+   * - c02
+     - ``tb_pred_pkg.sv``: ``AGE_HOPS`` 0, so the aging gadget's block follows the loop exit
+       directly and its lookup's snapshot and link depend on whether the exit redirected
+     - ``pred_cluster_aging``
+     - Failed: "aging gadget never aged u in T1" and the same for T2 (0 each, T3 3, T4 6)
+   * - c03
+     - ``lk_pred_model.sv``: a fill counts for ``zero_sel_fills`` only when the entry read has
+       its valid bit set, which an all-zero entry never has
+     - ``top_ind_fallback``
+     - Failed: "meeting zero_sel_fills reached 0 times, fewer than the 1 required", with
+       ``ind_over_cond`` still 16 and 0 lookups different from the model

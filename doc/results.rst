@@ -163,9 +163,9 @@ block whose code now differs while it is firm or weak, and "long target" a SEL_L
 another second-block target. A fifth cause, the same code with another history update, counts 0
 on every kernel. No misselect of the set falls outside these causes (the unnamed
 column of ``make rates`` is 0 on every kernel). Most remaining misselects are on ordinary pairs
-whose first block's next block changed since the write, and most of those were looked up with
-other newest history bits or another path history than at the write (ptrchase 319 of 351), so a
-longer key could tell them apart.
+whose first block's next block changed since the write. Of ptrchase's 351 misselects on
+ordinary pairs, 319 were looked up with other newest history bits or another path history than at
+the write (other_history), so a longer key could tell them apart.
 
 Misselects
 ~~~~~~~~~~
@@ -380,10 +380,12 @@ when pooled over the set (1,389 of 234,267).
 
 The count does most of the work. An entry that a data-dependent branch sends one way or the other
 rarely finds the same code eight times in a row, so it stops naming a second block. The T2 fold
-spread loops and loops_bits over more rows and raised their misselects, so it was dropped. The link
-lowered the figure on five kernels and raised it slightly on loops_bits and recurse, and it was
-kept. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
-(3.95%) is only just below. Without the link, level 7 leaves loops_bits at 4.59%. A lower restart level changed little and raised sort, so both levels
+spread loops and loops_bits over more rows and raised their misselects, so it was dropped. With
+the two-bit count at level 3 the link lowered the figure on six kernels and raised it on
+loops_bits and recurse. At level 7 it lowers only loops_bits (4.59% to 3.73%) and sort, and raises
+loops, recurse and ptrchase (3.86% to 3.95%). We kept it because without it loops_bits misses
+4%. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
+(3.95%) is only just below. A lower restart level changed little and raised sort, so both levels
 are 7. Higher levels cost loops 0.28 instructions per cycle against db2e000, because a loop
 exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
 moves by more than a point between rules whose misselects differ little, which we did not trace.
@@ -464,8 +466,9 @@ path from the redirect input through arbitration, the snapshot mux and the selec
 select-table RAM address, so the restart takes three cycles.
 
 The restart pair holds a second block from a select entry keyed by the restart target.
-Without it a restart pair holds one block by construction (1.00 per restart). With it, lone-block
-pairs fall to between 0.20 and 0.83 per restart on each kernel but selfmod (``make rates``).
+Without it a restart pair holds one block by construction (1.00 per restart). With it, on the
+present design, lone-block pairs run from 0.19 per restart (vm_sv39) and 0.25 (recurse) to 0.93
+(sort), and stay at 1.00 on loops and selfmod (``make rates``).
 
 On designs that were not kept, adding the restart pair alone raised vm_sv39's fetch rate from 3.54
 to 5.09 (``make rates``), against 4.36 on db2e000. Its branch at 0x40000020 was then
@@ -475,24 +478,25 @@ restart pair has that effect on the direction tables was not traced.
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
-P2 overrides cost sort 17,578 cycles (wrong_start 8,116, sel_invalid 6,351, l0_miss 2,747,
-wrong_history 363, long_miss 1) and ptrchase 15,444 (``make rates``).
+On the present design P2 overrides cost sort 14,812 cycles (wrong_start 8,521, sel_invalid 3,922,
+l0_miss 1,991, wrong_history 378) and ptrchase 15,203 (``make rates``).
 
 Two L0 rules were measured on designs that were not kept. A history term in the L0 key raised
 sort's overrides from 6,643 to 11,871, because 64 entries cannot hold a key per history. A strike
 bit that holds a key's pair until a second wrong write lowered the average fetch rate from 3.79 to
 3.73 in one form, and in the other left it within 0.01 of 3.79, slightly below (``make rates``).
 
-selfmod spends 62.6 cycles on each fence.i round of 20 instructions. About 40 of them run from the
-fence.i redirect to the first micro-op, of which the three refills the round needs take the L2
-latency and R beats shared with unneeded bursts. About 7 go to delivering up to the fence.i, and 14
-to the back end resolving it. 7.63 of the 10.63 refills of a round deliver nothing, because
+selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). On db2e000,
+about 40 cycles of a round ran from the fence.i redirect to the first micro-op, of
+which the three refills the round needs take the L2 latency and R beats shared with unneeded
+bursts, about 7 went to delivering up to the fence.i, and 14 to the back end resolving it. On the
+present design 7.62 of the 10.62 refills of a round deliver nothing, because
 prefetch probes run down the fall-through path of the block behind the fence.i, which does not
 retire and so does not train. Stopping prefetch at a fence.i, not fetching a block's half-line past
 its exit and giving fetch reads priority over install writes were not done.
 
-Table updates take predictor cycles only on loops (288 of 14,992), recurse (685 of 21,375),
-vm_sv39 (481 of 26,193), sort (108) and loops_bits (2).
+Table updates take predictor cycles only on vm_sv39 (490 of 32,001 cycles after warm-up), loops
+(274 of 15,588), recurse (263 of 23,476) and sort (116 of 112,616) (``make rates``).
 
 Synthesis
 ---------
@@ -1149,12 +1153,12 @@ have budget rows: ``o_p1_result`` is due at 1,200 to 2,350 ps and ``o_p1_dir`` a
 Gate-level run and equivalence
 ------------------------------
 
-``make gls`` runs the kept-hierarchy netlist alone, with no RTL of the design beside it, from every
-register and RAM read port unknown. top_straight and top_reset_mid pass with the golden path and
-the predictor checks (3,639 and 8,315 lookups, none differing from the reference model), and none
-of the 20 control output bits is unknown in the last cycle of each reset, in the first cycle after
-it, or in any cycle out of reset. This run was made before reset was registered in each unit and
-has not been made again since.
+``make gls`` runs the kept-hierarchy netlist of the present RTL alone, with no RTL of the design
+beside it, from every register and RAM read port unknown (72,859 register outputs and 228 macro
+read ports). top_straight and top_reset_mid pass with the golden path and the predictor checks
+(3,585 and 8,242 lookups, none differing from the reference model), and none of the 20 control
+output bits is unknown in the last cycle of each reset, in the first cycle after it, or in any of
+the 10,359 cycles out of reset of top_reset_mid. The two runs took 4.6 minutes after synthesis.
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes

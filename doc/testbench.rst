@@ -77,7 +77,10 @@ on the ``COVER`` line (``follow_irqs``). With ``+IRQ_AT_PC=list`` (hex addresses
 separated) an interrupt also names every instance of an instruction at one of these addresses once
 it has been accepted, when no redirect is pending and no handler runs. The older instructions
 held retire first, so the trap names the aimed one, and the instance that the handler returns to
-is not stopped again. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
+is not stopped again. With ``+IRQ_AT_ONCE`` each address takes only its first aimed interrupt,
+and that interrupt is also sent while a younger branch waits for its redirect. The branch is
+then replayed after the handler with everything else held, as a back end that traps at its
+oldest instruction would do. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
 is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four straight-line words
 that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its instructions are
 checked against the memory image up to the mret, which returns to the interrupted PC and
@@ -98,6 +101,12 @@ Some runs send a redirect before its time, to meet a given cycle.
        arrives. A cycle in which an align or decode redirect wins is left alone
    * - ``+AFTER_INTERNAL=N``
      - In the cycle after every N-th align or decode redirect that won (``u_hist.o_redirect``)
+   * - ``+AT_WRONG_TARGET=N``
+     - In the cycle in which every N-th bundle with a wrong direct target first shows at the
+       output: a lane holds a jal or conditional branch whose ``pred_next`` is neither the
+       next instruction nor its own target, and the bundle was not waiting there in the cycle
+       before. The bundle is judged at the falling edge. Decode would raise its own redirect
+       for it in the next cycle. A cycle in which an align redirect wins is left alone
    * - ``+DECOY_EVERY=N``
      - One cycle before every N-th branch redirect, a ``RD_BRANCH`` naming the youngest
        wrong-path micro-op accepted, taken to a target up to 126 bytes after it. The older
@@ -106,12 +115,12 @@ Some runs send a redirect before its time, to meet a given cycle.
      - One cycle before every fence.i redirect, a ``RD_BRANCH`` at the same fence.i to the next
        instruction, so fetch reads that line in the fence.i cycle
 
-An early redirect of the first two kinds is the pending branch redirect, or else a refetch
+An early redirect of the first three kinds is the pending branch redirect, or else a refetch
 (``RD_BRANCH``) after the youngest instruction held, or else, when the back end holds nothing, an
 interrupt after the youngest retired instruction. Whatever the back end holds retires when it is
 sent. The next one waits until a new instruction of the program has been accepted, because a
-refetch restarts in front of the align or decode redirect it follows, and the two would
-otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
+refetch restarts in front of the align or decode redirect it follows, or of the bundle it met,
+and the two would otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
 path expects next.
 
 Committed path
@@ -239,7 +248,11 @@ block is looked up, since both read the same RAM copy. The L0's claim is read wi
 the fectl bits of the cycle in which the pair was in P1, and while fectl bit 2 is set the claimed
 pair has no second block. A new target-array entry starts with zero long and second-block targets,
 so the model knows every target it predicts. Should one still be unknown, a decision that depends
-on it is taken from the design, and the report counts these.
+on it is taken from the design, and the report counts these. The model also counts three
+corners of its own tables, printed on the monitor's ``corners`` line: P2 fills whose select entry
+was all zero and matched a fall-through code with update zero, target-array writes that change no
+slot type and put an indirect exit's target over a long conditional's, and u aging in each tagged
+table. The first two reach ``lk_meet_mon`` as ``zero_sel_fills`` and ``ind_over_cond``.
 
 A direction update must match an FTQ write with the same start and snapshot, carry that lookup's
 ``dir.taken`` as ``pred_taken``, and be due by the specification's four conditions. Two writes can
@@ -346,7 +359,9 @@ Parity injection
 ----------------
 
 With ``+PARITY_EVERY=N`` (and ``+PARITY_SEED=S``) the testbench flips one bit every N cycles,
-while no earlier flip is waiting and Sv39 has never been turned on. The line is the one holding
+while no earlier flip is waiting and Sv39 has never been turned on. With ``+PARITY_SV39`` flips
+go on under Sv39 too: the set then comes from the delivered virtual PC and the line from the
+translations seen on the L2 TLB port (``top_parity_sv39``). The line is the one holding
 the newest delivered instruction, or else the newest installed line, and only a line that is
 surely cached (at most four lines came into its set since the last fence.i). The flip goes into
 the tag or into the half-line of that instruction, in every way whose tag names the line, since
@@ -428,7 +443,8 @@ its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts com
 blocks the update queue takes, as the queue forms their conditional masks, with the exit slot of
 each block for the indirect jumps and returns. After the warm-up, the profile also prints the
 indirect mispredictions by kind and the dispatch share, the share of the executions of the
-indirect jump executed most often that were mispredicted::
+indirect jump executed most often that were mispredicted. The lines below show the format only,
+with figures of an earlier design::
 
     tb_ifu: RATE interp indirect_mispredicts after warm-up: jumps 6 of 1758, calls 0 of 0, returns 3 of 3
     tb_ifu: RATE interp dispatch_mispredict_pct 0.34 (6 mispredicts, 1758 executed, pc 008000023c: 0 direction, 6 target)
@@ -614,6 +630,21 @@ beat of no burst and the L2 TLB model a leaf response of no walk. AXI forbids a 
 purpose. The offers are laid over the models' own port registers, so the models never book
 them.
 
+With ``+RESET_STRAY_R`` the back end also sends a redirect and a retire in R. They keep to the
+port rules, because the IFU takes them there: a ``RD_TRAP`` at the oldest instruction the back
+end holds (or, holding none, after the youngest retired one, with ``after`` set) to a target off
+the trace in U-mode, and the retire it named last, once more. Both are formed from what the back
+end knew in R-1. The reset must drop them, so the first fetch after it is at the boot address in
+M-mode and a kept redirect fails the golden path. No R beat or L2 TLB response is sent in R,
+because there they are allowed only for an outstanding request.
+
+The reset point is set by ``+RESET_AT=N`` (cycles after the first reset, then up to 400 more for a
+refill or walk in flight) and its length by ``+RESET_LEN=N`` (cycles with ``i_rst_n`` low, so
+E = R+N). ``+RESET_ON_WALK`` waits for an L2 TLB walk alone, up to 40,000 cycles.
+``+RESET_ON_AR`` then waits, up to 400 cycles (40,000 with ``+RESET_ON_WALK``), for a cycle in
+which an AR is held by ``arready`` low while the refill or walk is still outstanding, and the
+reset starts right after it, so R-1 shows the waiting AR.
+
 ``lk_reset_traffic_mon`` checks each cycle from the specification's text alone:
 
 .. list-table::
@@ -623,7 +654,8 @@ them.
    * - Cycles
      - Check
    * - R to E
-     - ``o_axi_arvalid`` low, and every transfer above offered
+     - ``o_axi_arvalid`` low, and every transfer above offered (with ``+RESET_STRAY_R`` also
+       the redirect and retire in R)
    * - R+1 to E
      - ``o_axi_rready``, ``o_l2tlb_req_valid`` and every ``o_uop_valid`` lane low, and the
        readies between units that the testbench can see low as well: ``u_hist.o_retire_ready``
@@ -669,8 +701,14 @@ Directed cases
        monitor keeps the blocks written into the FTQ and cuts them at each winning redirect as
        the specification does. A line counts as squashed when a block covering it was dropped
        no more than 64 cycles before its AR or later, no block left after the redirect covers
-       it, and it is neither the redirect target's line nor the next. Lines are compared only
-       while translation is off
+       it, and it is neither the redirect target's line nor the next
+   * - ``top_rlast_squash_sv39``
+     - The same meeting in S-mode under Sv39 (``sv39_rlast_squashed``). Lines are compared as
+       physical lines. When a block is written into the FTQ under Sv39, the monitor walks the
+       pages of its first and last byte in the image's tables (the L2 TLB model's own walk),
+       from the root of the last satp write on the port, and keeps the two pages with the
+       block. The target and the next line are walked in the mode after the redirect, taking a
+       satp write or a new privilege of the same cycle into account
    * - ``top_fence_full``, ``top_sfence_full``
      - Retire naming is held and each fence.i or sfence.vma resolves ``FENCE_HOLD`` cycles late,
        so wrong-path blocks fill the FTQ. Fails unless one of them is sent while the FTQ is full,
@@ -686,6 +724,11 @@ Directed cases
      - A second reset of six cycles with the traffic of ``+RESET_TRAFFIC``, met by an AR that
        waits from R-1 (``arready`` low in 95% of cycles). Fails on any transfer taken from R+1
        to E, on ``arvalid`` from R to E and on a fectl bit kept through the reset
+   * - ``top_reset_traffic_one``, ``top_reset_traffic_late``, ``top_reset_traffic_long``,
+       ``top_reset_traffic_walk``
+     - The same with ``+RESET_STRAY_R`` and ``+RESET_ON_AR``: resets of 1, 2, 40 and 3 cycles,
+       on ``interp`` early in the run, ``selfmod`` 6,000 cycles in, ``recurse`` and ``vm_sv39``
+       with a walk outstanding (``+RESET_ON_WALK``, walks of 60 cycles)
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
      - The design starts from random two-state contents. The last two use seeds whose state
        enabled a read and a write of one RAM in the first reset cycle
@@ -702,9 +745,8 @@ Directed cases
        arriving, eight virtual pages on one physical page, an ITLB miss on the upper half of a
        straddling instruction only, a PMP fault on the upper half only (cause 1, ``upper``
        set), back-end and align redirects in one cycle, and decode redirects on jump targets
-       patched under fence.i. Only the runs with ``REQUIRE_*`` arguments fail when their
-       meeting does not happen; the others were seen to reach it in a probe run, and the
-       testbench does not count it
+       patched under fence.i. Each run fails when its meeting does not happen, through its
+       ``REQUIRE_*`` arguments or its fault check
    * - ``top_dispatch_pairs``
      - ``dispatch_pairs.S``: a dispatch over twelve handlers that the two handlers before it
        decide. Fails on any mispredicted dispatch in the measured passes
@@ -714,6 +756,12 @@ Directed cases
    * - ``top_be_then_older``, ``top_be_after_align``, ``top_be_after_dec``
      - A back-end redirect after one that named a younger micro-op, and after an align or a
        decode redirect, with ``+DECOY_EVERY`` and ``+AFTER_INTERNAL``
+   * - ``top_redirect_meet_target``
+     - ``redirect_meet_target.S``: 32 direct jumps whose targets are patched under fence.i every
+       round, with the old target turned into a jump the predictor has not seen. Each bundle
+       holding a stale jump meets either a back-end redirect aimed at it with
+       ``+AT_WRONG_TARGET=1``, or an align redirect from the wrong path behind it. Fails when
+       decode raises a redirect after the back end's, when decode's redirect does not win in
+       the cycle after the align redirect, and unless each meeting is reached (at least 100
+       and 10 times)
 
-Not covered yet: parity flips under Sv39, because the set is chosen by virtual address bits the
-testbench does not see on the AXI port.

@@ -59,7 +59,21 @@ Unit tests
        PMP checks with a locked entry, 4 KiB, 2 MiB and 1 GiB pages in S and U mode for two ASIDs
        with two fetch agents missing at once, L2 faults, and sfence.vma, and one L2 TLB request
        per page: a second miss for a page whose request is out, and 40 misses presented with the
-       response that fills their page (4 KiB, under a 2 MiB and a 1 GiB leaf, and a global page)
+       response that fills their page (4 KiB, under a 2 MiB and a 1 GiB leaf, and a global page).
+       The model keeps the 32 entries by index and places each leaf by the replacement rule, so
+       every required hit, required miss and L2 TLB request in the run follows the entries that
+       rule keeps. A replacement phase fills all 32 entries, brings in 48 more pages, walks
+       evicted pages again and misses on held pages (which must send no request), then empties
+       entries 3, 17 and 30 with sfence.vma and brings in five pages, which must take those
+       three entries in order before the victim counter again. It ends with four rounds of two
+       requests under one 2 MiB leaf, whose second fill must replace the first one's entry
+       without moving the counter. Misaligned 2 MiB and 1 GiB leaves
+       of both ASIDs come back from the L2 TLB in every phase, and a directed phase requires
+       their page fault in the cycle after the response, a request for a second page of the leaf
+       missed in the response cycle, no hit on any page of the leaf after a redirect, and a new
+       request for the page (ITLB counts below). The newest fault record, of an L2 fault or of a
+       misaligned leaf, must answer from the cycle after its response, and no record may answer
+       another ASID or a lookup after a redirect (one set at the redirect's own edge may still)
    * - ``icache_*``
      - ``lk_icache`` against a memory model and an ITLB stub, one case each: hits and misses,
        bank conflicts, fills meeting hits in their banks, eight fills busy, two blocks on one
@@ -96,6 +110,16 @@ Unit tests
        rule (see Predictor rule checks).
    * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
      - The same from a random start state of ``lk_ftq`` and of ``lk_hist``
+   * - ``pred_cluster_aging``
+     - The same on seed 5, with two visits to an aging gadget after the tagged-table gadget
+       (``+TAGE_AGING``). A block Y and its alias X, which differ in start bits 1 and 11, are
+       reached through their own copies of three 60-trip loops and three jumps, so both are
+       looked up with one history and link and share one entry in each tagged table. Y runs
+       four times and X twice in each of 96 rounds. u must age in each of T1, T2 and T3, which
+       the other runs do not force. Seeds 1, 2, 3 and 5 each gave 2, 2, 2 and 5 agings in T1
+       to T4.
+       ``dv/tests/pred/age_rules.py`` steps the table rules of the specification over the
+       gadget's patterns and gives two agings in each of T1 to T3 from a clean start
 
 Top-level runs
 --------------
@@ -148,11 +172,28 @@ trace has been matched. The kernels are described with the golden path.
        the first cycle with reset high. The design ignored both transfers, but the assertions'
        ``disable iff`` saw the unit's reset register already high at that edge. Their
        antecedents are now judged only out of reset, as ``a_ar_stable``'s was
+   * - ``top_reset_traffic_one``, ``top_reset_traffic_late``, ``top_reset_traffic_long``,
+       ``top_reset_traffic_walk``
+     - The same traffic and checks, with resets of one cycle (E = R+1) on ``interp``, two
+       cycles on ``selfmod`` 6,000 cycles in, 40 cycles on ``recurse`` and three cycles on
+       ``vm_sv39`` while an L2 TLB walk is outstanding in S-mode. In R the back end also sends
+       a redirect and a retire that keep to the port rules: an interrupt at the oldest
+       instruction it holds (or after the youngest retired one) to a target off the trace in
+       U-mode, and the last retire named once more. The IFU may take both, and the reset must
+       drop them. Each run starts its reset right after a cycle in which an AR waits for
+       ``arready``, and requires that AR, the outstanding refill or walk and the offers in R
    * - ``top_fence_full``, ``top_sfence_full``
      - fence.i and sfence.vma resolved late with retire held, so they meet a full FTQ
    * - ``top_rlast_redirect``
      - Redirects held for the last beat of a refill. At least one redirect must meet the last
        beat of a line whose fill a redirect squashed (``rlast_squashed``)
+   * - ``top_rlast_squash_sv39``
+     - ``rlast_squash.S`` built with ``SV39``: the chunks run in S-mode at 0x4000_0000 on eight
+       4 KiB pages mapped to 0x8020_0000, and the redirects are held for the last refill beat
+       as above. Branches resolve after three cycles, refills take 30 and walks 20, so the
+       squashed fall-through lines are still refilling when the redirect is due, and each new
+       page is walked before the refills it needs. At least one redirect must meet the last
+       beat of a squashed line while translation is on (``sv39_rlast_squashed``)
    * - ``top_callret``
      - Calls whose target is a return, pop-then-push, compressed call and return, recursion past
        the return stack, with interrupts
@@ -251,6 +292,16 @@ trace has been matched. The kernels are described with the golden path.
        (``be_after_align``, ``be_after_dec``). The back end sends its pending branch redirect
        early, or a refetch after the youngest instruction it holds, or an interrupt after the
        youngest retired one
+   * - ``top_redirect_meet_target``
+     - ``redirect_meet_target.S``: 32 direct jumps whose targets are patched under fence.i every
+       round, so each jump's bundle shows at decode's output with the old target. The old target
+       is turned into a jump the predictor has not seen, so align redirects on the wrong path
+       behind the bundle. The back end aims a redirect at every such bundle in the cycle it first
+       shows (``+AT_WRONG_TARGET=1``), when it has an early redirect to send. The run requires a
+       back-end redirect in that cycle at least 100 times (``be_on_wrong_target``), with no
+       decode redirect in the next cycle, and an align redirect winning in that cycle at least 10
+       times (``dec_after_align``), each followed by decode's own redirect, at the stale jump and
+       to its own target, winning in the next cycle
    * - ``top_pair_misselect_full``
      - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
        followed by the FTQ stall in the next cycle
@@ -398,6 +449,16 @@ trace has been matched. The kernels are described with the golden path.
        have found one code, which raises the restart select entry's count from 0 to the restart
        level of 7, no restart pair at R may misselect (``+RESTART_SETTLE_PC``,
        ``+RESTART_SETTLE=8``), and at least 50 restart pairs must hold a second block
+   * - ``top_ind_fallback``
+     - ``ind_fallback.S``: 32 blocks, each with a long conditional at slot 1 and an indirect
+       jump at slot 5. The first pass through each block takes an aimed interrupt at the
+       instruction before the jump (``+IRQ_AT_PC`` with ``+IRQ_AT_ONCE``), so the block's new
+       target-array entry holds both slots and a zero long target. Three passes follow with
+       retire held for 150 of every 200 cycles: the jump, the conditional taken, the jump. When
+       all three are looked up before the first update, the third pass's indirect fallback
+       write replaces the conditional's target that the second wrote (design review row 30).
+       The run requires at least one such write (``ind_over_cond``) and one fill that matched
+       an all-zero select entry (``zero_sel_fills``, design review row 22)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -806,7 +867,7 @@ were taken when a run was added or changed, and not all of them again on the pre
      - Covered. The unit test squashes the fill and requires three such redirects. At the top
        the meeting monitor confirms from the FTQ writes and the winning redirects that no block
        left wants the line, and ``top_rlast_redirect`` requires one such redirect (5 at
-       seed 20)
+       seed 20). ``top_rlast_squash_sv39`` requires one while translation is on (71 at seed 55)
    * - fence.i or sfence.vma with the FTQ full and fills outstanding
      - ``top_fence_full`` (fence.i), ``top_sfence_full`` and ``top_sfence_walk_full``
        (sfence.vma), ``icache_fence``
@@ -825,7 +886,9 @@ were taken when a run was added or changed, and not all of them again on the pre
        included
      - ``top_reset_decoy``, ``top_reset_traffic``
      - Covered for redirects. ``top_reset_traffic`` also sends CSR writes, retires, R beats and
-       L2 TLB responses in those cycles
+       L2 TLB responses in those cycles. The four ``top_reset_traffic_*`` runs do the same with
+       resets of one, two, three and 40 cycles, one of them during an L2 TLB walk, and also send
+       a redirect and a retire in R
    * - A misselect in the same cycle as a back-end or an align redirect
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Covered as the specification decides it. The redirect wins and drops the pair in P2, so
@@ -897,6 +960,12 @@ were taken when a run was added or changed, and not all of them again on the pre
      - ``top_be_after_align`` (``be_after_align``), ``top_be_after_dec`` (``be_after_dec``), at
        least 100 each
      - Covered (4,030 at seed 75, 353 at seed 76)
+   * - A back-end redirect, and an align redirect, in the cycle a bundle with a wrong direct
+       target first shows at decode's output
+     - ``top_redirect_meet_target`` (``be_on_wrong_target`` at least 100, ``dec_after_align``
+       at least 10)
+     - Covered (438 and 46 at seed 53). ``top_redirect_meet_dec`` also reaches the first, 8
+       times at seed 52, without requiring it
 
 Cover points
 ------------
@@ -929,12 +998,13 @@ listed run and fails when the counter is zero. The pairs are kept in
      - ``top_vm_sv39``
 
 The meetings of the directed runs are counted by ``lk_meet_mon`` from the top ports and the
-specification's observation points, and printed on one ``MEET`` line. A run that names a
-counter with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
-``+REQUIRE_<COUNTER>=N`` when it is below N. The
-counters ``be_align_meet`` and ``be_dec_meet`` also read the align and decode redirect inputs
-of ``lk_hist``, because the observation points show only the redirect that won. A measured
-count in the last column comes from ``make run-NAME`` of the run named before it.
+specification's observation points, and printed on one ``MEET`` line. A run that names a counter
+with ``+REQUIRE_<COUNTER>`` (in upper case) fails when that counter is zero, and with
+``+REQUIRE_<COUNTER>=N`` when it is below N. The counters ``be_align_meet``, ``be_dec_meet``,
+``be_on_wrong_target`` and ``dec_after_align`` also read the align and decode redirect inputs of
+``lk_hist``, because the observation points show only the redirect that won. ``zero_sel_fills``
+and ``ind_over_cond`` are the reference model's own counts, passed on by ``lk_pred_monitor``. A
+measured count in the last column comes from ``make run-NAME`` of the run named before it.
 
 .. list-table::
    :header-rows: 1
@@ -971,8 +1041,13 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - Winning redirects in the cycle of a taken last beat of a line whose fill was squashed: a
        block covering the line was dropped no more than 64 cycles before the AR or later, no
        block left in the FTQ after the redirect covers it, and the restart does not fetch from
-       it (counted while translation is off)
+       it. Under Sv39 each block's lines are the physical lines of its pages, walked in the
+       image's tables from the satp root written on the port when the block is written, and the
+       restart's two lines are walked in the mode that follows the redirect
      - ``top_rlast_redirect`` (5 measured)
+   * - ``sv39_rlast_squashed``
+     - The same redirects while Sv39 is in force (satp mode 8, privilege S or U)
+     - ``top_rlast_squash_sv39`` (71 measured, 73 ``rlast_squashed``)
    * - ``refill_again``
      - Refills of a line already installed since the last fence.i. In ``synonym.S`` no line
        is evicted, so these are synonyms
@@ -984,6 +1059,19 @@ count in the last column comes from ``make run-NAME`` of the run named before it
      - Back-end redirects in the cycle after an align, or a decode, redirect that won
      - ``top_be_after_align``, ``top_be_after_dec`` (at least 100 each, 4,018 and 362
        measured)
+   * - ``be_on_wrong_target``
+     - Back-end redirects in the first cycle in which a bundle shows at the IFU's output with a
+       wrong direct target: a jal or conditional branch whose ``pred_next`` is neither the next
+       instruction nor its own target. A bundle is first shown unless the same bundle was
+       there in the cycle before with ``i_uop_ready`` low and no back-end redirect. A decode
+       redirect (``u_hist.i_dec_redirect``) in the next cycle is an error
+     - ``top_redirect_meet_target`` (at least 100, 438 measured)
+   * - ``dec_after_align``
+     - Align redirects that win (``u_hist.o_redirect``) in that first cycle, followed in the
+       next cycle by decode's redirect winning, taken, at the bundle's wrong-target micro-op
+       (its FTQ index and slot) and to that micro-op's own target. Any other decode redirect
+       or winner in the next cycle is an error, unless the back end redirects then
+     - ``top_redirect_meet_target`` (at least 10, 46 measured)
    * - ``be_then_older``
      - Back-end redirects in the cycle after a back-end redirect that named a younger micro-op,
        by the order in which the micro-ops were accepted
@@ -1071,6 +1159,16 @@ count in the last column comes from ``make run-NAME`` of the run named before it
    * - ``redirect_follows``
      - Redirects that win (``u_hist.o_redirect``) in the cycle after a redirect that won
      - ``top_redirect_follows``, ``top_sort_follows``
+   * - ``zero_sel_fills``
+     - P2 fills that read a select entry with every field zero, as after reset or after an
+       indirect exit, and found it equal to a fall-through code with update zero, so the count
+       written is 1. The reference model counts them from its own select tables
+     - ``top_ind_fallback`` (869 measured at seed 103)
+   * - ``ind_over_cond``
+     - Target-array writes that change no slot type and put an indirect exit's target in place
+       of a nonzero long target whose slot holds a long conditional, counted by the reference
+       model as it applies the updates
+     - ``top_ind_fallback`` (16 of 32 blocks at seed 103)
    * - ``pairs``, ``misselects``, ``align_raised``, ``dec_raised``, ``sfence_resp``,
        ``p2_at_redirect``, ``pair_at_redirect``, ``correct_at_redirect``, ``fills``,
        ``overrides``, ``fill_override``, ``dec_pos1``
@@ -1083,6 +1181,91 @@ count in the last column comes from ``make run-NAME`` of the run named before it
 
 The parity runs print a second ``PARITY`` line for their kind of flip and fail unless the
 required number of flips of that kind met their case and were refilled.
+
+ITLB counts
+~~~~~~~~~~~
+
+The ITLB testbench prints its counts at the end of every run, and each of ``itlb_seed1``,
+``itlb_seed2`` and ``itlb_random_init`` fails when one falls below its minimum. The measured
+column gives seeds 1, 2 and 3 on the present RTL. The counts of the replacement phase are its
+own, and the others cover the whole run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 10 16
+
+   * - Count
+     - Counts
+     - Minimum
+     - Measured
+   * - Fills by the victim counter
+     - Leaves placed in the entry the counter names, with all 32 valid, in the replacement phase
+     - 40
+     - 70, 70, 70
+   * - Fills to a lower invalid entry
+     - Leaves placed in an invalid entry while a higher-numbered entry is valid, in the
+       replacement phase
+     - 3
+     - 7, 7, 7
+   * - Fills over an overlapping entry
+     - Leaves placed in the entry of an overlapping leaf, in the replacement phase
+     - 1
+     - 4, 4, 4
+   * - Evicted pages walked again
+     - Misses for a page the model had evicted, each of which must send exactly one request
+     - 10
+     - 16, 16, 16
+   * - Held pages joined
+     - Misses for a page the model holds, each of which must send none
+     - 10
+     - 12, 12, 12
+   * - Misaligned leaves
+     - Misaligned 2 MiB and 1 GiB responses taken as fault responses, each kind counted alone
+     - 1 each
+     - 326 and 318, 310 and 342, 316 and 324
+   * - Misaligned records in the next cycle
+     - Lookups in the cycle after a misaligned response that hit with a page fault, each kind
+       counted alone
+     - 1 each
+     - 2 and 2 in every run
+   * - Misses under a misaligned leaf
+     - Misses in the response cycle of a misaligned leaf for another page the leaf spans, each
+       of which must send a request
+     - 4
+     - 4, 4, 4
+   * - Lookups after the redirect
+     - Lookups of three pages of a misaligned leaf after a redirect cleared its records, each of
+       which must miss
+     - 12
+     - 12, 12, 12
+
+The counts added for Sv39 and for traffic in R were each shown to fail once on a deliberate
+test bug. These are faults of the testbench, not of the design, each applied by hand to a copy
+of the tree and run with ``make run-NAME``, with the unchanged tree passing the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Deliberate test bug
+     - Run
+     - Result
+   * - ``lk_meet_mon`` keeps the blocks written into the FTQ untranslated, as if Bare
+     - ``top_rlast_squash_sv39``
+     - Failed: ``sv39_rlast_squashed`` 0 of the 1 required (``rlast_squashed`` 2, from the
+       M-mode exit path)
+   * - ``lk_meet_mon`` matches a redirect with the last beat of the cycle before
+     - ``top_rlast_squash_sv39``
+     - Passed with ``sv39_rlast_squashed`` 3, so a count late by one cycle is not caught by a
+       minimum of one
+   * - The back end offers its R redirect and retire in R+1 instead of R
+     - ``top_reset_traffic_one``
+     - Failed: "traffic not offered in R", and "a redirect and retire offered in R of 0 of 1
+       resets only" (``lk_reset_traffic_mon``)
+   * - The reset sequence waits 100 more cycles after finding the walk and the waiting AR
+     - ``top_reset_traffic_walk``
+     - Failed: "no L2 TLB walk outstanding at the mid-traffic reset" (refill outstanding
+       instead)
 
 Code coverage
 -------------
@@ -1542,12 +1725,16 @@ without an answer is a failure. ``tools/README.rst`` gives the details and the r
 Not covered
 -----------
 
-* ``top_reset_traffic`` sees a kept redirect, retire or L2 TLB leaf only through the golden path.
-  After reset the program runs in M-mode without translation, so a kept leaf would not be used,
-  and a kept retire of a block the program never writes might pass unseen. The fectl bits and
-  the port and unit readies are checked directly. The run has one reset length (six cycles)
-  and one reset point, so a one-cycle reset (E = R+1) is not run with traffic, and the
-  gate-level testbench does not run it.
+* The reset traffic runs see a kept redirect, retire or L2 TLB leaf only through the golden
+  path. After reset the program runs in M-mode without translation, and ``vm_sv39`` flushes the
+  ITLB before it turns Sv39 on, so a kept leaf would not be used, and a kept retire of a block
+  the program never writes might pass unseen. The fectl bits and the port and unit readies are
+  checked directly. The retire sent in R names a block already retired, so keeping it would
+  change nothing. No R beat or L2 TLB response is sent in R, because the IFU still takes them
+  there and the ports allow them only for an outstanding request, which the models' own traffic
+  already gives. The gate-level testbench runs none of these runs. With a one-cycle reset, a
+  retire in R that names a block past the FTQ write pointer (broken input, not sent by these
+  runs) fired the design's ``a_retire_behind_write`` at the edge that ends E.
 
 * The whole recovered state after an align or decode redirect is compared only when the first
   instruction of the restart block retires from that block. Restart blocks on a wrong path, or
@@ -1563,20 +1750,30 @@ Not covered
   checks refills by physical line, so a refill of the same line into another set counts as a
   refill without a parity event (one soak run). Both are faults of the draw or the injector.
 
-* A unit's room output is never required to be high. The specification lets a buffered row
-  reach the RAM in any later cycle in which no read uses it, so the rows a buffer holds cannot
-  be known from the ports, and a unit that refused updates with empty buffers would pass. For
-  the same reason a four-row direction buffer is never judged full. A probe at seed 1, before
-  the burst case was added, took the tightest reading instead, in which each RAM copy writes the
-  oldest row in the first cycle in which that copy is not read. The design then disagreed in
-  both directions: the target-array room was high in 415 cycles in which that reading held two
-  rows in a way buffer (the direction and indirect rooms in 11 and 9 cycles at their depths), and
-  low in 7 in which no way held two rows with the write-back (one way held a row and the
-  write-back went to another). The checker therefore judges the room outputs
-  only where every reading agrees. A rule that fixes when a row reaches the RAM would let a
-  run require room.
-* Aging of u in tables T1 to T3 is not forced, and at the top level a block that needed a
-  direction update and got none is not detected (``tb_pred`` detects it).
+* A unit's room output is never required to be high. The specification lets a buffered row reach
+  the RAM in any later cycle in which no read uses it, so the rows a buffer holds cannot be known
+  from the ports, and a unit that refused updates with empty buffers would pass. For the same
+  reason a four-row direction buffer is never judged full. A probe at seed 1, before the burst
+  case was added, took the tightest reading instead, in which each RAM copy writes the oldest row
+  in the first cycle in which that copy is not read. The design then disagreed in both directions:
+  the target-array room was high in 415 cycles in which that reading held two rows in a way buffer
+  (the direction and indirect rooms in 11 and 9 cycles at their depths), and low in 7 in which no
+  way held two rows with the write-back (one way held a row and the write-back went to another).
+  The checker therefore judges the room outputs only where every reading agrees. A rule that fixes
+  when a row reaches the RAM would let a run require room.
+* At the top level a block that needed a direction update and got none is not detected
+  (``tb_pred`` detects it). u aging in T1 to T3 is forced only by ``pred_cluster_aging``, and no
+  top-level run requires it.
+* The model applies the target-array updates that the design makes, and no top-level check
+  compares their contents with the specification, so ``ind_over_cond`` counts the design's own
+  fallback writes. The lookups after each one are compared with the model, and ``tb_pred``
+  checks the update contents in its own runs.
+* A jalr whose target is its own fall-through address, in a block the predictor did not name as
+  exiting there, is delivered with ``pred_next`` equal to that address, so the back-end model
+  sends no redirect, while the commit model adds the jump's taken history bit. The
+  recovered-state check then fails at the next align redirect, as it did on a draft of
+  ``ind_fallback.S`` (cycle 1170). No kernel or directed program holds such a jump, and the
+  specification does not say whether the back end must redirect there.
 * The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
   P2. The monitor follows a pair behind a written pair and the restart pair, and for both kinds
   the judgement of the pairs that did reach P2 agreed with P2 in every run measured for the
@@ -1586,8 +1783,12 @@ Not covered
   confirms for a dropped pair.
 * The aimed back-end redirects pick pairs by the start of their first block alone, and about
   one in fifty of them (27 of 1,374 at seed 69 before restart pairs were judged) meets a pair
-  that would have misselected. ``rlast_squashed`` is counted only while translation is off,
-  because the FTQ holds virtual starts and the AXI port physical lines.
+  that would have misselected.
+* ``rlast_target`` and ``redirect_onto_fill`` still compare the redirect target's virtual line
+  with the physical lines at the AXI port, so they count only while translation is off.
+  ``rlast_squashed`` takes its translation from the image's tables, not from the ITLB, so it
+  counts the meeting as the program's page map gives it, whether or not the ITLB held the
+  leaf.
 * A mid-run fectl write of the predictor and dual-block bits is not made. fectl bits set at a
   marker count from the redirect that follows the write, not from the cycle after it.
 * Prefetch refills are not told apart from demand refills at the AXI port, because one
@@ -1601,6 +1802,10 @@ Not covered
   forced. The younger one of ``top_be_then_older`` goes to a target of the back end's own. The
   cover task of ``ftq.sby`` has no point for the restart entry's second block going to fetch
   alone.
+* No ITLB run lets a global leaf overlap a leaf of one ASID, so the entry such a fill takes is
+  not checked, and no run counts a miss for a page in the install cycle of the fill that evicts
+  it. The check that a misaligned leaf's page fault answers in the cycle after its response has
+  not been shown to fail (deliberate test bugs in the mutant description).
 * The dispatch share takes the indirect jump executed most often after the warm-up as the
   dispatch. That is interp's switch jump today, and the profile prints its PC so that a change
   can be seen.

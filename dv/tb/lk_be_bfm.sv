@@ -132,11 +132,13 @@ module lk_be_bfm
   int follow_every;
   int follow_gap;
   logic [63:0] irq_at_pc[$];
+  bit irq_at_once;
   int irq_at_index;
   longint irq_at_count;
   int aim_gap;
   int decoy_every;
   int after_internal;
+  int at_wrong_target;
   bit fence_lead;
 
   // Golden stream and back-end state
@@ -250,6 +252,13 @@ module lk_be_bfm
   longint internal_wins;
   longint decoys;
   longint decoy_branches;
+  // A bundle at the IFU's output with a wrong direct target, first shown this cycle
+  logic wrong_q;
+  logic wrong_fire;
+  bit bundle_held;
+  uop_t held_first;
+  longint wrong_shown;
+  longint wrong_aims;
   bit wrong_valid;
   ftq_idx_t wrong_ftq;
   slot_t wrong_slot;
@@ -263,18 +272,45 @@ module lk_be_bfm
   // high again, and a redirect off the trace and a retire of no block from R+1 to E. The IFU
   // works as usual in R, so it may take the write there, but the reset that follows must drop
   // it. Each of these would break the golden path or the fectl reset value if the IFU kept it.
+  // With +RESET_STRAY_R a redirect and a retire are offered in R as well. The IFU takes inputs
+  // as usual there, so they keep to the port rules: an interrupt at the oldest instruction held,
+  // or after the youngest retired one, to a target off the trace in U-mode, and the last retire
+  // named once more. The reset must then drop both.
   bit reset_traffic = 1'b0;
+  bit stray_r = 1'b0;
   bit booted = 1'b0;
   logic rst_n_q = 1'b0;
   logic offer_ready;
   logic offer_stray;
+  logic offer_first;
   be_redirect_t offer_redirect;
   ftq_idx_t offer_retire;
   csr_write_t offer_csr;
   int offers = 0;
+  logic first_redirect_ok;
+  logic first_retire_ok;
+  be_redirect_t first_redirect;
+  ftq_idx_t first_retire;
 
   assign offer_ready = reset_traffic && booted && (!i_rst_n || !rst_n_q);
   assign offer_stray = reset_traffic && booted && !rst_n_q;
+  assign offer_first = reset_traffic && booted && stray_r && !i_rst_n && rst_n_q;
+
+  // Taken between edges while i_rst_n is high, so in R the offer names what the back end knew
+  // in R-1. The image is reloaded in R, which clears that.
+  always @(negedge i_clk)
+    if (i_rst_n) begin
+      first_redirect = '0;
+      first_redirect.kind = RD_TRAP;
+      first_redirect.ftq = rob.size() != 0 ? rob[0].ftq : last_exec.ftq;
+      first_redirect.slot = rob.size() != 0 ? rob[0].slot : last_exec.slot;
+      first_redirect.after = rob.size() == 0;
+      first_redirect.target = trace.pc.size() != 0 ? trace.pc[0] + 64'h200 : 64'h200;
+      first_redirect.priv = PRIV_U;
+      first_redirect_ok = rob.size() != 0 || last_exec_valid;
+      first_retire = named_ftq;
+      first_retire_ok = named_valid;
+    end
 
   always @(posedge i_clk) begin
     be_redirect_t rd;
@@ -295,12 +331,15 @@ module lk_be_bfm
   end
 
   assign o_uop_ready = offer_ready || ready_q;
-  assign o_redirect_valid = offer_stray || irq_q || boot_q || early_q || aim_fire ||
+  assign o_redirect_valid = offer_stray || (offer_first && first_redirect_ok) || irq_q || boot_q ||
+      early_q || aim_fire || wrong_fire ||
       (rd_arm_q && (!sync_rlast || !i_refill_outstanding || i_refill_last ||
                     rd_wait_q >= SYNC_WAIT_MAX));
-  assign o_redirect = offer_stray ? offer_redirect : rd_q;
-  assign o_retire_valid = offer_stray || retire_valid_q;
-  assign o_retire_ftq = offer_stray ? offer_retire : retire_ftq_q;
+  assign o_redirect = offer_stray ? offer_redirect :
+      offer_first && first_redirect_ok ? first_redirect : rd_q;
+  assign o_retire_valid = offer_stray || (offer_first && first_retire_ok) || retire_valid_q;
+  assign o_retire_ftq = offer_stray ? offer_retire :
+      offer_first && first_retire_ok ? first_retire : retire_ftq_q;
   assign o_csr_valid = offer_ready || csr_valid_q;
   assign o_csr = offer_ready ? offer_csr : csr_q;
 
@@ -313,6 +352,22 @@ module lk_be_bfm
         aim_hit = 1'b1;
     end
   end
+
+  // A bundle with a wrong direct target that was not waiting at the output in the cycle before
+  function automatic bit wrong_bundle();
+    int first;
+    first = -1;
+    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
+    if (first < 0) return 0;
+    if (bundle_held && i_uop[first].pc == held_first.pc && i_uop[first].ftq == held_first.ftq &&
+        i_uop[first].slot == held_first.slot)
+      return 0;
+    for (int lane = first; lane < DEC_WIDTH; lane++) begin
+      pc_t target;
+      if (i_uop_valid[lane] && target_wrong(i_uop[lane], target)) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic logic [31:0] next_random();
     rng ^= rng << 13;
@@ -434,6 +489,7 @@ module lk_be_bfm
     reset_csr.data = reset_csr_data;
     expect_pred_off = $test$plusargs("EXPECT_PRED_OFF");
     reset_traffic = $test$plusargs("RESET_TRAFFIC");
+    stray_r = $test$plusargs("RESET_STRAY_R");
     retire_hold = 0;
     retire_hold_every = 0;
     void'($value$plusargs("RETIRE_HOLD=%d", retire_hold));
@@ -464,8 +520,10 @@ module lk_be_bfm
     void'($value$plusargs("FOLLOW_GAP=%d", follow_gap));
     if (follow_gap < 1) follow_gap = 1;
 
-    // +IRQ_AT_PC=list: an interrupt at every instance of an instruction at these addresses
+    // +IRQ_AT_PC=list: an interrupt at every instance of an instruction at these addresses, or
+    // only at the first one with +IRQ_AT_ONCE
     read_hex_list("IRQ_AT_PC", irq_at_pc);
+    irq_at_once = $test$plusargs("IRQ_AT_ONCE");
     irq_at_count = 0;
 
     // +AIM_MISSELECT=N: a redirect at most every N cycles, sent in the cycle a pair enters P2
@@ -478,6 +536,12 @@ module lk_be_bfm
     void'($value$plusargs("AIM_MISSELECT=%d", aim_gap));
     void'($value$plusargs("DECOY_EVERY=%d", decoy_every));
     void'($value$plusargs("AFTER_INTERNAL=%d", after_internal));
+    // +AT_WRONG_TARGET=N: a redirect in the cycle every N-th bundle with a wrong direct target
+    // first shows, one cycle before decode would raise its own
+    at_wrong_target = 0;
+    void'($value$plusargs("AT_WRONG_TARGET=%d", at_wrong_target));
+    wrong_shown = 0;
+    wrong_aims = 0;
     // +FENCE_LEAD: every fence.i redirect follows one cycle after a refetch redirect at the
     // same fence.i, so fetch reads its next line in the fence.i cycle
     fence_lead = $test$plusargs("FENCE_LEAD");
@@ -508,6 +572,7 @@ module lk_be_bfm
     if (!$value$plusargs("IRQ_HANDLER=%h", handler_addr)) begin
       handler_addr = DEFAULT_HANDLER;
       if (irq_every > 0 || follow_every > 0 || aim_gap > 0 || after_internal > 0 ||
+          at_wrong_target > 0 ||
           irq_at_pc.size() != 0) begin
         foreach (DEFAULT_HANDLER_WORDS[i])
         write_word(handler_addr + 64'(4 * i), DEFAULT_HANDLER_WORDS[i]);
@@ -661,6 +726,7 @@ module lk_be_bfm
     early_matched = -1;
     wrong_valid = 0;
     early_pending = 0;
+    bundle_held = 0;
     hist_armed = 1;
     hist_after_reset = 1;
     hist_rd_cycle = 0;
@@ -671,6 +737,7 @@ module lk_be_bfm
     irq_q <= 1'b0;
     aim_q <= 1'b0;
     early_q <= 1'b0;
+    wrong_q <= 1'b0;
     rd_wait_q <= 0;
     retire_valid_q <= 1'b0;
     csr_valid_q <= 1'b0;
@@ -805,6 +872,7 @@ module lk_be_bfm
         aims++;
         aim_next = cycle + longint'(aim_gap);
       end
+      if (wrong_fire) wrong_aims++;
       if (early_irq) begin
         bit sent;
         be_redirect_t rd;
@@ -917,11 +985,19 @@ module lk_be_bfm
         "tb_ifu: COVER %s wrong_path %0d fence_ftq_full %0d fence_ftq_full_fill %0d rlast_redirect %0d sfence_widened %0d follow_irqs %0d",
         prog_name, wrong_path, fence_full_count, fence_full_fill_count, rlast_redirect_count,
         sfence_widened, follows);
-    if (irq_at_pc.size() > 0) $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
+    if (irq_at_pc.size() > 0 || irq_at_once)
+      $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
     if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
           prog_name, earlies, aims, decoys, internal_wins);
+    if (at_wrong_target > 0)
+      $display(
+          "tb_ifu: COVER %s wrong_target_shown %0d wrong_target_aims %0d",
+          prog_name,
+          wrong_shown,
+          wrong_aims
+      );
     done = 1;
     $finish;
   endtask
@@ -1295,6 +1371,15 @@ module lk_be_bfm
     return -1;
   endfunction
 
+  // With +IRQ_AT_ONCE an aimed instruction older than the pending branch takes its interrupt
+  // first, as a back end that traps at its oldest instruction would
+  function automatic bit aimed_before_pend();
+    int at;
+    if (!irq_at_once || !pend.valid || pend.act != ACT_BRANCH || pend.held || rd_arm_q) return 0;
+    at = irq_at_position();
+    return at >= 0 && rob[at].e.index < pend.e.index;
+  endfunction
+
   // Outputs for the next cycle
   task automatic plan();
     longint next;
@@ -1333,6 +1418,7 @@ module lk_be_bfm
     rd_arm_q <= 1'b0;
     aim_q <= 1'b0;
     early_q <= 1'b0;
+    wrong_q <= 1'b0;
     if (pend.valid && pend.due <= next && (pend.act != ACT_CSR || pend.csr_sent)) begin
       rd_arm_q <= 1'b1;
       rd_q <= pend.rd;
@@ -1374,11 +1460,14 @@ module lk_be_bfm
         rd_src_q <= SRC_IRQ;
         follows++;
       end
-    end else if (irq_at_pc.size() > 0 && !pend.valid && !in_handler && irq_at_position() >= 0) begin
+    end else if (irq_at_pc.size() > 0 && (!pend.valid || aimed_before_pend()) && !in_handler &&
+                 irq_at_position() >= 0) begin
       // The instructions before it retire now, so the interrupt names the aimed one
       int at;
+      logic [63:0] aimed_pc;
       at = irq_at_position();
       irq_at_index = rob[at].e.index;
+      aimed_pc = rob[at].e.pc;
       repeat (at) retire_one(rob.pop_front());
       try_interrupt(irq_sent, irq_rd);
       if (irq_sent) begin
@@ -1386,6 +1475,12 @@ module lk_be_bfm
         rd_q <= irq_rd;
         rd_src_q <= SRC_IRQ;
         irq_at_count++;
+        if (irq_at_once)
+          for (int k = irq_at_pc.size() - 1; k >= 0; k--)
+          if (irq_at_pc[k] == aimed_pc) irq_at_pc.delete(k);
+        // The younger branch is replayed after the handler, and its redirect with it
+        pend.valid = 0;
+        squash = 0;
       end
     end else if (irq_every > 0 && next >= irq_next && !pend.valid && !in_handler &&
                  (!irq_progress || retired_trace > retired_at_irq)) begin
@@ -1400,6 +1495,13 @@ module lk_be_bfm
     end else if (aim_gap > 0 && next >= aim_next &&
                  early_redirect(early_rd, from_pend, as_irq)) begin
       aim_q <= 1'b1;
+      rd_q <= early_rd;
+      rd_src_q <= SRC_EARLY;
+      early_pending = from_pend;
+      early_irq = as_irq;
+    end else if (at_wrong_target > 0 && (wrong_shown + 1) % longint'(at_wrong_target) == 0 &&
+                 early_redirect(early_rd, from_pend, as_irq)) begin
+      wrong_q <= 1'b1;
       rd_q <= early_rd;
       rd_src_q <= SRC_EARLY;
       early_pending = from_pend;
@@ -1420,6 +1522,9 @@ module lk_be_bfm
 
   // Everything seen in the cycle that just ended
   task automatic observe();
+    int first;
+
+    if (at_wrong_target > 0 && wrong_bundle()) wrong_shown++;
     if (aim_gap > 0 && i_correct.valid && i_correct.misselect && i_p2.valid) begin
       bit known;
       known = 0;
@@ -1444,6 +1549,11 @@ module lk_be_bfm
         lat_armed = 0;
       end
     end
+
+    first = -1;
+    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
+    bundle_held = first >= 0 && !o_uop_ready && !o_redirect_valid;
+    if (first >= 0) held_first = i_uop[first];
 
     if (o_redirect_valid) on_redirect_sent();
     else if (o_uop_ready && |i_uop_valid) begin
@@ -1481,6 +1591,8 @@ module lk_be_bfm
   // Sampled at the falling edge and dropped at the rising one. An align or decode redirect
   // that wins in the same cycle is left alone, or the two could keep meeting with no progress.
   always @(i_clk) aim_fire <= !i_clk && i_rst_n && ifu_rst_n_q && aim_q && aim_hit && !i_win_redirect.valid;
+  always @(i_clk)
+    wrong_fire <= !i_clk && i_rst_n && ifu_rst_n_q && wrong_q && !i_win_redirect.valid && wrong_bundle();
 
   always @(posedge i_clk) begin
     ifu_rst_n_q <= i_rst_n;

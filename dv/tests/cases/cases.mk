@@ -4,7 +4,7 @@ BUILD ?= build
 
 CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_alias top_false_half \
   top_two_exits top_jump_to_call top_irq_empty top_pmp_straddle top_fence_stale top_sfence_walk \
-  top_sfence_walk_full top_rlast_squash top_synonym top_straddle_itlb top_redirect_meet \
+  top_sfence_walk_full top_rlast_squash top_rlast_squash_sv39 top_synonym top_straddle_itlb top_redirect_meet \
   top_redirect_meet_dec top_random_init_rams top_pair_callret top_pair_bank_parity \
   top_pair_misselect_be top_pair_misselect_align top_pair_misselect_full top_pair_pos1 \
   top_pair_sel_repl top_pair_sel_repl_one_key top_pair_two_exits top_pair_two_exits_settle top_pair_pos1_evict \
@@ -12,7 +12,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_fectl_pred_off top_sfence_ops top_sfence_fault_gaps top_traps top_counted_loops \
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
-  top_be_after_align top_be_after_dec top_sel_history top_restart_contexts
+  top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
+  top_ind_fallback
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -75,6 +76,11 @@ $(CASE_FAULTS:%=$(BUILD)/golden/%.trace): $(BUILD)/golden/%.trace: $(BUILD)/gold
 $(BUILD)/sw/sv39_top_straddle.elf: $(CASE_DIR)/sv39_top.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
 	@mkdir -p $(@D)
 	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSTRADDLE -o $@ $(SW_COMMON) $< -lgcc
+
+# The same chunks in S-mode under Sv39
+$(BUILD)/sw/rlast_squash_sv39.elf: $(CASE_DIR)/rlast_squash.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -DSV39 -o $@ $(SW_COMMON) $< -lgcc
 
 # The alias target keeps bits 38:0 equal to the RAM base, so a PC cut to 39 or 40 bits
 # would fetch real code instead of faulting
@@ -158,6 +164,13 @@ run-top_sfence_walk_full:
 run-top_rlast_squash:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash.S SEED=46 \
 	  L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT +REQUIRE_REDIRECT_ONTO_FILL"
+
+# The same meeting while translating: refills of lines that a redirect squashed, met by a
+# redirect held for their last beat, with short walks so that fetch runs ahead across pages
+run-top_rlast_squash_sv39:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/rlast_squash_sv39.S SEED=55 \
+	  ITLB_LAT=20 L2_LAT=30 RESOLVE=3 RUN_ARGS="+SYNC_RLAST +REQUIRE_RLAST_REDIRECT \
+	  +REQUIRE_SV39_RLAST_SQUASHED"
 
 run-top_synonym:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/synonym.S SEED=47 \
@@ -362,6 +375,15 @@ run-top_be_after_dec: $(BUILD)/golden/redirect_meet_dec.trace
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_dec.S SEED=76 \
 	  RESOLVE=4 RUN_ARGS="+AFTER_INTERNAL=1 +REQUIRE_BE_AFTER_DEC=100"
 
+# A back-end redirect in the cycle a bundle with a wrong direct target first shows, aimed at
+# every such bundle, and an align redirect in that cycle from the wrong path the program places
+# behind the stale jump
+run-top_redirect_meet_target: $(BUILD)/golden/redirect_meet_target.trace
+	@$(call CASE_PATCHED,redirect_meet_target)
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/redirect_meet_target.S \
+	  SEED=53 RESOLVE=4 STALL=20 \
+	  RUN_ARGS="+AT_WRONG_TARGET=1 +REQUIRE_BE_ON_WRONG_TARGET=100 +REQUIRE_DEC_AFTER_ALIGN=10"
+
 # X's select row cannot see the history bit that decides the first block's exit, so its entry
 # must not name a second block it cannot tell: misselects after the 600 warm-up passes must
 # stay below 4% of second blocks
@@ -377,3 +399,17 @@ run-top_restart_contexts: $(BUILD)/sw/restart_contexts.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/restart_contexts.S SEED=102 \
 	  RUN_ARGS="+RESTART_SETTLE_PC=$(call CASE_SYMBOL,restart_contexts,restart_target) \
 	  +RESTART_SETTLE=8 +REQUIRE_RESTART_PAIR=50"
+
+# A long conditional at slot 1 and an indirect jump at slot 5 of one block, whose first pass is
+# cut by an interrupt just before the jump. Retire is held for 150 of every 200 cycles, so that
+# the next three passes (jump, conditional, jump) are looked up before the first of them
+# updates and all see the zero long target. In at least one of the 32 sites the third pass's
+# indirect fallback write must replace the conditional's target that the second wrote. The run
+# also requires a fill that matched an all-zero select entry, which every cold start gives.
+CASE_IND_CUTS = $(shell riscv64-unknown-elf-nm $(BUILD)/sw/$(1).elf | \
+  awk '$$3 ~ /^ind_fallback_cut_/ {printf "%s%s", sep, $$1; sep = ","}')
+
+run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
+	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
+	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND +REQUIRE_ZERO_SEL_FILLS"

@@ -143,21 +143,21 @@ and also reports measurements on designs that were not kept, each marked as such
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,828,058 lookups in the 86 `top_*` runs, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
 | Tests of the list that pass (golden path, reference model and every checker) | all | 139 of 142 pass. The 3 failures are the known failures listed below | `make test` |
 | Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 84 `top_*` runs matched their whole trace (2,475,241 instructions). The whole-state check ran after 71,674 back-end redirects and 37,472 align or decode redirects, and the first-block check 68,552 times | `make test` |
-| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
-| Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic`, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
+| Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_rlast_squash_sv39` with `sv39_rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
+| Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on an 8-core machine with an empty HOME | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of d5f06d8, on an 8-core machine with an empty HOME | `.ci/run` |
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 16.6 (lk_ras_ind), 129.2 (lk_hist), 180.2 (lk_bp_sel), 240.6 (lk_ftq), 269.9 (lk_icache), 272.5 (lk_bp_dir) and 460.7 ps (lk_btb), four of them also at BC (lk_ftq 74.8, lk_btb 69.6, lk_icache 60.8, lk_bp_dir 36.9), and lk_icache has 3 router DRC violations | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -345.4 ps, setup BC +462.1 ps, hold WC -627.2 ps and hold BC -333.2 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | EQUIV_RESULT | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
-| Deliberate test bugs caught | all | 11 of 11, each by its own test: t01 to t06 on earlier commits, t07 and t08 on 2614a0b and t09 to t11 on 28fdc01, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
+| Deliberate test bugs caught | all | 13 of 13, each failing its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1): t01 to t06 on earlier commits, t07 and t08 on 2614a0b, t16 and t17, faults in the stimulus, on 7bb5cb6, and t18 to t20, faults in the testbench and the room-rule checker, on 28fdc01, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 11 of 11 jobs proved unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB, FTQ) | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
@@ -185,7 +185,7 @@ listed in [doc/results.rst](doc/results.rst).
 | lk_bp_dir | 39,392 | 24 | -272.5 | 46.7 | -36.9 | 35.6 | miss |
 | lk_btb | 72,417 | 32 | -460.7 | 63.1 | -69.6 | 34.0 | miss |
 
-All figures of the two tables come from `make pnr` on commit 5d246c7. The assembled run
+All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each unit, two at a time) and from `make pnr-ifu`, on commit 5d246c7. The assembled run
 (`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
 extracted parasitics, at both corners against the IFU's own constraints. The wires between the
 units are taken as ideal, and the clock is ideal up to each unit's clock port, so no top-level
@@ -213,6 +213,9 @@ Missed targets:
   the RTL of db2e000 and of 84432c0), with best figures per unit of lk_btb -256.5, lk_ftq -237.4,
   lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and lk_ras_ind +27.7 ps (84432c0). The
   budgets and the constraint method were not changed again.
+- `make equiv` did not decide lk_align on its last run on the present RTL: the proof ended
+  without an answer (exit 2), which counts as a failure. The other ten proofs of that run passed,
+  and the routed lk_align netlist of `make pnr` was proved.
 - The assembled IFU misses setup at WC by 345.4 ps and hold by 627.2 ps (WC) and 333.2 ps (BC).
   The hold figures mostly show the clock skew between the units' own trees (mean register clock
   from 105 ps in lk_dec to 736 ps in lk_btb), which no top-level tree balances in this run. A
@@ -254,16 +257,22 @@ Weaknesses:
 - The directed runs added for the meetings and resets run one pattern at one seed each.
 - The whole-state recovery check compares the align and decode recoveries only where the restart
   block retires, and a redirect aimed at a pair is chosen by its start.
-- `top_reset_traffic` sees a kept redirect, retire or L2 TLB leaf only through the golden path, runs
-  one reset length and point, sends no stray traffic in the first reset cycle, and depends on a
-  95% `arready` stall to catch an AR raised in that cycle. It is not run at gate level.
+- The reset traffic runs (`top_reset_traffic` and its `_one`, `_late`, `_long` and `_walk`
+  variants) see a kept redirect, retire or L2 TLB leaf only through the golden path. In the first
+  reset cycle they send only a redirect and a retire within the port rules, and that retire names
+  a block already retired, so no R beat or L2 TLB response is sent there. `top_reset_traffic`
+  depends on a 95% `arready` stall to meet an AR waiting before the reset, while the others aim
+  the reset at one. None runs at gate level.
 - The design's assertions and the bound property checkers start only after the first reset in
   simulation, and the units' own checks also wait while the reset input is low. The coverage
   simulator judges `disable iff` on the values before the clock edge and randomizes the units'
   reset registers, and without that guard it judged the random power-up state.
 - A unit's reset register powers up unknown, so in the first cycle of the first reset a unit can
   act on its random state. Its ports are only closed from the second cycle of reset.
-- `rlast_squashed` is counted only while translation is off.
+- `rlast_target` and `redirect_onto_fill` compare the redirect target's virtual line with physical
+  AXI lines, so they count only while translation is off. `top_rlast_squash_sv39` requires
+  `sv39_rlast_squashed` at least once (71 at seed 55), and a monitor late by one cycle would still
+  meet that minimum (3 counted on such a deliberate test bug).
 - `top_pair_misselect_be` and `top_pair_misselect_align` now require the specification's outcome
   (the redirect drops the pair), because the misselect they first required is ruled out.
 - Synthesis meets the clock with 19 ps beyond the 75 ps kept, and the latest path moved by 38 ps
@@ -276,14 +285,21 @@ Weaknesses:
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
   target (review row 30). An all-zero select entry matches a fall-through code with update zero
-  (review row 22). No run counts either.
-- No run counts a redirect meeting a bundle whose wrong direct target is first shown at decode
-  (review row 19), a misaligned superpage leaf or which ITLB entry a new leaf replaces (rows 23
-  and 24). Aging of u in tables T1 to T3 is not forced.
+  (review row 22). `top_ind_fallback` counts both from the reference model and requires each
+  (16 and 869 at seed 103).
+- Aging of u in tables T1 to T3 is forced only by `pred_cluster_aging`, not at the top level.
 - The update queue is held to the units' room outputs in every cycle, but a room output is
   judged only where a two-row buffer surely holds two rows (review row 25). The specification
   lets a buffered row reach the RAM in any later free cycle, so no run can require room of a
   unit, and the four-row direction buffers are never judged full.
+- A jalr to its own fall-through address, in a block not predicted to exit there, gets no
+  back-end redirect, so the front end's history lacks its taken bit and the recovered-state check
+  fails at the next align redirect. No program holds such a jump, and the specification does not
+  say whether the back end must redirect there.
+- In `top_redirect_meet_target` the back end aims its redirect at the wrong-target bundle, but
+  the align redirect in that cycle (`dec_after_align`, 46 at seed 53) comes from where the program
+  places the wrong path, so a change of pipeline timing can take it away. Its deliberate test bugs
+  (t16, t17) are faults in the stimulus. No decoder fault has been run against the two checks.
 - selfmod spends 62.6 cycles on each fence.i round of 20 instructions, because prefetch runs down
   the fall-through path of the block behind the fence.i (7.62 unneeded refills a round).
 - The rate monitor charges an empty cycle to a cache miss, ITLB miss or bank conflict that pulsed
