@@ -258,7 +258,7 @@ had no part in them. The review worked cases by hand and ran nothing.
        indirect table) and the room rule are in the specification.
      - ``lk_upd_room_mon`` in every ``pred_cluster_*`` run and in ``tb_ifu`` requires an update
        in every cycle with room, no second-block lookup and no restart pair, and none in any
-       other cycle (test bugs t09 to t11 fail it). The room outputs are judged only where a
+       other cycle (test bugs t18 to t20 fail it). The room outputs are judged only where a
        two-row buffer is surely full, because the drain time is open (listed)
    * - 26
      - The design note said the select row takes the low bits of the block before, which the

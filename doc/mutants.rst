@@ -705,14 +705,14 @@ whose unit is ``tb``, in 41 s. The test passed on its unchanged copy (``be_on_wr
 ``dec_after_align`` 46) and failed on each bug.
 
 Rows t18 to t20 were added with the room-rule checker of the table updates. They break the
-testbench, not the design. t18 hides the direction room from the update queue whenever the FTQ
-is full, so the queue holds its direction writes while the lookups wait, as an update path that
-waits for held lookups would. t19 lets the queue start target-array writes that its unit
-refused, and t20 puts the wrong depth into the checker itself. ``make test-bugs
-TEST_BUG_UNITS="tb_pred lk_upd_room_mon"`` on commit ``28fdc01``, where the rows were numbered t09 to t11, ran
-them in 44 s after the kernels were built. The test passed on its unchanged copy and failed on
-each bug with the reports in the table. In t18 no other check of ``tb_pred`` noticed the held
-writes.
+testbench, not the design. t18 hides the direction room from the update queue whenever the FTQ is
+full, so the queue holds its direction writes while the lookups wait, as an update path that waits
+for held lookups would. t19 lets the queue start target-array writes that its unit refused, and
+t20 puts the wrong depth into the checker itself. ``make test-bugs TEST_BUG_UNITS="tb_pred
+lk_upd_room_mon"`` ran the three rows in 44 s on commit ``28fdc01``, where they were numbered t09
+to t11, and in 37 s on the merge ``1d49042``, each time after the kernels were built. The test
+passed on its unchanged copy and failed on each bug with the reports in the table, the same in
+both runs. In t18 no other check of ``tb_pred`` noticed the held writes.
 
 The first four bugs were also run on two earlier designs, ``1818e01`` and, for the first three,
 ``a262f60`` (lines 276, 278 and 377), and failed there in the same way. The fourth was also run

@@ -788,8 +788,9 @@ Update room counts
 ``lk_upd_room_mon`` counts the update starts it judged allowed (taken by right) and the cycles
 in which a two-row buffer surely held two rows and its unit's room was low (refused by right).
 ``tb_pred`` fails unless both are above zero. The table gives the counts of the present RTL,
-measured on commit ``28fdc01``. The direction buffers have four rows, so they give no refusal
-that the checker can confirm.
+measured on the merge ``1d49042``. The runs that also ran on commit ``28fdc01`` gave the same
+counts there. The direction buffers have four rows, so they give no refusal that the checker can
+confirm.
 
 .. list-table::
    :header-rows: 1
@@ -802,35 +803,40 @@ that the checker can confirm.
    * - ``pred_cluster_s1``
      - 4,485, 1,319, 257
      - 74, 9
-     - 11 s
+     - 17 s
    * - ``pred_cluster_s2``
      - 4,406, 1,618, 173
      - 94, 1
-     - 12 s
+     - 17 s
    * - ``pred_cluster_s3``
      - 4,323, 1,695, 187
      - 100, 0
-     - 12 s
+     - 14 s
    * - ``pred_cluster_ri_ftq``, ``pred_cluster_ri_hist``
      - 4,295, 1,659, 244
      - 76, 1
-     - 10 s, 7 s
+     - 13 s, 11 s
+   * - ``pred_cluster_aging``
+     - 5,628, 1,737, 168
+     - 79, 0
+     - 15 s
    * - ``top_callret``
      - 187, 55, 0
      - 6, 0
-     - 5 s
+     - 3 s
    * - ``top_ptrchase``
      - 2,512, 100, 291
      - 11, 0
-     - 8 s
+     - 15 s
 
-None of these runs broke the rule. All 86 ``top_*`` runs of the list were also run with the
-checker of that commit (two at a time, 10 minutes), and none broke it: 83 passed and the three
-known issues failed on their own checks. Together they took 140,575 updates and refused 871 cycles
-by right. The four resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array
-refusals at seed 1. Of the waits that the units refused at seed 1 (32 direction, 127 target array,
-12 indirect), the checker could confirm 10 with a buffer surely full. The others fall in cycles
-that the specification's rule leaves to the design, as Not covered explains.
+None of these runs broke the rule. All 93 ``top_*`` runs of the list were also run with the checker
+on ``1d49042`` (two at a time, 12 minutes), and none broke it: 90 passed and the three known issues
+failed on their own checks. Together they took 150,287 updates and refused 1,161 cycles by right.
+The four resets with retire bursts of ``pred_cluster_*`` add 28 of the 74 target-array refusals at
+seed 1. Of the waits that the units refused at seed 1 (32 direction, 127 target array, 12
+indirect), the checker could confirm 10 with a buffer surely full. The others fall in cycles that
+the specification's rule leaves to the design, as Not covered explains. Run times are those of
+``make test`` with two runs at a time.
 
 Corner cases
 ------------
