@@ -633,17 +633,6 @@ also through the reference model.
        requested page and the one missed in the response cycle in each of the four cases (8
        errors), and the count of lookups after the redirect
 
-Rows t09 to t15 are faults of the ITLB testbench, not of the RTL. Rows t09 to t14 each make its
-model wrong about one replacement or misaligned-leaf rule, so the unchanged design must fail the
-test, which shows that the test holds the design to that rule. Row t15 leaves out the redirect
-that clears the fault records, so the records of a misaligned leaf still answer when the test
-requires a miss, which shows that the check of those lookups can see a hit. No row shows the
-check that a misaligned leaf's page fault answers in the cycle after its response: a fault in
-the model cannot make a correct design answer late, so that check has only been seen to pass.
-``make
-test-bugs TEST_BUG_UNITS=tb_lk_itlb`` on the testbench of commit ``a7a5145`` ran the seven rows
-in 13 s, after ``itlb_seed1`` passed on its unchanged copy, and failed the test on each of them
-with the reports given in the rows.
    * - t18
      - ``tb_pred.sv:162``, the update queue shown no direction room while a full FTQ holds the
        lookups
@@ -667,6 +656,18 @@ with the reports given in the rows.
      - ``pred_cluster_s1``
      - Failed: "target-array room is high with a buffer at its depth" at cycle 1049, 1,192
        breaks (``lk_upd_room_mon``)
+
+Rows t09 to t15 are faults of the ITLB testbench, not of the RTL. Rows t09 to t14 each make its
+model wrong about one replacement or misaligned-leaf rule, so the unchanged design must fail the
+test, which shows that the test holds the design to that rule. Row t15 leaves out the redirect
+that clears the fault records, so the records of a misaligned leaf still answer when the test
+requires a miss, which shows that the check of those lookups can see a hit. No row shows the
+check that a misaligned leaf's page fault answers in the cycle after its response: a fault in
+the model cannot make a correct design answer late, so that check has only been seen to pass.
+``make
+test-bugs TEST_BUG_UNITS=tb_lk_itlb`` on the testbench of commit ``a7a5145`` ran the seven rows
+in 13 s, after ``itlb_seed1`` passed on its unchanged copy, and failed the test on each of them
+with the reports given in the rows.
 
 Rows t05 and t06 were added with the whole-state check of the recovered history and stack.
 ``make test-bugs TEST_BUG_UNITS=lk_hist`` on commit ``9d5ea4b`` ran rows t01, t02, t05 and t06
