@@ -1684,9 +1684,9 @@ module tb_pred;
     retire_skip_pct = 30;
   endtask
 
-  // After a reset every target-array write allocates, and the lowest invalid way takes them
-  // all, so a burst of retires released against running lookups gives back-to-back writes
-  // into one way's buffer
+  // After a reset the target-array writes allocate into empty sets, where the lowest invalid
+  // way takes them all, so a burst of retires released against running lookups gives
+  // back-to-back writes into one way's buffer
   task automatic case_update_buffers();
     repeat (4) begin
       do_reset();
