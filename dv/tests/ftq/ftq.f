@@ -9,3 +9,5 @@ rtl/units/lk_ftq_redirect.sv
 rtl/units/lk_ftq_retire.sv
 rtl/units/lk_ftq.sv
 dv/tests/ftq/tb_ftq.sv
+dv/formal/lk_ftq_props.sv
+dv/formal/lk_ftq_bind.sv

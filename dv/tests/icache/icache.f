@@ -14,3 +14,5 @@ dv/tests/icache/tb_lk_icache_pkg.sv
 dv/tests/icache/tb_lk_icache_tlb.sv
 dv/tests/icache/tb_lk_icache_axi.sv
 dv/tests/icache/tb_lk_icache.sv
+dv/formal/lk_icache_fill_props.sv
+dv/formal/lk_icache_fill_bind.sv

@@ -1,0 +1,32 @@
+// Property checker bound into every instance of lk_ftq
+
+bind lk_ftq lk_ftq_props u_ftq_props (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n_r),
+    .p2_valid       ({i_p2_pred[1].valid, i_p2_pred[0].valid}),
+    .o_wr_idx       (o_wr_idx),
+    .o_stall        (o_stall),
+    .o_restart_ok   (o_restart_ok),
+    .retire_valid   ({o_retire[1].valid, o_retire[0].valid}),
+    .retire_ftq     ({o_retire[1].ftq, o_retire[0].ftq}),
+    .i_retire_ready (i_retire_ready),
+    .redirect_valid (i_redirect.valid),
+    .redirect_ftq   (i_redirect.ftq),
+    .restart_valid  (i_restart.valid),
+    .restart_ftq    (i_restart.ftq),
+    .restart_bad    (i_restart.bad),
+    .fetch_valid    (o_fetch_req.valid),
+    .fetch_entry    (o_fetch_req.entry),
+    .fetch_blk_valid(o_fetch_req.blk_valid),
+    .fetch_first_pos(o_fetch_req.first_pos),
+    .i_fetch_ready  (i_fetch_ready),
+    .i_retire_valid (i_retire_valid),
+    .i_retire_ftq   (i_retire_ftq),
+    .head_r         (head_r),
+    .wr_r           (wr_r),
+    .fetch_r        (fetch_r),
+    .fetch_second   (fetch_second),
+    .ret_r          (ret_r),
+    .ret_end_r      (ret_end_r),
+    .written_r      (written_r)
+);

@@ -1,0 +1,31 @@
+// Property checker bound into every instance of lk_itlb
+
+bind lk_itlb lk_itlb_props u_itlb_props (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n_r),
+    .i_csr_valid    (i_csr_valid),
+    .i_csr          (i_csr),
+    .i_redirect     (i_redirect),
+    .i_miss         (i_miss),
+    .o_miss_ready   (o_miss_ready),
+    .o_l2_req_valid (o_l2_req_valid),
+    .i_l2_req_ready (i_l2_req_ready),
+    .o_l2_req       (o_l2_req),
+    .i_l2_resp_valid(i_l2_resp_valid),
+    .i_l2_resp      (i_l2_resp),
+    .fill           (fill),
+    .fault_set      (fault_set),
+    .fill_vpn       (fill_entry.vpn),
+    .fill_asid      (fill_entry.asid),
+    .slot_r         (slot_r),
+    .satp_asid      (asid_r),
+    .fill_level     (fill_entry.level),
+    .fill_g         (fill_entry.g),
+    .install        (install_r),
+    .install_vpn    (install_entry_r.vpn),
+    .install_asid   (install_entry_r.asid),
+    .install_level  (install_entry_r.level),
+    .install_g      (install_entry_r.g),
+    .entry_r        (entry_r),
+    .unit_covered   (|miss_entry_match || miss_fill_match)
+);
