@@ -369,6 +369,61 @@ module lk_ftq_props
   assign c_redirect_keep_now = redirect_live && named_keep && (occ > 1);
   assign c_bad_restart_now   = restart_valid && restart_bad;
 
+  // Full queue and pointer wraps. A pointer wraps when it moves forward past entry N-1, which
+  // flips its wrap bit. The oldest block is where blocks leave for the update queue.
+  eptr_t wptr_last_r;
+  eptr_t fptr_last_r;
+  eptr_t optr_last_r;
+  eptr_t rend_last_r;
+  eptr_t head_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wptr_last_r <= '0;
+      fptr_last_r <= '0;
+      optr_last_r <= '0;
+      rend_last_r <= '0;
+      head_last_r <= '0;
+    end else begin
+      wptr_last_r <= wptr_r;
+      fptr_last_r <= fptr_r;
+      optr_last_r <= optr_r.ptr;
+      rend_last_r <= rend_r.ptr;
+      head_last_r <= head;
+    end
+  end
+
+  function automatic logic wrapped(eptr_t last, eptr_t now);
+    return (now[W] != last[W]) && (int'(eptr_t'(now - last)) <= N);
+  endfunction
+
+  logic c_full_now;
+  logic c_write_wrap_now;
+  logic c_fetch_wrap_now;
+  logic c_oldest_wrap_now;
+  logic c_retire_wrap_now;
+  logic c_head_wrap_now;
+
+  assign c_full_now        = int'(occ) == N;
+  assign c_write_wrap_now  = wrapped(wptr_last_r, wptr_r);
+  assign c_fetch_wrap_now  = wrapped(fptr_last_r, fptr_r);
+  assign c_oldest_wrap_now = wrapped(optr_last_r, optr_r.ptr);
+  assign c_retire_wrap_now = wrapped(rend_last_r, rend_r.ptr);
+  assign c_head_wrap_now   = wrapped(head_last_r, head);
+
+  // The deep covers are judged on whether the case was seen by a step, because the solver then
+  // checks only the last steps, where every case is reachable at once
+  logic [5:0] deep_now;
+  logic [5:0] deep_seen_r;
+
+  assign deep_now = {c_head_wrap_now, c_retire_wrap_now, c_oldest_wrap_now, c_fetch_wrap_now,
+                     c_write_wrap_now, c_full_now};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) deep_seen_r <= '0;
+    else deep_seen_r <= deep_seen_r | deep_now;
+  end
+
 `ifdef FORMAL
   // Proof: the neighbour rules are assumptions, and the first cycle is in reset
   logic init_r = 1'b1;
@@ -402,6 +457,34 @@ module lk_ftq_props
     end
   end
 
+`ifdef FTQ_STEER
+  // The full queue and the wraps lie more than 30 cycles after reset, too deep for a free search.
+  // We steer the neighbours onto the fastest path there: one restart after reset, then a single
+  // block written in every cycle the queue allows and taken at once by fetch and the update
+  // queue. To fill the queue the back end never retires, and to wrap the pointers it retires each
+  // block as soon as it went to fetch. These assumptions only remove behaviour, so every cover
+  // they reach is reachable.
+  bptr_t youngest_fetched;
+  assign youngest_fetched = bptr_t'{ptr: fptr_r - 1'b1, pos: 1'b0};
+
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!redirect_valid);
+      assume (!restart_valid || !restart_bad);
+      assume (!p2_valid[1]);
+      assume (p2_write == (!pending_r && !restart_valid && (int'(occ) < N)));
+      assume (i_fetch_ready);
+      assume (i_retire_ready);
+`ifdef FTQ_STEER_FULL
+      assume (!i_retire_valid);
+`else
+      assume (i_retire_valid == (alive(youngest_fetched) && !retired(youngest_fetched)));
+      assume (!i_retire_valid || (i_retire_ftq == idx_of(youngest_fetched)));
+`endif
+    end
+  end
+`endif
+
   // Cases the bounded proof must reach
   always_comb begin
     if (!init_r && i_rst_n) begin
@@ -410,6 +493,12 @@ module lk_ftq_props
       c_redirect_pos0 : cover (c_redirect_pos0_now);
       c_redirect_keep : cover (c_redirect_keep_now);
       c_bad_restart : cover (c_bad_restart_now);
+      c_full : cover (deep_seen_r[0] || deep_now[0]);
+      c_write_wrap : cover (deep_seen_r[1] || deep_now[1]);
+      c_fetch_wrap : cover (deep_seen_r[2] || deep_now[2]);
+      c_oldest_wrap : cover (deep_seen_r[3] || deep_now[3]);
+      c_retire_wrap : cover (deep_seen_r[4] || deep_now[4]);
+      c_head_wrap : cover (deep_seen_r[5] || deep_now[5]);
     end
   end
 `else
@@ -515,6 +604,24 @@ module lk_ftq_props
 
   c_bad_restart :
   cover property (@(posedge i_clk) disable iff (checks_off) c_bad_restart_now);
+
+  c_full :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_full_now);
+
+  c_write_wrap :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_write_wrap_now);
+
+  c_fetch_wrap :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_fetch_wrap_now);
+
+  c_oldest_wrap :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_oldest_wrap_now);
+
+  c_retire_wrap :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_retire_wrap_now);
+
+  c_head_wrap :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_head_wrap_now);
 
   a_view :
   assert property (@(posedge i_clk) disable iff (checks_off) p_view)
