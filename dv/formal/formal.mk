@@ -7,11 +7,12 @@ FORMAL_JOBS ?= $(shell nproc)
 
 # Name, job file and task of each job
 FORMAL_FILL_BUFS := 0 1 2 3 4 5 6 7
-FORMAL_PROOFS := fill_own $(addprefix fill_progress_,$(FORMAL_FILL_BUFS)) itlb ftq \
+FORMAL_PROOFS := fill_own $(addprefix fill_progress_,$(FORMAL_FILL_BUFS)) itlb itlb_match ftq \
   ftq_cover ftq_cover_full ftq_cover_wrap
 formal_job_fill_own := dv/formal/fill.sby own
 $(foreach buf,$(FORMAL_FILL_BUFS),$(eval formal_job_fill_progress_$(buf) := dv/formal/fill.sby progress_$(buf)))
 formal_job_itlb := dv/formal/itlb.sby prove
+formal_job_itlb_match := dv/formal/itlb.sby match
 formal_job_ftq := dv/formal/ftq.sby prove
 formal_job_ftq_cover := dv/formal/ftq.sby cover
 formal_job_ftq_cover_full := dv/formal/ftq.sby cover_full

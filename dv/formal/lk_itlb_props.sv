@@ -114,8 +114,9 @@ module lk_itlb_props
 
   // A miss needs no request when a live request, a valid entry, this cycle's fill or the leaf
   // being installed covers it.
-  // The proof cuts the unit's own coverage match free (itlb.sby) and takes it as given, so the
-  // entry array leaves the cone. Simulation compares it with our match instead.
+  // The request proof cuts the unit's own coverage match free (itlb.sby), which keeps the entry
+  // array out of its cone, and so holds whatever the match says. The match task proves the
+  // unit's match equal to ours on every miss.
   logic covered;
 
   always_comb begin
@@ -258,6 +259,7 @@ module lk_itlb_props
       a_link_asid : assert (p_link_asid);
       a_link_req : assert (p_link_req);
       a_req_stable : assert (p_req_stable);
+      a_covered_match : assert (!i_miss.valid || (unit_covered == covered));
     end
   end
 `else
