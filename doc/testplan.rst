@@ -1418,6 +1418,65 @@ both went the taken way to different addresses. The dispatch of a kernel is its 
 the source. ``make rates`` prints every kernel's indirect mispredictions by kind and its dispatch
 share, and requires the share below 5% on ``interp``.
 
+Formal proofs
+-------------
+
+Three property checkers in ``dv/formal`` watch the units that random traffic exercises least
+evenly: the fill buffers of the instruction cache, the L2 TLB misses of the ITLB and the FTQ.
+``make formal`` proves them at full size with SymbiYosys, and searches for traces to the FTQ
+covers. ``dv/formal/README.rst`` states every property, assumption and reduction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Job
+     - What it shows
+     - Result
+   * - ``fill_own``
+     - Fill buffer ownership, AR and hand-over rules, the drop flag
+     - Proved unbounded, 54 s
+   * - ``fill_progress_0`` to ``_7``
+     - Each buffer is handed over at most 24 cycles after its last beat
+     - Proved unbounded, 13 s to 39 s each
+   * - ``itlb``
+     - L2 TLB request IDs, one request per page, the request of every uncovered miss, stable
+       requests, and the use of every live response, for any coverage match of the unit
+     - Proved unbounded, 3 s
+   * - ``itlb_match``
+     - The unit's coverage match of a miss equals the Sv39 page match of its 32 entries, the
+       fill and the leaf being installed
+     - Proved unbounded, 7 s
+   * - ``ftq``
+     - Write slot, fetch order, moves to the update queue, redirects and restarts, stall and
+       ``o_restart_ok``
+     - Proved unbounded, 43 s
+   * - ``ftq_cover``
+     - A bad restart, redirects to either position and to the kept block, and both blocks of a
+       pair leaving together
+     - All 5 reached by step 5, 16 s
+   * - ``ftq_cover_full``
+     - All 32 entries held
+     - Reached (step 38 of the trace), 20 s
+   * - ``ftq_cover_wrap``
+     - A wrap of the write, fetch, oldest-block, retire-end and head pointers
+     - All 5 reached (steps 35 to 39), 41 s
+
+The times are wall-clock seconds of one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores
+that other jobs kept at a load of about 20. The whole run took 197 s. The target fails on any
+failed, undecided or timed-out proof, on an unreached cover and on a cover job that reports
+fewer covers than it must reach. ``make test`` runs it as the ``formal`` line of the test list.
+
+The two deep FTQ cover jobs steer the predictor, fetch and back end onto the plainest path
+(single blocks written in every cycle allowed, no redirect), because a free search does not
+reach step 35 in useful time. A redirect, pair or bad restart at a full queue or a wrap is
+therefore not covered, although the proofs include those states.
+
+The same checkers run as concurrent assertions in simulation. Every ``top_*`` run binds all
+three, and the FTQ and cache unit tests (``ftq_pairs_*``, ``icache_*``) bind the FTQ and fill
+checkers respectively, so their random and directed traffic is checked against the same
+properties and neighbour rules.
+
 Sign-off runs
 -------------
 

@@ -54,7 +54,7 @@ formal-%: formal-always
 	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_OUT)/$*.log; then \
 	  if [ "$$mode" = cover ]; then \
 	    last=$$(grep -o 'summary: *reached cover statement.* step [0-9]*' $(FORMAL_OUT)/$*.log | awk '{print $$NF}' | sort -n | tail -n 1); \
-	    how="$$covers covers reached, the last in step $$last of $$depth"; \
+	    how="every cover reached ($$covers), the last in step $$last of $$depth"; \
 	  elif grep -q 'successful proof by' $(FORMAL_OUT)/$*.log; then \
 	    how="proved unbounded ($$(grep -o 'successful proof by [A-Za-z-]*' $(FORMAL_OUT)/$*.log | head -n 1 | cut -d' ' -f4), depth $${depth:-none})"; \
 	  else \
