@@ -5,7 +5,7 @@ Usage: cover_steps.py TRACE.vcd...  (for example build/formal/ftq_cover_wrap/eng
 """
 import sys
 
-CASES = ["full", "write_wrap", "fetch_wrap", "oldest_wrap", "retire_wrap", "head_wrap"]
+CASES = ["full", "write_wrap", "fetch_wrap", "oldest_wrap", "retire_wrap", "head_wrap", "full_across"]
 STEP_TIME = 10
 
 

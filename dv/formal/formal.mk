@@ -20,7 +20,7 @@ formal_job_ftq_cover_wrap := dv/formal/ftq.sby cover_wrap
 
 # Covers each cover job must reach, so that a cover lost in elaboration still fails
 formal_covers_ftq_cover := 5
-formal_covers_ftq_cover_full := 1
+formal_covers_ftq_cover_full := 2
 formal_covers_ftq_cover_wrap := 5
 
 .PHONY: formal formal-always formal-fill_progress

@@ -27,10 +27,10 @@ prep -top lk_ftq
 flatten
 delete -port lk_ftq/o_*
 prove: chformal -cover -remove
-cover: chformal -cover -remove lk_ftq/u_ftq_props.c_full lk_ftq/u_ftq_props.c_write_wrap lk_ftq/u_ftq_props.c_fetch_wrap lk_ftq/u_ftq_props.c_oldest_wrap lk_ftq/u_ftq_props.c_retire_wrap lk_ftq/u_ftq_props.c_head_wrap
+cover: chformal -cover -remove lk_ftq/u_ftq_props.c_full lk_ftq/u_ftq_props.c_full_across lk_ftq/u_ftq_props.c_write_wrap lk_ftq/u_ftq_props.c_fetch_wrap lk_ftq/u_ftq_props.c_oldest_wrap lk_ftq/u_ftq_props.c_retire_wrap lk_ftq/u_ftq_props.c_head_wrap
 deep: chformal -cover -remove lk_ftq/u_ftq_props.c_pair_leaves lk_ftq/u_ftq_props.c_redirect_pos1 lk_ftq/u_ftq_props.c_redirect_pos0 lk_ftq/u_ftq_props.c_redirect_keep lk_ftq/u_ftq_props.c_bad_restart
 cover_full: chformal -cover -remove lk_ftq/u_ftq_props.c_write_wrap lk_ftq/u_ftq_props.c_fetch_wrap lk_ftq/u_ftq_props.c_oldest_wrap lk_ftq/u_ftq_props.c_retire_wrap lk_ftq/u_ftq_props.c_head_wrap
-cover_wrap: chformal -cover -remove lk_ftq/u_ftq_props.c_full
+cover_wrap: chformal -cover -remove lk_ftq/u_ftq_props.c_full lk_ftq/u_ftq_props.c_full_across
 deep: chformal -assert -remove
 splitcells
 splitnets -driver

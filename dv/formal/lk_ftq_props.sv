@@ -398,6 +398,7 @@ module lk_ftq_props
   endfunction
 
   logic c_full_now;
+  logic c_full_across_now;
   logic c_write_wrap_now;
   logic c_fetch_wrap_now;
   logic c_oldest_wrap_now;
@@ -405,6 +406,7 @@ module lk_ftq_props
   logic c_head_wrap_now;
 
   assign c_full_now        = int'(occ) == N;
+  assign c_full_across_now = c_full_now && (head[W-1:0] != '0);
   assign c_write_wrap_now  = wrapped(wptr_last_r, wptr_r);
   assign c_fetch_wrap_now  = wrapped(fptr_last_r, fptr_r);
   assign c_oldest_wrap_now = wrapped(optr_last_r, optr_r.ptr);
@@ -413,11 +415,11 @@ module lk_ftq_props
 
   // The deep covers are judged on whether the case was seen by a step, because the solver then
   // checks only the last steps, where every case is reachable at once
-  logic [5:0] deep_now;
-  logic [5:0] deep_seen_r;
+  logic [6:0] deep_now;
+  logic [6:0] deep_seen_r;
 
-  assign deep_now = {c_head_wrap_now, c_retire_wrap_now, c_oldest_wrap_now, c_fetch_wrap_now,
-                     c_write_wrap_now, c_full_now};
+  assign deep_now = {c_full_across_now, c_head_wrap_now, c_retire_wrap_now, c_oldest_wrap_now,
+                     c_fetch_wrap_now, c_write_wrap_now, c_full_now};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) deep_seen_r <= '0;
@@ -461,8 +463,8 @@ module lk_ftq_props
   // The full queue and the wraps lie more than 30 cycles after reset, too deep for a free search.
   // We steer the neighbours onto the fastest path there: one restart after reset, then a single
   // block written in every cycle the queue allows and taken at once by fetch and the update
-  // queue. To fill the queue the back end never retires, and to wrap the pointers it retires each
-  // block as soon as it went to fetch. These assumptions only remove behaviour, so every cover
+  // queue. To fill the queue the back end retires the youngest fetched block or nothing, as the
+  // solver chooses, and to wrap the pointers it retires each block as soon as it went to fetch. These assumptions only remove behaviour, so every cover
   // they reach is reachable.
   bptr_t youngest_fetched;
   assign youngest_fetched = bptr_t'{ptr: fptr_r - 1'b1, pos: 1'b0};
@@ -476,7 +478,8 @@ module lk_ftq_props
       assume (i_fetch_ready);
       assume (i_retire_ready);
 `ifdef FTQ_STEER_FULL
-      assume (!i_retire_valid);
+      assume (!i_retire_valid || ((i_retire_ftq == idx_of(youngest_fetched)) &&
+                                  alive(youngest_fetched) && !retired(youngest_fetched)));
 `else
       assume (i_retire_valid == (alive(youngest_fetched) && !retired(youngest_fetched)));
       assume (!i_retire_valid || (i_retire_ftq == idx_of(youngest_fetched)));
@@ -499,6 +502,7 @@ module lk_ftq_props
       c_oldest_wrap : cover (deep_seen_r[3] || deep_now[3]);
       c_retire_wrap : cover (deep_seen_r[4] || deep_now[4]);
       c_head_wrap : cover (deep_seen_r[5] || deep_now[5]);
+      c_full_across : cover (deep_seen_r[6] || deep_now[6]);
     end
   end
 `else
@@ -622,6 +626,9 @@ module lk_ftq_props
 
   c_head_wrap :
   cover property (@(posedge i_clk) disable iff (checks_off) c_head_wrap_now);
+
+  c_full_across :
+  cover property (@(posedge i_clk) disable iff (checks_off) c_full_across_now);
 
   a_view :
   assert property (@(posedge i_clk) disable iff (checks_off) p_view)
