@@ -1435,18 +1435,18 @@ covers. ``dv/formal/README.rst`` states every property, assumption and reduction
      - Result
    * - ``fill_own``
      - Fill buffer ownership, AR and hand-over rules, the drop flag
-     - Proved unbounded, 54 s
+     - Proved unbounded, 45 s
    * - ``fill_progress_0`` to ``_7``
      - Each buffer is handed over at most 24 cycles after its last beat
-     - Proved unbounded, 13 s to 39 s each
+     - Proved unbounded, 14 s to 32 s each
    * - ``itlb``
      - L2 TLB request IDs, one request per page, the request of every uncovered miss, stable
        requests, and the use of every live response, for any coverage match of the unit
-     - Proved unbounded, 3 s
+     - Proved unbounded, 5 s
    * - ``itlb_match``
      - The unit's coverage match of a miss equals the Sv39 page match of its 32 entries, the
        fill and the leaf being installed
-     - Proved unbounded, 7 s
+     - Proved unbounded, 8 s
    * - ``ftq``
      - Write slot, fetch order, moves to the update queue, redirects and restarts, stall and
        ``o_restart_ok``
@@ -1454,16 +1454,16 @@ covers. ``dv/formal/README.rst`` states every property, assumption and reduction
    * - ``ftq_cover``
      - A bad restart, redirects to either position and to the kept block, and both blocks of a
        pair leaving together
-     - All 5 reached by step 5, 16 s
+     - All 5 reached by step 5, 17 s
    * - ``ftq_cover_full``
-     - All 32 entries held
-     - Reached (step 38 of the trace), 20 s
+     - All 32 entries held, from entry 0 and across the end of the queue
+     - Both reached by step 40, 87 s
    * - ``ftq_cover_wrap``
      - A wrap of the write, fetch, oldest-block, retire-end and head pointers
-     - All 5 reached (steps 35 to 39), 41 s
+     - All 5 reached (steps 35 to 39), 44 s
 
 The times are wall-clock seconds of one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores
-that other jobs kept at a load of about 20. The whole run took 197 s. The target fails on any
+that other jobs kept at a load of about 17. The whole run took 221 s. The target fails on any
 failed, undecided or timed-out proof, on an unreached cover and on a cover job that reports
 fewer covers than it must reach. ``make test`` runs it as the ``formal`` line of the test list.
 

@@ -158,7 +158,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data: 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40 replace them | `make mutants` |
 | Deliberate test bugs caught | all | 8 of 8, each by its own test: t01 to t06 on earlier commits and t07 and t08 on 2614a0b, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
-| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 11 of 11 FTQ covers reached in three cover jobs, a full queue and a wrap of each of the five queue pointers among them. 197 s with two jobs at a time | `make formal` |
+| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 221 s with two jobs at a time | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
 constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size.
