@@ -1473,8 +1473,8 @@ reach step 35 in useful time. A redirect, pair or bad restart at a full queue or
 therefore not covered, although the proofs include those states.
 
 The same checkers run as concurrent assertions in simulation. Every ``top_*`` run binds all
-three, and the FTQ and cache unit tests (``ftq_pairs_*``, ``icache_*``) bind the FTQ and fill
-checkers respectively, so their random and directed traffic is checked against the same
+three, and the FTQ, cache and ITLB unit tests (``ftq_pairs_*``, ``icache_*``, ``itlb_*``) bind
+the checker of their own unit, so their random and directed traffic is checked against the same
 properties and neighbour rules.
 
 Sign-off runs

@@ -289,7 +289,6 @@ Weaknesses:
   operands are sent as a full flush except in `top_sfence_ops` and `top_sfence_spare`, because
   the golden trace carries no register values.
 - The formal covers reach a full FTQ and the pointer wraps only along a steered path, with no
-  redirect, pair or bad restart near them, and the ITLB unit testbench does not bind its formal
-  checker.
+  redirect, pair or bad restart near them.
 - The gate-level run leaves out the parity injector and the rate and profile monitors, which reach
   the design by RTL names.
