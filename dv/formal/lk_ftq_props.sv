@@ -413,19 +413,6 @@ module lk_ftq_props
   assign c_retire_wrap_now = wrapped(rend_last_r, rend_r.ptr);
   assign c_head_wrap_now   = wrapped(head_last_r, head);
 
-  // The deep covers are judged on whether the case was seen by a step, because the solver then
-  // checks only the last steps, where every case is reachable at once
-  logic [6:0] deep_now;
-  logic [6:0] deep_seen_r;
-
-  assign deep_now = {c_full_across_now, c_head_wrap_now, c_retire_wrap_now, c_oldest_wrap_now,
-                     c_fetch_wrap_now, c_write_wrap_now, c_full_now};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) deep_seen_r <= '0;
-    else deep_seen_r <= deep_seen_r | deep_now;
-  end
-
 `ifdef FORMAL
   // Proof: the neighbour rules are assumptions, and the first cycle is in reset
   logic init_r = 1'b1;
@@ -464,8 +451,8 @@ module lk_ftq_props
   // We steer the neighbours onto the fastest path there: one restart after reset, then a single
   // block written in every cycle the queue allows and taken at once by fetch and the update
   // queue. To fill the queue the back end retires the youngest fetched block or nothing, as the
-  // solver chooses, and to wrap the pointers it retires each block as soon as it went to fetch. These assumptions only remove behaviour, so every cover
-  // they reach is reachable.
+  // solver chooses, and to wrap the pointers it retires each block as soon as it went to fetch.
+  // These assumptions only remove behaviour, so every cover they reach is reachable.
   bptr_t youngest_fetched;
   assign youngest_fetched = bptr_t'{ptr: fptr_r - 1'b1, pos: 1'b0};
 
@@ -487,6 +474,19 @@ module lk_ftq_props
     end
   end
 `endif
+
+  // The deep covers ask whether the case was seen by a step, because the solver checks only the
+  // last step, where every case is reachable at once
+  logic [6:0] deep_now;
+  logic [6:0] deep_seen_r;
+
+  assign deep_now = {c_full_across_now, c_head_wrap_now, c_retire_wrap_now, c_oldest_wrap_now,
+                     c_fetch_wrap_now, c_write_wrap_now, c_full_now};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) deep_seen_r <= '0;
+    else deep_seen_r <= deep_seen_r | deep_now;
+  end
 
   // Cases the bounded proof must reach
   always_comb begin
