@@ -1464,8 +1464,8 @@ covers. ``dv/formal/README.rst`` states every property, assumption and reduction
 
 The times are wall-clock seconds of one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores
 that other jobs kept at a load of about 17. The whole run took 221 s. The target fails on any
-failed, undecided or timed-out proof, on an unreached cover and on a cover job that reports
-fewer covers than it must reach. ``make test`` runs it as the ``formal`` line of the test list.
+failed, undecided or timed-out proof, on an unreached cover and on a cover job that reaches a
+number of covers other than the one listed for it. ``make test`` runs it as the ``formal`` line of the test list.
 
 The two deep FTQ cover jobs steer the predictor, fetch and back end onto the plainest path
 (single blocks written in every cycle allowed, no redirect), because a free search does not
