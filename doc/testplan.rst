@@ -906,7 +906,7 @@ were taken when a run was added or changed, and not all of them again on the pre
    * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
      - ``top_pair_dropped_misselect_be`` (``dropped_misselect_be``),
        ``top_pair_dropped_misselect_align`` (``dropped_misselect_align``)
-     - Covered (104 at seed 69, 147 at seed 70). Without aimed stimulus none was reached: at
+     - Covered (24 at seed 69, 6 at seed 70). Without aimed stimulus none was reached: at
        seed 69 the reference model judged 1,104 back-end redirects against the pair due in P2
        and none would have misselected, and on ``pair_mix.S`` the align redirects come from
        jumps whose fall-through is padding that never misselects. The back end now aims its
@@ -961,11 +961,11 @@ were taken when a run was added or changed, and not all of them again on the pre
    * - A back-end redirect in the cycle after a back-end redirect that named a younger
        micro-op (the first to a target of the back end's own)
      - ``top_be_then_older`` (``be_then_older``, at least 100)
-     - Covered (771 at seed 74)
+     - Covered (779 at seed 74)
    * - A back-end redirect in the cycle after an align or a decode redirect
      - ``top_be_after_align`` (``be_after_align``), ``top_be_after_dec`` (``be_after_dec``), at
        least 100 each
-     - Covered (4,030 at seed 75, 353 at seed 76)
+     - Covered (4,018 at seed 75, 362 at seed 76)
    * - A back-end redirect, and an align redirect, in the cycle a bundle with a wrong direct
        target first shows at decode's output
      - ``top_redirect_meet_target`` (``be_on_wrong_target`` at least 100, ``dec_after_align``
@@ -1317,8 +1317,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (94 of 94)
      - 97.8% (135 of 138)
    * - lk_itlb
-     - 98.4% (62 of 63)
-     - 98.5% (67 of 68)
+     - 100.0% (63 of 63)
+     - 100.0% (68 of 68)
    * - lk_icache
      - 100.0% (114 of 114)
      - 99.4% (177 of 178)
@@ -1335,14 +1335,14 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (2 of 2)
      - 100.0% (2 of 2)
    * - Total
-     - 99.9% (1002 of 1003)
-     - 99.0% (1113 of 1124)
+     - 100.0% (1003 of 1003)
+     - 99.1% (1114 of 1124)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
 stray upper bit when it was taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-within ``.ci/run`` on a clean clone of commit d5f06d8. The three runs listed as known failures fail
-there too and give no data, so the figures come from the other 135 of 138 simulations. No point is
+within ``.ci/run`` on a clean clone of commit 3683789. The three runs listed as known failures fail
+there too and give no data, so the figures come from the other 143 of 146 simulations. No point is
 excluded, and the six cover-point pairs of the Cover points section are all hit. The points never
 hit are these:
 
@@ -1359,8 +1359,6 @@ hit are these:
    rtl/units/lk_hist_updq.sv:96 branch if
    rtl/units/lk_hist_updq.sv:97 branch if
    rtl/units/lk_icache_queue.sv:116 branch if
-   rtl/units/lk_itlb.sv:349 line else
-   rtl/units/lk_itlb.sv:399 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
 sources beside it.

@@ -140,14 +140,14 @@ and also reports measurements on designs that were not kept, each marked as such
 | Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.76, loops_bits 3.73, straight 0.02, interp 0.06, recurse 2.38, ptrchase 3.95, sort 2.22, selfmod 0.00, vm_sv39 1.86 (every kernel met, ptrchase by 0.05 points), each split by cause | `make rates` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,828,058 lookups in the 86 `top_*` runs, and 0 in the five `pred_cluster_*` runs against their own model | `make test` |
-| Tests of the list that pass (golden path, reference model and every checker) | all | 139 of 142 pass. The 3 failures are the known failures listed below | `make test` |
-| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 84 `top_*` runs matched their whole trace (2,475,241 instructions). The whole-state check ran after 71,674 back-end redirects and 37,472 align or decode redirects, and the first-block check 68,552 times | `make test` |
+| Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,983,204 lookups in the 93 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
+| Tests of the list that pass (golden path, reference model and every checker) | all | 147 of 150 pass. The 3 failures are the known failures listed below | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 91 `top_*` runs matched their whole trace (2,652,148 instructions). The whole-state check ran after 76,790 back-end redirects and 37,887 align or decode redirects, and the first-block check 73,679 times | `make test` |
 | Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_rlast_squash_sv39` with `sv39_rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 12.9 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of d5f06d8, on an 8-core machine with an empty HOME | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 21.3 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 3683789, on an 8-core machine with an empty HOME that was also running a proof and unit layouts (load average 10 to 27). Within it, mutants took 420 s, coverage 690 s and formal 396 s | `.ci/run` |
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
@@ -155,7 +155,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -345.4 ps, setup BC +462.1 ps, hold WC -627.2 ps and hold BC -333.2 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
-| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,002 of 1,003), branch 99.0% (1,113 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
+| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,003 of 1,003), branch 99.1% (1,114 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
 | Deliberate test bugs caught | all | 13 of 13, each failing its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1): t01 to t06 on earlier commits, t07 and t08 on 2614a0b, t16 and t17, faults in the stimulus, on 7bb5cb6, and t18 to t20, faults in the testbench and the room-rule checker, on 28fdc01 and 1d49042, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 221 s with two jobs at a time | `make formal` |
