@@ -551,7 +551,7 @@ synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The p
 the repair keeps a hold margin of 20 ps and no setup margin.
 
 The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as
-modules (``--in-place``), times that netlist at the slow corner in OpenSTA without wires, with an
+modules, each built in place with the times of the whole IFU (see ``tools/README.rst``), times that netlist at the slow corner in OpenSTA without wires, with an
 ideal clock and without the 75 ps kept for layout, and takes the arrival and the worst slack at
 every unit port bit. Each border time lies on the delay-proportional stretch of the paths through
 it: the part before the border and the part after it each count 100 ps beyond their logic, for the
@@ -930,8 +930,8 @@ The budget column gives the split that ``make budgets`` made: the earliest and l
 of the row's inputs and the earliest and latest deadline of its outputs, in ps after the clock
 edge, over the bits that a timed path crosses (a row's ports also carry bits that are not on the
 crossing, so a range can be wider than the crossing's own window). The slack column is the worst
-slack of the row's pairs in that synthesis of the unit alone (report_checks, not the estimate of
-FLOW-040).
+slack of the row's pairs in that synthesis of the unit alone (report_checks, not the layout
+estimate that synthesis prints).
 
 .. list-table::
    :header-rows: 1
