@@ -37,6 +37,18 @@ Unit tests
        build 120,000 to 250,000 with at least 100,000 after the marker. Both builds reach the
        marker, ``vm_sv39`` shows its satp write and S-mode, and ``selfmod`` shows its patches.
        It simulates nothing.
+   * - ``ftq_pairs_s1``, ``ftq_pairs_s2``, ``ftq_pairs_ri``
+     - lk_ftq under random one- and two-block P2 writes, redirects naming either position,
+       restarts, fetch, align reads with their actual slots, and retires of up to two blocks a
+       cycle, against a block-level model of the queue, with the stall level checked at every
+       occupancy. ``ftq_pairs_ri`` starts from a random state of lk_ftq
+   * - ``ras_stack_seed1``, ``ras_stack_seed2``
+     - The return stack with two actions a cycle, recovery to any block and commits in order,
+       against a full copy of the speculative stack kept per block. Each run must make a minimum
+       number of checks and commits
+   * - ``commit_model``
+     - The committed-path model of the top-level testbench (``lk_commit_model``) against
+       hand-worked cases of the specification's history and return-stack rules
    * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
      - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
        illegal, random words, compressed expansion, exits with right and wrong targets, fetch
