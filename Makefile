@@ -11,7 +11,8 @@ LINT_WAIVERS := rtl/lint/verilator.vlt
 all: ci
 
 help:
-	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | rates | spike PROG=sw/NAME.c | synth | budgets | pnr | gls | equiv"
+	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | run-TEST | top-tests | rates | spike PROG=sw/NAME.c | soak"
+	@echo "make coverage | formal | mutants | test-bugs | synth | budgets | pnr | pnr-ifu | gls | equiv"
 
 ci: lint test elab
 
@@ -36,7 +37,7 @@ lint-slang:
 elab:
 	$(MAKE) --no-print-directory tools-elab TOP=$(DESIGN_TOP) FILELIST=$(DESIGN_LIST)
 
-# Self-checking tests: unit testbenches and short kernel runs
+# Self-checking tests: unit testbenches, kernel and directed runs, then mutants, coverage and formal
 test:
 	bash dv/scripts/run_tests.sh dv/tests/tests.list
 
