@@ -6,6 +6,11 @@ PNR_CORES ?= 4
 PNR_LIMIT_S ?= 2400
 EQ_DIR ?= $(PNR_BUILD)/$(TOP)/eq
 
+# The clock tree is built with a skew limit of 30 ps. Without one the tree is timing-driven and
+# clocked the RAMs 80 to 300 ps ahead of the registers, which the input paths into them lost,
+# because port times count from a register's clock.
+PNR_CTS_ARGS ?= -max_skew 30
+
 # The repair may swap cells to LVT where a unit's settings allow it
 EQ_ROUTED_LIBS = $(SYNTH_LIBS) $(subst _RVT_,_LVT_,$(STD_LIBS_SS))
 
@@ -25,7 +30,7 @@ PNR_EQ_THREADS ?= 2
 tools-pnr-unit:
 	@test -n "$(TOP)" || { echo "TOP is not set"; exit 1; }
 	PNR_CORES=$(PNR_CORES) PNR_LIMIT_S=$(PNR_LIMIT_S) FLOW_HOME=$(FLOW_HOME) LAYPNR=$(LAYPNR) \
-	  PNR_EQ_THREADS=$(PNR_EQ_THREADS) bash tools/pnr/unit.sh $(TOP) $(PNR_BUILD) $(PNR_STEPS)
+	  PNR_EQ_THREADS=$(PNR_EQ_THREADS) PNR_CTS_ARGS="$(PNR_CTS_ARGS)" bash tools/pnr/unit.sh $(TOP) $(PNR_BUILD) $(PNR_STEPS)
 
 tools-pnr-table:
 	@python3 tools/pnr/table.py $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt)

@@ -54,7 +54,7 @@ flow_start=$(date +%s)
 timeout --foreground "$limit" make -C "$work" -f "$flow_home/Makefile" \
   DESIGN_CONFIG="$config" DESIGN_NAME="$unit" \
   SYNTH_NETLIST_FILES="$syn/out/net.v" \
-  OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
+  OPENROAD_EXE="$laypnr" NUM_CORES="$cores" CTS_ARGS="${PNR_CTS_ARGS:-}" \
   POST_FINAL_REPORT_TCL="$root/tools/pnr/signoff.tcl" \
   finish > "$work/flow.log" 2>&1
 note flow_status $?
