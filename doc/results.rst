@@ -583,22 +583,19 @@ and lk_hist have a deadline within that hold window, and ``syn/pnr/unit.sdc`` mo
 earlier to the minimum. Neither the flow's logs nor the synthesis logs have a warning about such
 a delay or a skipped budget row.
 
-``make pnr`` gives the table below on the RTL at commit 5d246c7. The ten units were run two at a
-time by ``make tools-pnr-unit TOP=<unit> FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr
-PNR_CORES=2``, the target that ``make pnr`` calls for one unit after another (for all but lk_ftq
-and lk_icache, ``PNR_STEPS=layout`` and then ``PNR_STEPS=eq``, so that a proof ran beside the next
-layout), and the table is that of ``make tools-pnr-table``. Slacks are the worst negative or least
-positive slack in ps on the extracted parasitics, at the slow corner (WC) and the fast corner
-(BC). Synth cells are the estimate of the unit's synthesis, cells the routed cells without fill,
-tap and end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores shared with
-other work (load average 25 to 80).
+``make pnr`` gives the table below on the present RTL, whose synthesized logic is that of commit
+5d246c7. The ten units were run two at a time by ``make tools-pnr-unit TOP=<unit>
+FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the target that ``make pnr`` calls for
+one unit after another, and the table is that of ``make tools-pnr-table``. Slacks are the worst
+negative or least positive slack in ps on the extracted parasitics, at the slow corner (WC) and the
+fast corner (BC). Synth cells are the estimate of the unit's synthesis, cells the routed cells
+without fill, tap and end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores
+shared with other work.
 
-Every unit has every net routed and its routed netlist proved equal to its RTL (the proof ends with exit 0,
-with every macro compared at its pins), and hold is met at both corners, by 23 ps at the least.
-lk_icache's detailed router left three violations, two ``Lef58EolKeepOut`` and one
-``Lef58SpacingEndOfLine`` on M4 at (156.08, 294.96), which the router put down to more nets than
-tracks there. Three units pass: lk_dec, lk_itlb and lk_align. Seven miss setup at WC, and four of
-them (lk_ftq, lk_icache, lk_bp_dir and lk_btb) at BC as well.
+Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
+RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
+corners, by 23 ps at the least. Four units pass: lk_dec, lk_itlb, lk_align and lk_ras_ind. Six miss
+setup at WC, and two of them (lk_ftq and lk_icache) at BC as well, each by less than 17 ps there.
 
 .. list-table::
    :header-rows: 1
@@ -607,13 +604,10 @@ them (lk_ftq, lk_icache, lk_bp_dir and lk_btb) at BC as well.
      - Synth cells
      - Cells
      - Macros
-     - Open nets
-     - DRC
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
-     - Eq
      - Minutes
      - Worst path
      - Result
@@ -621,13 +615,10 @@ them (lk_ftq, lk_icache, lk_bp_dir and lk_btb) at BC as well.
      - 11,957
      - 15,202
      - 0
-     - 0
-     - 0
      - 30.4
      - 29.7
      - 91.6
      - 34.1
-     - proved
      - 1
      -
      - pass
@@ -635,213 +626,127 @@ them (lk_ftq, lk_icache, lk_bp_dir and lk_btb) at BC as well.
      - 33,166
      - 36,720
      - 0
-     - 0
-     - 0
      - 72.0
      - 30.5
      - 215.7
      - 35.3
-     - proved
-     - 3
+     - 2
      -
      - pass
    * - lk_align
      - 134,478
      - 156,479
      - 0
-     - 0
-     - 0
      - 22.3
      - 29.6
      - 131.0
      - 34.2
-     - proved
-     - 22
+     - 15
      -
      - pass
    * - lk_ras_ind
      - 31,024
-     - 33,648
+     - 33,711
      - 6
-     - 0
-     - 0
-     - -16.6
-     - 40.7
-     - 76.6
-     - 37.2
-     - proved
-     - 4
-     - WC: ``i_p0_snap`` into an indirect-table RAM address (256 x 34)
-     - FAIL
+     - 9.6
+     - 39.3
+     - 79.7
+     - 26.5
+     - 2
+     -
+     - pass
    * - lk_hist
      - 140,869
-     - 158,198
+     - 156,340
      - 18
-     - 0
-     - 0
-     - -129.2
-     - 25.6
-     - 18.4
-     - 34.0
-     - proved
-     - 21
-     - WC: ``i_p2_pred`` into the write data of the recovery register file (32 x 46)
+     - -30.0
+     - 27.8
+     - 20.2
+     - 23.0
+     - 12
+     - WC: ``i_p2_correct`` to ``o_p0``, through the unit
      - FAIL
    * - lk_bp_sel
      - 34,611
-     - 45,084
+     - 46,386
      - 48
-     - 0
-     - 0
-     - -180.2
+     - -15.5
      - 30.0
-     - 42.0
-     - 35.5
-     - proved
-     - 7
-     - WC: ``i_restart_read`` into a select-table RAM chip enable (512 x 8)
+     - 59.1
+     - 32.0
+     - 6
+     - WC: the register ``sel_r`` to ``o_l0_write``
      - FAIL
    * - lk_ftq
      - 79,367
-     - 98,258
+     - 95,716
      - 64
-     - 0
-     - 0
-     - -240.6
-     - 23.0
-     - -74.8
-     - 33.0
-     - proved
-     - 30
-     - WC and BC: ``i_p2_pred`` into the write data of a late-bank register file (32 x 46)
+     - -99.0
+     - 37.5
+     - -15.4
+     - 26.2
+     - 8
+     - WC and BC: ``i_restart`` to ``o_fetch_req``, through the unit
      - FAIL
    * - lk_icache
      - 82,367
-     - 99,801
+     - 100,365
      - 36
-     - 0
-     - 3
-     - -269.9
-     - 46.4
-     - -60.8
-     - 35.4
-     - proved
-     - 38
-     - WC: ``i_restart`` into a tag-bank RAM address; BC: ``i_restart`` into a data-bank RAM
-       address (64 x 256)
+     - -170.6
+     - 52.2
+     - -16.9
+     - 24.0
+     - 13
+     - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
      - FAIL
    * - lk_bp_dir
      - 31,289
-     - 39,392
+     - 39,167
      - 24
-     - 0
-     - 0
-     - -272.5
-     - 46.7
-     - -36.9
-     - 35.6
-     - proved
-     - 4
-     - WC and BC: ``i_p0_snap`` into a tagged-table RAM chip enable (256 x 256)
+     - -136.5
+     - 60.9
+     - 25.4
+     - 35.4
+     - 3
+     - WC: ``i_p0_snap`` into a tagged-table RAM address (256 x 256)
      - FAIL
    * - lk_btb
      - 57,312
-     - 72,417
+     - 71,403
      - 32
-     - 0
-     - 0
-     - -460.7
-     - 63.1
-     - -69.6
-     - 34.0
-     - proved
-     - 18
-     - WC: ``i_p0`` into a way RAM address; BC: the same RAM from another ``i_p0`` bit (256 x 256)
+     - -202.7
+     - 42.9
+     - 36.8
+     - 32.5
+     - 5
+     - WC: ``i_p0`` into a way RAM address (256 x 256)
      - FAIL
 
-Every miss is a path from an input port into a pin of a RAM or register-file macro (an address,
-a chip enable or write data). On each, the input time counts from the reference register's clock,
-while the macro's own clock arrives earlier, so the difference comes off the path. At WC:
+The clock tree of every unit is built with a skew limit of 30 ps (see ``tools/README.rst``). Without
+it the tree is timing-driven and reached the RAM and register-file macros 80 to 300 ps before the
+unit's registers. Every unit miss was then a path from an input port into a macro pin, because
+the input time counts from a register's clock. The previous layout of the same RTL, without the
+limit, missed setup at WC in seven units (lk_ras_ind -16.6, lk_hist -129.2, lk_bp_sel -180.2,
+lk_ftq -240.6, lk_icache -269.9, lk_bp_dir -272.5 and lk_btb -460.7 ps), four of them at BC
+(lk_ftq -74.8, lk_btb -69.6, lk_icache -60.8, lk_bp_dir -36.9), and left three router DRC
+violations in lk_icache. With the limit every unit's macro clock pins lie inside the range of its
+register clocks (lk_ras_ind 161 to 166 ps against 160 to 179 ps, lk_btb 452 to 483 ps against 452
+to 486 ps at WC). The limit gave up some hold slack at BC (lk_hist 34.0 to 23.0 ps, lk_icache 35.4
+to 24.0 ps), which stays met.
 
-.. list-table::
-   :header-rows: 1
+Only lk_bp_dir and lk_btb still miss on a path into a RAM. There the macro clock is now 28 to 29 ps
+behind the reference register, and the rest is logic after a late input: 348 ps after an arrival
+at 2,210 ps in lk_bp_dir, and 604 ps after 2,020 ps in lk_btb, where the ``i_p0`` bit ends in a
+chain of buffers and inverters on its way to the way RAM. The other misses are port-to-port and
+register-to-output paths whose times the budgets set, and the clock tree does not change them.
+The latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, still holds the
+tree depths without the limit (for example 300 ps for lk_ftq against 261 ps now).
 
-   * - Unit
-     - Input time (ps)
-     - Reference clock (ps)
-     - Macro clock (ps)
-     - Difference (ps)
-     - Setup WC
-     - Slack without the difference
-   * - lk_ras_ind
-     - 2,080
-     - 191.1
-     - 110.8
-     - 80.3
-     - -16.6
-     - 63.7
-   * - lk_hist
-     - 2,220
-     - 432.9
-     - 193.5
-     - 239.4
-     - -129.2
-     - 110.2
-   * - lk_bp_sel
-     - 1,910
-     - 379.9
-     - 289.2
-     - 90.7
-     - -180.2
-     - -89.5
-   * - lk_ftq
-     - 2,310
-     - 530.4
-     - 231.3
-     - 299.1
-     - -240.6
-     - 58.5
-   * - lk_icache
-     - 2,030
-     - 470.9
-     - 254.7
-     - 216.2
-     - -269.9
-     - -53.7
-   * - lk_bp_dir
-     - 2,200
-     - 461.6
-     - 194.6
-     - 267.0
-     - -272.5
-     - -5.5
-   * - lk_btb
-     - 2,020
-     - 768.6
-     - 478.7
-     - 289.9
-     - -460.7
-     - -170.8
-
-The figures are read from the worst WC path of each unit (``signoff_setup_WC.rpt`` of ``make
-pnr``). Each unit's tree reaches the macro of its worst path 80 to 300 ps before the reference
-register, whose clock is within 8 ps of the mean over the unit's registers (``clock_mean_WC`` in
-each unit's summary). Measured
-from the macro's own clock, lk_ras_ind, lk_hist and lk_ftq would meet their worst path, and
-lk_bp_dir would miss by 6 ps; lk_bp_sel, lk_icache and lk_btb would still miss by 54 to 171 ps.
-The rest of those three is logic and wire after a late input: lk_btb's ``i_p0`` bit arrives at
-2,020 ps and ends in nine buffers and inverters in a row (247 ps) on its way to a way RAM, and
-lk_icache's ``i_restart`` bit arrives at 2,030 ps and passes six inverters (147 ps) before its
-logic. Which clock the neighbour's flop really has is decided only on the whole die, so the table
-does not say that the macros' early clocks are the error, only that the unit layouts cannot meet
-these budgets while their macros are clocked that early. We did not change the method, the
-budgets or the RTL to meet them.
-
-``make pnr-ifu`` then times lk_ifu from the ten routed netlists (``6_final.v``) with their
-extracted parasitics (``6_final.spef``), at both corners against ``syn/lk_ifu.sdc``, with ideal
-wires between the units and the clock ideal up to each unit's clock port, so no top-level tree
-balances the units. It misses at three of the four checks, and ``make pnr-ifu`` exits 1
-("assembled IFU: negative slack"):
+``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
+at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
+up to each unit's clock port, so no top-level tree balances the units. It misses at three of the
+four checks, and ``make pnr-ifu`` exits 1 ("assembled IFU: negative slack"). The previous figures
+are those of the layout without the skew limit.
 
 .. list-table::
    :header-rows: 1
@@ -849,50 +754,44 @@ balances the units. It misses at three of the four checks, and ``make pnr-ifu`` 
    * - Check
      - Worst slack (ps)
      - Total (ps)
+     - Previous worst
      - Worst path
    * - Setup WC
+     - -98.5
+     - -3,301
      - -345.4
-     - -387,050
-     - lk_ftq's ``hist_rd_idx_r[5]`` out through ``o_hist_rd[78]`` into lk_hist's ``i_ftq_rd[78]``,
-       out through ``o_restart_read[0]`` into lk_bp_sel's ``i_restart_read[0]`` and on to a
-       select-table RAM's chip enable (512 x 8). The launching register's clock arrives at
-       499.7 ps, the RAM's at 278.2 ps.
+     - lk_icache's ``u_queue.head_r`` out through ``o_block`` into lk_align's ``i_block`` and on to
+       the aligner's register ``a2_r``. The launching clock arrives at 400.5 ps and the capturing
+       one at 194.4 ps, so the skew between the two units' trees is the miss.
    * - Setup BC
      - 462.1
      - 0
+     - 462.1
      - ``i_l2tlb_req_ready`` through lk_itlb (``i_l2_req_ready`` to ``o_ev_miss``) to the IFU
        output ``o_events[2]``.
    * - Hold WC
+     - -394.1
+     - -354,913
      - -627.2
-     - -2,830,098
      - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
-       at 714.7 ps against the input's minimum delay of 50 ps.
+       at 443.7 ps against the input's minimum delay of 50 ps.
    * - Hold BC
+     - -214.4
+     - -199,755
      - -333.2
-     - -1,794,787
-     - The same path.
+     - The same path, with the clock at 261.8 ps.
 
-The setup miss is a chain of two crossings, ``i_ftq_rd`` to ``o_restart_read`` of lk_hist (new in
-the list below) fed by the FTQ's recovery-row read and feeding lk_bp_sel's restart read, taken
-from a register of the deepest-clocked unit but one (lk_ftq, mean register clock 501.7 ps) to a
-macro of lk_bp_sel, whose RAMs are clocked at about 278 ps. The five worst hold paths at WC all
-start at IFU inputs (``i_rst_n`` into the reset registers of lk_btb, lk_ftq and lk_icache, and
-``i_csr[0]`` and ``i_csr[1]`` into lk_hist's ``fectl_r``), and at BC two of them start at
-``i_redirect_valid`` and end in lk_btb's L0 registers (-185.7 ps). Those misses are the depth of
-each unit's own tree, which the IFU's input delays do not see: the mean register clock of each
-unit (``clock_mean_*`` in the summary) runs from 105.5 ps (lk_dec) and 142.3 ps (lk_itlb) to
-501.7 ps (lk_ftq) and 736.2 ps (lk_btb). The timer found 6,442 drivers without parasitics and
-12,872 with part of them (``annotation.rpt``); it does not list them, and the wires between the
-units are meant to have none.
+The misses left are the depth of each unit's own tree, which neither the IFU's input delays nor
+the other units see: the mean register clock of each unit runs from 105.5 ps (lk_dec) and
+142.3 ps (lk_itlb) to 383.2 ps (lk_icache) and 444.8 ps (lk_btb). A top-level clock tree that
+balances the units would have to add that spread in front of the shallow units. The timer found
+6,422 drivers without parasitics and 12,872 with part of them. It does not list them, and the
+wires between the units are meant to have none.
 
-Hold also misses between registers of two units. A separate OpenSTA run on the same files, with
-the set-up of ``syn/ifu_timing.tcl`` and asked only for paths from register to register (a script
-kept outside the repository, so no make target), gave -201.3 ps at WC and -157.3 ps at BC at the
-same endpoint. At WC the path runs from lk_ras_ind's stack top (``u_stack.top_r[23]``, clock at
-171.4 ps) out through ``o_ras_top[23]``, through lk_bp_sel (``i_ras_top`` to ``o_l0_write[75]``, a
-crossing of the list below) and into lk_btb's L0 registers (``i_l0_write[75]`` to
-``u_l0.pair_r[2519]``, clock at 735.4 ps). The machine ran out of memory and stopped that run
-after these figures.
+On the layout without the skew limit, a separate OpenSTA run asked only for paths from register to
+register (a script kept outside the repository, so no make target) also found hold misses between
+registers of two units, -201.3 ps at WC from lk_ras_ind's stack top through lk_bp_sel into lk_btb's
+L0 registers. That run was not repeated on the present layout.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -124,9 +124,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 ## Measured results
 
-The table is of the RTL at the head of this branch. The rate and layout figures were taken on
-commit 5d246c7, whose synthesized logic is the same (the RTL since then changes only checks that
-synthesis leaves out). The rate figures come from the long build of each kernel, with RESOLVE=14
+The table is of the RTL at the head of this branch, whose synthesized logic is that of commit
+5d246c7 (the RTL since then changes only checks that synthesis leaves out). The rate figures come from the long build of each kernel, with RESOLVE=14
 and a back end that does not stall, counted after a warm-up pass (the rule and each kernel's class
 are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst) gives the details
 and also reports measurements on designs that were not kept, each marked as such.
@@ -151,8 +150,8 @@ and also reports measurements on designs that were not kept, each marked as such
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 16.6 (lk_ras_ind), 129.2 (lk_hist), 180.2 (lk_bp_sel), 240.6 (lk_ftq), 269.9 (lk_icache), 272.5 (lk_bp_dir) and 460.7 ps (lk_btb), four of them also at BC (lk_ftq 74.8, lk_btb 69.6, lk_icache 60.8, lk_bp_dir 36.9), and lk_icache has 3 router DRC violations | `make pnr` |
-| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -345.4 ps, setup BC +462.1 ps, hold WC -627.2 ps and hold BC -333.2 ps (table below) | `make pnr` (`pnr-ifu`) |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb, lk_align and lk_ras_ind pass. Six units miss setup at WC by 15.5 (lk_bp_sel), 30.0 (lk_hist), 99.0 (lk_ftq), 136.5 (lk_bp_dir), 170.6 (lk_icache) and 202.7 ps (lk_btb), two of them also at BC (lk_ftq 15.4, lk_icache 16.9) | `make pnr` |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -98.5 ps, setup BC +462.1 ps, hold WC -394.1 ps and hold BC -214.4 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,003 of 1,003), branch 99.1% (1,114 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
@@ -177,15 +176,19 @@ listed in [doc/results.rst](doc/results.rst).
 | lk_dec | 15,202 | 0 | 30.4 | 29.7 | 91.6 | 34.1 | pass |
 | lk_itlb | 36,720 | 0 | 72.0 | 30.5 | 215.7 | 35.3 | pass |
 | lk_align | 156,479 | 0 | 22.3 | 29.6 | 131.0 | 34.2 | pass |
-| lk_ras_ind | 33,648 | 6 | -16.6 | 40.7 | 76.6 | 37.2 | miss |
-| lk_hist | 158,198 | 18 | -129.2 | 25.6 | 18.4 | 34.0 | miss |
-| lk_bp_sel | 45,084 | 48 | -180.2 | 30.0 | 42.0 | 35.5 | miss |
-| lk_ftq | 98,258 | 64 | -240.6 | 23.0 | -74.8 | 33.0 | miss |
-| lk_icache | 99,801 | 36 | -269.9 | 46.4 | -60.8 | 35.4 | miss (and 3 DRC) |
-| lk_bp_dir | 39,392 | 24 | -272.5 | 46.7 | -36.9 | 35.6 | miss |
-| lk_btb | 72,417 | 32 | -460.7 | 63.1 | -69.6 | 34.0 | miss |
+| lk_ras_ind | 33,711 | 6 | 9.6 | 39.3 | 79.7 | 26.5 | pass |
+| lk_bp_sel | 46,386 | 48 | -15.5 | 30.0 | 59.1 | 32.0 | miss |
+| lk_hist | 156,340 | 18 | -30.0 | 27.8 | 20.2 | 23.0 | miss |
+| lk_ftq | 95,716 | 64 | -99.0 | 37.5 | -15.4 | 26.2 | miss |
+| lk_bp_dir | 39,167 | 24 | -136.5 | 60.9 | 25.4 | 35.4 | miss |
+| lk_icache | 100,365 | 36 | -170.6 | 52.2 | -16.9 | 24.0 | miss |
+| lk_btb | 71,403 | 32 | -202.7 | 42.9 | 36.8 | 32.5 | miss |
 
-All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each unit, two at a time) and from `make pnr-ifu`, on commit 5d246c7. The assembled run
+All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for
+each unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net
+routed, no router DRC violation and its routed netlist proved equal to its RTL. The clock tree of
+each unit is built with a skew limit of 30 ps, which keeps the macros' clock pins with the
+registers (see [doc/results.rst](doc/results.rst) for the layout without it). The assembled run
 (`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
 extracted parasitics, at both corners against the IFU's own constraints. The wires between the
 units are taken as ideal, and the clock is ideal up to each unit's clock port, so no top-level
@@ -193,36 +196,35 @@ tree balances the units.
 
 | Check | Worst slack (ps) | Worst path |
 | --- | --- | --- |
-| Setup WC | -345.4 | lk_ftq's `hist_rd_idx_r` out through `o_hist_rd`, through lk_hist (`i_ftq_rd` to `o_restart_read`) into lk_bp_sel's `i_restart_read` and a select-table RAM chip enable. The launching clock arrives at 499.7 ps, the RAM's at 278.2 ps |
+| Setup WC | -98.5 | lk_icache's `u_queue.head_r` out through `o_block` into lk_align's `i_block` and its register `a2_r`. The launching clock arrives at 400.5 ps, the capturing one at 194.4 ps |
 | Setup BC | +462.1 | `i_l2tlb_req_ready` through lk_itlb to `o_events[2]` |
-| Hold WC | -627.2 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, whose clock arrives at 714.7 ps against the input's minimum delay of 50 ps |
-| Hold BC | -333.2 | the same path |
+| Hold WC | -394.1 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, whose clock arrives at 443.7 ps against the input's minimum delay of 50 ps |
+| Hold BC | -214.4 | the same path, clock at 261.8 ps |
 
 ## Known issues
 
 Missed targets:
 
-- Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
-  (see the table above, worst lk_btb by 460.7 ps at WC), four of them also at BC, and lk_icache's
-  router leaves 3 DRC violations on M4 where more nets than tracks meet. Every unit miss is a path
-  from an input port into a RAM or register-file pin. The unit constraints count input times from
-  one of the unit's registers, whose clock arrives 80 to 300 ps after the macro's own clock.
-  Measured from the macro's clock, lk_ras_ind, lk_hist and lk_ftq would meet, lk_bp_dir would miss
-  by 6 ps, and lk_bp_sel, lk_icache and lk_btb would still miss by 54 to 171 ps, from late inputs
-  followed by long buffer chains. Two attempts at the unit layouts were made before this one (on
-  the RTL of db2e000 and of 84432c0), with best figures per unit of lk_btb -256.5, lk_ftq -237.4,
-  lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and lk_ras_ind +27.7 ps (84432c0). The
-  budgets and the constraint method were not changed again.
+- Place and route does not pass, so no release is named. Six of ten units miss setup in layout
+  (see the table above, worst lk_btb by 202.7 ps at WC), two of them also at BC by less than
+  17 ps. lk_bp_dir and lk_btb miss on a path from a late input into a RAM address, where the
+  input's logic and buffer chain take 348 and 604 ps. The other four misses are port-to-port or
+  register-to-output paths (lk_hist `i_p2_correct` to `o_p0`, lk_bp_sel `sel_r` to
+  `o_l0_write`, lk_ftq `i_restart` to `o_fetch_req`, lk_icache `f1_id_r` to `o_tlb_lookup`)
+  whose times the budgets set. Three attempts at the unit layouts were made on this RTL or its
+  predecessors. The first two (on the RTL of db2e000 and of 84432c0) gave best figures per unit
+  of lk_btb -256.5, lk_ftq -237.4, lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and
+  lk_ras_ind +27.7 ps (84432c0). The third added the clock-tree skew limit, and its figures are
+  those of the table. The budgets and the constraint method were not changed again.
 - `make equiv` did not decide lk_align on its last run on the present RTL: the proof ended
   without an answer (exit 2), which counts as a failure. The other ten proofs of that run passed,
   and the routed lk_align netlist of `make pnr` was proved.
-- The assembled IFU misses setup at WC by 345.4 ps and hold by 627.2 ps (WC) and 333.2 ps (BC).
-  The hold figures mostly show the clock skew between the units' own trees (mean register clock
-  from 105 ps in lk_dec to 736 ps in lk_btb), which no top-level tree balances in this run. A
-  diagnostic timing run outside the make targets also found hold violations between unit
-  registers (-201.3 ps at WC, lk_ras_ind's `o_ras_top` through lk_bp_sel into lk_btb's L0
-  registers). The worst setup path crosses lk_hist from `i_ftq_rd` to `o_restart_read`, a
-  combinational crossing that the budget list now names.
+- The assembled IFU misses setup at WC by 98.5 ps and hold by 394.1 ps (WC) and 214.4 ps (BC).
+  The misses show the clock skew between the units' own trees (mean register clock from 105.5 ps
+  in lk_dec to 444.8 ps in lk_btb), which no top-level tree balances in this run. The worst setup
+  path runs from lk_icache's fetch queue into lk_align, whose clock arrives 206 ps before the launching one. A
+  timing run outside the make targets on the layout without the skew limit also found hold
+  violations between unit registers (-201.3 ps at WC), and it was not repeated on this layout.
 - `top_pair_pos1` passed on designs before the select confidence count and fails now, against
   the rule that a test that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
