@@ -222,9 +222,10 @@ Missed targets:
 - The assembled IFU misses setup at WC by 98.5 ps and hold by 394.1 ps (WC) and 214.4 ps (BC).
   The misses show the clock skew between the units' own trees (mean register clock from 105.5 ps
   in lk_dec to 444.8 ps in lk_btb), which no top-level tree balances in this run. The worst setup
-  path runs from lk_icache's fetch queue into lk_align, whose clock arrives 206 ps before the launching one. A
-  timing run outside the make targets on the layout without the skew limit also found hold
-  violations between unit registers (-201.3 ps at WC), and it was not repeated on this layout.
+  path runs from lk_icache's fetch queue into lk_align, whose clock arrives 206 ps before the
+  launching one. A timing run outside the make targets on the layout without the skew limit also
+  found hold violations between unit registers (-201.3 ps at WC), and it was not repeated on this
+  layout.
 - `top_pair_pos1` passed on designs before the select confidence count and fails now, against
   the rule that a test that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
