@@ -2,8 +2,9 @@ Measured results
 ================
 
 Each table below names the make target that measured it and the RTL it was measured on. The
-fetch-rate table and the layout section, with its port budgets and combinational crossings, are of
-the RTL at commit 5d246c7. The RTL since then differs only in checks that synthesis leaves out.
+port budgets and the combinational crossings are of the RTL at commit 5d246c7. The RTL since then
+differs only in checks that synthesis leaves out, and the fetch rates, the unit layouts, the
+gate-level run and the equivalence proof were measured again on the present RTL.
 Where it helps to explain a figure, the text also reports measurements on designs that were not
 kept, among them the design at commit db2e000, on which the select rules were first compared. Each
 such paragraph says so and names the make target that took the figure, where one did.
