@@ -487,9 +487,11 @@ all. They are kept in ``dv/mutants/test_bugs.tsv`` in the same columns as the mu
 unit). As for a mutant, each test first runs on an unchanged copy, and only a failure through the
 testbench counts. A build error or a wall-clock time-out never does.
 
-``make test-bugs`` on the RTL of commit ``db2e000`` passed the tests of the first four rows on unchanged
-copies and failed each of them on its bug, in 80 s. Every test failed through its own check, and ``top_dispatch_pairs``
-also through the reference model.
+``make test-bugs`` on commit ``e6c06d4`` ran all twenty rows in one run. Every test passed on an
+unchanged copy and failed on each of its bugs through the testbench, in 59 s for the faulted
+copies. Earlier, ``make test-bugs`` on the RTL of commit ``db2e000`` passed the tests of the first
+four rows on unchanged copies and failed each of them on its bug, in 80 s. Every test failed
+through its own check, and ``top_dispatch_pairs`` also through the reference model.
 
 .. list-table::
    :header-rows: 1

@@ -156,7 +156,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,003 of 1,003), branch 99.1% (1,114 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
-| Deliberate test bugs caught | all | 13 of 13, each failing its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1): t01 to t06 on earlier commits, t07 and t08 on 2614a0b, t16 and t17, faults in the stimulus, on 7bb5cb6, and t18 to t20, faults in the testbench and the room-rule checker, on 28fdc01 and 1d49042, each run passing unchanged and failing on its bug ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
+| Deliberate test bugs caught | all | 20 of 20 in one run on e6c06d4 (59 s for the faults after the unchanged runs): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 221 s with two jobs at a time | `make formal` |
 
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
