@@ -146,7 +146,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 21.3 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 3683789, on an 8-core machine with an empty HOME that was also running a proof and unit layouts (load average 10 to 27). Within it, mutants took 420 s, coverage 690 s and formal 396 s | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 14.7 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 65e8408, on an 8-core machine with an empty HOME that was also running one proof. Within it, mutants took 300 s, coverage 545 s and formal 282 s | `.ci/run` |
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
