@@ -1062,9 +1062,15 @@ the 10,359 cycles out of reset of top_reset_mid. The two runs took 4.6 minutes a
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
-compared at their pins, so the run decides the whole netlist. All eleven proofs ended equivalent
-from power-up, with registers free, none needing the retry after reset, in 2,637 s with two proofs
-at a time.
+compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The last
+run, with a proof budget of 5,400 s (``EQ_WALL_S=5400``) and two proofs at a time, proved ten of
+the eleven modules from power-up and ended in 7,685 s. The lk_align proof ended without an answer
+(exit 2) from power-up after about 2,000 s, because no relation was found between the registers
+(1,173 of them found no partner), and again in the proof after a reset, which used up its budget.
+The run before it, with the default budget of 1,800 s, ended the same way for lk_align after
+proving the other ten. The routed lk_align netlist of ``make pnr``, synthesized from the unit
+alone, is proved equal to the RTL, and on the RTL of db2e000 all eleven modules of its kept-hierarchy netlist
+were proved.
 
 .. list-table::
    :header-rows: 1
@@ -1074,48 +1080,48 @@ at a time.
      - Seconds
      - Result
    * - lk_btb
-     - 57,304
-     - 119
+     - 58,162
+     - 30
      - proved
    * - lk_hist
-     - 135,695
-     - 1,222
+     - 137,858
+     - 519
      - proved
    * - lk_icache
-     - 85,105
-     - 1,545
+     - 84,831
+     - 404
      - proved
    * - lk_bp_sel
-     - 43,265
-     - 181
+     - 38,444
+     - 44
      - proved
    * - lk_ftq
-     - 77,287
-     - 407
+     - 84,162
+     - 238
      - proved
    * - lk_bp_dir
-     - 32,179
-     - 87
+     - 31,641
+     - 27
      - proved
    * - lk_align
-     - 118,874
-     - 881
-     - proved
+     - 116,080
+     - 7,137
+     - no answer (exit 2), a failure
    * - lk_itlb
-     - 33,553
-     - 124
+     - 38,672
+     - 127
      - proved
    * - lk_ras_ind
-     - 31,536
-     - 216
+     - 30,728
+     - 116
      - proved
    * - lk_dec
-     - 12,040
-     - 29
+     - 12,197
+     - 8
      - proved
    * - lk_ifu, ten boxes
-     - 19
-     - 2
+     - 101
+     - 1
      - proved
 
 The seconds include synthesizing each unit alone for the proof's hints. The routed netlist of each

@@ -5,8 +5,9 @@ branch predictor runs ahead of a 64 KiB, four-way, eight-bank instruction cache 
 and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue. The aligner cuts
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
 rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. It has every feature of the
-requirements. No release is named yet, because `make pnr` does not pass: the unit layouts still
-miss setup at the slow corner (see [Known issues](#known-issues) for the units and the amounts).
+requirements. No release is named yet, because `make pnr` does not pass: six unit layouts and
+the assembled IFU still miss setup or hold (see [Known issues](#known-issues) for the units and the
+amounts). `make equiv` also leaves one module of the kept-hierarchy netlist undecided.
 
 ```
             redirect, retire, CSR                                  micro-ops to rename
@@ -153,7 +154,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb, lk_align and lk_ras_ind pass. Six units miss setup at WC by 15.5 (lk_bp_sel), 30.0 (lk_hist), 99.0 (lk_ftq), 136.5 (lk_bp_dir), 170.6 (lk_icache) and 202.7 ps (lk_btb), two of them also at BC (lk_ftq 15.4, lk_icache 16.9) | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -98.5 ps, setup BC +462.1 ps, hold WC -394.1 ps and hold BC -214.4 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run proved 10 of the 11 modules (the ten units but lk_align, and the top with ten boxes) in 4,515 s, and the lk_align proof ended without an answer (exit 2), which counts as a failure | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run, with a proof budget of 5,400 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes). lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure. The run took 7,685 s. The run before it on this RTL ended the same way | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,003 of 1,003), branch 99.1% (1,114 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on e6c06d4 (59 s for the faults after the unchanged runs): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
@@ -216,9 +217,11 @@ Missed targets:
   of lk_btb -256.5, lk_ftq -237.4, lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and
   lk_ras_ind +27.7 ps (84432c0). The third added the clock-tree skew limit, and its figures are
   those of the table. The budgets and the constraint method were not changed again.
-- `make equiv` did not decide lk_align on its last run on the present RTL: the proof ended
-  without an answer (exit 2), which counts as a failure. The other ten proofs of that run passed,
-  and the routed lk_align netlist of `make pnr` was proved.
+- `make equiv` does not decide lk_align in the kept-hierarchy netlist. In two runs on the present
+  RTL its proof ended without an answer (exit 2), which counts as a failure, the second time with
+  a budget of 5,400 s from power-up and again after a reset. 1,173 of its registers found no
+  partner. The other ten proofs of both runs passed, and the routed lk_align netlist of
+  `make pnr`, synthesized from the unit alone, was proved.
 - The assembled IFU misses setup at WC by 98.5 ps and hold by 394.1 ps (WC) and 214.4 ps (BC).
   The misses show the clock skew between the units' own trees (mean register clock from 105.5 ps
   in lk_dec to 444.8 ps in lk_btb), which no top-level tree balances in this run. The worst setup
