@@ -355,18 +355,9 @@ module lk_be_bfm
 
   // A bundle with a wrong direct target that was not waiting at the output in the cycle before
   function automatic bit wrong_bundle();
-    int first;
-    first = -1;
-    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
-    if (first < 0) return 0;
-    if (bundle_held && i_uop[first].pc == held_first.pc && i_uop[first].ftq == held_first.ftq &&
-        i_uop[first].slot == held_first.slot)
-      return 0;
-    for (int lane = first; lane < DEC_WIDTH; lane++) begin
-      pc_t target;
-      if (i_uop_valid[lane] && target_wrong(i_uop[lane], target)) return 1;
-    end
-    return 0;
+    pc_t target;
+    return bundle_fresh(i_uop_valid, i_uop, bundle_held, held_first) &&
+        wrong_lane(i_uop_valid, i_uop, target) >= 0;
   endfunction
 
   function automatic logic [31:0] next_random();
@@ -1550,8 +1541,7 @@ module lk_be_bfm
       end
     end
 
-    first = -1;
-    for (int lane = DEC_WIDTH - 1; lane >= 0; lane--) if (i_uop_valid[lane]) first = lane;
+    first = first_lane(i_uop_valid);
     bundle_held = first >= 0 && !o_uop_ready && !o_redirect_valid;
     if (first >= 0) held_first = i_uop[first];
 

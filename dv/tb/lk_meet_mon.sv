@@ -6,7 +6,9 @@
 // prefixes.
 module lk_meet_mon
   import lk_pkg::*;
-  import lk_tb_pkg::target_wrong;
+  import lk_tb_pkg::first_lane;
+  import lk_tb_pkg::bundle_fresh;
+  import lk_tb_pkg::wrong_lane;
 (
            lk_ifu_ports.monitor       ports,
     input  pred_block_t         [1:0] i_p2_pred,
@@ -415,11 +417,6 @@ module lk_meet_mon
     end
   endtask
 
-  function automatic int first_lane();
-    for (int lane = 0; lane < DEC_WIDTH; lane++) if (ports.uop_valid[lane]) return lane;
-    return -1;
-  endfunction
-
   function automatic string describe_uop(uop_t u);
     return $sformatf(
         "pc %h (ftq %0d.%0d slot %0d) predicted to %h",
@@ -435,7 +432,8 @@ module lk_meet_mon
   // at decode's output. Decode would raise its own redirect for it one cycle later.
   task automatic watch_dec_target();
     int first;
-    bit fresh;
+    int wrong;
+    pc_t target;
 
     // Outcome of last cycle's meeting
     if (be_on_wrong_last && i_dec_redirect.valid)
@@ -481,30 +479,23 @@ module lk_meet_mon
     align_on_wrong_last = 0;
 
     // A bundle is new unless last cycle's one is still waiting
-    first = first_lane();
-    fresh = first >= 0 && !(bundle_held && ports.uop[first].pc == held_first.pc &&
-                            ports.uop[first].ftq == held_first.ftq &&
-                            ports.uop[first].slot == held_first.slot);
-    if (fresh) begin
-      for (int lane = first; lane < DEC_WIDTH; lane++) begin
-        pc_t target;
-        if (!ports.uop_valid[lane] || !target_wrong(ports.uop[lane], target)) continue;
-        wrong_uop = ports.uop[lane];
-        wrong_target = target;
-        if (ports.redirect_valid) begin
-          if (!i_win_redirect.valid || i_win_redirect.src != SRC_BE)
-            error($sformatf(
-                  "a back-end redirect did not win in the cycle %s first showed",
-                  describe_uop(
-                      wrong_uop
-                  )
-                  ));
-          bump("be_on_wrong_target");
-          be_on_wrong_last = 1;
-        end else if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN)
-          align_on_wrong_last = 1;
-        break;
-      end
+    first = first_lane(ports.uop_valid);
+    wrong = wrong_lane(ports.uop_valid, ports.uop, target);
+    if (bundle_fresh(ports.uop_valid, ports.uop, bundle_held, held_first) && wrong >= 0) begin
+      wrong_uop = ports.uop[wrong];
+      wrong_target = target;
+      if (ports.redirect_valid) begin
+        if (!i_win_redirect.valid || i_win_redirect.src != SRC_BE)
+          error($sformatf(
+                "a back-end redirect did not win in the cycle %s first showed",
+                describe_uop(
+                    wrong_uop
+                )
+                ));
+        bump("be_on_wrong_target");
+        be_on_wrong_last = 1;
+      end else if (i_win_redirect.valid && i_win_redirect.src == SRC_ALIGN)
+        align_on_wrong_last = 1;
     end
     bundle_held = first >= 0 && !ports.uop_ready && !ports.redirect_valid;
     if (first >= 0) held_first = ports.uop[first];

@@ -142,6 +142,31 @@ package lk_tb_pkg;
     return pc_t'(u.pred_next) != fall && pc_t'(u.pred_next) != target;
   endfunction
 
+  // First valid lane of a bundle, -1 when it is empty
+  function automatic int first_lane(logic [DEC_WIDTH-1:0] valid);
+    for (int lane = 0; lane < DEC_WIDTH; lane++) if (valid[lane]) return lane;
+    return -1;
+  endfunction
+
+  // A bundle at the output that is not the one left waiting there in the cycle before
+  function automatic bit bundle_fresh(logic [DEC_WIDTH-1:0] valid, uop_t [DEC_WIDTH-1:0] uop,
+                                      bit held, uop_t held_first);
+    int first;
+    first = first_lane(valid);
+    if (first < 0) return 0;
+    return !(held && uop[first].pc == held_first.pc && uop[first].ftq == held_first.ftq &&
+             uop[first].slot == held_first.slot);
+  endfunction
+
+  // Lowest lane of a bundle with a wrong direct target, -1 when there is none
+  function automatic int wrong_lane(logic [DEC_WIDTH-1:0] valid, uop_t [DEC_WIDTH-1:0] uop,
+                                    output pc_t target);
+    target = '0;
+    for (int lane = 0; lane < DEC_WIDTH; lane++)
+      if (valid[lane] && target_wrong(uop[lane], target)) return lane;
+    return -1;
+  endfunction
+
   function automatic string priv_name(priv_e p);
     case (p)
       PRIV_M:  return "M";
