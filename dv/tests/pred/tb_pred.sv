@@ -1749,6 +1749,21 @@ module tb_pred;
     run_cycles(WALK_WAIT + 1500);
   endtask
 
+  // One trip through a gadget, entered by a trap at its target after a random gap
+  task automatic visit_gadget(pc_t target, string what);
+    int waited;
+    run_cycles($urandom_range(50, 200));
+    tage_target = target;
+    tage_req = 1'b1;
+    waited = 0;
+    while ((tage_req || gold.in_handler) && waited < TAGE_VISIT_MAX) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= TAGE_VISIT_MAX) fail({what, " visit did not return"});
+    tage_req = 1'b0;
+  endtask
+
   // Traps into the tagged-table gadget. Each visit runs one copy TAGE_ROUNDS times and returns
   // by mret. The first copy's visits make its T4 entries useful, then the second copy's late
   // branch misses below T4 and finds them in the way, so T4 ages. Every tagged table must
@@ -1766,19 +1781,8 @@ module tb_pred;
       aged[t]     = u_pred_mon.model.tage_aged[t];
       u_up[t]     = u_pred_mon.model.tage_u_up[t];
     end
-    for (int v = 0; v < visits; v++) begin
-      int waited;
-      run_cycles($urandom_range(50, 200));
-      tage_target = (v < visits / 2) ? TAGE_PC : TAGE_X_PC;
-      tage_req = 1'b1;
-      waited = 0;
-      while ((tage_req || gold.in_handler) && waited < TAGE_VISIT_MAX) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= TAGE_VISIT_MAX) fail("tagged-table gadget visit did not return");
-      tage_req = 1'b0;
-    end
+    for (int v = 0; v < visits; v++)
+      visit_gadget((v < visits / 2) ? TAGE_PC : TAGE_X_PC, "tagged-table gadget");
     for (int t = 0; t < TAGE_TABLES; t++) begin
       provided[t] = u_pred_mon.model.tage_provided[t] - provided[t];
       allocs[t]   = u_pred_mon.model.tage_allocs[t] - allocs[t];
@@ -1797,19 +1801,7 @@ module tb_pred;
   task automatic case_aging();
     int unsigned aged[TAGE_TABLES];
     for (int t = 0; t < TAGE_TABLES; t++) aged[t] = u_pred_mon.model.tage_aged[t];
-    for (int v = 0; v < AGE_VISITS; v++) begin
-      int waited;
-      run_cycles($urandom_range(50, 200));
-      tage_target = AGE_PC;
-      tage_req = 1'b1;
-      waited = 0;
-      while ((tage_req || gold.in_handler) && waited < TAGE_VISIT_MAX) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= TAGE_VISIT_MAX) fail("aging gadget visit did not return");
-      tage_req = 1'b0;
-    end
+    for (int v = 0; v < AGE_VISITS; v++) visit_gadget(AGE_PC, "aging gadget");
     for (int t = 0; t < TAGE_TABLES; t++) begin
       aged[t] = u_pred_mon.model.tage_aged[t] - aged[t];
       $display("[tb_pred] aging gadget T%0d: aged %0d", t + 1, aged[t]);
