@@ -1320,8 +1320,11 @@ Align and decode
 * A lane with a fetch fault ends its bundle, and decode then takes nothing until a back-end
   redirect. The bad-restart micro-op waits until the output register is empty.
 * A micro-op with ``exc.valid`` has class ``UOP_ILLEGAL`` and every register valid flag clear.
-  Register valid flags follow the instruction format, x0 included. ``rd``, ``rs1``, ``rs2``,
-  ``rs3``, ``funct3`` and ``funct7`` are the raw fields of the expanded instruction. ecall, ebreak,
-  mret, sret, wfi, fence and fence.i carry the I-format immediate. sfence.vma and AMOs carry zero.
-  Reserved rounding modes 101 and 110 are illegal on every instruction with an rm field. The
-  all-zero halfword and c.addi16sp with a zero immediate are illegal.
+  Register valid flags mark the registers that the instruction reads or writes, x0 included.
+  ecall, ebreak, mret, sret, wfi, fence and fence.i set none, sfence.vma sets rs1 and rs2, LR and
+  the FP instructions with one source (fsqrt, conversions, moves and fclass) set no rs2, and the
+  CSR immediate forms set no rs1. ``rd``, ``rs1``, ``rs2``, ``rs3``, ``funct3`` and ``funct7``
+  are the raw fields of the expanded instruction. ecall, ebreak, mret, sret, wfi, fence and
+  fence.i carry the I-format immediate. sfence.vma and AMOs carry zero. Reserved rounding modes
+  101 and 110 are illegal on every instruction with an rm field. The all-zero halfword and
+  c.addi16sp with a zero immediate are illegal.
