@@ -97,9 +97,13 @@ unchanged until the bundle moves or a back-end redirect arrives.
    * - ``inst``
      - 32-bit encoding after compressed expansion
    * - ``cls``, ``funct3``, ``funct7``, ``rd``, ``rs1``, ``rs2``, ``rs3``, ``*_valid``, ``*_fp``
-     - Decoded fields. ``imm`` is the sign-extended immediate of the instruction's format (for CSR
-       instructions the zero-extended uimm in ``imm[4:0]``, with the CSR number in ``imm[31:20]``
-       as the encoding holds it)
+     - Decoded fields
+   * - ``imm``
+     - The sign-extended immediate of the instruction's format. ecall, ebreak, mret, sret, wfi,
+       fence and fence.i carry the I-format immediate, and sfence.vma, LR, SC, AMOs and the R- and
+       R4-format instructions carry zero. A CSR instruction carries the zero-extended uimm in
+       ``imm[4:0]`` (zero for the register forms) and the CSR number in ``imm[31:20]``, as the
+       encoding holds it
    * - ``exc``
      - ``valid``, ``cause`` and ``upper``. ``upper`` is set when the fault hit the second half of
        an instruction that straddles two pages, so the back end reports ``pc + 2`` as the faulting
@@ -1324,7 +1328,6 @@ Align and decode
   ecall, ebreak, mret, sret, wfi, fence and fence.i set none, sfence.vma sets rs1 and rs2, LR and
   the FP instructions with one source (fsqrt, conversions, moves and fclass) set no rs2, and the
   CSR immediate forms set no rs1. ``rd``, ``rs1``, ``rs2``, ``rs3``, ``funct3`` and ``funct7``
-  are the raw fields of the expanded instruction. ecall, ebreak, mret, sret, wfi, fence and
-  fence.i carry the I-format immediate. sfence.vma and AMOs carry zero. Reserved rounding modes
-  101 and 110 are illegal on every instruction with an rm field. The all-zero halfword and
-  c.addi16sp with a zero immediate are illegal.
+  are the raw fields of the expanded instruction. Reserved rounding modes 101 and 110 are illegal
+  on every instruction with an rm field. The all-zero halfword and c.addi16sp with a zero
+  immediate are illegal.
