@@ -96,7 +96,11 @@ unchanged until the bundle moves or a back-end redirect arrives.
      - Compressed flag and the original encoding (16 bits in ``raw[15:0]`` when compressed)
    * - ``inst``
      - 32-bit encoding after compressed expansion
-   * - ``cls``, ``funct3``, ``funct7``, ``rd``, ``rs1``, ``rs2``, ``rs3``, ``*_valid``, ``*_fp``
+   * - ``cls``
+     - Class (``uop_class_e``). Of the FP classes, ``UOP_FPU`` takes add, subtract, multiply, sign
+       injection, min, max, compares and fclass, ``UOP_FDIVSQRT`` divide and square root,
+       ``UOP_FCVT`` every conversion, and ``UOP_FMV`` the moves between the register files
+   * - ``funct3``, ``funct7``, ``rd``, ``rs1``, ``rs2``, ``rs3``, ``*_valid``, ``*_fp``
      - Decoded fields
    * - ``imm``
      - The sign-extended immediate of the instruction's format. ecall, ebreak, mret, sret, wfi,
