@@ -1255,8 +1255,9 @@ Fetch
   first cycle in which the way reads invalid. The tag row that an install reads before rewriting
   it is not checked.
 * In S or U mode an address that matches no PMP entry takes an access fault. After reset every PMP
-  entry is off, so software programs PMP before it leaves M-mode. NA4 matches the 4 KiB page that
-  holds the address.
+  entry is off, so software programs PMP before it leaves M-mode. PMP has a granularity of 4 KiB
+  (G = 10), so TOR bounds drop address bits 11:0 and a NAPOT region covers at least one page. NA4
+  matches the 4 KiB page that holds the address.
 * A lookup with valid low returns no hit. A miss whose page is already outstanding is accepted
   without a new request. A request carries the ASID at the time the miss was accepted.
 * A fill that overlaps an existing ITLB entry replaces it and removes every other overlapping entry.
