@@ -1254,6 +1254,8 @@ Fetch
   of its set read in that cycle. ``o_events.parity`` is high in the cycle after the check, the
   first cycle in which the way reads invalid. The tag row that an install reads before rewriting
   it is not checked.
+* Two physical ranges pass the PMA check: 0x0000_1000 to 0x0000_1FFF and 0x8000_0000 to
+  0xFFFF_FFFF. A fetch from any other address fails it with cause 1.
 * In S or U mode an address that matches no PMP entry takes an access fault. After reset every PMP
   entry is off, so software programs PMP before it leaves M-mode. PMP has a granularity of 4 KiB
   (G = 10), so TOR bounds drop address bits 11:0 and a NAPOT region covers at least one page. NA4
