@@ -221,7 +221,9 @@ L2 TLB
 ~~~~~~
 
 The ITLB sends at most two requests outstanding, with IDs 0 and 1. A request carries the 27-bit VPN
-and the current ASID. The response carries the same ID and either ``fault`` or a leaf: ``level``
+and the current ASID. A request that waits for ready stays unchanged until it is taken or the IFU
+is reset, also across a redirect or an sfence.vma. The response to a request that was waiting at
+an sfence.vma is dropped. A response carries the same ID and either ``fault`` or a leaf: ``level``
 (0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB), ``ppn`` and the G, U, X and R bits. The ITLB checks X, and
 U against the privilege. A response may come in any cycle after its request and in any order.
 A leaf is installed one cycle after its response arrives, so lookups find it from the second cycle
