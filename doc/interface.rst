@@ -109,9 +109,9 @@ unchanged until the bundle moves or a back-end redirect arrives.
        ``imm[4:0]`` (zero for the register forms) and the CSR number in ``imm[31:20]``, as the
        encoding holds it
    * - ``exc``
-     - ``valid``, ``cause`` and ``upper``. ``upper`` is set when the fault hit the second half of
-       an instruction that straddles two pages, so the back end reports ``pc + 2`` as the faulting
-       address
+     - ``valid``, ``cause`` and ``upper``. ``upper`` is set when the fault hit only the second half
+       of an instruction that straddles two lines, so the back end reports ``pc + 2`` as the
+       faulting address
 
 Back-end redirect
 ~~~~~~~~~~~~~~~~~
@@ -215,7 +215,10 @@ Each refill is one AR transfer with ``arlen`` 3, ``arsize`` 4 (16 bytes), ``arbu
 refills are outstanding and no two of them are for the same line. R beats of one ID arrive in
 address order. Beats of different IDs may interleave in any order. ``o_axi_rready`` may be held low.
 An ``rresp`` of SLVERR or DECERR on any beat makes the whole line bad: the line is not installed and
-the first instruction of the waiting block that lies in that line is delivered with cause 1.
+the first instruction of the waiting block with a halfword in that line is delivered with cause 1,
+with ``upper`` set when only its second half lies there. For example, when the line at 0x8000_0080
+returns SLVERR, a 32-bit instruction at 0x8000_007e whose first half was read without error is
+delivered with cause 1 and ``upper`` set.
 
 L2 TLB
 ~~~~~~
@@ -1033,7 +1036,8 @@ Errors
    * - PMP or PMA failure
      - First instruction of the block delivered with cause 1, fetch stops
    * - AXI error response
-     - Line not installed, first instruction in that line delivered with cause 1, fetch stops
+     - Line not installed, first instruction of the waiting block with a halfword in that line
+       delivered with cause 1 (``upper`` set when only its second half lies there), fetch stops
    * - Fault on the second half of a straddling instruction only
      - That instruction delivered with the second half's cause and ``upper`` set
    * - Data or tag parity error, multiple hit
