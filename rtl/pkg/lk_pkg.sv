@@ -418,6 +418,12 @@ package lk_pkg;
     pc_t      ret_addr;
   } ras_recover_t;
 
+  // Empty block of a bad restart, in the cycle lk_hist writes its recovery entry
+  typedef struct packed {
+    logic     valid;
+    ftq_idx_t ftq;
+  } ras_bad_t;
+
   // Stack operation of one retired block
   typedef struct packed {
     logic    valid;

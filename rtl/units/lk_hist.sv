@@ -60,6 +60,7 @@ module lk_hist
     output sel_write_t         o_sel_upd,
     output walk_t              o_walk,
     output ras_recover_t       o_ras_recover,
+    output ras_bad_t           o_ras_bad_restart,
     output ras_commit_t  [1:0] o_ras_commit,
 
     // Events
@@ -573,6 +574,9 @@ module lk_hist
       bad_idx_r   <= o_restart.ftq;
     end
   end
+
+  assign o_ras_bad_restart.valid = bad_write_r;
+  assign o_ras_bad_restart.ftq = bad_idx_r;
 
   // A restart pair claims no update before its block
   assign p1_pred_upd = p1_r.pred_valid ? p1_r.pred_upd : '0;

@@ -10,6 +10,7 @@ module lk_ras_ind
     output ras_top_t           o_ras_top,
     input  ras_spec_op_t [1:0] i_spec_op,
     input  ras_recover_t       i_recover,
+    input  ras_bad_t           i_bad_restart,
     input  ras_commit_t  [1:0] i_commit,
     input  ind_update_t        i_ind_upd,
     output logic               o_ind_upd_room,
@@ -35,12 +36,13 @@ module lk_ras_ind
   assign o_ind_upd_room = open_r && upd_room;
 
   lk_ras_ind_stack u_stack (
-      .i_clk    (i_clk),
-      .i_rst_n  (rst_n_r),
-      .o_ras_top(o_ras_top),
-      .i_spec_op(i_spec_op),
-      .i_recover(i_recover),
-      .i_commit (i_commit)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n_r),
+      .o_ras_top    (o_ras_top),
+      .i_spec_op    (i_spec_op),
+      .i_recover    (i_recover),
+      .i_bad_restart(i_bad_restart),
+      .i_commit     (i_commit)
   );
 
   lk_ras_ind_table u_table (

@@ -5,7 +5,8 @@
 // sequence range [retire, alloc). A position of the speculative stack reads the
 // youngest live node at that position, else the committed entry, which is the
 // committed stack with the in-flight actions applied. A checkpoint is the
-// position and allocation pointer before a block's action.
+// position and allocation pointer before a block's action, and the empty block
+// of a bad restart takes the pointers as its redirect recovers them.
 module lk_ras_ind_stack
   import lk_pkg::*;
 (
@@ -14,6 +15,7 @@ module lk_ras_ind_stack
     output ras_top_t           o_ras_top,
     input  ras_spec_op_t [1:0] i_spec_op,
     input  ras_recover_t       i_recover,
+    input  ras_bad_t           i_bad_restart,
     input  ras_commit_t  [1:0] i_commit
 );
 
@@ -138,6 +140,7 @@ module lk_ras_ind_stack
   ftq_idx_t    [PORTS-1:0] checkpoint_wr_idx;
   checkpoint_t [PORTS-1:0] checkpoint_wr;
   checkpoint_t             restored;
+  checkpoint_t             recovered;
 
   assign restored = checkpoint_r[i_recover.ftq];
 
@@ -156,6 +159,8 @@ module lk_ras_ind_stack
     checkpoint_we = '0;
     checkpoint_wr_idx = '0;
     checkpoint_wr = '0;
+    recovered.ptr = spec_ptr_r;
+    recovered.alloc = alloc_r;
     window = '0;
     offset = 0;
     allocated = 0;
@@ -183,6 +188,8 @@ module lk_ras_ind_stack
         end
         default: ;
       endcase
+      recovered.ptr   = spec_ptr_nxt;
+      recovered.alloc = alloc_nxt;
     end else begin
       if (stale_r) begin
         for (int j = 0; j < TOPS; j++) window[WINDOW_TOP-j] = lookup[j];
@@ -307,6 +314,11 @@ module lk_ras_ind_stack
       end
       if (checkpoint_we[k]) checkpoint_r[checkpoint_wr_idx[k]] <= checkpoint_wr[k];
     end
+
+    // A bad restart's empty block gets no action from P2, so we save the pointers
+    // as its redirect recovers them (or as they stand, for a held restart). A trap
+    // at its fault micro-op restores them.
+    if (i_bad_restart.valid) checkpoint_r[i_bad_restart.ftq] <= recovered;
   end
 
   assign o_ras_top.top = top_r;
@@ -328,6 +340,7 @@ module lk_ras_ind_stack
       for (int k = 0; k < PORTS; k++) begin
         if (checkpoint_we[k]) saved_r[checkpoint_wr_idx[k]] <= 1'b1;
       end
+      if (i_bad_restart.valid) saved_r[i_bad_restart.ftq] <= 1'b1;
     end
   end
 
@@ -364,6 +377,26 @@ module lk_ras_ind_stack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_spec_op[1].valid |-> i_spec_op[0].valid &&
       i_spec_op[0].ftq != i_spec_op[1].ftq)
   else $error("lk_ras_ind_stack: block 1 action without block 0");
+
+  a_bad_restart_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_bad_restart.valid |->
+      !i_spec_op[0].valid && !i_spec_op[1].valid && !i_bad_restart.ftq.pos &&
+      !(i_recover.valid && i_recover.ftq == i_bad_restart.ftq))
+  else
+    $error(
+        "lk_ras_ind_stack: bad restart of block %0d with a stack action or its own recovery",
+        i_bad_restart.ftq
+    );
+
+  // The empty block's checkpoint must be the stack that follows its cycle
+  ftq_idx_t bad_idx_r;
+
+  always_ff @(posedge i_clk) bad_idx_r <= i_bad_restart.ftq;
+
+  a_bad_restart_saved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_bad_restart.valid |=>
+      checkpoint_r[bad_idx_r] == {spec_ptr_r, alloc_r})
+  else $error("lk_ras_ind_stack: checkpoint of bad restart %0d differs from the stack", bad_idx_r);
 
   a_commit_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_commit[1].valid |-> i_commit[0].valid)

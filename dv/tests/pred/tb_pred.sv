@@ -78,6 +78,7 @@ module tb_pred;
   ras_top_t            ras_top;
   ras_spec_op_t  [1:0] ras_spec_op;
   ras_recover_t        ras_recover;
+  ras_bad_t            ras_bad_restart;
   ras_commit_t   [1:0] ras_commit;
   pred_block_t   [1:0] p2_pred;
   p2_correct_t         p2_correct;
@@ -165,6 +166,7 @@ module tb_pred;
       .o_sel_upd          (sel_upd),
       .o_walk             (walk),
       .o_ras_recover      (ras_recover),
+      .o_ras_bad_restart  (ras_bad_restart),
       .o_ras_commit       (ras_commit),
       .o_ev_redirect_be   (ev_redirect_be),
       .o_ev_redirect_dec  (ev_redirect_dec),
@@ -210,6 +212,7 @@ module tb_pred;
       .o_ras_top(ras_top),
       .i_spec_op(ras_spec_op),
       .i_recover(ras_recover),
+      .i_bad_restart(ras_bad_restart),
       .i_commit (ras_commit),
       .i_ind_upd     (ind_upd),
       .o_ind_upd_room(ind_upd_room),
