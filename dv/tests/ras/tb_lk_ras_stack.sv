@@ -1,5 +1,5 @@
-// Return stack testbench: two actions a cycle, recovery to any block and in-order commits,
-// checked against a full copy of the speculative stack per block
+// Return stack testbench: two actions a cycle, recovery to any block, the empty blocks of bad
+// restarts and in-order commits, checked against a full copy of the speculative stack per block
 
 module tb_lk_ras_stack;
   import lk_pkg::*;
@@ -19,6 +19,8 @@ module tb_lk_ras_stack;
   localparam int MIN_RECOVER_POS1_AFTER_PUSH = 50;
   localparam int MIN_COMMITTED_POPS = 100;
   localparam int MIN_COMMITS = 10000;
+  localparam int MIN_BAD_RESTARTS = 400;
+  localparam int MIN_BAD_RECOVERIES = 200;
 
   typedef pc_t stack_t[RAS_DEPTH];
 
@@ -33,6 +35,7 @@ module tb_lk_ras_stack;
   ras_top_t           ras_top;
   ras_spec_op_t [1:0] spec_op;
   ras_recover_t       recover;
+  ras_bad_t           bad_restart;
   ras_commit_t  [1:0] commit;
 
   lk_ras_ind_stack u_dut (
@@ -40,8 +43,9 @@ module tb_lk_ras_stack;
       .i_rst_n  (rst_n),
       .o_ras_top(ras_top),
       .i_spec_op(spec_op),
-      .i_recover(recover),
-      .i_commit (commit)
+      .i_recover    (recover),
+      .i_bad_restart(bad_restart),
+      .i_commit     (commit)
   );
 
   initial begin
@@ -55,6 +59,7 @@ module tb_lk_ras_stack;
   stack_t saved                   [FTQ_BLOCKS];
   int     saved_ptr               [FTQ_BLOCKS];
   block_t in_flight               [         $];
+  bit     bad_block               [FTQ_BLOCKS];
   int     next_entry;
   bit     skip_check;
 
@@ -65,6 +70,8 @@ module tb_lk_ras_stack;
   int     recover_pos1_after_push;
   int     committed_pops;
   int     commits;
+  int     bad_restarts;
+  int     bad_recoveries;
 
   function automatic int wrap(input int pos);
     return ((pos % RAS_DEPTH) + RAS_DEPTH) % RAS_DEPTH;
@@ -136,6 +143,7 @@ module tb_lk_ras_stack;
     action.ret_addr = random_addr();
     saved[index_of(ftq)] = spec;
     saved_ptr[index_of(ftq)] = spec_ptr;
+    bad_block[index_of(ftq)] = 1'b0;
     if (op == RAS_POP && pushes_in_flight() == 0) committed_pops++;
     apply(op, action.ret_addr);
     block.ftq = ftq;
@@ -143,6 +151,25 @@ module tb_lk_ras_stack;
     block.ret_addr = action.ret_addr;
     in_flight.push_back(block);
     return action;
+  endfunction
+
+  // Empty block of a bad restart at an FTQ entry: its checkpoint is the stack as it stands after
+  // this cycle's recovery, and it has no action
+  function automatic ras_bad_t bad_block_at(input int entry);
+    ras_bad_t bad;
+    block_t   block;
+    bad.valid = 1'b1;
+    bad.ftq.entry = FTQ_ENTRY_W'(entry);
+    bad.ftq.pos = 1'b0;
+    saved[index_of(bad.ftq)] = spec;
+    saved_ptr[index_of(bad.ftq)] = spec_ptr;
+    bad_block[index_of(bad.ftq)] = 1'b1;
+    block.ftq = bad.ftq;
+    block.op = RAS_NONE;
+    block.ret_addr = '0;
+    in_flight.push_back(block);
+    bad_restarts++;
+    return bad;
   endfunction
 
   // In-order commits of the oldest blocks, never of a block issued this cycle
@@ -172,18 +199,28 @@ module tb_lk_ras_stack;
     skip_check = 1'b0;
     spec_op = '0;
     recover = '0;
+    bad_restart = '0;
 
     // Commits first, then the recovery or the new blocks, as the stack takes them
     drive_commits(old_blocks);
 
     if (pick < 6 && in_flight.size() > 0) begin
       int     which = $urandom_range(in_flight.size() - 1);
-      block_t named = in_flight[which];
-      int     index = index_of(named.ftq);
+      block_t named;
+      int     index;
+
+      // A third of the recoveries name the youngest bad restart's block, as a trap at its fault
+      // micro-op does
+      if ($urandom_range(2) == 0) begin
+        foreach (in_flight[i]) if (bad_block[index_of(in_flight[i].ftq)]) which = i;
+      end
+      named = in_flight[which];
+      index = index_of(named.ftq);
       recover.valid = 1'b1;
       recover.ftq = named.ftq;
       recover.op = random_op();
       recover.ret_addr = random_addr();
+      if (bad_block[index]) bad_recoveries++;
       if (named.ftq.pos) begin
         recover_pos1++;
         if (which > 0 && in_flight[which-1].op inside {RAS_PUSH, RAS_POP_PUSH} &&
@@ -200,8 +237,12 @@ module tb_lk_ras_stack;
       next_entry = (int'(named.ftq.entry) + 1) % FTQ_ENTRIES;
       skip_check = 1'b1;
 
-      // Actions in the recovery cycle belong to squashed blocks
-      if ($urandom_range(1)) begin
+      // A bad restart takes the next entry in the cycle of its own recovery, with no action. Else
+      // the actions in the recovery cycle belong to squashed blocks.
+      if ($urandom_range(2) == 0) begin
+        bad_restart = bad_block_at(next_entry);
+        next_entry = (next_entry + 1) % FTQ_ENTRIES;
+      end else if ($urandom_range(1)) begin
         spec_op[0].valid = 1'b1;
         spec_op[0].op = random_op();
         spec_op[0].ret_addr = random_addr();
@@ -220,6 +261,10 @@ module tb_lk_ras_stack;
         end
       end
       next_entry = (next_entry + 1) % FTQ_ENTRIES;
+    end else if (pick >= 97 && entries_in_flight() < MAX_ENTRIES) begin
+      // A held bad restart, which may follow a recovery by one cycle
+      bad_restart = bad_block_at(next_entry);
+      next_entry = (next_entry + 1) % FTQ_ENTRIES;
     end
   endtask
 
@@ -231,6 +276,9 @@ module tb_lk_ras_stack;
     recover_pos1_after_push = 0;
     committed_pops = 0;
     commits = 0;
+    bad_restarts = 0;
+    bad_recoveries = 0;
+    foreach (bad_block[i]) bad_block[i] = 1'b0;
     next_entry = 0;
     spec_ptr = 0;
     skip_check = 1'b0;
@@ -238,6 +286,7 @@ module tb_lk_ras_stack;
     rst_n   = 1'b0;
     spec_op = '0;
     recover = '0;
+    bad_restart = '0;
     commit  = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -248,6 +297,7 @@ module tb_lk_ras_stack;
     @(negedge clk);
     spec_op = '0;
     recover = '0;
+    bad_restart = '0;
     commit  = '0;
     check_top();
 
@@ -263,6 +313,12 @@ module tb_lk_ras_stack;
     if (recover_pos1 < MIN_RECOVER_POS1) $error("only %0d recoveries at position 1", recover_pos1);
     if (recover_pos1_after_push < MIN_RECOVER_POS1_AFTER_PUSH) begin
       $error("only %0d recoveries at position 1 after a push", recover_pos1_after_push);
+    end
+    $display("[tb_lk_ras_stack] bad restarts %0d, recoveries of their blocks %0d", bad_restarts,
+             bad_recoveries);
+    if (bad_restarts < MIN_BAD_RESTARTS) $error("only %0d bad restarts", bad_restarts);
+    if (bad_recoveries < MIN_BAD_RECOVERIES) begin
+      $error("only %0d recoveries of a bad restart's block", bad_recoveries);
     end
     if (committed_pops < MIN_COMMITTED_POPS)
       $error("only %0d pops with no push in flight", committed_pops);
