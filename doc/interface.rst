@@ -438,6 +438,13 @@ in-flight predicted block applied in order. After any redirect it equals the sta
 the committed path up to and including the named instruction (when that instruction executes). The
 three entries on top of the speculative stack are visible on ``lk_ras_ind.o_ras_top``.
 
+Each in-flight block has a checkpoint, the stack before its own action, and a redirect that names
+the block restores it. P2 writes the checkpoints of the blocks it predicts. The empty block of a bad
+restart (see Redirect and restart) has no stack action and is not written by P2. Its checkpoint is
+the stack after its own redirect's recovery, or the stack as it stands when a held restart goes,
+so a trap at its fault micro-op (slot 0, ``after`` clear) leaves the stack that its redirect
+recovered. Right after reset that is the reset stack.
+
 Predictor
 ---------
 
@@ -1282,6 +1289,12 @@ every cycle for which they are specified.
 * The FTQ registers the FTQ index of every cycle's redirect (``i_redirect.ftq``, valid or not),
   and ``o_hist_rd`` shows the block it names in the next cycle, with the truncation that the
   redirect wrote. lk_hist reads it in the cycle after a redirect.
+* lk_hist names a bad restart's block to lk_ras_ind from registers (``o_ras_bad_restart``, type
+  ``ras_bad_t`` with ``valid`` and ``ftq``), in the cycle after the bad ``o_restart``. That is the
+  cycle in which lk_hist writes the block's recovery entry and, for a restart that goes at once,
+  the cycle of its redirect's stack recovery. lk_ras_ind (``i_bad_restart``) writes the block's
+  checkpoint from its stack pointers as that cycle leaves them. No stack action from P2 comes in
+  that cycle.
 * The cache shows the FTQ indices of the entry behind its head (``o_next_ftq``, one per block) in
   every cycle. When a pair leaves the cache and a pair is presented in the next cycle, that pair
   carries these indices. Align reads the FTQ in the cycle a pair is at its input, with an index
