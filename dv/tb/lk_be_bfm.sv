@@ -52,7 +52,9 @@ module lk_be_bfm
     SRC_IRQ,
     SRC_BOOT,
     SRC_EARLY,
-    SRC_DECOY
+    SRC_DECOY,
+    SRC_BAD,
+    SRC_FAULT_TRAP
   } rd_source_e;
 
   typedef struct {
@@ -140,6 +142,11 @@ module lk_be_bfm
   int after_internal;
   int at_wrong_target;
   bit fence_lead;
+  int bad_every;
+  int bad_walk_at;
+  logic [63:0] bad_target;
+  int fault_trap_gap;
+  int require_fault_traps;
 
   // Golden stream and back-end state
   lk_golden_trace trace;
@@ -263,6 +270,26 @@ module lk_be_bfm
   ftq_idx_t wrong_ftq;
   slot_t wrong_slot;
   logic [63:0] wrong_pc;
+
+  // Bad restarts: an interrupt or a redirect in the reset walk to a target that is not
+  // canonical, then a trap at its fault micro-op back to where the program stopped
+  bit bad_wait;
+  bit bad_fault_taken;
+  bit bad_entry_known;
+  logic [FTQ_ENTRY_W-1:0] bad_entry;
+  logic [63:0] bad_pc;
+  logic [63:0] resume_pc;
+  priv_e resume_priv;
+  ftq_idx_t fault_ftq;
+  longint bad_next;
+  longint bad_sent_cycle;
+  longint fault_trap_at;
+  bit hist_fault_trap;
+  longint bad_restarts;
+  longint fault_uops;
+  longint fault_traps;
+  longint bad_restart_checks;
+  longint fault_trap_checks;
   bit fault_seen;
   longint fault_cycle;
   bit done;
@@ -536,6 +563,35 @@ module lk_be_bfm
     // +FENCE_LEAD: every fence.i redirect follows one cycle after a refetch redirect at the
     // same fence.i, so fetch reads its next line in the fence.i cycle
     fence_lead = $test$plusargs("FENCE_LEAD");
+    // +BAD_RESTART_EVERY=N: an interrupt every N cycles whose vector is BAD_TARGET plus a random
+    // halfword offset, not canonical. +BAD_RESTART_WALK=N: a redirect to BAD_TARGET in cycle N of
+    // the reset walk. Each fault micro-op is named by a trap FAULT_TRAP_GAP cycles after it is
+    // accepted, back to the interrupted instruction or the first of the trace.
+    bad_every = 0;
+    bad_walk_at = 0;
+    bad_target = 64'h0000_0080_0000_0000;
+    fault_trap_gap = 4;
+    require_fault_traps = 0;
+    void'($value$plusargs("BAD_RESTART_EVERY=%d", bad_every));
+    void'($value$plusargs("BAD_RESTART_WALK=%d", bad_walk_at));
+    void'($value$plusargs("BAD_TARGET=%h", bad_target));
+    void'($value$plusargs("FAULT_TRAP_GAP=%d", fault_trap_gap));
+    void'($value$plusargs("REQUIRE_FAULT_TRAPS=%d", require_fault_traps));
+    if (fault_trap_gap < 1) fault_trap_gap = 1;
+    // Bit 39 set and bit 38 clear is not canonical in either mode
+    if ((bad_every > 0 || bad_walk_at > 0) && bad_target[39:38] != 2'b10) begin
+      $display("tb_ifu: FAIL +BAD_TARGET=%h is canonical in one of the modes", bad_target);
+      $fatal(1, "+BAD_TARGET=%h is canonical in one of the modes", bad_target);
+    end
+    if (bad_walk_at < 0 || bad_walk_at > 1024) begin
+      $display("tb_ifu: FAIL +BAD_RESTART_WALK=%0d is not within the reset walk", bad_walk_at);
+      $fatal(1, "+BAD_RESTART_WALK=%0d is not within the reset walk", bad_walk_at);
+    end
+    bad_restarts = 0;
+    fault_uops = 0;
+    fault_traps = 0;
+    bad_restart_checks = 0;
+    fault_trap_checks = 0;
     aim_start_valid = '0;
     aim_slot = 0;
     aims = 0;
@@ -718,6 +774,11 @@ module lk_be_bfm
     wrong_valid = 0;
     early_pending = 0;
     bundle_held = 0;
+    bad_wait = 0;
+    bad_fault_taken = 0;
+    bad_next = bad_every;
+    fault_trap_at = -1;
+    hist_fault_trap = 0;
     hist_armed = 1;
     hist_after_reset = 1;
     hist_rd_cycle = 0;
@@ -763,6 +824,13 @@ module lk_be_bfm
       csr_valid_q <= 1'b1;
     end
   endtask
+
+  function automatic string fault_trap_text();
+    if (!hist_fault_trap) return "";
+    return $sformatf(
+        ", at the fault micro-op of the bad restart of cycle %0d to %h", bad_sent_cycle, bad_pc
+    );
+  endfunction
 
   // History, path history and stack as the first block after a redirect must see them
   task automatic check_history();
@@ -820,27 +888,33 @@ module lk_be_bfm
     end
     hist_checks++;
     hist_armed = 0;
+    // The whole state goes into the same message, so one failure shows both
+    if (what != "" && recover != null)
+      what = {what, " whole state:", recover.unknown, state_diff(recover.seen, snap.state())};
     if (what != "")
       fail($sformatf(
-           "first block after the redirect of cycle %0d:%s newest history bits %h",
+           "first block after the redirect of cycle %0d%s:%s newest history bits %h",
            hist_rd_cycle,
+           fault_trap_text(),
            what,
            snap.ghist[31:0]
            ));
     if (recover != null) begin
-      what = state_diff(recover.seen, snap.state());
+      what = {recover.unknown, state_diff(recover.seen, snap.state())};
       if (hist_after_reset) recover.reset_checks++;
       else recover.be_checks++;
+      if (hist_fault_trap) fault_trap_checks++;
       if (what != "")
         fail($sformatf(
              "state recovered %s (restart %h):%s",
              hist_after_reset ? "after reset" : $sformatf(
-                 "after the redirect of cycle %0d (%s ftq %0d.%0d slot %0d)",
+                 "after the redirect of cycle %0d (%s ftq %0d.%0d slot %0d%s)",
                  hist_rd_cycle,
                  hist_rd.kind.name(),
                  hist_rd.ftq.entry,
                  hist_rd.ftq.pos,
-                 hist_rd.slot
+                 hist_rd.slot,
+                 fault_trap_text()
              ),
              hist_start,
              what
@@ -904,6 +978,20 @@ module lk_be_bfm
       pend.valid = 0;
       squash = 0;
     end
+    if (rd_src_q == SRC_BAD) begin
+      bad_restarts++;
+      bad_wait = 1;
+      bad_sent_cycle = cycle;
+    end
+    if (rd_src_q == SRC_FAULT_TRAP) begin
+      // No block was written since the bad restart, so the views still hold its recovery
+      if (hist_armed && recover != null) check_bad_restart();
+      fault_traps++;
+      in_handler = 0;
+      bad_fault_taken = 0;
+      bad_next = cycle + bad_every;
+    end
+    hist_fault_trap = rd_src_q == SRC_FAULT_TRAP;
     if (i_refill_last_taken) rlast_redirect_count++;
     snap.copy(model);
     hist_armed = 1;
@@ -914,6 +1002,26 @@ module lk_be_bfm
     lat_armed = 1;
     lat_clean = 1;
     lat_start = cycle;
+  endtask
+
+  // State recovered by a bad restart, compared when the trap at its fault micro-op is sent
+  task automatic check_bad_restart();
+    string what;
+    what = {recover.unknown, state_diff(recover.seen, snap.state())};
+    bad_restart_checks++;
+    if (what != "")
+      fail($sformatf(
+           "state recovered after the bad restart of cycle %0d (%s ftq %0d.%0d slot %0d after %0d, target %h), seen in cycle %0d:%s",
+           hist_rd_cycle,
+           hist_rd.kind.name(),
+           hist_rd.ftq.entry,
+           hist_rd.ftq.pos,
+           hist_rd.slot,
+           hist_rd.after,
+           hist_rd.target,
+           cycle,
+           what
+           ));
   endtask
 
   task automatic check_recover_count();
@@ -953,6 +1061,24 @@ module lk_be_bfm
     if (loop_exit_pc.size() != 0) check_loop_exits();
     if (dispatch_pc.size() != 0) check_dispatch();
     if (fectl_pc.size() != 0 && fectl_writes == 0) fail("no fectl write was made at a marker");
+    if (bad_every > 0 || bad_walk_at > 0)
+      $display(
+          "tb_ifu: COVER %s bad_restarts %0d fault_uops %0d fault_traps %0d bad_restart_checks %0d fault_trap_checks %0d",
+          prog_name,
+          bad_restarts,
+          fault_uops,
+          fault_traps,
+          bad_restart_checks,
+          fault_trap_checks
+      );
+    if (fault_trap_checks < require_fault_traps)
+      fail($sformatf(
+           "%0d whole-state checks after a trap at a fault micro-op, fewer than %0d (%0d bad restarts, %0d traps)",
+           fault_trap_checks,
+           require_fault_traps,
+           bad_restarts,
+           fault_traps
+           ));
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
@@ -1072,6 +1198,17 @@ module lk_be_bfm
     rob_t r;
     logic [15:0] raw_seen;
 
+    if (bad_fault_taken)
+      fail($sformatf(
+           "lane %0d pc %h delivered after the fault micro-op of the bad restart to %h",
+           lane,
+           u.pc,
+           bad_pc
+           ));
+    if (bad_wait) begin
+      accept_fault(lane, u);
+      return;
+    end
     if (squash) begin
       wrong_path++;
       if (!u.exc.valid) begin
@@ -1205,6 +1342,33 @@ module lk_be_bfm
     if (e.last) finish_pass();
   endtask
 
+  // The one micro-op of a bad restart: the whole target, cause 1 (the vector is in M-mode), in
+  // lane 0 and slot 0 of the entry after the named block
+  task automatic accept_fault(int lane, uop_t u);
+    string what;
+    what = "";
+    if (lane != 0) what = {what, $sformatf(" lane %0d;", lane)};
+    if (u.pc != bad_pc) what = {what, $sformatf(" pc %h;", u.pc)};
+    if (!u.exc.valid || u.exc.cause != 5'd1 || u.exc.upper)
+      what = {
+        what,
+        $sformatf(" exc valid %0d cause %0d upper %0d;", u.exc.valid, u.exc.cause, u.exc.upper)
+      };
+    if (u.slot != '0 || u.ftq.pos != 1'b0)
+      what = {what, $sformatf(" ftq pos %0d slot %0d;", u.ftq.pos, u.slot)};
+    if (bad_entry_known && u.ftq.entry != bad_entry)
+      what = {what, $sformatf(" ftq entry %0d expected %0d;", u.ftq.entry, bad_entry)};
+    if (what != "")
+      fail($sformatf(
+           "fault micro-op of the bad restart of cycle %0d to %h:%s", bad_sent_cycle, bad_pc, what
+           ));
+    fault_uops++;
+    fault_ftq = u.ftq;
+    bad_wait = 0;
+    bad_fault_taken = 1;
+    fault_trap_at = cycle + fault_trap_gap;
+  endtask
+
   task automatic retire_one(rob_t r);
     logic [63:0] fall;
     fall = r.e.pc + 64'(inst_len(r.e.enc));
@@ -1299,6 +1463,42 @@ module lk_be_bfm
       sent = 1;
     end
     if (sent) irqs++;
+  endtask
+
+  // Interrupt to a vector that is not canonical, at the oldest instruction held or after the
+  // youngest retired one. What is held is replayed after the trap at the fault micro-op.
+  task automatic try_bad_interrupt(output bit sent, output be_redirect_t rd);
+    expect_t e;
+    sent = 0;
+    rd = '0;
+    rd.kind = RD_TRAP;
+    rd.target = bad_target + 64'(2 * (next_random() % 2048));
+    rd.priv = PRIV_M;
+    if (rob.size() != 0) begin
+      rd.ftq = rob[0].ftq;
+      rd.slot = rob[0].slot;
+      resume_pc = rob[0].e.pc;
+      resume_priv = rob[0].e.priv;
+      for (int i = rob.size() - 1; i >= 0; i--) begin
+        exp_q.push_front(rob[i].e);
+        if (!rob[i].e.handler) matched--;
+      end
+      rob.delete();
+      sent = 1;
+    end else if (last_exec_valid && peek(e)) begin
+      rd.ftq = last_exec.ftq;
+      rd.slot = last_exec.slot;
+      rd.after = 1;
+      resume_pc = e.pc;
+      resume_priv = e.priv;
+      sent = 1;
+    end
+    if (sent) begin
+      bad_pc = rd.target;
+      bad_entry_known = 1;
+      bad_entry = rd.ftq.entry + 1'b1;
+      in_handler = 1;
+    end
   endtask
 
   // A back-end redirect from the pending instruction will be sent in the next cycle. Called
@@ -1415,6 +1615,41 @@ module lk_be_bfm
       rd_q <= pend.rd;
       rd_src_q <= SRC_PENDING;
       rd_wait_q <= rd_arm_q ? rd_wait_q + 1 : 0;
+    end else if (fault_trap_at >= 0 && next >= fault_trap_at) begin
+      be_redirect_t rd;
+      rd = '0;
+      rd.kind = RD_TRAP;
+      rd.ftq = fault_ftq;
+      rd.target = resume_pc;
+      rd.priv = resume_priv;
+      irq_q <= 1'b1;
+      rd_q <= rd;
+      rd_src_q <= SRC_FAULT_TRAP;
+      fault_trap_at = -1;
+    end else if (bad_walk_at > 0 && next == bad_walk_at) begin
+      // Names no live block, like the boot redirect
+      be_redirect_t rd;
+      rd = '0;
+      rd.kind = RD_TRAP;
+      rd.ftq.entry = FTQ_ENTRY_W'(FTQ_ENTRIES - 1);
+      rd.target = bad_target;
+      rd.priv = PRIV_M;
+      bad_pc = bad_target;
+      bad_entry_known = 0;
+      resume_pc = trace.pc[0];
+      resume_priv = trace.priv[0];
+      in_handler = 1;
+      irq_q <= 1'b1;
+      rd_q <= rd;
+      rd_src_q <= SRC_BAD;
+    end else if (bad_every > 0 && next >= bad_next && !pend.valid && !in_handler &&
+                 !bad_fault_taken && !bad_wait) begin
+      try_bad_interrupt(irq_sent, irq_rd);
+      if (irq_sent) begin
+        irq_q <= 1'b1;
+        rd_q <= irq_rd;
+        rd_src_q <= SRC_BAD;
+      end
     end else if (decoy_every > 0 && pend.valid && pend.act == ACT_BRANCH && !pend.held &&
                  pend.due == next + 1 && wrong_valid && ++decoy_branches % decoy_every == 0) begin
       be_redirect_t rd;

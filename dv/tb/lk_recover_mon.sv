@@ -35,6 +35,15 @@ module lk_recover_mon
     foreach (seen.ras[p]) seen.ras[p] = i_stack[p];
     seen.top   = i_stack_ptr;
     check.seen = seen;
+    check.unknown = "";
+    if ($isunknown(i_history)) check.unknown = {check.unknown, " history unknown;"};
+    if ($isunknown(i_history_ptr)) check.unknown = {check.unknown, " history pointer unknown;"};
+    if ($isunknown(i_phist)) check.unknown = {check.unknown, " phist unknown;"};
+    if ($isunknown(i_ipath)) check.unknown = {check.unknown, " ipath unknown;"};
+    if ($isunknown(i_stack_ptr)) check.unknown = {check.unknown, " stack pointer unknown;"};
+    foreach (i_stack[p])
+    if ($isunknown(i_stack[p]))
+      check.unknown = {check.unknown, $sformatf(" stack[%0d] unknown;", p)};
 
     if (!i_rst_n) begin
       check.clear();

@@ -437,10 +437,13 @@ package lk_tb_pkg;
       longint        rd_cycle;
       rd_src_e       src;
       commit_state_t seen;
+      string         unknown;
     } pending_t;
 
-    // The views as sampled in the current cycle
+    // The views as sampled in the current cycle. The state is two-state, so the views with an
+    // unknown bit are named apart, or they would read as zero and match a cleared stack.
     commit_state_t seen;
+    string unknown;
     pending_t pending[int];
     longint reset_checks;
     longint be_checks;
@@ -448,6 +451,7 @@ package lk_tb_pkg;
     longint internal_dropped;
 
     function new();
+      unknown = "";
       reset_checks = 0;
       be_checks = 0;
       internal_checks = 0;
@@ -475,6 +479,7 @@ package lk_tb_pkg;
       p.rd_cycle = rd_cycle;
       p.src = src;
       p.seen = seen;
+      p.unknown = unknown;
       pending[int'(ftq.entry)] = p;
     endfunction
 
@@ -491,7 +496,7 @@ package lk_tb_pkg;
         return "";
       end
       internal_checks++;
-      what = state_diff(p.seen, model.state());
+      what = {p.unknown, state_diff(p.seen, model.state())};
       if (what == "") return "";
       return $sformatf(
           "state recovered after the %s redirect of cycle %0d (restart %h, FTQ %0d.%0d):%s",
