@@ -13,7 +13,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
-  top_ind_fallback
+  top_ind_fallback top_bad_restart_walk top_bad_restarts
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -413,3 +413,17 @@ run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
 	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
 	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND +REQUIRE_ZERO_SEL_FILLS"
+
+# A redirect in the reset walk to 0x80_001d_979a, not canonical in Bare mode, and 15 cycles after
+# its fault micro-op a trap naming it back to the boot address. Nothing has executed, so the
+# state the trap recovers must be that of reset.
+run-top_bad_restart_walk:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/callret.S SEED=104 \
+	  RUN_ARGS="+BAD_RESTART_WALK=100 +BAD_TARGET=80001d979a +FAULT_TRAP_GAP=15 +REQUIRE_FAULT_TRAPS=1"
+
+# Interrupts every 200 cycles whose vector is not canonical, each followed by a trap at its
+# fault micro-op back to the interrupted instruction, through calls, returns and recursion past
+# the stack. At least 15 traps, each followed by the whole-state check.
+run-top_bad_restarts:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/callret.S SEED=105 \
+	  RUN_ARGS="+BAD_RESTART_EVERY=200 +REQUIRE_FAULT_TRAPS=15"
