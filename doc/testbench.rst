@@ -86,6 +86,24 @@ that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its ins
 checked against the memory image up to the mret, which returns to the interrupted PC and
 privilege with ``RD_TRAP_RET``.
 
+Some runs take bad restarts, redirects to a target that is not canonical, and then trap at the
+fault micro-op as a back end would. With ``+BAD_RESTART_EVERY=N`` an interrupt is taken N cycles
+after the previous trap at a fault micro-op, when no redirect is pending, with the vector
+``+BAD_TARGET`` (0x80_0000_0000 by default) plus a random even offset below 4 KiB. The target must
+have bit 39 set and bit 38 clear, so it is canonical in neither mode. The interrupt names what an
+ordinary one names, and the instructions held are replayed later. The next micro-op taken must be
+the fault micro-op, alone in lane 0, with ``pc`` the whole target, cause 1 (the vector is in
+M-mode) and slot 0 at position 0 of the FTQ entry after the named block. Nothing may follow it.
+``+FAULT_TRAP_GAP`` cycles after it is taken (4 by default) the back end sends ``RD_TRAP`` naming
+it, with ``after`` clear, back to the interrupted instruction and its privilege. With
+``+BAD_RESTART_WALK=N`` one such redirect is sent in cycle N after reset, which must lie within
+the walk (N at most 1,024). It names no live block, its fault micro-op's FTQ entry is not checked
+because the specification does not give it, and its trap returns to the first instruction of the
+trace in M-mode. The runs count the bad restarts, fault micro-ops and traps on the ``COVER`` line
+(``bad_restarts``, ``fault_uops``, ``fault_traps``), with the state checks below, and
+``+REQUIRE_FAULT_TRAPS=N`` fails a run with fewer than N whole-state checks after a trap at a
+fault micro-op (``fault_trap_checks``).
+
 Some runs send a redirect before its time, to meet a given cycle.
 
 .. list-table::
@@ -163,6 +181,16 @@ samples the specification's views of it in the middle of every cycle):
      - Position p of the committed circular stack
    * - ``u_ras_ind.u_stack.spec_ptr_r``
      - The committed top pointer
+
+The model's state is two-state, so a view with an unknown bit would read as zero and could match
+a cleared stack. The monitor therefore names every view with an unknown bit, and any such view
+fails the comparison.
+
+A bad restart writes no block, so its own recovery is compared when the back end sends the trap
+at its fault micro-op (``bad_restart_checks``). The specification's views then still hold the
+state the bad restart recovered, which is the committed path up to the instruction it named. The
+trap recovers the same state, because the fault micro-op does not execute, and the first block
+after it gets the checks above.
 
 Align and decode redirects name instructions that the back end has not yet retired, and many of
 them lie on a wrong path. For these the monitor keeps the state it sees in the cycle the first

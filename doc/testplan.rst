@@ -471,6 +471,25 @@ trace has been matched. The kernels are described with the golden path.
        write replaces the conditional's target that the second wrote (design review row 30).
        The run requires at least one such write (``ind_over_cond``) and one fill that matched
        an all-zero select entry (``zero_sel_fills``, design review row 22)
+   * - ``top_bad_restart_walk``
+     - ``callret.S`` with a back-end redirect in cycle 100 of the reset walk to 0x80_001d_979a,
+       which is not canonical in Bare mode (``+BAD_RESTART_WALK=100``). When the walk ends the
+       unit must deliver the one fault micro-op, and 15 cycles later the back end traps at it
+       (slot 0, ``after`` clear) back to the boot address in M-mode. No instruction has
+       executed, so the state that trap recovers must be that of reset: every history bit,
+       the path histories, all 32 stack entries and the stack pointer zero. The program then
+       runs to its end against the golden path. The run requires one whole-state check after
+       the trap (``+REQUIRE_FAULT_TRAPS=1``)
+   * - ``top_bad_restarts``
+     - ``callret.S`` with an interrupt 200 cycles after each trap at a fault micro-op, to a
+       vector that is not canonical, so each is a bad restart (``+BAD_RESTART_EVERY=200``). Four
+       cycles after the fault micro-op the back end traps at it back to the interrupted
+       instruction, which then runs again. The program's calls, returns, pop-then-push and
+       recursion past the stack run in between. The state after each bad restart and after each
+       trap must be that of the committed path up to the interrupted instruction, since the
+       fault micro-op does not execute, and the golden path is compared throughout. The run
+       requires 15 whole-state checks after a trap at a fault micro-op
+       (``+REQUIRE_FAULT_TRAPS=15``)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -984,6 +1003,11 @@ were taken when a run was added or changed, and not all of them again on the pre
        at least 10)
      - Covered (438 and 46 at seed 53). ``top_redirect_meet_dec`` also reaches the first, 8
        times at seed 52, without requiring it
+   * - A trap at the fault micro-op of a bad restart, after a bad restart in the reset walk
+       and after interrupts to a vector that is not canonical
+     - ``top_bad_restart_walk``, ``top_bad_restarts`` (``fault_trap_checks``, at least 1 and
+       15)
+     - Reached, and both runs fail on the return stack that the trap recovers (known failures)
 
 Cover points
 ------------
