@@ -144,6 +144,10 @@ bundle on ``o_uop``, in the cycle it arrives. Fetch of the target starts in the 
      - sfence.vma at the named instruction, with ``sfence`` giving its operands. The ITLB is
        flushed as the operands say and outstanding L2 TLB misses are dropped
 
+The back end also redirects (``RD_BRANCH`` with its outcome) at every control transfer whose
+target equals its fall-through address, because ``pred_next`` cannot show whether it was
+predicted taken.
+
 ``RD_BRANCH`` may name an instruction that is not a control transfer. Fetch then restarts at the
 target with no history bit and no stack action for it. The back end uses this to refetch after a
 CSR write.
