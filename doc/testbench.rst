@@ -44,6 +44,10 @@ after acceptance. The redirect target and privilege are always those of the next
      - Back-end action
    * - ``pred_next`` differs from the next PC
      - ``RD_BRANCH``, ``taken`` set when the next PC is not ``pc`` plus the length
+   * - A jal, jalr or conditional branch whose target is its own fall-through (compressed forms
+       included)
+     - ``RD_BRANCH`` whatever ``pred_next`` is, with ``taken`` set for a jump and clear for a
+       conditional branch
    * - ecall, ebreak, c.ebreak, or a non-control instruction followed by an unexpected PC
        (an illegal instruction)
      - ``RD_TRAP``. Only these may carry ``exc.valid``
@@ -57,6 +61,9 @@ after acceptance. The redirect target and privilege are always those of the next
    * - A C line follows
      - The CSR write port at retirement (satp also goes to the L2 TLB model), then ``RD_BRANCH``
        with ``taken`` clear one cycle later
+
+The start-up code reaches ``lk_exit`` after ``main`` returns through a c.j to the next
+instruction, so every run that ends its program has one redirect of the second kind.
 
 Instructions retire in order ``RESOLVE`` cycles after acceptance. A block is named on
 ``i_retire_ftq`` once an instruction of a younger block has retired, or once the redirect that
@@ -132,9 +139,15 @@ specification's History and Return stack sections. It also counts the history bi
 since reset (modulo 512) for the history pointer. Traps and interrupts that do not let the named
 instruction execute leave it out, and mret and sret add nothing because they are not control
 transfers. The stack is kept as the specification's circular array, so past 32 nested calls the
-oldest entries are overwritten and a popped entry keeps its value. The trace gives no outcome
-for a conditional branch whose target is the next instruction, which the model takes as not
-taken. No golden trace of the kernels and cases holds such a branch. The test ``commit_model``
+oldest entries are overwritten and a popped entry keeps its value.
+
+The trace gives no outcome for a conditional branch whose target is the next instruction. The
+model takes it as not taken, and the back end sends its redirect with ``taken`` clear to match,
+whichever way the branch went. This is a limit of the testbench: no run checks that the front
+end applies the actual direction of such a branch to its history and tables. Of the kernels and
+cases only ``self_fall.S`` holds such branches.
+
+The test ``commit_model``
 (``tb_lk_commit_model``) runs the model on hand-worked cases of these rules: the three calls and
 return of the specification's example, a pop-then-push, jumps without a stack action, 33 nested
 calls and their returns, the history pointer past 512 bits and a return with nothing pushed.
@@ -750,6 +763,11 @@ Directed cases
    * - ``top_dispatch_pairs``
      - ``dispatch_pairs.S``: a dispatch over twelve handlers that the two handlers before it
        decide. Fails on any mispredicted dispatch in the measured passes
+   * - ``top_self_fall``
+     - ``self_fall.S``: jumps and conditional branches whose target is their own fall-through,
+       in blocks that often start cold. ``+REQUIRE_SELF_FALL=N`` counts the back-end redirects
+       at such a jal, jalr and conditional whose ``pred_next`` was the fall-through, prints them
+       on a ``COVER`` line (``self_fall_redirects``) and fails unless each reaches N
    * - ``top_restart_pairs``, ``top_redirect_follows``, ``top_sort_follows``
      - Repeated restarts at the same targets, with at least 150 restart pairs of two blocks,
        and interrupts in the cycle after a branch redirect, at least 100 each

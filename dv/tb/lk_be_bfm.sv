@@ -76,6 +76,7 @@ module lk_be_bfm
     expect_t      e;
     bit           window;
     bit           dispatch_window;
+    bit           fall_unseen;
   } pending_t;
 
   // Settings
@@ -233,6 +234,11 @@ module lk_be_bfm
   longint branch_redirects;
   longint follow_at;
   longint follows;
+  // Redirects at control transfers to their own fall-through that pred_next left unseen
+  longint self_fall_jal;
+  longint self_fall_jalr;
+  longint self_fall_cond;
+  int self_fall_min;
 
   // Redirects sent ahead of their time: aimed at a pair in P2, after an internal redirect, and
   // a younger wrong-path one just before an older branch's redirect
@@ -536,6 +542,10 @@ module lk_be_bfm
     // +FENCE_LEAD: every fence.i redirect follows one cycle after a refetch redirect at the
     // same fence.i, so fetch reads its next line in the fence.i cycle
     fence_lead = $test$plusargs("FENCE_LEAD");
+    // +REQUIRE_SELF_FALL=N: at least N redirects each at a jal, a jalr and a conditional whose
+    // target is its own fall-through and whose pred_next was that address
+    self_fall_min = 0;
+    void'($value$plusargs("REQUIRE_SELF_FALL=%d", self_fall_min));
     aim_start_valid = '0;
     aim_slot = 0;
     aims = 0;
@@ -711,6 +721,9 @@ module lk_be_bfm
     dispatch_seen = 0;
     dispatch_mispredicted = 0;
     branch_redirects = 0;
+    self_fall_jal = 0;
+    self_fall_jalr = 0;
+    self_fall_cond = 0;
     follow_at = -1;
     irq_at_index = -1;
     aim_next = 0;
@@ -885,6 +898,13 @@ module lk_be_bfm
       end
       if (pend.act == ACT_BRANCH && pend.dispatch_window && is_dispatch(pend.e.pc))
         dispatch_mispredicted++;
+      if (pend.act == ACT_BRANCH && pend.fall_unseen) begin
+        ctrl_t c;
+        c = decode_ctrl(pend.e.enc);
+        if (c.jal) self_fall_jal++;
+        if (c.jalr) self_fall_jalr++;
+        if (c.cond) self_fall_cond++;
+      end
       if (pend.act == ACT_BRANCH && follow_every > 0 && !in_handler) begin
         branch_redirects++;
         if (branch_redirects % follow_every == 0) follow_at = cycle + follow_gap;
@@ -953,6 +973,15 @@ module lk_be_bfm
     if (loop_exit_pc.size() != 0) check_loop_exits();
     if (dispatch_pc.size() != 0) check_dispatch();
     if (fectl_pc.size() != 0 && fectl_writes == 0) fail("no fectl write was made at a marker");
+    if (self_fall_jal < self_fall_min || self_fall_jalr < self_fall_min ||
+        self_fall_cond < self_fall_min)
+      fail($sformatf(
+           "%0d jal, %0d jalr and %0d conditional redirects at a target equal to the fall-through, fewer than %0d",
+           self_fall_jal,
+           self_fall_jalr,
+           self_fall_cond,
+           self_fall_min
+           ));
     if (stall_pct != 0) rate = "not measured: STALL is not 0";
     else if (rate_start_cycle < 0 || rate_end_cycle <= rate_start_cycle)
       rate = $sformatf("not measured: fewer than WARMUP=%0d instructions", warmup);
@@ -978,6 +1007,14 @@ module lk_be_bfm
         sfence_widened, follows);
     if (irq_at_pc.size() > 0 || irq_at_once)
       $display("tb_ifu: COVER %s aimed_irqs %0d", prog_name, irq_at_count);
+    if (self_fall_min > 0)
+      $display(
+          "tb_ifu: COVER %s self_fall_redirects jal %0d jalr %0d cond %0d",
+          prog_name,
+          self_fall_jal,
+          self_fall_jalr,
+          self_fall_cond
+      );
     if (aim_gap > 0 || decoy_every > 0 || after_internal > 0 || fence_lead)
       $display(
           "tb_ifu: COVER %s early_redirects %0d aimed %0d decoys %0d internal_wins %0d",
@@ -1049,7 +1086,18 @@ module lk_be_bfm
     if (e.next_pc != fall) pred_off_checked++;
   endtask
 
-  // Resolution of one accepted instruction from the stream
+  // A jal, jalr or conditional whose target is its own fall-through
+  function automatic bit to_fall_through(expect_t e);
+    ctrl_t c;
+    logic [63:0] fall;
+    c = decode_ctrl(e.enc);
+    fall = e.pc + 64'(inst_len(e.enc));
+    if (c.cond) return e.pc + c.offset == fall;
+    return (c.jal || c.jalr) && e.next_pc == fall;
+  endfunction
+
+  // Resolution of one accepted instruction from the stream. A transfer to its own fall-through
+  // always redirects, because pred_next cannot show whether it was predicted taken.
   function automatic action_e classify(expect_t e, uop_t u);
     if (e.handler) begin
       if (e.enc == ENC_MRET) return ACT_XRET;
@@ -1062,7 +1110,7 @@ module lk_be_bfm
     if (trace.csr_of.exists(e.index) || fectl_write_at(e.pc) >= 0) return ACT_CSR;
     if (is_env_trap(e.enc) || (!is_ctrl(e.enc) && e.next_pc != e.pc + 64'(inst_len(e.enc))))
       return ACT_TRAP;
-    return u.pred_next != e.next_pc ? ACT_BRANCH : ACT_NONE;
+    return u.pred_next != e.next_pc || to_fall_through(e) ? ACT_BRANCH : ACT_NONE;
   endfunction
 
   task automatic accept_lane(int lane, uop_t u);
@@ -1070,6 +1118,7 @@ module lk_be_bfm
     action_e act;
     be_redirect_t rd;
     rob_t r;
+    ctrl_t c;
     logic [15:0] raw_seen;
 
     if (squash) begin
@@ -1158,8 +1207,12 @@ module lk_be_bfm
       rd.priv = e.next_priv;
       case (act)
         ACT_BRANCH: begin
-          rd.kind  = RD_BRANCH;
-          rd.taken = e.next_pc != e.pc + 64'(inst_len(e.enc));
+          // A jump is taken even to its fall-through. The trace gives no direction for a
+          // conditional whose target is its fall-through, so it goes as not taken, as the
+          // commit model counts it.
+          c = decode_ctrl(e.enc);
+          rd.kind = RD_BRANCH;
+          rd.taken = c.jal || c.jalr || e.next_pc != e.pc + 64'(inst_len(e.enc));
         end
         ACT_CSR: rd.kind = RD_BRANCH;
         ACT_TRAP: rd.kind = RD_TRAP;
@@ -1191,6 +1244,7 @@ module lk_be_bfm
       pend.e = e;
       pend.window = loop_window_open;
       pend.dispatch_window = dispatch_window_open;
+      pend.fall_unseen = act == ACT_BRANCH && to_fall_through(e) && u.pred_next == e.next_pc;
       pend.csr_sent = 0;
       pend.csr_due = cycle + resolve;
       pend.due = cycle + resolve + (act == ACT_CSR ? 1 : 0);
