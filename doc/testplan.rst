@@ -471,6 +471,18 @@ trace has been matched. The kernels are described with the golden path.
        write replaces the conditional's target that the second wrote (design review row 30).
        The run requires at least one such write (``ind_over_cond``) and one fill that matched
        an all-zero select entry (``zero_sel_fills``, design review row 22)
+   * - ``top_self_fall``
+     - ``self_fall.S``: 16 rounds of 24 sites, each behind a branch on a xorshift bit, so its
+       blocks start at two places and are cold in the first rounds. A site holds jalr, jalr ra,
+       c.jr and c.jalr to their own fall-through, jal .+4, jal ra, .+4 and c.j .+2, beqz .+4
+       and c.beqz .+2 on random bits, and a ret to its fall-through that pops another address.
+       The back end redirects at each of them, and the whole recovered state is checked after
+       every redirect. The run requires at least 300 such redirects each at a jal, a jalr and a
+       conditional branch whose ``pred_next`` was the fall-through (``+REQUIRE_SELF_FALL=300``,
+       1,153, 1,536 and 768 at seed 104). With the back-end model as it was before this rule,
+       which redirected only where ``pred_next`` differed from the next PC, the run failed at
+       cycle 1166: after the align redirect of cycle 1148 the history lacks the taken bit of
+       the first site's cold jalr
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -1843,12 +1855,10 @@ Not covered
   compares their contents with the specification, so ``ind_over_cond`` counts the design's own
   fallback writes. The lookups after each one are compared with the model, and ``tb_pred``
   checks the update contents in its own runs.
-* A jalr whose target is its own fall-through address, in a block the predictor did not name as
-  exiting there, is delivered with ``pred_next`` equal to that address, so the back-end model
-  sends no redirect, while the commit model adds the jump's taken history bit. The
-  recovered-state check then fails at the next align redirect, as it did on a draft of
-  ``ind_fallback.S`` (cycle 1170). No kernel or directed program holds such a jump, and the
-  specification does not say whether the back end must redirect there.
+* A conditional branch whose target is its own fall-through goes to the front end as not
+  taken, whichever way it went, because the golden trace gives no direction for it. No run
+  checks that the front end applies the actual direction of such a branch
+  (``self_fall.S`` holds them, taken and not taken).
 * The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
   P2. The monitor follows a pair behind a written pair and the restart pair, and for both kinds
   the judgement of the pairs that did reach P2 agreed with P2 in every run measured for the

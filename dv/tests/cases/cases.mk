@@ -13,7 +13,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
-  top_ind_fallback
+  top_ind_fallback top_self_fall
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -413,3 +413,11 @@ run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
 	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
 	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND +REQUIRE_ZERO_SEL_FILLS"
+
+# In each of 24 sites a round holds jalr, jal and conditionals whose target is their own
+# fall-through, behind a random branch. The back end redirects at every one of them, and the run
+# requires at least 300 such redirects each at a jal, a jalr and a conditional whose pred_next
+# was the fall-through, which the recovered-state check follows.
+run-top_self_fall:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/self_fall.S SEED=104 \
+	  STALL=10 RUN_ARGS="+REQUIRE_SELF_FALL=300"
