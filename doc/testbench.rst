@@ -64,6 +64,8 @@ after acceptance. The redirect target and privilege are always those of the next
 
 The start-up code reaches ``lk_exit`` after ``main`` returns through a c.j to the next
 instruction, so every run that ends its program has one redirect of the second kind.
+``false_half.S``, ``pair_drop_align.S``, ``parity_fence_cycle.S`` and ``sel_washed.S`` also hold
+many jumps to the next instruction, and their runs get a back-end redirect at each.
 
 Instructions retire in order ``RESOLVE`` cycles after acceptance. A block is named on
 ``i_retire_ftq`` once an instruction of a younger block has retired, or once the redirect that
@@ -144,8 +146,9 @@ oldest entries are overwritten and a popped entry keeps its value.
 The trace gives no outcome for a conditional branch whose target is the next instruction. The
 model takes it as not taken, and the back end sends its redirect with ``taken`` clear to match,
 whichever way the branch went. This is a limit of the testbench: no run checks that the front
-end applies the actual direction of such a branch to its history and tables. Of the kernels and
-cases only ``self_fall.S`` holds such branches.
+end applies the actual direction of such a branch to its history and tables. ``self_fall.S``
+holds such branches, and so does the pattern block of ``sel_history.S``, whose branch was meant
+to write a bit of the pass count into the history. In these runs that bit is always 0.
 
 The test ``commit_model``
 (``tb_lk_commit_model``) runs the model on hand-worked cases of these rules: the three calls and

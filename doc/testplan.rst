@@ -1858,7 +1858,9 @@ Not covered
 * A conditional branch whose target is its own fall-through goes to the front end as not
   taken, whichever way it went, because the golden trace gives no direction for it. No run
   checks that the front end applies the actual direction of such a branch
-  (``self_fall.S`` holds them, taken and not taken).
+  (``self_fall.S`` holds them, taken and not taken). The pattern branch of ``sel_history.S`` is
+  one, so the pass-count bit that it was written to put into the history is 0 in every pass of
+  ``top_sel_history``, and that run does not show the select row missing a history bit.
 * The dropped-pair counts rest on the reference model's judgement of a pair that never reaches
   P2. The monitor follows a pair behind a written pair and the restart pair, and for both kinds
   the judgement of the pairs that did reach P2 agreed with P2 in every run measured for the
