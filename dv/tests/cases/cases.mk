@@ -13,7 +13,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
-  top_ind_fallback top_bad_restart_walk top_bad_restarts
+  top_ind_fallback top_bad_restart_walk top_bad_restarts top_self_fall
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -427,3 +427,11 @@ run-top_bad_restart_walk:
 run-top_bad_restarts:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/callret.S SEED=105 \
 	  RUN_ARGS="+BAD_RESTART_EVERY=200 +REQUIRE_FAULT_TRAPS=15"
+
+# In each of 24 sites a round holds jalr, jal and conditionals whose target is their own
+# fall-through, behind a random branch. The back end redirects at every one of them, and the run
+# requires at least 300 such redirects each at a jal, a jalr and a conditional whose pred_next
+# was the fall-through, which the recovered-state check follows.
+run-top_self_fall:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/self_fall.S SEED=104 \
+	  STALL=10 RUN_ARGS="+REQUIRE_SELF_FALL=300"
