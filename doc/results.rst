@@ -551,6 +551,16 @@ timer lists), which stands for the neighbours' flops on a balanced top-level tre
 synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps,
 the repair keeps a hold margin of 20 ps and no setup margin.
 
+Hold is checked against one figure on both sides of every net between units. Every unit input
+assumes its earliest change 32 ps after the clock, which is the fastest clock-to-output of the
+flow's flops at the fast corner (DFFHQNx1 at RVT, a 5 ps clock slew and 0.72 fF), and every unit
+output has a minimum output delay of -32 ps, so it must not change before that time. The two unit
+runs therefore leave no window of a net between them unchecked. The IFU's own ports use the same
+32 ps for the earliest input, and the outputs must hold 32 ps after the clock, which covers the
+largest hold time of that flop's data pin at the fast corner (31.7 ps). Each IFU input is driven by
+a BUFx2 and each output drives 2.5 fF, four register inputs without their wire, so that neither
+slews nor loads at the IFU's ports are ideal.
+
 The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as
 modules, each built in place with the times of the whole IFU (see ``tools/README.rst``), times that netlist at the slow corner in OpenSTA without wires, with an
 ideal clock and without the 75 ps kept for layout, and takes the arrival and the worst slack at
@@ -576,13 +586,9 @@ that fall back to the shares. 66 of those bits, on 41 ports, are constants:
 the driving unit ties them off (a tie cell, or a buffer of one), so no path crosses them. The
 other seven are IFU inputs that no timed path reads: ``i_csr`` bits 5, 6 and 8 into lk_hist and
 lk_itlb, and ``i_l2_resp`` bit 0 into lk_itlb. No output gets a minimum delay above its maximum.
-In layout the outputs count from the reference register with a minimum delay of 0 and a maximum of
-the period less the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an
-output that no timed path reads). In the units' synthesis, where the minimum output delay is
-50 ps less half the latency, 61 groups of output bits of lk_bp_dir, lk_bp_sel, lk_btb, lk_ftq
-and lk_hist have a deadline within that hold window, and ``syn/pnr/unit.sdc`` moves their maximum
-earlier to the minimum. Neither the flow's logs nor the synthesis logs have a warning about such
-a delay or a skipped budget row.
+In layout the outputs count from the reference register with a maximum delay of the period less
+the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an output that no timed
+path reads), so it stays above the minimum of -32 ps.
 
 ``make pnr`` gives the table below on the present RTL, whose synthesized logic is that of commit
 5d246c7. The ten units were run two at a time by ``make tools-pnr-unit TOP=<unit>

@@ -54,6 +54,29 @@ foreach {side option} {setup -max hold -min} {
   }
 }
 
+# Hold on the nets between units on its own: the worst path out of a unit output into a register.
+# The unit runs check each side of such a net against a shared figure, and this checks the whole
+# path with both trees in it.
+set unit_outputs {}
+foreach {instance directory} $units {
+  lappend unit_outputs {*}[get_pins -quiet $instance/o_*]
+}
+if {![llength $unit_outputs]} {
+  error "no unit output pin found"
+}
+foreach corner {WC BC} {
+  set ends [find_timing_paths -path_delay min -corner $corner -through $unit_outputs \
+    -to [all_registers -data_pins] -group_path_count 1 -endpoint_path_count 1]
+  if {![llength $ends]} {
+    error "no hold path between units at $corner"
+  }
+  puts $summary [format "hold_%s_between_units %.1f" $corner \
+    [sta::format_time [[lindex $ends 0] slack] 1]]
+  report_checks -path_delay min -corner $corner -through $unit_outputs \
+    -to [all_registers -data_pins] -group_path_count 5 -digits 1 \
+    > [file join $report_dir hold_${corner}_between_units.rpt]
+}
+
 # Unannotated nets would be timed as ideal wires inside a unit, so count them
 report_parasitic_annotation > [file join $report_dir annotation.rpt]
 

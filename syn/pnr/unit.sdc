@@ -36,11 +36,11 @@ set port_budgets {
   lk_icache  {0.30 0.30 300}
 }
 
-# Fastest clock-to-output of a neighbouring flop. The hold checks take half
-# the latency, because at the fast corner the tree is only about half as deep
-# (141 ps against 254 ps in align); with the full latency the outputs of
-# align missed hold at BC by up to 9 ps.
-set flop_delay_min 50
+# Fastest clock-to-output of the flow's flops at the fast corner: DFFHQNx1_ASAP7_75t_R in
+# asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib, QN falling 32.2 ps after a 5 ps clock edge into
+# 0.72 fF. Every unit output is held to it after the unit's own clock, and every unit input
+# assumes it, so the two runs on a net between units check the same hold window.
+set flop_delay_min 32
 
 set unit_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "default"}]
 if {![dict exists $port_budgets $unit_name]} {
@@ -54,16 +54,17 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # (-reference_pin), which stands for the neighbours' flops on a balanced top-level tree at each
 # corner, so the latency of the table is dropped there. A single latency overstated the tree at
 # BC by half and left input paths with a hold window at WC that the repair filled with buffers
-# that setup then missed. Synthesis has no tree and keeps the table.
+# that setup then missed. Synthesis has no tree and keeps the table, with half the latency on
+# the inputs' hold side, because at the fast corner the tree is only about half as deep (141 ps
+# against 254 ps in align).
 set reference {}
-set output_delay_min [expr {$flop_delay_min - $latency / 2}]
+set output_delay_min [expr {-$flop_delay_min}]
 set input_delay_min [expr {$latency / 2 + $flop_delay_min}]
 if {[info exists ::env(UNIT_BUDGETS)]} {
   set clock_pins [all_registers -clock_pins]
   if {[llength $clock_pins] > 0} {
     set reference [list -reference_pin [lindex $clock_pins 0]]
     set latency 0
-    set output_delay_min 0
     set input_delay_min $flop_delay_min
   }
 }
