@@ -52,13 +52,17 @@ BUDGET_UNITS := u_hist=lk_hist u_btb=lk_btb u_bp_dir=lk_bp_dir u_ras_ind=lk_ras_
   u_bp_sel=lk_bp_sel u_ftq=lk_ftq u_itlb=lk_itlb u_icache=lk_icache u_align=lk_align u_dec=lk_dec
 BUDGET_PERIOD := 2500
 BUDGET_IFU_INPUT := 1000
+BUDGET_MARGIN := $(shell awk '$$1 == "set_clock_uncertainty" && $$2 == "-setup" { print $$3 }' \
+  syn/lk_ifu_synth.sdc)
 
 budgets: tools-synth-hier
+	@test -n "$(BUDGET_MARGIN)" || { echo "no setup uncertainty in syn/lk_ifu_synth.sdc"; exit 1; }
 	mkdir -p $(BUDGET_DIR)
 	NETLIST=$(EQ_HIER_NETLIST) LIBS="$(SYNTH_LIBS)" SDC=syn/lk_ifu_synth.sdc TOP=$(DESIGN_TOP) \
 	  UNITS="$(foreach unit,$(BUDGET_UNITS),$(firstword $(subst =, ,$(unit))))" \
 	  sta -no_splash -exit syn/budget/ports.tcl > $(BUDGET_DIR)/ports.txt 2> $(BUDGET_DIR)/sta.log
-	python3 syn/budget/budgets.py $(BUDGET_DIR)/ports.txt $(BUDGET_PERIOD) $(BUDGET_IFU_INPUT) syn/pnr/budgets.tcl \
+	python3 syn/budget/budgets.py $(BUDGET_DIR)/ports.txt $(BUDGET_PERIOD) $(BUDGET_MARGIN) \
+	  $(BUDGET_IFU_INPUT) syn/pnr/budgets.tcl \
 	  $(BUDGET_DIR)/budgets.txt $(BUDGET_DIR)/crossings.txt $(BUDGET_UNITS)
 	head -2 $(BUDGET_DIR)/budgets.txt
 

@@ -548,8 +548,10 @@ die edge break the V3 and V4 cut-spacing rule. Each unit is synthesized for layo
 register unbuffered until placement builds its tree. In layout every port time counts from the
 clock at one of the unit's own registers (``-reference_pin``, the first register clock pin the
 timer lists), which stands for the neighbours' flops on a balanced top-level tree at each corner;
-synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps,
-the repair keeps a hold margin of 20 ps and no setup margin.
+synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps.
+The units' synthesis keeps 75 ps of it for layout as a setup uncertainty, as ``make synth`` does,
+and the layout times against the whole period, with a hold margin of 20 ps in the repair and no
+setup margin.
 
 Hold is checked against one figure on both sides of every net between units. Every unit input
 assumes its earliest change 32 ps after the clock, which is the fastest clock-to-output of the
@@ -563,14 +565,18 @@ slews nor loads at the IFU's ports are ideal.
 
 The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as
 modules, each built in place with the times of the whole IFU (see ``tools/README.rst``), times that netlist at the slow corner in OpenSTA without wires, with an
-ideal clock and without the 75 ps kept for layout, and takes the arrival and the worst slack at
+ideal clock and with the 75 ps kept for layout, and takes the arrival and the worst slack at
 every unit port bit. Each border time lies on the delay-proportional stretch of the paths through
 it: the part before the border and the part after it each count 100 ps beyond their logic, for the
 port buffer and the wire to the die edge, and both are scaled until the worst path fills the
-period. The time becomes the arrival of the receiving unit's input and the deadline of the driving
-unit's output, rounded in steps of 10 ps (inputs up, outputs down), so on every path between two
-units the two budgets add up to no more than the period. IFU inputs keep the IFU's input time
-(1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
+span. Every bit gets two times. The synthesis time fills the period less the 75 ps, and the
+layout time fills the whole period, so the 75 ps of a path between two units is shared out
+between them in proportion to their parts of it. The time becomes the arrival of the receiving
+unit's input and the deadline of the driving unit's output, rounded in steps of 10 ps (inputs up,
+outputs down), so on every path between two units the two budgets add up to no more than the
+period in layout, and to no more than the period less 75 ps in synthesis. An IFU output keeps the
+IFU's deadline (1,500 ps, or 1,420 ps in synthesis after rounding), and IFU inputs keep the IFU's
+input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
 On the RTL at commit 5d246c7, ``make budgets`` gives a kept-hierarchy netlist of 632,866 cells
 and 72,859 registers (296,785 um^2). It meets 2,500 ps with the 75 ps kept: in OpenSTA its worst

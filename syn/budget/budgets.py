@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Port budgets of each unit from the arrival and slack at every unit port bit of the whole IFU.
 
-Usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT OUT_TCL OUT_TABLE OUT_CROSSINGS INSTANCE=MODULE...
+Usage: budgets.py PORTS_REPORT PERIOD MARGIN IFU_INPUT OUT_TCL OUT_TABLE OUT_CROSSINGS INSTANCE=MODULE...
 """
 
 import math
@@ -35,19 +35,20 @@ def number(text):
         return None
 
 
-def border_time(arrival, slack, period):
+def border_time(arrival, slack, period, margin, span):
     """Time at a border on the delay-proportional stretch of the paths through it.
 
-    A path through the border takes arrival ps before it and period - arrival - slack after it.
-    Each part counts ALLOWANCE ps more than its logic, and both are scaled by the same factor
-    so that the whole path just fills the period plus the two allowances. The time grows along
-    any path, so where the netlist meets the clock a path from one port of a unit to another
-    keeps at least its own delay between the two border times, and the driver's share never
-    ends before its arrival nor after the receiver's required time.
+    The netlist is timed with the margin as setup uncertainty, so a path through the border
+    takes arrival ps before it and period - margin - arrival - slack after it. Each part counts
+    ALLOWANCE ps more than its logic, and both are scaled by the same factor so that the whole
+    path just fills span plus the two allowances. The time grows along any path, so where the
+    netlist meets the clock a path from one port of a unit to another keeps at least its own
+    delay between the two border times, and the driver's share never ends before its arrival
+    nor after the receiver's required time.
     """
     before = arrival + ALLOWANCE
-    after = period - arrival - slack + ALLOWANCE
-    return (period + 2 * ALLOWANCE) * before / (before + after) - ALLOWANCE
+    after = period - margin - arrival - slack + ALLOWANCE
+    return (span + 2 * ALLOWANCE) * before / (before + after) - ALLOWANCE
 
 
 def parse(path):
@@ -83,26 +84,34 @@ def parse(path):
     return bits, through, counts, summary
 
 
-def budget(entry, period, ifu_input):
-    """Border time of one port bit and how it was found. No time means the fixed share."""
+def budget(entry, period, margin, ifu_input):
+    """Border times of one port bit for layout and for synthesis, and how they were found.
+
+    The layout time lies on the stretch over the whole period, the synthesis time on the
+    stretch over the period less the margin. No time means the fixed share.
+    """
     if entry["port"] == "i_clk":
-        return None, "clock"
+        return None, None, "clock"
     arrival, slack = entry["arrival"], entry["slack"]
     if entry["port"] == RESET and arrival is None:
         # Synthesis leaves the reset input untimed, so it takes the IFU's input delay
-        return ifu_input, "reset"
+        return ifu_input, ifu_input, "reset"
     if entry["direction"] == "input" and entry["driver"] == "port":
         # The IFU's own input time, which no stretch can move
-        return arrival, "ifu_input"
+        return arrival, arrival, "ifu_input"
     if entry["driver"] == "none" or arrival is None:
-        return None, "no arrival"
+        return None, None, "no arrival"
     if entry["direction"] == "output" and entry["readers"] == ["port"] and slack is not None:
-        return arrival + slack, "ifu_output"
+        # The IFU's own output deadline, which the slack gives less the margin
+        return arrival + slack + margin, arrival + slack, "ifu_output"
     if slack is None:
         # Nothing timed reads the net beyond its driver's unit, so no path crosses here. The
         # output keeps the whole period and the input takes the driver's own arrival.
-        return (period if entry["direction"] == "output" else arrival), "unread"
-    return border_time(arrival, slack, period), "path"
+        if entry["direction"] == "output":
+            return period, period - margin, "unread"
+        return arrival, arrival, "unread"
+    return (border_time(arrival, slack, period, margin, period),
+            border_time(arrival, slack, period, margin, period - margin), "path")
 
 
 def ranges(numbers):
@@ -117,12 +126,14 @@ def ranges(numbers):
 
 
 def main():
-    if len(sys.argv) < 8:
-        fail("usage: budgets.py PORTS_REPORT PERIOD IFU_INPUT OUT_TCL OUT_TABLE OUT_CROSSINGS "
-             "INSTANCE=MODULE...")
-    report, period, ifu_input, out_tcl, out_table, out_crossings = sys.argv[1:7]
-    period, ifu_input = float(period), float(ifu_input)
-    modules = dict(word.split("=", 1) for word in sys.argv[7:])
+    if len(sys.argv) < 9:
+        fail("usage: budgets.py PORTS_REPORT PERIOD MARGIN IFU_INPUT OUT_TCL OUT_TABLE "
+             "OUT_CROSSINGS INSTANCE=MODULE...")
+    report, period, margin, ifu_input, out_tcl, out_table, out_crossings = sys.argv[1:8]
+    period, margin, ifu_input = float(period), float(margin), float(ifu_input)
+    if not 0 <= margin < period:
+        fail(f"margin {margin} outside the period")
+    modules = dict(word.split("=", 1) for word in sys.argv[8:])
     bits, through, counts, summary = parse(report)
     if not bits:
         fail("no port bit in the report")
@@ -136,11 +147,12 @@ def main():
         fail(f"unknown instances {sorted(unknown)}")
 
     for entry in bits:
-        entry["time"], entry["note"] = budget(entry, period, ifu_input)
+        entry["time"], entry["synthesis_time"], entry["note"] = budget(entry, period, margin,
+                                                                       ifu_input)
 
     # Driver and receiver of one net share the time, so the rule holds by construction. Check it
-    # on the rounded figures anyway, on every net that a unit output drives into another unit
-    # and that a timed path crosses.
+    # on the rounded figures of both stretches anyway, on every net that a unit output drives
+    # into another unit and that a timed path crosses.
     by_net = defaultdict(list)
     for entry in bits:
         by_net[entry["net"]].append(entry)
@@ -148,16 +160,18 @@ def main():
         rounding = math.ceil if entry["direction"] == "input" else math.floor
         if entry["time"] is not None:
             entry["rounded"] = int(rounding(entry["time"] / STEP) * STEP)
+            entry["rounded_synthesis"] = int(rounding(entry["synthesis_time"] / STEP) * STEP)
     for net, entries in by_net.items():
         timed = [e for e in entries if e.get("rounded") is not None and e["note"] != "unread"]
         drivers = [e for e in timed if e["direction"] == "output"]
         receivers = [e for e in timed if e["direction"] == "input"]
         for driver in drivers:
             for receiver in receivers:
-                if receiver["rounded"] < driver["rounded"]:
-                    fail(f"{net}: {receiver['instance']}/{receiver['port']} assumed at "
-                         f"{receiver['rounded']} before {driver['instance']}/{driver['port']} "
-                         f"is due at {driver['rounded']}")
+                for key in ("rounded", "rounded_synthesis"):
+                    if receiver[key] < driver[key]:
+                        fail(f"{net}: {receiver['instance']}/{receiver['port']} assumed at "
+                             f"{receiver[key]} before {driver['instance']}/{driver['port']} "
+                             f"is due at {driver[key]} ({key})")
 
     # Budget table, bits of one port grouped by time
     groups = defaultdict(lambda: defaultdict(list))
@@ -167,20 +181,23 @@ def main():
             continue
         key = (entry["instance"], entry["port"])
         directions[key] = entry["direction"]
-        groups[key][entry["rounded"]].append(-1 if entry["bit"] is None else entry["bit"])
+        times = (entry["rounded"], entry["rounded_synthesis"])
+        groups[key][times].append(-1 if entry["bit"] is None else entry["bit"])
     with open(out_tcl, "w") as tcl:
         tcl.write("# Generated by syn/budget/budgets.py (make budgets) from the arrival and slack at "
                   "every unit port bit\n# of the whole IFU. Per unit and port: direction, then "
-                  "each time in ps after the clock edge\n# (an input's arrival, an output's "
-                  "deadline) with the bits it holds for, - for a one-bit port.\n")
+                  "each pair of times in ps after the clock\n# edge (an input's arrival, an "
+                  "output's deadline), for layout and for synthesis, with the bits it\n# holds "
+                  "for, - for a one-bit port. Synthesis keeps the margin below for layout.\n")
+        tcl.write(f"set budget_margin {margin:g}\n")
         tcl.write("set port_times {\n")
         for instance, module in sorted(modules.items(), key=lambda item: item[1]):
             tcl.write(f"  {module} {{\n")
             for key in sorted(k for k in groups if k[0] == instance):
                 parts = []
-                for time, indices in sorted(groups[key].items()):
+                for (time, synthesis_time), indices in sorted(groups[key].items()):
                     spec = "-" if indices == [-1] else ranges(indices)
-                    parts.append(f"{{{time} {{{spec}}}}}")
+                    parts.append(f"{{{time} {synthesis_time} {{{spec}}}}}")
                 tcl.write(f"    {key[1]} {{{directions[key]} {' '.join(parts)}}}\n")
             tcl.write("  }\n")
         tcl.write("}\n")
@@ -191,13 +208,18 @@ def main():
         ports[(entry["instance"], entry["port"], entry["direction"])].append(entry)
     with open(out_table, "w") as table:
         table.write(f"whole netlist: worst setup slack {summary['WNS']:.1f} ps, total "
-                    f"{summary.get('TNS', float('nan')):.1f} ps, without uncertainty\n")
-        table.write("unit port direction bits budgeted time_ps fixed_share_or_unread\n")
+                    f"{summary.get('TNS', float('nan')):.1f} ps, with the {margin:g} ps margin\n")
+        table.write("unit port direction bits budgeted time_ps synthesis_time_ps "
+                    "fixed_share_or_unread\n")
         for (instance, port, direction), entries in ports.items():
             times = [e["rounded"] for e in entries if e.get("rounded") is not None]
+            synthesis_times = [e["rounded_synthesis"] for e in entries
+                               if e.get("rounded") is not None]
             reasons = sorted({e["note"] for e in entries if e["time"] is None or e["note"] == "unread"})
             span = f"{min(times)}-{max(times)}" if times else "-"
+            synthesis_span = f"{min(synthesis_times)}-{max(synthesis_times)}" if times else "-"
             table.write(f"{modules[instance]} {port} {direction} {len(entries)} {len(times)} {span} "
+                        f"{synthesis_span} "
                         f"{','.join(r.replace(' ', '_') for r in reasons) or '-'}\n")
 
     # Crossings: each unit output into another unit, with the driver's and receiver's share

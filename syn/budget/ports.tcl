@@ -8,8 +8,8 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
-# The unit layouts time without the margin that synthesis keeps for them
-set_clock_uncertainty -setup 0 [all_clocks]
+# The setup uncertainty of the SDC stays: it is the margin kept for layout, and budgets.py
+# takes it off the period that the budgets fill
 set units $::env(UNITS)
 
 # Whole netlist, for the record

@@ -5,10 +5,12 @@ set clock_port i_clk
 
 # Port budgets come from the whole IFU synthesized with its units kept (make budgets, which writes
 # budgets.tcl beside this file). Each unit port bit takes the time at its border on the paths
-# through it, stretched in proportion to delay until the worst of them fills the period. The
-# driver's output and the receiver's input on one net share that time, so on every path between
-# two units the two budgets add up to no more than the period. Ports missing from the table (the
-# clock, constants and ports that nothing timed reads) fall back to the shares below.
+# through it, stretched in proportion to delay until the worst of them fills the period, and a
+# second time from the stretch over the period less the layout margin, for synthesis. The
+# driver's output and the receiver's input on one net share each time, so on every path between
+# two units the two budgets add up to no more than the period in layout, and to no more than the
+# period less the margin in synthesis. Ports missing from the table (the clock, constants and
+# ports that nothing timed reads) fall back to the shares below.
 #
 # Fallback shares by unit: input arrival and output required time as fractions of the period,
 # and the clock latency of the neighbouring flops. The latency is added to every input time
@@ -58,12 +60,14 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # the inputs' hold side, because at the fast corner the tree is only about half as deep (141 ps
 # against 254 ps in align).
 set reference {}
+set layout 0
 set output_delay_min [expr {-$flop_delay_min}]
 set input_delay_min [expr {$latency / 2 + $flop_delay_min}]
 if {[info exists ::env(UNIT_BUDGETS)]} {
   set clock_pins [all_registers -clock_pins]
   if {[llength $clock_pins] > 0} {
     set reference [list -reference_pin [lindex $clock_pins 0]]
+    set layout 1
     set latency 0
     set input_delay_min $flop_delay_min
   }
@@ -89,12 +93,18 @@ if {![file exists $budget_file]} {
   error "port budget table $budget_file not found"
 }
 source $budget_file
+
+# Synthesis keeps the layout margin as setup uncertainty (unit_synth.sdc). Its budget times
+# come from the stretch over the period less that margin and hold it already, so an output's
+# delay gives the margin back and the deadline is the table's own.
+set output_margin [expr {$layout ? 0 : $budget_margin}]
 set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
 if {[dict exists $port_times $design_name]} {
   dict for {port timing} [dict get $port_times $design_name] {
     set direction [lindex $timing 0]
     foreach group [lrange $timing 1 end] {
-      lassign $group time bits
+      lassign $group layout_time synthesis_time bits
+      set time [expr {$layout ? $layout_time : $synthesis_time}]
       set names {}
       foreach span $bits {
         if {$span eq "-"} {
@@ -120,7 +130,7 @@ if {[dict exists $port_times $design_name]} {
       } else {
         # A deadline within the hold window of the period end is moved earlier, so that no
         # output has a minimum delay above its maximum
-        set delay [expr {max($clock_period - $time - $latency, $output_delay_min)}]
+        set delay [expr {max($clock_period - $output_margin - $time - $latency, $output_delay_min)}]
         set_output_delay -max $delay -clock core_clk {*}$reference $ports
       }
     }
