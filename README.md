@@ -298,10 +298,11 @@ Weaknesses:
   judged only where a two-row buffer surely holds two rows (review row 25). The specification
   lets a buffered row reach the RAM in any later free cycle, so no run can require room of a
   unit, and the four-row direction buffers are never judged full.
-- A jalr to its own fall-through address, in a block not predicted to exit there, gets no
-  back-end redirect, so the front end's history lacks its taken bit and the recovered-state check
-  fails at the next align redirect. No program holds such a jump, and the specification does not
-  say whether the back end must redirect there.
+- A conditional branch whose target is its own fall-through address is sent to the front end as
+  not taken in every run, whatever it did, because the golden trace gives no direction for it. No
+  run checks that the front end applies the actual direction of such a branch, and the pattern
+  branch of `sel_history.S` is one, so `top_sel_history` never puts its pass-count bit into the
+  history.
 - In `top_redirect_meet_target` the back end aims its redirect at the wrong-target bundle, but
   the align redirect in that cycle (`dec_after_align`, 46 at seed 53) comes from where the program
   places the wrong path, so a change of pipeline timing can take it away. Its deliberate test bugs
