@@ -72,6 +72,7 @@ package lk_pkg;
   localparam int SEL_IDX_W = 9;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
+  localparam int SEL_TAG_W = 5;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
@@ -300,6 +301,7 @@ package lk_pkg;
     logic [NEAR_OFF_W-1:0] offset;
     hist_upd_t             upd;
     logic [SEL_CONF_W-1:0] conf;
+    logic [SEL_TAG_W-1:0]  tag;
   } sel_entry_t;
 
   typedef struct packed {
@@ -331,6 +333,12 @@ package lk_pkg;
     key.row = start[13:5] ^ start[22:14] ^ fold ^ path ^ link[SEL_IDX_W-1:0] ^
         SEL_IDX_W'({link[TAGE_IDX_W-1], 4'b0});
     return key;
+  endfunction
+
+  // Select entry tag of a block, from its start alone, so that every history context of one
+  // block carries the same tag
+  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start);
+    return start[9:5] ^ start[14:10] ^ start[19:15];
   endfunction
 
   // Lookup issued in P0, one or two blocks. A pair predicted from a block X

@@ -178,6 +178,6 @@ module lk_bp_sel_pick
       ((i_sel.code == SEL_LONG) && i_btb_hit));
 
   logic unused_upd;
-  assign unused_upd = ^{i_sel.upd, i_sel.conf};
+  assign unused_upd = ^{i_sel.upd, i_sel.conf, i_sel.tag};
 
 endmodule
