@@ -98,16 +98,31 @@ module lk_bp_sel
 
   // Lines beyond the target array's five, L-2 and L+4 to L+6, formed in P1
   sel_entry_t [BLOCKS-1:0]                sel_r;
+  logic       [BLOCKS-1:0]                sel_tag_hit_r;
+  sel_entry_t [BLOCKS-1:0]                sel_pick;
   line_t      [BLOCKS-1:0][EXT_LINES-1:0] lines_ext_r;
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
+  // The tag is compared in P1 and registered, which keeps the compare off the P2 correction
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
-      sel_r <= '0;
+      sel_r         <= '0;
+      sel_tag_hit_r <= '0;
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
         sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
+        sel_tag_hit_r[k] <= i_p1.blk_valid[k] && (rd_entry[k].tag == sel_tag_of(
+            i_p1.start[k][19:5]
+        ));
       end
+    end
+  end
+
+  // An entry of another block's tag gives no second block
+  always_comb begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      sel_pick[k]       = sel_r[k];
+      sel_pick[k].valid = sel_r[k].valid && sel_tag_hit_r[k];
     end
   end
 
@@ -135,6 +150,7 @@ module lk_bp_sel
   pc_t                            restart_pc_r;
   sel_entry_t                     restart_entry_r;
   sel_entry_t                     restart_entry;
+  logic                           restart_tag_hit;
   line_t      [RESTART_LINES-1:0] restart_lines;
   pc_t                            restart_fall_pc;
   logic       [   SLOT_CNT_W-1:0] restart_nslots;
@@ -163,8 +179,9 @@ module lk_bp_sel
   end
 
   // The code and line bit pick one candidate line
-  assign restart_entry = rd_entry[0];
-  assign restart_fall  = restart_entry.code == SEL_FALL;
+  assign restart_entry   = rd_entry[0];
+  assign restart_fall    = restart_entry.code == SEL_FALL;
+  assign restart_tag_hit = restart_entry.tag == sel_tag_of(restart_pc_r[19:5]);
 
   always_comb begin
     restart_pick = '0;
@@ -182,7 +199,7 @@ module lk_bp_sel
     end
   end
 
-  assign o_restart_c2.valid = restart_read_r && restart_entry.valid &&
+  assign o_restart_c2.valid = restart_read_r && restart_entry.valid && restart_tag_hit &&
       (restart_near || restart_fall) && i_dual_enable;
   assign o_restart_c2.start = restart_fall ? restart_fall_pc :
       {restart_line, restart_entry.offset, 1'b0};
@@ -310,7 +327,7 @@ module lk_bp_sel
         .i_ras_top_match  (ras_top_match[k]),
         .i_ras_below_match(ras_below_match[k]),
         .i_ras_c2_match   (ras_c2_match[k]),
-        .i_sel            (sel_r[k]),
+        .i_sel            (sel_pick[k]),
         .i_dual_enable    (i_dual_enable),
         .i_claim_start    (claim_start[k]),
         .i_claim_upd      (claim_upd[k]),
@@ -408,13 +425,20 @@ module lk_bp_sel
 
   // Select write of a misselect or fill: the code of FP(B1) into the entry
   // that chose B2, with a count formed from X's entry as X's lookup read it
-  sel_entry_t from_entry_r;
-  sel_entry_t chose_entry;
-  logic       sel_same;
-  sel_entry_t sel_new;
+  sel_entry_t                 from_entry_r;
+  sel_entry_t                 chose_entry;
+  logic                       sel_same;
+  logic       [         19:5] writer_start;
+  logic       [SEL_TAG_W-1:0] writer_tag;
+  logic                       tag_same;
+  logic                       decay;
+  sel_entry_t                 sel_new;
 
   // A restart pair was chosen by the restart select entry
   assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
+  assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
+  assign writer_tag = sel_tag_of(writer_start);
+  assign tag_same = chose_entry.tag == writer_tag;
   assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
       (chose_entry.offset == code[0].offset) && (chose_entry.upd == code[0].upd);
 
@@ -435,19 +459,29 @@ module lk_bp_sel
 
   assign b1_firm = !(|b1_weak);
 
-  // A fill that finds the stored code again with B1 firm raises the count, and every other write
-  // clears it
+  // A fill that finds its own tag and the stored code again with B1 firm raises the count, and
+  // every other write clears it. An entry of another block's tag with a count above zero is not
+  // taken over but decays: it is written back with its count one lower and no second block, so a
+  // block that shares the row with a busy loop block cannot misselect on the loop block's code.
   logic                  conf_raise;
   logic [SEL_CONF_W-1:0] conf_level;
 
-  assign conf_raise = fill && code[0].valid && sel_same && b1_firm;
+  assign decay = !tag_same && (chose_entry.conf != '0);
+  assign conf_raise = fill && code[0].valid && sel_same && b1_firm && tag_same;
   assign conf_level = i_p2.pred_valid ? SEL_CONF_W'(SEL_LEVEL) : SEL_CONF_W'(SEL_RESTART_LEVEL);
 
   always_comb begin
-    sel_new      = code[0];
-    sel_new.conf = '0;
-    if (conf_raise) sel_new.conf = chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1);
-    sel_new.valid = code[0].valid && (sel_new.conf >= conf_level);
+    if (decay) begin
+      sel_new       = chose_entry;
+      sel_new.conf  = chose_entry.conf - SEL_CONF_W'(1);
+      sel_new.valid = 1'b0;
+    end else begin
+      sel_new      = code[0];
+      sel_new.tag  = code[0].valid ? writer_tag : '0;
+      sel_new.conf = '0;
+      if (conf_raise) sel_new.conf = chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1);
+      sel_new.valid = code[0].valid && (sel_new.conf >= conf_level);
+    end
   end
 
   assign o_sel_write.valid = misselect || fill;
@@ -648,7 +682,7 @@ module lk_bp_sel
   else $error("lk_bp_sel: select write without a pair in P2");
 
   a_sel_write_entry :
-  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |->
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay |->
       (code[0].valid ? (o_sel_write.entry.upd == upd[0]) :
       ((o_sel_write.entry == '0) && exit_valid[0] &&
       (types[0][exit_slot[0]] inside {SLOT_ICALL, SLOT_IJUMP}))))
@@ -656,13 +690,60 @@ module lk_bp_sel
 
   a_sel_write_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel_write.valid |->
-      o_sel_write.entry.valid == (code[0].valid && (o_sel_write.entry.conf >= conf_level)))
+      o_sel_write.entry.valid ==
+      (!decay && code[0].valid && (o_sel_write.entry.conf >= conf_level)))
   else
     $error(
         "lk_bp_sel: select write valid %b with count %0d",
         o_sel_write.entry.valid,
         o_sel_write.entry.conf
     );
+
+  // A written entry carries the writer's tag, or is the no-second-block zero, unless it decays
+  a_sel_write_tag :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay |->
+      o_sel_write.entry.tag == (code[0].valid ? writer_tag : '0))
+  else $error("lk_bp_sel: select write tag %h, writer's tag %h", o_sel_write.entry.tag, writer_tag);
+
+  a_sel_decay :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && decay |->
+      (o_sel_write.entry.tag != writer_tag) && !o_sel_write.entry.valid &&
+      (o_sel_write.entry.conf == chose_entry.conf - SEL_CONF_W'(1)) &&
+      (o_sel_write.entry.tag == chose_entry.tag) && (o_sel_write.entry.code == chose_entry.code) &&
+      (o_sel_write.entry.line == chose_entry.line) &&
+      (o_sel_write.entry.offset == chose_entry.offset) &&
+      (o_sel_write.entry.upd == chose_entry.upd))
+  else $error("lk_bp_sel: decayed select write %p from %p", o_sel_write.entry, chose_entry);
+
+  // Only an entry of the pair's own tag gives a second block, so a misselect never decays
+  a_misselect_tag :
+  assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> tag_same)
+  else
+    $error(
+        "lk_bp_sel: misselect on an entry of tag %h, writer's tag %h", chose_entry.tag, writer_tag
+    );
+
+  a_restart_second_tag :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |->
+      restart_entry.tag == sel_tag_of(
+      restart_pc_r[19:5]
+  ))
+  else $error("lk_bp_sel: restart pair from an entry of tag %h", restart_entry.tag);
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_tag_check
+    a_second_tag :
+    assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] && c2_valid[k] |->
+        sel_r[k].tag == sel_tag_of(
+        i_p2.start[k][19:5]
+    ))
+    else
+      $error(
+          "lk_bp_sel: block %0d selects after %h from an entry of tag %h",
+          k,
+          i_p2.start[k],
+          sel_r[k].tag
+      );
+  end
 
   a_sel_upd_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_sel_upd.valid |->
