@@ -104,6 +104,7 @@ module lk_hist_updq_pair
       // A replacement gives no second block until a P2 fill finds the same code
       o_sel[k].entry = i_retire[k].alt.repl;
       o_sel[k].entry.valid = 1'b0;
+      o_sel[k].entry.tag = sel_tag_of(earlier[k].start[19:5]);
     end
 
     // A loop block retiring twice in a cycle asks twice for one write, so the later one is kept
@@ -126,6 +127,19 @@ module lk_hist_updq_pair
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed)
         (i_retire[k].valid && i_retire[k].alt_hit) |-> i_retire[k].alt.valid)
     else $error("lk_hist_updq_pair: alternate outcome hit without an alternate");
+
+    a_sel_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel[k].valid |->
+        (o_sel[k].entry.tag == sel_tag_of(
+        earlier[k].start[19:5]
+    )) && (o_sel[k].entry.conf == '0))
+    else
+      $error(
+          "lk_hist_updq_pair: select replacement of %h with tag %h count %0d",
+          earlier[k].start,
+          o_sel[k].entry.tag,
+          o_sel[k].entry.conf
+      );
   end
 `endif
 
