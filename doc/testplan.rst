@@ -471,6 +471,17 @@ trace has been matched. The kernels are described with the golden path.
        write replaces the conditional's target that the second wrote (design review row 30).
        The run requires at least one such write (``ind_over_cond``) and one fill that matched
        an all-zero select entry (``zero_sel_fills``, design review row 22)
+   * - ``top_nested_loops``
+     - ``nested_loops.S``: four outer loops of three iterations from 0x8001_0000, each around
+       two inner counted loops (13 and 40, 18 and 24, 30 and 20, 19 and 17 trips), closed by one
+       conditional back edge each and a ``jal`` back to the start. The bodies hold non-branch
+       instructions only, 60 of the 103 instructions compressed, so that every back edge sits at
+       the address of the requirement's kernel. Each loop's counter is reset in the body of the
+       loop that runs before it, and a load in the first body faults after 60 passes, which ends
+       the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
+       238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
+       misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). Shared select rows
+       give 4.10% (273 of 6,661) before select entries carry a tag, so the run fails there
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

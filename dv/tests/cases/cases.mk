@@ -13,7 +13,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
-  top_ind_fallback
+  top_ind_fallback top_nested_loops
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -413,3 +413,10 @@ run-top_ind_fallback: $(BUILD)/sw/ind_fallback.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/ind_fallback.S SEED=103 \
 	  RESOLVE=4 RUN_ARGS="+IRQ_AT_PC=$(call CASE_IND_CUTS,ind_fallback) +IRQ_AT_ONCE \
 	  +RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_IND_OVER_COND +REQUIRE_ZERO_SEL_FILLS"
+
+# Dense counted loops with a back end that never stalls: after 238,000 warm-up instructions (34
+# of the 60 passes, about 30,000 cycles at a fetch rate of 7.9) misselects must stay below 4% of
+# second blocks
+run-top_nested_loops:
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/nested_loops.S SEED=104 \
+	  STALL=0 RESOLVE=14 WARMUP=238000 RUN_ARGS="+MISSELECT_BELOW=4"
