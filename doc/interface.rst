@@ -496,13 +496,13 @@ select write made before that cycle and none made in it.
 In the cycle after the restart, P0 takes the restart pair, unless a redirect arrives in that cycle.
 Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
 entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
-``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid, when
-its code is ``SEL_LONG`` or ``SEL_RAS``, or when bit 2 of the front-end control register is set in
-the cycle in which the restart pair enters P0. A
-restart has no block X whose target-array entry could hold a second-block target, and the return
-stack is still being recovered, so those two codes give no second block here. The pair carries the
-restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is present (zero
-otherwise).
+``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid or
+carries another tag than R's (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
+when bit 2 of the front-end control register is set in the cycle in which the restart pair enters
+P0. A restart has no block X whose target-array entry could hold a second-block target, and the
+return stack is still being recovered, so those two codes give no second block here. The pair
+carries the restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is present
+(zero otherwise).
 
 A restart select entry is an ordinary row of the select tables, so a P2 write or an update-queue
 select write at an equal key writes it too. Apart from such a meeting, it is written only by P2
@@ -568,13 +568,24 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
    * - ``conf``
      - 3
      - Confidence count of the code, 0 to 7 (see Select writes)
+   * - ``tag``
+     - 5
+     - Tag of the block whose code the entry holds
 
-An entry whose valid bit is clear gives no second block, but its other fields keep the code and
-count it was last written with, which the next P2 write compares against. Every entry is zero after
-reset and the walk, its count included.
+The tag of a block start S is::
 
-Given a valid entry E of X, the next start C1 = FP(X).next and the speculative return stack after
-the stack actions of every block up to and including X, the selected block C2 is:
+    sel_tag_of(S) = S[9:5] ^ S[14:10] ^ S[19:15]
+
+(``sel_tag_of`` in lk_pkg). It depends on the start alone, so every history context of a block
+carries the same tag. An entry read with the key of X (X's own lookup, or the restart read at R)
+gives a second block only when its valid bit is set and its tag equals the tag of X (of R). An
+entry whose valid bit is clear or whose tag differs gives no second block, but its other fields
+keep the code, count and tag it was last written with, which the next P2 write compares against.
+Every entry is zero after reset and the walk, its count and tag included.
+
+Given a valid entry E of X that carries X's tag, the next start C1 = FP(X).next and the speculative
+return stack after the stack actions of every block up to and including X, the selected block C2
+is:
 
 .. list-table::
    :header-rows: 1
@@ -593,10 +604,10 @@ the stack actions of every block up to and including X, the selected block C2 is
    * - ``SEL_RAS``
      - The top of the speculative stack as given above
 
-``E.upd`` is the history update claimed for C1. There is no second block when E is invalid, when
-FP(X) exits through an indirect call or jump, or when bit 2 of the front-end control register is
-set. X's entry was read before X's indirect target was known, so it cannot tell which block follows
-that target.
+``E.upd`` is the history update claimed for C1. There is no second block when E is invalid or
+carries another tag, when FP(X) exits through an indirect call or jump, or when bit 2 of the
+front-end control register is set. X's entry was read before X's indirect target was known, so it
+cannot tell which block follows that target.
 
 The code of a block Y's full prediction, used when an entry is written, is ``SEL_FALL`` when Y falls
 through, the near class of its exit for a near conditional (``E.line`` set when the exit slot's
@@ -622,10 +633,10 @@ clear. An override after a restart pair writes the L0 as for any pair.
    FP(B1).next, X's claimed update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when
    the entry just written gives a second block after X: it is valid, and it is not ``SEL_LONG``
    while X missed the target array. The ``misselect`` event pulses one cycle later.
-2. *Fill.* B2 is absent, the pair was predicted from X, FP(X) does not exit through an indirect
-   call or jump, and bit 2 of the front-end control register is clear. Entry K and the L0 entry
-   keyed by X are written as for a misselect. The blocks go on as in case 3. A fill is not a
-   misselect.
+2. *Fill.* B2 is absent (also when X's entry carries another tag), the pair was predicted from
+   X, FP(X) does not exit through an indirect call or jump, and bit 2 of the front-end control
+   register is clear. Entry K and the L0 entry keyed by X are written as for a misselect. The
+   blocks go on as in case 3. A fill is not a misselect.
 3. Otherwise the blocks go into the FTQ. Let Z be the last of them. The next pair is C1 =
    FP(Z).next with C2 selected by Z's select entry. When the pair that the L0 put into P1 differs
    from it (L0 miss, a second block where C2 does not exist, a different ``start[0]``, ``upd[0]``
@@ -653,16 +664,24 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none). For a restart pair, E is the restart select entry as the restart read it. The entry
-written at K holds N's code, line bit, offset and history update, and a count c:
+gave none), and with T, the tag of X. For a restart pair, E is the restart select entry as the
+restart read it and T is the tag of R.
 
-* c is ``E.conf`` + 1, saturating at 7, when the write is a fill, N is valid, E holds the same code,
-  line bit, offset and history update as N (whatever E's own valid bit), and FP(B1) is firm.
+When ``E.tag`` differs from T and ``E.conf`` is above 0, the write *decays* E: the entry written
+is E with its count lowered by one and its valid bit clear, and every other field of E, its tag
+included, is written back unchanged. N is not used, whatever it is. Otherwise (``E.tag`` equals T,
+or ``E.conf`` is 0) the entry written at K holds N's code, line bit, offset and history update, the
+tag T, and a count c:
+
+* c is ``E.conf`` + 1, saturating at 7, when the write is a fill, N is valid, ``E.tag`` equals T,
+  E holds the same code, line bit, offset and history update as N (whatever E's own valid bit),
+  and FP(B1) is firm.
 * c is 0 for every other write, every misselect included.
 
 The valid bit written is set when N is valid and c is at least the level, which is 7 for a pair
 predicted from a block and 7 for a restart pair. When N is the no-second-block code the entry
-written is zero in every field. The count is formed in P2 from E and N alone, in the cycle of the
+written is zero in every field, its tag included. A misselect never decays, because only an entry
+that carries T gave B2. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
@@ -694,6 +713,14 @@ the seventh sets the valid bit. A fill that sets the valid bit also wins the L0 
 override in its cycle, so that X's L0 entry gives the second block as the select entry does. The
 select writes of the update queue (see Updates) are not compared. They always write their code with
 count 0 and the valid bit clear, so P2 fills must confirm it.
+
+The tag keeps apart two blocks whose keys meet in one entry. For example, X is a loop body visited
+30 times per run of its loop, and its entry holds X's code and tag at count 7. Y, with another
+tag, reads the same entry once per run. Y's pair holds B1 alone, and its fill decays the entry to
+count 6 with the valid bit clear, keeping X's code and tag. X's next fill finds its own tag and
+code and writes count 7 with the valid bit set again. Y never misselects on X's code, and X loses
+one pair per visit of Y. Y's own code goes in only once Y's writes have brought the count down
+to 0.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
@@ -973,9 +1000,10 @@ cycle after the block that makes them retires.
   slot's counter flips with it (P[c] = 0 and B[c] is 2 for a not-taken outcome or 1 for a taken
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
   them), A's select entry ``sel_key_of(A.start, A.snap, A.link)`` (``A.link`` being the link of A's
-  lookup, as the FTQ kept it) is written with ``alt.repl`` with its
-  valid bit clear and count 0 (every field zero when FP'(B) exits through an indirect call or jump). When that code is ``SEL_LONG``, A's
-  second-block target is also written with ``alt.repl_next`` under the rule above. When B's
+  lookup, as the FTQ kept it) is written with ``alt.repl`` with its valid bit clear, count 0 and
+  the tag of A's start (every other field zero when FP'(B) exits through an indirect call or
+  jump). The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
+  A's second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
   branch that changed its mind, the next pair predicted from A then holds B alone instead of
