@@ -204,6 +204,19 @@ conditional of B1 up to its exit has a weak provider counter. The replacement se
 retire queue writes is treated as such a changed code: it goes in with the valid bit clear, because
 most of these guesses did not hold on the next pass through the block.
 
+Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
+a block that starts a pair once per run of that loop. The body's fills raise the count back to the
+level within every run, so without more the other block reads the body's code and misselects on
+every visit. Each entry therefore carries a five-bit tag formed from the start of the block whose
+code it holds, and only an entry of the reading block's own tag gives a second block. A block that
+finds another tag does not take the entry over at once: its write lowers the count by one and
+clears the valid bit, keeping the other block's code and tag. The busy body loses one pair per
+visit of the other block and wins it back with its next fill, and the rare block gets its own code
+in only after its writes have brought the count to zero. The tag fills the select RAM word to 24
+bits, which still fits three 512 x 8 macros per table copy. The lookup compares it in P1 and
+registers one bit beside the entry, which keeps the compare off the P2 correction, and the restart
+read compares it on its way to P0.
+
 History and recovery
 --------------------
 
