@@ -16,6 +16,10 @@ package lk_pred_model;
 
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
+  // Select entry tag, kept by the model beside each entry
+  localparam int MODEL_SEL_TAG_W = 5;
+  typedef logic [MODEL_SEL_TAG_W-1:0] model_tag_t;
+
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
   // zeroes both targets of an entry, so a target is unknown only if an entry turns valid
   // without one.
@@ -221,6 +225,21 @@ package lk_pred_model;
     return key;
   endfunction
 
+  // Tag of a block start in its select entry, the same in every history context
+  function automatic model_tag_t block_sel_tag(pc_t start);
+    return start[9:5] ^ start[14:10] ^ start[19:15];
+  endfunction
+
+  // An entry read for block X gives a second block only when its tag is X's. One with another
+  // tag, or whose tag the model cannot tell, is taken as invalid.
+  function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, bit tag_known,
+                                               pc_t start);
+    sel_entry_t seen;
+    seen = entry;
+    if (!tag_known || tag != block_sel_tag(start)) seen.valid = 1'b0;
+    return seen;
+  endfunction
+
   // Stack top after one block's action. Two pops in a row still leave top[0] known.
   function automatic ras_top_t ras_after(ras_top_t top, ras_op_e op, pc_t ret_addr);
     ras_top_t result;
@@ -330,21 +349,42 @@ package lk_pred_model;
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes: the new code with a count one above the entry as read when a
-  // fill finds that code there again with B1 firm, else 0. It names a second block only at the
-  // level. The no-second-block code is written as zero.
-  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit firm, bit fill,
-                                             int level);
+  // Entry a P2 select write makes for the pair from X. An entry read with another tag and a
+  // count above 0 decays: it is written back with its count one lower and its valid bit clear,
+  // whatever the new code. Otherwise the new code goes in with a count one above the entry as
+  // read when a fill finds that code and X's tag there again with B1 firm, else 0. It names a
+  // second block only at the level. The no-second-block code is written as zero.
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit tag_same,
+                                             bit firm, bit fill, int level);
     sel_entry_t entry;
     int         count;
+    if (sel_decays(read, tag_same)) begin
+      entry = read;
+      entry.conf = read.conf - 1'b1;
+      entry.valid = 1'b0;
+      return entry;
+    end
     if (!code.valid) return '0;
     count = 0;
-    if (fill && sel_code_same(read, code) && firm)
+    if (fill && tag_same && sel_code_same(read, code) && firm)
       count = (int'(read.conf) >= MODEL_CONF_MAX) ? MODEL_CONF_MAX : int'(read.conf) + 1;
     entry       = code;
     entry.conf  = count[$bits(entry.conf)-1:0];
     entry.valid = count >= level;
     return entry;
+  endfunction
+
+  function automatic bit sel_decays(sel_entry_t read, bit tag_same);
+    return !tag_same && read.conf != '0;
+  endfunction
+
+  // Tag that a P2 select write leaves: the read entry's own on a decay, none with the
+  // no-second-block code, else X's
+  function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read, bit tag_same,
+                                                 model_tag_t read_tag, model_tag_t tag);
+    if (sel_decays(read, tag_same)) return read_tag;
+    if (!code.valid) return '0;
+    return tag;
   endfunction
 
   // Whether a lookup history differs from the writer's in the 10 or 25 newest global history
@@ -414,6 +454,8 @@ package lk_pred_model;
     logic        [BTB_WAY_W-1:0]      alloc_count;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
     sel_writer_t                      sel_writer     [  SEL_TABLES] [ SEL_ROWS];
+    model_tag_t                       sel_tag        [  SEL_TABLES] [ SEL_ROWS];
+    bit                               sel_tag_known  [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
     logic        [L0_ENTRIES-1:0]     l0_used;
     logic        [L0_ENTRIES-1:0]     l0_confirm;
@@ -500,6 +542,8 @@ package lk_pred_model;
         for (int i = 0; i < SEL_ROWS; i++) begin
           sel[t][i] = '0;
           sel_writer[t][i] = '0;
+          sel_tag[t][i] = '0;
+          sel_tag_known[t][i] = 1'b1;
         end
       end
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
@@ -518,16 +562,31 @@ package lk_pred_model;
       return sel_writer[key.table_id][key.row];
     endfunction
 
-    // A fill that reads an entry left all zero, after reset or an indirect exit, takes it for a
-    // fall-through code with update zero, so such a code counts one from its first fill
-    function void note_fill(sel_entry_t code, sel_entry_t read, bit firm);
-      if (firm && code.valid && read == '0 && sel_code_same(read, code)) zero_sel_fills++;
+    function model_tag_t read_sel_tag(sel_key_t key);
+      return sel_tag[key.table_id][key.row];
     endfunction
 
-    function void apply_sel(sel_write_t wr, sel_writer_t writer = '0);
+    function bit read_sel_tag_known(sel_key_t key);
+      return sel_tag_known[key.table_id][key.row];
+    endfunction
+
+    // A fill that reads an entry left all zero, after reset or an indirect exit, takes it for a
+    // fall-through code with update zero, so such a code counts one from its first fill. The
+    // zero tag matches only a block whose own tag is zero.
+    function void note_fill(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
+                            model_tag_t tag, bit firm);
+      if (firm && code.valid && read == '0 && read_tag == '0 && tag == '0 &&
+          sel_code_same(read, code))
+        zero_sel_fills++;
+    endfunction
+
+    function void apply_sel(sel_write_t wr, sel_writer_t writer = '0, model_tag_t tag = '0,
+                            bit tag_known = 1'b1);
       if (!wr.valid) return;
       sel[wr.key.table_id][wr.key.row] = wr.entry;
       sel_writer[wr.key.table_id][wr.key.row] = writer;
+      sel_tag[wr.key.table_id][wr.key.row] = tag;
+      sel_tag_known[wr.key.table_id][wr.key.row] = tag_known;
       sel_writes++;
     endfunction
 

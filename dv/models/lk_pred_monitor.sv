@@ -54,11 +54,22 @@ module lk_pred_monitor
   // Of the global history only the newest bits the longest fold covers matter
   localparam int LAG_SEARCH_MAX = SLOTS + 1;
 
+  // A select write carries no tag on the port, so the model keeps the tag it expects
   typedef struct {
     longint      cycle;
     sel_write_t  wr;
     sel_writer_t writer;
+    model_tag_t  tag;
+    bit          tag_known;
   } sel_rec_t;
+
+  // Blocks written into the FTQ with their select keys, for the tag of a replacement write
+  localparam int KEYED_BLOCKS = 256;
+
+  typedef struct packed {
+    sel_key_t key;
+    pc_t      start;
+  } keyed_block_t;
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
@@ -159,6 +170,18 @@ module lk_pred_monitor
   int unsigned       fill_l0_kept;
   sel_entry_t        last_sel_entry;
   sel_writer_t       last_sel_writer;
+  model_tag_t        last_sel_tag;
+  bit                last_sel_tag_known;
+
+  // Select tags: the tag of this cycle's P2 write, decays, and replacement writes whose block
+  // the model could not tell, so that the next fill's count was taken from the design
+  model_tag_t        p2_tag;
+  bit                p2_tag_known;
+  keyed_block_t      keyed_blocks         [         $];
+  int unsigned       sel_decays_seen;
+  int unsigned       sel_tag_misses;
+  int unsigned       sel_upd_tag_unknown;
+  int unsigned       sel_tag_adopted;
 
   // Writer of this cycle's P2 select write, and the misselects by cause
   sel_writer_t       p2_writer;
@@ -197,6 +220,8 @@ module lk_pred_monitor
   bit                restart_entry_kept;
   sel_entry_t        restart_entry;
   sel_writer_t       restart_writer;
+  model_tag_t        restart_tag;
+  bit                restart_tag_known;
   logic        [1:0] dual_enable_back;
   int unsigned       restart_pairs;
   int unsigned       restart_seconds;
@@ -354,6 +379,14 @@ module lk_pred_monitor
     o_ind_over_cond = 0;
     p2_writer = '0;
     last_sel_writer = '0;
+    last_sel_tag = '0;
+    last_sel_tag_known = 1'b1;
+    p2_tag = '0;
+    p2_tag_known = 1'b1;
+    sel_decays_seen = 0;
+    sel_tag_misses = 0;
+    sel_upd_tag_unknown = 0;
+    sel_tag_adopted = 0;
     foreach (misselect_by_cause[c]) misselect_by_cause[c] = 0;
     last_claim = '0;
     claim_index = -1;
@@ -407,8 +440,9 @@ module lk_pred_monitor
   endfunction
 
   // A restart pair in P2: three cycles after its restart, with the pair its restart select
-  // entry gives. Returns that entry.
-  function automatic sel_entry_t check_restart_pair(output sel_writer_t writer);
+  // entry gives. Returns that entry and its tag.
+  function automatic sel_entry_t check_restart_pair(output sel_writer_t writer,
+                                                    output model_tag_t tag, output bit tag_known);
     sel_entry_t entry;
     sel_key_t   key;
     pc_t        c2;
@@ -418,6 +452,8 @@ module lk_pred_monitor
     key    = restart_key_of(i_p2.start[0]);
     entry  = model.read_sel(key);
     writer = model.read_sel_writer(key);
+    tag    = model.read_sel_tag(key);
+    tag_known = model.read_sel_tag_known(key);
     diff   = "";
     if (!restart_seen) begin
       restart_unseen++;
@@ -429,9 +465,12 @@ module lk_pred_monitor
       if (restart_entry_kept && key == restart_key) begin
         entry  = restart_entry;
         writer = restart_writer;
+        tag    = restart_tag;
+        tag_known = restart_tag_known;
       end
     end
-    second = restart_second(entry, i_p2.start[0], dual_enable_back[1], c2);
+    second = restart_second(sel_for_block(entry, tag, tag_known, i_p2.start[0]), i_p2.start[0],
+                            dual_enable_back[1], c2);
     if (second) restart_seconds++;
     if (i_p2.blk_valid[1] != second)
       diff = {diff, $sformatf(" second block %0b, model %0b", i_p2.blk_valid[1], second)};
@@ -478,6 +517,8 @@ module lk_pred_monitor
     if (made < restart_cycle || wr.key != restart_key) return;
     restart_entry = model.read_sel(restart_key);
     restart_writer = model.read_sel_writer(restart_key);
+    restart_tag = model.read_sel_tag(restart_key);
+    restart_tag_known = model.read_sel_tag_known(restart_key);
     restart_entry_kept = 1'b1;
   endfunction
 
@@ -723,6 +764,49 @@ module lk_pred_monitor
     return diff;
   endfunction
 
+  // Entry of a P2 select write and the tag it leaves (p2_tag). Where the tag of the entry read
+  // is not known, which only a replacement write can leave, the two outcomes are formed and the
+  // design's write chooses between them.
+  function automatic sel_entry_t select_write_entry(sel_entry_t code, sel_entry_t read,
+                                                    model_tag_t read_tag, bit read_tag_known,
+                                                    model_tag_t tag, bit firm, bit fill,
+                                                    int level);
+    sel_entry_t same;
+    sel_entry_t other;
+    bit         tag_same;
+    tag_same = read_tag_known && read_tag == tag;
+    if (read_tag_known) begin
+      if (!tag_same) sel_tag_misses++;
+      if (sel_decays(read, tag_same)) sel_decays_seen++;
+      p2_tag = sel_written_tag(code, read, tag_same, read_tag, tag);
+      p2_tag_known = 1'b1;
+      return sel_written(code, read, tag_same, firm, fill, level);
+    end
+    same  = sel_written(code, read, 1'b1, firm, fill, level);
+    other = sel_written(code, read, 1'b0, firm, fill, level);
+    tag_same = !sel_stored_same(i_sel_write.entry, other) &&
+        sel_stored_same(i_sel_write.entry, same);
+    if (!sel_stored_same(same, other)) sel_tag_adopted++;
+    p2_tag = sel_written_tag(code, read, tag_same, read_tag, tag);
+    p2_tag_known = !sel_decays(read, tag_same);
+    return tag_same ? same : other;
+  endfunction
+
+  // Tag of a replacement write for the block A whose key it names: the tag of the blocks written
+  // into the FTQ with that key, when they agree
+  function automatic bit replacement_tag(sel_key_t key, output model_tag_t tag);
+    bit found;
+    found = 1'b0;
+    tag = '0;
+    foreach (keyed_blocks[i]) begin
+      if (keyed_blocks[i].key != key) continue;
+      if (found && block_sel_tag(keyed_blocks[i].start) != tag) return 1'b0;
+      tag = block_sel_tag(keyed_blocks[i].start);
+      found = 1'b1;
+    end
+    return found;
+  endfunction
+
   // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
   // misselect, fill and override decisions with the correction pair, the select write and the
   // L0 write
@@ -751,6 +835,12 @@ module lk_pred_monitor
     bit           restart;
     sel_entry_t   chose;
     sel_writer_t  chose_writer;
+    model_tag_t   chose_tag;
+    bit           chose_tag_known;
+    model_tag_t   tag          [2];
+    bit           tag_known    [2];
+    sel_entry_t   hit          [2];
+    model_tag_t   pair_tag;
 
     pairs++;
     // No pair that went from P0 while fectl bit 2 was set has a second block, whatever its
@@ -760,8 +850,12 @@ module lk_pred_monitor
     restart = !i_p2.pred_valid;
     // The entry that chose B2 or gave none: X's own, or the restart select entry
     chose_writer = last_sel_writer;
-    if (restart) chose = check_restart_pair(chose_writer);
+    chose_tag = last_sel_tag;
+    chose_tag_known = last_sel_tag_known;
+    if (restart) chose = check_restart_pair(chose_writer, chose_tag, chose_tag_known);
     else chose = last_sel_entry;
+    // X's tag, or the restart target's
+    pair_tag = block_sel_tag(restart ? i_p2.start[0] : i_p2.pred_start);
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -782,6 +876,9 @@ module lk_pred_monitor
     key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1], block_link[1]);
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
+      tag[k] = model.read_sel_tag(key[k]);
+      tag_known[k] = model.read_sel_tag_known(key[k]);
+      hit[k] = sel_for_block(entry[k], tag[k], tag_known[k], i_p2.start[k]);
       if (k == 0 || second) begin
         sel_checks++;
         if (!sel_stored_same(i_sel[k], entry[k]))
@@ -889,7 +986,7 @@ module lk_pred_monitor
     if (misselect) begin
       // Correction from B1's own select entry, entry K and the L0 entry of X rewritten
       c2_valid = select_second(
-          entry[0],
+          hit[0],
           next[0],
           i_dual_enable,
           fp[0].blk.btb_hit,
@@ -913,8 +1010,9 @@ module lk_pred_monitor
       want_sel = '{
           valid: 1'b1,
           key: i_p2.sel_key,
-          entry: sel_written(
-              block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b0, sel_level(restart)
+          entry: select_write_entry(
+              block_sel_code(fp[0].blk), chose, chose_tag, chose_tag_known, pair_tag,
+              block_firm(fp[0].blk), 1'b0, sel_level(restart)
           )
       };
       // A restart pair has no X, so no L0 write
@@ -931,19 +1029,21 @@ module lk_pred_monitor
         want_sel = '{
             valid: 1'b1,
             key: i_p2.sel_key,
-            entry: sel_written(
-                block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b1, sel_level(restart)
+            entry: select_write_entry(
+                block_sel_code(fp[0].blk), chose, chose_tag, chose_tag_known, pair_tag,
+                block_firm(fp[0].blk), 1'b1, sel_level(restart)
             )
         };
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
         if (want_sel.entry.valid) fills_confirmed++;
-        model.note_fill(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk));
+        model.note_fill(block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
+                        block_firm(fp[0].blk));
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
       c2_valid = select_second(
-          entry[last],
+          hit[last],
           next[last],
           i_dual_enable,
           fp[last].blk.btb_hit,
@@ -1076,6 +1176,14 @@ module lk_pred_monitor
     last_sel_key = key[last];
     last_sel_entry = entry[last];
     last_sel_writer = model.read_sel_writer(key[last]);
+    last_sel_tag = tag[last];
+    last_sel_tag_known = tag_known[last];
+
+    // Blocks that go into the FTQ, whose replacement writes may come later
+    for (int k = 0; k <= last; k++) begin
+      keyed_blocks.push_back('{key: key[k], start: i_p2.start[k]});
+      if (keyed_blocks.size() > KEYED_BLOCKS) void'(keyed_blocks.pop_front());
+    end
   endfunction
 
   // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
@@ -1272,8 +1380,10 @@ module lk_pred_monitor
     pred_expect_t fp;
     known = 1'b0;
     key   = restart_key_of(start);
-    entry = model.read_sel(key);
-    if (restart_entry_kept && key == restart_key) entry = restart_entry;
+    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key),
+                          model.read_sel_tag_known(key), start);
+    if (restart_entry_kept && key == restart_key)
+      entry = sel_for_block(restart_entry, restart_tag, restart_tag_known, start);
     if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
     fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
     known = fp.next_known;
@@ -1517,6 +1627,7 @@ module lk_pred_monitor
         written.delete();
         ind_links.delete();
         sel_pending.delete();
+        keyed_blocks.delete();
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
         last_valid   = 1'b0;
@@ -1545,7 +1656,8 @@ module lk_pred_monitor
         while (sel_pending.size() > 0 &&
                sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
           keep_restart_entry(sel_pending[0].wr, sel_pending[0].cycle);
-          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer);
+          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer, sel_pending[0].tag,
+                          sel_pending[0].tag_known);
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
@@ -1562,6 +1674,8 @@ module lk_pred_monitor
         misselect_history_now = 1'b0;
         misselect_cause_now = MS_UNNAMED;
         p2_writer = '0;
+        p2_tag = '0;
+        p2_tag_known = 1'b1;
         drop_watch_cycle();
         // Bit j of the history is the cycle c-1-j. An update reads through the second block's
         // RAM copy, so none may start in the cycle a second block was looked up.
@@ -1681,10 +1795,28 @@ module lk_pred_monitor
             $error("[pred_mon] update-queue select write %0d/%0d %s is valid or has a count",
                    i_sel_upd.key.table_id, i_sel_upd.key.row, show_sel(i_sel_upd.entry));
           end
-          sel_pending.push_back('{cycle: cycle, wr: i_sel_upd, writer: '{valid: 1'b1, default: '0}});
+          begin
+            model_tag_t upd_tag;
+            bit         upd_tag_known;
+            upd_tag_known = replacement_tag(i_sel_upd.key, upd_tag);
+            if (!upd_tag_known) sel_upd_tag_unknown++;
+            sel_pending.push_back('{
+                cycle: cycle,
+                wr: i_sel_upd,
+                writer: '{valid: 1'b1, default: '0},
+                tag: upd_tag,
+                tag_known: upd_tag_known
+            });
+          end
         end
         if (i_sel_write.valid)
-          sel_pending.push_back('{cycle: cycle, wr: i_sel_write, writer: p2_writer});
+          sel_pending.push_back('{
+              cycle: cycle,
+              wr: i_sel_write,
+              writer: p2_writer,
+              tag: p2_tag,
+              tag_known: p2_tag_known
+          });
         // Every written pair whose claim an entry gave marks that entry used
         if (i_l0_write.valid || claim_index >= 0)
           l0_pending.push_back('{
@@ -1782,6 +1914,9 @@ module lk_pred_monitor
         "[pred_mon] corners: %0d fills matched an all-zero select entry, %0d indirect fallback writes replaced a long conditional's target, u aged in T1 %0d, T2 %0d, T3 %0d, T4 %0d",
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
+    $display(
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d decayed, %0d replacement writes of an unknown block, %0d counts taken from the design",
+        sel_tag_misses, sel_decays_seen, sel_upd_tag_unknown, sel_tag_adopted);
     line = "";
     for (int t = 0; t < TAGE_TABLES; t++)
     line = {
