@@ -225,18 +225,23 @@ package lk_pred_model;
     return key;
   endfunction
 
-  // Tag of a block start in its select entry, the same in every history context
+  // Tag of a block start in its select entry, the same in every history context. Tag 0 marks an
+  // entry shared by blocks of one code, so a start whose hash is 0 takes 31.
   function automatic model_tag_t block_sel_tag(pc_t start);
-    return start[9:5] ^ start[14:10] ^ start[19:15];
+    model_tag_t hash;
+    hash = start[9:5] ^ start[14:10] ^ start[19:15];
+    return (hash == '0) ? '1 : hash;
   endfunction
 
-  // An entry read for block X gives a second block only when its tag is X's. One with another
-  // tag, or whose tag the model cannot tell, is taken as invalid.
-  function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, bit tag_known,
-                                               pc_t start);
+  function automatic bit sel_tag_matches(model_tag_t tag, model_tag_t block_tag);
+    return tag == block_tag || tag == '0;
+  endfunction
+
+  // An entry read for block X gives a second block only when its tag is X's or shared
+  function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, pc_t start);
     sel_entry_t seen;
     seen = entry;
-    if (!tag_known || tag != block_sel_tag(start)) seen.valid = 1'b0;
+    if (!sel_tag_matches(tag, block_sel_tag(start))) seen.valid = 1'b0;
     return seen;
   endfunction
 
@@ -349,16 +354,31 @@ package lk_pred_model;
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes for the pair from X. An entry read with another tag and a
-  // count above 0 decays: it is written back with its count one lower and its valid bit clear,
-  // whatever the new code. Otherwise the new code goes in with a count one above the entry as
-  // read when a fill finds that code and X's tag there again with B1 firm, else 0. It names a
-  // second block only at the level. The no-second-block code is written as zero.
-  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read, bit tag_same,
-                                             bit firm, bit fill, int level);
+  // Entry a P2 select write makes for the pair from X (tag of X or R). Over an entry of another
+  // block's tag, a fill that confirms the same code with B1 firm makes the entry shared (tag 0)
+  // and counts up, and any other write decays it while its count is above 0: count one lower,
+  // valid bit clear, code and tag kept. Otherwise the new code goes in with a count one above the
+  // entry as read when a fill finds that code there again with B1 firm, else 0. It names a second
+  // block only at the level. The no-second-block code is written as zero.
+  function automatic bit sel_confirms(sel_entry_t code, sel_entry_t read, bit firm, bit fill);
+    return fill && code.valid && sel_code_same(read, code) && firm;
+  endfunction
+
+  function automatic bit sel_foreign(model_tag_t read_tag, model_tag_t tag);
+    return !sel_tag_matches(read_tag, tag);
+  endfunction
+
+  function automatic bit sel_decays(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
+                                    model_tag_t tag, bit firm, bit fill);
+    return sel_foreign(read_tag, tag) && !sel_confirms(code, read, firm, fill) && read.conf != '0;
+  endfunction
+
+  function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read,
+                                             model_tag_t read_tag, model_tag_t tag, bit firm,
+                                             bit fill, int level);
     sel_entry_t entry;
     int         count;
-    if (sel_decays(read, tag_same)) begin
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) begin
       entry = read;
       entry.conf = read.conf - 1'b1;
       entry.valid = 1'b0;
@@ -366,7 +386,7 @@ package lk_pred_model;
     end
     if (!code.valid) return '0;
     count = 0;
-    if (fill && tag_same && sel_code_same(read, code) && firm)
+    if (sel_confirms(code, read, firm, fill))
       count = (int'(read.conf) >= MODEL_CONF_MAX) ? MODEL_CONF_MAX : int'(read.conf) + 1;
     entry       = code;
     entry.conf  = count[$bits(entry.conf)-1:0];
@@ -374,16 +394,14 @@ package lk_pred_model;
     return entry;
   endfunction
 
-  function automatic bit sel_decays(sel_entry_t read, bit tag_same);
-    return !tag_same && read.conf != '0;
-  endfunction
-
-  // Tag that a P2 select write leaves: the read entry's own on a decay, none with the
-  // no-second-block code, else X's
-  function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read, bit tag_same,
-                                                 model_tag_t read_tag, model_tag_t tag);
-    if (sel_decays(read, tag_same)) return read_tag;
+  // Tag that a P2 select write leaves: the read entry's own on a decay, 0 with the no-second-block
+  // code, 0 when the count climbs over another block's tag or over a shared entry, else X's
+  function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read,
+                                                 model_tag_t read_tag, model_tag_t tag, bit firm,
+                                                 bit fill);
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
     if (!code.valid) return '0;
+    if (sel_confirms(code, read, firm, fill) && (read_tag == '0 || read_tag != tag)) return '0;
     return tag;
   endfunction
 
@@ -455,7 +473,6 @@ package lk_pred_model;
     sel_entry_t                       sel            [  SEL_TABLES] [ SEL_ROWS];
     sel_writer_t                      sel_writer     [  SEL_TABLES] [ SEL_ROWS];
     model_tag_t                       sel_tag        [  SEL_TABLES] [ SEL_ROWS];
-    bit                               sel_tag_known  [  SEL_TABLES] [ SEL_ROWS];
     l0_entry_t                        l0             [  L0_ENTRIES];
     logic        [L0_ENTRIES-1:0]     l0_used;
     logic        [L0_ENTRIES-1:0]     l0_confirm;
@@ -543,7 +560,6 @@ package lk_pred_model;
           sel[t][i] = '0;
           sel_writer[t][i] = '0;
           sel_tag[t][i] = '0;
-          sel_tag_known[t][i] = 1'b1;
         end
       end
       for (int i = 0; i < L0_ENTRIES; i++) l0[i] = '0;
@@ -566,27 +582,20 @@ package lk_pred_model;
       return sel_tag[key.table_id][key.row];
     endfunction
 
-    function bit read_sel_tag_known(sel_key_t key);
-      return sel_tag_known[key.table_id][key.row];
-    endfunction
-
     // A fill that reads an entry left all zero, after reset or an indirect exit, takes it for a
-    // fall-through code with update zero, so such a code counts one from its first fill. The
-    // zero tag matches only a block whose own tag is zero.
-    function void note_fill(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
-                            model_tag_t tag, bit firm);
-      if (firm && code.valid && read == '0 && read_tag == '0 && tag == '0 &&
+    // fall-through code with update zero, so such a code counts one from its first fill. Tag 0
+    // is shared, so this holds for every block.
+    function void note_fill(sel_entry_t code, sel_entry_t read, model_tag_t read_tag, bit firm);
+      if (firm && code.valid && sel_stored_same(read, '0) && read_tag == '0 &&
           sel_code_same(read, code))
         zero_sel_fills++;
     endfunction
 
-    function void apply_sel(sel_write_t wr, sel_writer_t writer = '0, model_tag_t tag = '0,
-                            bit tag_known = 1'b1);
+    function void apply_sel(sel_write_t wr, sel_writer_t writer = '0, model_tag_t tag = '0);
       if (!wr.valid) return;
       sel[wr.key.table_id][wr.key.row] = wr.entry;
       sel_writer[wr.key.table_id][wr.key.row] = writer;
       sel_tag[wr.key.table_id][wr.key.row] = tag;
-      sel_tag_known[wr.key.table_id][wr.key.row] = tag_known;
       sel_writes++;
     endfunction
 

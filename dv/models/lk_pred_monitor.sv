@@ -24,6 +24,9 @@ module lk_pred_monitor
     input  p2_correct_t                 i_correct,
     input  sel_write_t                  i_sel_write,
     input  sel_write_t                  i_sel_upd,
+    // Blocks handed to the update queue, in retirement order
+    input  retire_block_t [       1:0] i_retire,
+    input  logic                        i_retire_ready,
     // Global history of the committed path up to the last back-end redirect, newest bit 0
     input  logic        [GHIST_BUF-1:0] i_commit_ghist,
     input  logic                        i_ftq_stall,
@@ -54,22 +57,25 @@ module lk_pred_monitor
   // Of the global history only the newest bits the longest fold covers matter
   localparam int LAG_SEARCH_MAX = SLOTS + 1;
 
-  // A select write carries no tag on the port, so the model keeps the tag it expects
+  // The model keeps the tag it expects beside each write, whether or not the port carries one
   typedef struct {
     longint      cycle;
     sel_write_t  wr;
     sel_writer_t writer;
     model_tag_t  tag;
-    bit          tag_known;
   } sel_rec_t;
 
-  // Blocks written into the FTQ with their select keys, for the tag of a replacement write
-  localparam int KEYED_BLOCKS = 256;
-
+  // Select replacement that a retired block B asks for, keyed by A, the block retired before it
   typedef struct packed {
     sel_key_t key;
     pc_t      start;
-  } keyed_block_t;
+  } repl_expect_t;
+
+  // Once the tables hold the tag, it is the entry's last field. We find it by width so that the
+  // model also builds against entries without one, and then check no tag.
+  localparam int UNTAGGED_SEL_W = 2 + $bits(sel_code_e) + NEAR_OFF_W + $bits(hist_upd_t) +
+      SEL_CONF_W;
+  localparam bit DESIGN_SEL_TAG = $bits(sel_entry_t) == UNTAGGED_SEL_W + MODEL_SEL_TAG_W;
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
@@ -171,17 +177,20 @@ module lk_pred_monitor
   sel_entry_t        last_sel_entry;
   sel_writer_t       last_sel_writer;
   model_tag_t        last_sel_tag;
-  bit                last_sel_tag_known;
 
-  // Select tags: the tag of this cycle's P2 write, decays, and replacement writes whose block
-  // the model could not tell, so that the next fill's count was taken from the design
+  // Select tags: the tag of this cycle's P2 write, the replacements retired blocks ask for, and
+  // counts of the tag cases and of the tags the design read or wrote otherwise
   model_tag_t        p2_tag;
-  bit                p2_tag_known;
-  keyed_block_t      keyed_blocks         [         $];
+  repl_expect_t      repl_expected        [         $];
+  logic              retired_a_valid;
+  retire_block_t     retired_a;
   int unsigned       sel_decays_seen;
   int unsigned       sel_tag_misses;
-  int unsigned       sel_upd_tag_unknown;
-  int unsigned       sel_tag_adopted;
+  int unsigned       sel_shared_writes;
+  int unsigned       sel_tag_checks;
+  int unsigned       sel_tag_errors;
+  int unsigned       repl_unexplained;
+  int unsigned       repl_missed;
 
   // Writer of this cycle's P2 select write, and the misselects by cause
   sel_writer_t       p2_writer;
@@ -221,7 +230,6 @@ module lk_pred_monitor
   sel_entry_t        restart_entry;
   sel_writer_t       restart_writer;
   model_tag_t        restart_tag;
-  bit                restart_tag_known;
   logic        [1:0] dual_enable_back;
   int unsigned       restart_pairs;
   int unsigned       restart_seconds;
@@ -380,13 +388,16 @@ module lk_pred_monitor
     p2_writer = '0;
     last_sel_writer = '0;
     last_sel_tag = '0;
-    last_sel_tag_known = 1'b1;
     p2_tag = '0;
-    p2_tag_known = 1'b1;
+    retired_a_valid = 1'b0;
+    retired_a = '0;
     sel_decays_seen = 0;
     sel_tag_misses = 0;
-    sel_upd_tag_unknown = 0;
-    sel_tag_adopted = 0;
+    sel_shared_writes = 0;
+    sel_tag_checks = 0;
+    sel_tag_errors = 0;
+    repl_unexplained = 0;
+    repl_missed = 0;
     foreach (misselect_by_cause[c]) misselect_by_cause[c] = 0;
     last_claim = '0;
     claim_index = -1;
@@ -442,7 +453,7 @@ module lk_pred_monitor
   // A restart pair in P2: three cycles after its restart, with the pair its restart select
   // entry gives. Returns that entry and its tag.
   function automatic sel_entry_t check_restart_pair(output sel_writer_t writer,
-                                                    output model_tag_t tag, output bit tag_known);
+                                                    output model_tag_t tag);
     sel_entry_t entry;
     sel_key_t   key;
     pc_t        c2;
@@ -453,7 +464,6 @@ module lk_pred_monitor
     entry  = model.read_sel(key);
     writer = model.read_sel_writer(key);
     tag    = model.read_sel_tag(key);
-    tag_known = model.read_sel_tag_known(key);
     diff   = "";
     if (!restart_seen) begin
       restart_unseen++;
@@ -466,10 +476,9 @@ module lk_pred_monitor
         entry  = restart_entry;
         writer = restart_writer;
         tag    = restart_tag;
-        tag_known = restart_tag_known;
       end
     end
-    second = restart_second(sel_for_block(entry, tag, tag_known, i_p2.start[0]), i_p2.start[0],
+    second = restart_second(sel_for_block(entry, tag, i_p2.start[0]), i_p2.start[0],
                             dual_enable_back[1], c2);
     if (second) restart_seconds++;
     if (i_p2.blk_valid[1] != second)
@@ -518,7 +527,6 @@ module lk_pred_monitor
     restart_entry = model.read_sel(restart_key);
     restart_writer = model.read_sel_writer(restart_key);
     restart_tag = model.read_sel_tag(restart_key);
-    restart_tag_known = model.read_sel_tag_known(restart_key);
     restart_entry_kept = 1'b1;
   endfunction
 
@@ -764,47 +772,84 @@ module lk_pred_monitor
     return diff;
   endfunction
 
-  // Entry of a P2 select write and the tag it leaves (p2_tag). Where the tag of the entry read
-  // is not known, which only a replacement write can leave, the two outcomes are formed and the
-  // design's write chooses between them.
+  // Entry of a P2 select write, with the tag it leaves in p2_tag
   function automatic sel_entry_t select_write_entry(sel_entry_t code, sel_entry_t read,
-                                                    model_tag_t read_tag, bit read_tag_known,
-                                                    model_tag_t tag, bit firm, bit fill,
-                                                    int level);
-    sel_entry_t same;
-    sel_entry_t other;
-    bit         tag_same;
-    tag_same = read_tag_known && read_tag == tag;
-    if (read_tag_known) begin
-      if (!tag_same) sel_tag_misses++;
-      if (sel_decays(read, tag_same)) sel_decays_seen++;
-      p2_tag = sel_written_tag(code, read, tag_same, read_tag, tag);
-      p2_tag_known = 1'b1;
-      return sel_written(code, read, tag_same, firm, fill, level);
+                                                    model_tag_t read_tag, model_tag_t tag,
+                                                    bit firm, bit fill, int level);
+    if (sel_foreign(read_tag, tag)) begin
+      sel_tag_misses++;
+      if (sel_confirms(code, read, firm, fill)) sel_shared_writes++;
     end
-    same  = sel_written(code, read, 1'b1, firm, fill, level);
-    other = sel_written(code, read, 1'b0, firm, fill, level);
-    tag_same = !sel_stored_same(i_sel_write.entry, other) &&
-        sel_stored_same(i_sel_write.entry, same);
-    if (!sel_stored_same(same, other)) sel_tag_adopted++;
-    p2_tag = sel_written_tag(code, read, tag_same, read_tag, tag);
-    p2_tag_known = !sel_decays(read, tag_same);
-    return tag_same ? same : other;
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
+    p2_tag = sel_written_tag(code, read, read_tag, tag, firm, fill);
+    return sel_written(code, read, read_tag, tag, firm, fill, level);
   endfunction
 
-  // Tag of a replacement write for the block A whose key it names: the tag of the blocks written
-  // into the FTQ with that key, when they agree
-  function automatic bit replacement_tag(sel_key_t key, output model_tag_t tag);
-    bit found;
-    found = 1'b0;
-    tag = '0;
-    foreach (keyed_blocks[i]) begin
-      if (keyed_blocks[i].key != key) continue;
-      if (found && block_sel_tag(keyed_blocks[i].start) != tag) return 1'b0;
-      tag = block_sel_tag(keyed_blocks[i].start);
-      found = 1'b1;
+  // Tag that the design read or wrote in an entry
+  function automatic model_tag_t design_tag(sel_entry_t entry);
+    logic [$bits(sel_entry_t)-1:0] bits;
+    bits = entry;
+    return bits[MODEL_SEL_TAG_W-1:0];
+  endfunction
+
+  function automatic string tag_diff(sel_entry_t seen, model_tag_t want);
+    if (!DESIGN_SEL_TAG) return "";
+    sel_tag_checks++;
+    if (design_tag(seen) == want) return "";
+    sel_tag_errors++;
+    return $sformatf(" tag %h, model %h", design_tag(seen), want);
+  endfunction
+
+  // Whether B's alternate outcome happened and flipped the counter of its slot, as B's lookup saw
+  // it, so that B asks for a select replacement of A
+  function automatic bit asks_replacement(retire_block_t b);
+    int c;
+    if (!b.alt.valid || !b.alt_hit) return 1'b0;
+    c = int'(b.alt.slot);
+    if (b.pred_dir.provider[c] == '0) return b.pred_dir.prov_ctr[c] == (b.alt.taken ? 3'd1 : 3'd2);
+    return b.pred_dir.prov_ctr[c] == (b.alt.taken ? 3'd3 : 3'd4);
+  endfunction
+
+  // Blocks handed to the update queue this cycle. A block with no slot is neither A nor B, and
+  // the first block after reset has no A.
+  function automatic void note_retired();
+    for (int k = 0; k < 2; k++) begin
+      if (!i_retire_ready || !i_retire[k].valid || i_retire[k].nslots == '0) continue;
+      if (retired_a_valid && asks_replacement(i_retire[k]))
+        repl_expected.push_back('{
+            key: block_sel_key(retired_a.start, retired_a.snap, retired_a.pred_dir.link),
+            start: retired_a.start
+        });
+      retired_a = i_retire[k];
+      retired_a_valid = 1'b1;
     end
-    return found;
+  endfunction
+
+  // Tag of an update-queue select write: that of A for the oldest retired pair that asked for a
+  // write to this key. Pairs it passes over were never written. A write that no retired pair
+  // asked for has no tag the model can know, so it fails the run and is kept with tag 0.
+  function automatic model_tag_t replacement_tag(sel_write_t wr);
+    int pick;
+    pick = -1;
+    foreach (repl_expected[i]) begin
+      if (repl_expected[i].key == wr.key) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick < 0) begin
+      repl_unexplained++;
+      $error("[pred_mon] update-queue select write %0d/%0d, which no retired pair asked for: the model cannot tell its tag",
+             wr.key.table_id, wr.key.row);
+      return '0;
+    end
+    for (int i = 0; i < pick; i++) begin
+      repl_missed++;
+      $error("[pred_mon] select replacement %0d/%0d of block %h never written",
+             repl_expected[0].key.table_id, repl_expected[0].key.row, repl_expected[0].start);
+      void'(repl_expected.pop_front());
+    end
+    return block_sel_tag(repl_expected.pop_front().start);
   endfunction
 
   // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
@@ -836,9 +881,7 @@ module lk_pred_monitor
     sel_entry_t   chose;
     sel_writer_t  chose_writer;
     model_tag_t   chose_tag;
-    bit           chose_tag_known;
     model_tag_t   tag          [2];
-    bit           tag_known    [2];
     sel_entry_t   hit          [2];
     model_tag_t   pair_tag;
 
@@ -851,8 +894,7 @@ module lk_pred_monitor
     // The entry that chose B2 or gave none: X's own, or the restart select entry
     chose_writer = last_sel_writer;
     chose_tag = last_sel_tag;
-    chose_tag_known = last_sel_tag_known;
-    if (restart) chose = check_restart_pair(chose_writer, chose_tag, chose_tag_known);
+    if (restart) chose = check_restart_pair(chose_writer, chose_tag);
     else chose = last_sel_entry;
     // X's tag, or the restart target's
     pair_tag = block_sel_tag(restart ? i_p2.start[0] : i_p2.pred_start);
@@ -877,10 +919,15 @@ module lk_pred_monitor
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
       tag[k] = model.read_sel_tag(key[k]);
-      tag_known[k] = model.read_sel_tag_known(key[k]);
-      hit[k] = sel_for_block(entry[k], tag[k], tag_known[k], i_p2.start[k]);
+      hit[k] = sel_for_block(entry[k], tag[k], i_p2.start[k]);
       if (k == 0 || second) begin
+        string tag_seen;
         sel_checks++;
+        tag_seen = tag_diff(i_sel[k], tag[k]);
+        if (tag_seen != "")
+          pair_error($sformatf("o_sel[%0d].tag", k), $sformatf(
+                     "select entry %0d/%0d of block %0d", key[k].table_id, key[k].row, k),
+                     tag_seen);
         if (!sel_stored_same(i_sel[k], entry[k]))
           pair_error($sformatf("o_sel[%0d]", k), $sformatf(
                      "select entry %0d/%0d of block %0d (%s, model %s)",
@@ -1011,7 +1058,7 @@ module lk_pred_monitor
           valid: 1'b1,
           key: i_p2.sel_key,
           entry: select_write_entry(
-              block_sel_code(fp[0].blk), chose, chose_tag, chose_tag_known, pair_tag,
+              block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
               block_firm(fp[0].blk), 1'b0, sel_level(restart)
           )
       };
@@ -1030,15 +1077,14 @@ module lk_pred_monitor
             valid: 1'b1,
             key: i_p2.sel_key,
             entry: select_write_entry(
-                block_sel_code(fp[0].blk), chose, chose_tag, chose_tag_known, pair_tag,
+                block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
                 block_firm(fp[0].blk), 1'b1, sel_level(restart)
             )
         };
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
         if (want_sel.entry.valid) fills_confirmed++;
-        model.note_fill(block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
-                        block_firm(fp[0].blk));
+        model.note_fill(block_sel_code(fp[0].blk), chose, chose_tag, block_firm(fp[0].blk));
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
@@ -1114,6 +1160,7 @@ module lk_pred_monitor
       diff = $sformatf(
           " entry %s, model %s", show_sel(i_sel_write.entry), show_sel(want_sel.entry)
       );
+    if (diff == "" && want_sel.valid) diff = tag_diff(i_sel_write.entry, p2_tag);
     if (diff != "") pair_error("select write", "select write", diff);
     if (i_l0_write.valid || want_l0.valid) l0_checks++;
     diff = l0_diff(i_l0_write, want_l0, c2_known);
@@ -1177,13 +1224,6 @@ module lk_pred_monitor
     last_sel_entry = entry[last];
     last_sel_writer = model.read_sel_writer(key[last]);
     last_sel_tag = tag[last];
-    last_sel_tag_known = tag_known[last];
-
-    // Blocks that go into the FTQ, whose replacement writes may come later
-    for (int k = 0; k <= last; k++) begin
-      keyed_blocks.push_back('{key: key[k], start: i_p2.start[k]});
-      if (keyed_blocks.size() > KEYED_BLOCKS) void'(keyed_blocks.pop_front());
-    end
   endfunction
 
   // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
@@ -1380,10 +1420,9 @@ module lk_pred_monitor
     pred_expect_t fp;
     known = 1'b0;
     key   = restart_key_of(start);
-    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key),
-                          model.read_sel_tag_known(key), start);
+    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start);
     if (restart_entry_kept && key == restart_key)
-      entry = sel_for_block(restart_entry, restart_tag, restart_tag_known, start);
+      entry = sel_for_block(restart_entry, restart_tag, start);
     if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
     fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
     known = fp.next_known;
@@ -1627,7 +1666,8 @@ module lk_pred_monitor
         written.delete();
         ind_links.delete();
         sel_pending.delete();
-        keyed_blocks.delete();
+        repl_expected.delete();
+        retired_a_valid = 1'b0;
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
         last_valid   = 1'b0;
@@ -1656,8 +1696,7 @@ module lk_pred_monitor
         while (sel_pending.size() > 0 &&
                sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
           keep_restart_entry(sel_pending[0].wr, sel_pending[0].cycle);
-          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer, sel_pending[0].tag,
-                          sel_pending[0].tag_known);
+          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer, sel_pending[0].tag);
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
@@ -1675,7 +1714,6 @@ module lk_pred_monitor
         misselect_cause_now = MS_UNNAMED;
         p2_writer = '0;
         p2_tag = '0;
-        p2_tag_known = 1'b1;
         drop_watch_cycle();
         // Bit j of the history is the cycle c-1-j. An update reads through the second block's
         // RAM copy, so none may start in the cycle a second block was looked up.
@@ -1788,6 +1826,7 @@ module lk_pred_monitor
         end
 
         // This cycle's select writes, the update queue's first so that P2 wins on one entry
+        note_retired();
         if (i_sel_upd.valid) begin
           sel_upd_checks++;
           if (i_sel_upd.entry.valid || i_sel_upd.entry.conf != '0) begin
@@ -1797,26 +1836,24 @@ module lk_pred_monitor
           end
           begin
             model_tag_t upd_tag;
-            bit         upd_tag_known;
-            upd_tag_known = replacement_tag(i_sel_upd.key, upd_tag);
-            if (!upd_tag_known) sel_upd_tag_unknown++;
+            string      diff;
+            upd_tag = replacement_tag(i_sel_upd);
+            diff = tag_diff(i_sel_upd.entry, upd_tag);
+            if (diff != "") begin
+              sel_upd_errors++;
+              $error("[pred_mon] update-queue select write %0d/%0d%s", i_sel_upd.key.table_id,
+                     i_sel_upd.key.row, diff);
+            end
             sel_pending.push_back('{
                 cycle: cycle,
                 wr: i_sel_upd,
                 writer: '{valid: 1'b1, default: '0},
-                tag: upd_tag,
-                tag_known: upd_tag_known
+                tag: upd_tag
             });
           end
         end
         if (i_sel_write.valid)
-          sel_pending.push_back('{
-              cycle: cycle,
-              wr: i_sel_write,
-              writer: p2_writer,
-              tag: p2_tag,
-              tag_known: p2_tag_known
-          });
+          sel_pending.push_back('{cycle: cycle, wr: i_sel_write, writer: p2_writer, tag: p2_tag});
         // Every written pair whose claim an entry gave marks that entry used
         if (i_l0_write.valid || claim_index >= 0)
           l0_pending.push_back('{
@@ -1892,7 +1929,8 @@ module lk_pred_monitor
     string line;
     compared = compares;
     mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
-        busy_lookups + sel_upd_errors + ind_upd_errors + dir_link_differs;
+        busy_lookups + sel_upd_errors + ind_upd_errors + dir_link_differs + repl_unexplained +
+        repl_missed;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1915,8 +1953,12 @@ module lk_pred_monitor
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
     $display(
-        "[pred_mon] select tags: %0d P2 writes read another tag, %0d decayed, %0d replacement writes of an unknown block, %0d counts taken from the design",
-        sel_tag_misses, sel_decays_seen, sel_upd_tag_unknown, sel_tag_adopted);
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; replacement writes %0d that no retired pair asked for, %0d never written",
+        sel_tag_misses, sel_shared_writes, sel_decays_seen, repl_unexplained, repl_missed);
+    if (DESIGN_SEL_TAG)
+      $display("[pred_mon] select tags read and written by the design: %0d checked, %0d differ",
+               sel_tag_checks, sel_tag_errors);
+    else $display("[pred_mon] select entries of the design carry no tag, so no tag was checked");
     line = "";
     for (int t = 0; t < TAGE_TABLES; t++)
     line = {

@@ -81,6 +81,8 @@
   btb_update_t         btb_upd;
   ind_update_t         ind_upd;
   sel_write_t          sel_upd;
+  retire_block_t [1:0] retire;
+  logic                retire_ready;
   restart_t            restart;
   int_redirect_t       align_redirect;
   int_redirect_t       dec_redirect;
@@ -105,6 +107,8 @@
   `LK_TB_TAP(btb_upd, u_dut.u_hist.o_btb_upd)
   `LK_TB_TAP(ind_upd, u_dut.u_hist.o_ind_upd)
   `LK_TB_TAP(sel_upd, u_dut.u_hist.o_sel_upd)
+  `LK_TB_TAP(retire, u_dut.u_hist.i_retire)
+  `LK_TB_TAP(retire_ready, u_dut.u_hist.o_retire_ready)
   `LK_TB_TAP(restart, u_dut.u_hist.o_restart)
   `LK_TB_TAP(align_redirect, u_dut.u_hist.i_align_redirect)
   `LK_TB_TAP(dec_redirect, u_dut.u_hist.i_dec_redirect)
@@ -329,6 +333,8 @@
       .i_correct          (correct),
       .i_sel_write        (sel_write),
       .i_sel_upd          (sel_upd),
+      .i_retire           (retire),
+      .i_retire_ready     (retire_ready),
       .i_commit_ghist     (commit_ghist),
       .i_ftq_stall        (ftq_stall),
       .i_restart          (restart),

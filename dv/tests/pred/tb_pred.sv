@@ -298,6 +298,8 @@ module tb_pred;
       .i_correct      (u_bp_sel.o_correct),
       .i_sel_write    (u_bp_sel.o_sel_write),
       .i_sel_upd      (u_hist.o_sel_upd),
+      .i_retire       (u_hist.i_retire),
+      .i_retire_ready (u_hist.o_retire_ready),
       .i_commit_ghist (commit_ghist),
       .i_ftq_stall    (u_ftq.o_stall),
       .i_restart      (restart),
