@@ -782,6 +782,16 @@ and a run fails on the first break.
      - The model's expected select write and the L0 pair written with it, and the key of every
        lookup
      - Every ``top_*`` and ``pred_cluster_*`` run
+   * - A select entry gives a second block only to a block of its tag or when its tag is 0, and
+       every select write leaves the tag the specification gives. An update-queue select
+       replacement carries the tag of A, the block with slots retired just before B
+     - The model keeps its own tag beside every entry. ``lk_pred_monitor`` follows the blocks
+       handed to the update queue, expects a replacement for each B whose alternate outcome
+       flipped its counter, and takes the tag from A's start. A replacement write that no retired
+       pair asked for, or a request passed over, fails the run. Where the design's entries carry
+       the tag, the tag of every entry read in P2 and of every select write is compared with the
+       model's
+     - Every ``top_*`` and ``pred_cluster_*`` run
    * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
        fell back on a zero long target also writes the target array's long target at the exit slot
      - ``tb_pred`` requires that target-array write of every such retired block
