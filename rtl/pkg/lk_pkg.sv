@@ -336,9 +336,18 @@ package lk_pkg;
   endfunction
 
   // Select entry tag of a block, from its start alone, so that every history context of one
-  // block carries the same tag
+  // block carries the same tag. Tag 0 marks an entry shared by blocks of one code, so a start
+  // whose hash is 0 takes 31.
   function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start);
-    return start[9:5] ^ start[14:10] ^ start[19:15];
+    logic [SEL_TAG_W-1:0] hash;
+    hash = start[9:5] ^ start[14:10] ^ start[19:15];
+    return (hash == '0) ? '1 : hash;
+  endfunction
+
+  // An entry of the block's own tag or of the shared tag 0 serves the block
+  function automatic logic sel_tag_match(logic [SEL_TAG_W-1:0] entry_tag,
+                                         logic [SEL_TAG_W-1:0] block_tag);
+    return (entry_tag == block_tag) || (entry_tag == '0);
   endfunction
 
   // Lookup issued in P0, one or two blocks. A pair predicted from a block X
