@@ -111,14 +111,14 @@ module lk_bp_sel
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
         sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
-        sel_tag_hit_r[k] <= i_p1.blk_valid[k] && (rd_entry[k].tag == sel_tag_of(
-            i_p1.start[k][19:5]
-        ));
+        sel_tag_hit_r[k] <= i_p1.blk_valid[k] && sel_tag_match(
+            rd_entry[k].tag, sel_tag_of(i_p1.start[k][19:5])
+        );
       end
     end
   end
 
-  // An entry of another block's tag gives no second block
+  // An entry of another block's own tag gives no second block
   always_comb begin
     for (int k = 0; k < BLOCKS; k++) begin
       sel_pick[k]       = sel_r[k];
@@ -148,6 +148,7 @@ module lk_bp_sel
 
   logic                           restart_read_r;
   pc_t                            restart_pc_r;
+  logic       [    SEL_TAG_W-1:0] restart_tag_r;
   sel_entry_t                     restart_entry_r;
   sel_entry_t                     restart_entry;
   logic                           restart_tag_hit;
@@ -165,7 +166,10 @@ module lk_bp_sel
     end else begin
       restart_read_r <= restart_go;
     end
-    if (restart_go) restart_pc_r <= i_restart_read.pc;
+    if (restart_go) begin
+      restart_pc_r  <= i_restart_read.pc;
+      restart_tag_r <= sel_tag_of(i_restart_read.pc[19:5]);
+    end
     if (restart_read_r) restart_entry_r <= rd_entry[0];
   end
 
@@ -181,7 +185,7 @@ module lk_bp_sel
   // The code and line bit pick one candidate line
   assign restart_entry   = rd_entry[0];
   assign restart_fall    = restart_entry.code == SEL_FALL;
-  assign restart_tag_hit = restart_entry.tag == sel_tag_of(restart_pc_r[19:5]);
+  assign restart_tag_hit = sel_tag_match(restart_entry.tag, restart_tag_r);
 
   always_comb begin
     restart_pick = '0;
@@ -430,7 +434,8 @@ module lk_bp_sel
   logic                       sel_same;
   logic       [         19:5] writer_start;
   logic       [SEL_TAG_W-1:0] writer_tag;
-  logic                       tag_same;
+  logic                       tag_own;
+  logic                       tag_foreign;
   logic                       decay;
   sel_entry_t                 sel_new;
 
@@ -438,7 +443,8 @@ module lk_bp_sel
   assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
   assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
   assign writer_tag = sel_tag_of(writer_start);
-  assign tag_same = chose_entry.tag == writer_tag;
+  assign tag_own = chose_entry.tag == writer_tag;
+  assign tag_foreign = !tag_own && (chose_entry.tag != '0);
   assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
       (chose_entry.offset == code[0].offset) && (chose_entry.upd == code[0].upd);
 
@@ -459,15 +465,17 @@ module lk_bp_sel
 
   assign b1_firm = !(|b1_weak);
 
-  // A fill that finds its own tag and the stored code again with B1 firm raises the count, and
-  // every other write clears it. An entry of another block's tag with a count above zero is not
-  // taken over but decays: it is written back with its count one lower and no second block, so a
-  // block that shares the row with a busy loop block cannot misselect on the loop block's code.
+  // A fill that finds the stored code again with B1 firm raises the count, and every other write
+  // clears it. When the entry belongs to another block, such a fill makes it shared (tag 0), so
+  // blocks of one key and one code still reach the level together. Any other write over another
+  // block's entry with a count above zero decays it instead: count one lower, no second block,
+  // code and tag kept, so a block that shares the row with a busy loop block cannot misselect on
+  // the loop block's code. A shared entry that counts up stays shared.
   logic                  conf_raise;
   logic [SEL_CONF_W-1:0] conf_level;
 
-  assign decay = !tag_same && (chose_entry.conf != '0);
-  assign conf_raise = fill && code[0].valid && sel_same && b1_firm && tag_same;
+  assign conf_raise = fill && code[0].valid && sel_same && b1_firm;
+  assign decay = tag_foreign && !conf_raise && (chose_entry.conf != '0);
   assign conf_level = i_p2.pred_valid ? SEL_CONF_W'(SEL_LEVEL) : SEL_CONF_W'(SEL_RESTART_LEVEL);
 
   always_comb begin
@@ -477,7 +485,7 @@ module lk_bp_sel
       sel_new.valid = 1'b0;
     end else begin
       sel_new      = code[0];
-      sel_new.tag  = code[0].valid ? writer_tag : '0;
+      sel_new.tag  = (!code[0].valid || (conf_raise && !tag_own)) ? '0 : writer_tag;
       sel_new.conf = '0;
       if (conf_raise) sel_new.conf = chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1);
       sel_new.valid = code[0].valid && (sel_new.conf >= conf_level);
@@ -699,15 +707,49 @@ module lk_bp_sel
         o_sel_write.entry.conf
     );
 
-  // A written entry carries the writer's tag, or is the no-second-block zero, unless it decays
+  // A block's own tag is never the shared tag
+  a_writer_tag :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |-> writer_tag != '0)
+  else $error("lk_bp_sel: select write from %h with tag 0", writer_tag);
+
+  // A written entry carries the writer's tag, the shared tag after a confirming fill over another
+  // block's entry or a shared one, or is the no-second-block zero, unless it decays
   a_sel_write_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay |->
-      o_sel_write.entry.tag == (code[0].valid ? writer_tag : '0))
-  else $error("lk_bp_sel: select write tag %h, writer's tag %h", o_sel_write.entry.tag, writer_tag);
+      (!code[0].valid ? (o_sel_write.entry.tag == '0) :
+      ((o_sel_write.entry.tag == '0) ? (conf_raise && (chose_entry.tag != writer_tag)) :
+      (o_sel_write.entry.tag == writer_tag))))
+  else
+    $error(
+        "lk_bp_sel: select write tag %h over tag %h, writer's tag %h",
+        o_sel_write.entry.tag,
+        chose_entry.tag,
+        writer_tag
+    );
+
+  // A shared entry is only ever written counting up from the entry read
+  a_sel_shared_count :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay &&
+      code[0].valid && (o_sel_write.entry.tag == '0) |->
+      (o_sel_write.entry.conf != '0) &&
+      (o_sel_write.entry.conf == chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1)))
+  else
+    $error(
+        "lk_bp_sel: shared select write with count %0d over count %0d",
+        o_sel_write.entry.conf,
+        chose_entry.conf
+    );
+
+  // A fill that confirms the code over another block's entry shares it and never decays it
+  a_sel_share_not_decay :
+  assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && tag_foreign &&
+      conf_raise |-> !decay && (o_sel_write.entry.tag == '0))
+  else $error("lk_bp_sel: confirming fill over tag %h not shared", chose_entry.tag);
 
   a_sel_decay :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && decay |->
-      (o_sel_write.entry.tag != writer_tag) && !o_sel_write.entry.valid &&
+      (o_sel_write.entry.tag != writer_tag) && (o_sel_write.entry.tag != '0) &&
+      !o_sel_write.entry.valid &&
       (o_sel_write.entry.conf == chose_entry.conf - SEL_CONF_W'(1)) &&
       (o_sel_write.entry.tag == chose_entry.tag) && (o_sel_write.entry.code == chose_entry.code) &&
       (o_sel_write.entry.line == chose_entry.line) &&
@@ -715,9 +757,11 @@ module lk_bp_sel
       (o_sel_write.entry.upd == chose_entry.upd))
   else $error("lk_bp_sel: decayed select write %p from %p", o_sel_write.entry, chose_entry);
 
-  // Only an entry of the pair's own tag gives a second block, so a misselect never decays
+  // Only an entry of the pair's own tag or a shared one gives a second block, so a misselect never
+  // decays and always writes the writer's tag
   a_misselect_tag :
-  assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> tag_same)
+  assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> !tag_foreign &&
+      (!code[0].valid || (o_sel_write.entry.tag == writer_tag)))
   else
     $error(
         "lk_bp_sel: misselect on an entry of tag %h, writer's tag %h", chose_entry.tag, writer_tag
@@ -725,17 +769,17 @@ module lk_bp_sel
 
   a_restart_second_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |->
-      restart_entry.tag == sel_tag_of(
+      (restart_entry.tag == sel_tag_of(
       restart_pc_r[19:5]
-  ))
+  )) || (restart_entry.tag == '0))
   else $error("lk_bp_sel: restart pair from an entry of tag %h", restart_entry.tag);
 
   for (genvar k = 0; k < BLOCKS; k++) begin : g_tag_check
     a_second_tag :
     assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] && c2_valid[k] |->
-        sel_r[k].tag == sel_tag_of(
+        (sel_r[k].tag == sel_tag_of(
         i_p2.start[k][19:5]
-    ))
+    )) || (sel_r[k].tag == '0))
     else
       $error(
           "lk_bp_sel: block %0d selects after %h from an entry of tag %h",
