@@ -132,7 +132,7 @@ module lk_hist_updq_pair
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel[k].valid |->
         (o_sel[k].entry.tag == sel_tag_of(
         earlier[k].start[19:5]
-    )) && (o_sel[k].entry.conf == '0))
+    )) && (o_sel[k].entry.tag != '0) && (o_sel[k].entry.conf == '0))
     else
       $error(
           "lk_hist_updq_pair: select replacement of %h with tag %h count %0d",
