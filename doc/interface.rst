@@ -497,7 +497,7 @@ In the cycle after the restart, P0 takes the restart pair, unless a redirect arr
 Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
 entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
 ``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid or
-carries another tag than R's (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
+does not match R's tag (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
 when bit 2 of the front-end control register is set in the cycle in which the restart pair enters
 P0. A restart has no block X whose target-array entry could hold a second-block target, and the
 return stack is still being recovered, so those two codes give no second block here. The pair
@@ -570,20 +570,23 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
      - Confidence count of the code, 0 to 7 (see Select writes)
    * - ``tag``
      - 5
-     - Tag of the block whose code the entry holds
+     - Tag of the block whose code the entry holds, or 0 for an entry shared by blocks of one code
 
 The tag of a block start S is::
 
-    sel_tag_of(S) = S[9:5] ^ S[14:10] ^ S[19:15]
+    h             = S[9:5] ^ S[14:10] ^ S[19:15]
+    sel_tag_of(S) = (h != 0) ? h : 31
 
 (``sel_tag_of`` in lk_pkg). It depends on the start alone, so every history context of a block
-carries the same tag. An entry read with the key of X (X's own lookup, or the restart read at R)
-gives a second block only when its valid bit is set and its tag equals the tag of X (of R). An
-entry whose valid bit is clear or whose tag differs gives no second block, but its other fields
-keep the code, count and tag it was last written with, which the next P2 write compares against.
-Every entry is zero after reset and the walk, its count and tag included.
+carries the same tag, and it is never 0. Tag 0 is kept for an entry that several blocks at one key
+share because they need the same code (see Select writes). An entry *matches* X when its tag is
+the tag of X or 0. An entry read with the key of X (X's own lookup, or the restart read at R with
+the tag of R) gives a second block only when its valid bit is set and it matches. An entry whose
+valid bit is clear or that does not match gives no second block, but its other fields keep the
+code, count and tag it was last written with, which the next P2 write compares against. Every entry
+is zero after reset and the walk, its count and tag included.
 
-Given a valid entry E of X that carries X's tag, the next start C1 = FP(X).next and the speculative
+Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
 is:
 
@@ -605,7 +608,7 @@ is:
      - The top of the speculative stack as given above
 
 ``E.upd`` is the history update claimed for C1. There is no second block when E is invalid or
-carries another tag, when FP(X) exits through an indirect call or jump, or when bit 2 of the
+does not match X, when FP(X) exits through an indirect call or jump, or when bit 2 of the
 front-end control register is set. X's entry was read before X's indirect target was known, so it
 cannot tell which block follows that target.
 
@@ -633,7 +636,7 @@ clear. An override after a restart pair writes the L0 as for any pair.
    FP(B1).next, X's claimed update, FP(B1).upd). That L0 pair has ``blk_valid[1]`` set only when
    the entry just written gives a second block after X: it is valid, and it is not ``SEL_LONG``
    while X missed the target array. The ``misselect`` event pulses one cycle later.
-2. *Fill.* B2 is absent (also when X's entry carries another tag), the pair was predicted from
+2. *Fill.* B2 is absent (also when X's entry does not match X), the pair was predicted from
    X, FP(X) does not exit through an indirect call or jump, and bit 2 of the front-end control
    register is clear. Entry K and the L0 entry keyed by X are written as for a misselect. The
    blocks go on as in case 3. A fill is not a misselect.
@@ -667,21 +670,32 @@ FP(B1) with E, the select entry of X as X's own lookup read it (the entry that c
 gave none), and with T, the tag of X. For a restart pair, E is the restart select entry as the
 restart read it and T is the tag of R.
 
-When ``E.tag`` differs from T and ``E.conf`` is above 0, the write *decays* E: the entry written
-is E with its count lowered by one and its valid bit clear, and every other field of E, its tag
-included, is written back unchanged. N is not used, whatever it is. Otherwise (``E.tag`` equals T,
-or ``E.conf`` is 0) the entry written at K holds N's code, line bit, offset and history update, the
-tag T, and a count c:
+The write *confirms* E when it is a fill, N is valid, E holds the same code, line bit, offset and
+history update as N (whatever E's own valid bit and tag), and FP(B1) is firm. The entry written at
+K is formed in one of three ways:
 
-* c is ``E.conf`` + 1, saturating at 7, when the write is a fill, N is valid, ``E.tag`` equals T,
-  E holds the same code, line bit, offset and history update as N (whatever E's own valid bit),
-  and FP(B1) is firm.
-* c is 0 for every other write, every misselect included.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-The valid bit written is set when N is valid and c is at least the level, which is 7 for a pair
-predicted from a block and 7 for a restart pair. When N is the no-second-block code the entry
-written is zero in every field, its tag included. A misselect never decays, because only an entry
-that carries T gave B2. The count is formed in P2 from E and N alone, in the cycle of the
+   * - Case
+     - Entry written
+   * - *Shared.* ``E.tag`` is neither T nor 0, and the write confirms E
+     - N's code, line bit, offset and history update, tag 0, count ``E.conf`` + 1
+   * - *Decay.* ``E.tag`` is neither T nor 0, the write does not confirm E, and ``E.conf`` is
+       above 0
+     - E with its count lowered by one and its valid bit clear. Every other field of E, its tag
+       included, is written back unchanged, and N is not used, whatever it is.
+   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0)
+     - N's code, line bit, offset and history update, with count ``E.conf`` + 1 when the write
+       confirms E and 0 otherwise. The tag is 0 when ``E.tag`` is 0 and the count is above 0 (a
+       shared entry confirmed by one of its blocks stays shared), and T in every other case.
+
+Every count saturates at 7. The valid bit written is set when N is valid and the count is at least
+the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay,
+when N is the no-second-block code the entry written is zero in every field, its tag included.
+Every misselect comes from an entry that matched, and it is not a fill, so it writes N with count 0
+and tag T and never decays. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
@@ -716,11 +730,13 @@ count 0 and the valid bit clear, so P2 fills must confirm it.
 
 The tag keeps apart two blocks whose keys meet in one entry. For example, X is a loop body visited
 30 times per run of its loop, and its entry holds X's code and tag at count 7. Y, with another
-tag, reads the same entry once per run. Y's pair holds B1 alone, and its fill decays the entry to
-count 6 with the valid bit clear, keeping X's code and tag. X's next fill finds its own tag and
-code and writes count 7 with the valid bit set again. Y never misselects on X's code, and X loses
-one pair per visit of Y. Y's own code goes in only once Y's writes have brought the count down
-to 0.
+tag, reads the same entry once per run. Y's pair holds B1 alone, and when FP(B1) gives another code
+than X's, Y's fill decays the entry to count 6 with the valid bit clear, keeping X's code and tag.
+X's lookups that read the decayed entry give B1 alone until X's next fill restores the count, and
+in a one-block loop that the L0 issues, up to four lookups can read it. Y never misselects on X's
+code, and Y's own code goes in only once Y's writes have brought the count down to 0. When Y
+instead needs the same code as X, its fill confirms the entry and writes it shared at count 7,
+so from then on the entry serves both blocks, as an untagged entry would.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
