@@ -210,12 +210,20 @@ level within every run, so without more the other block reads the body's code an
 every visit. Each entry therefore carries a five-bit tag formed from the start of the block whose
 code it holds, and only an entry of the reading block's own tag gives a second block. A block that
 finds another tag does not take the entry over at once: its write lowers the count by one and
-clears the valid bit, keeping the other block's code and tag. The busy body loses one pair per
-visit of the other block and wins it back with its next fill, and the rare block gets its own code
-in only after its writes have brought the count to zero. The tag fills the select RAM word to 24
-bits, which still fits three 512 x 8 macros per table copy. The lookup compares it in P1 and
-registers one bit beside the entry, which keeps the compare off the P2 correction, and the restart
-read compares it on its way to P0.
+clears the valid bit, keeping the other block's code and tag. The busy body loses the pairs that
+read the lowered entry and wins them back with its next fill, and the rare block gets its own code
+in only after its writes have brought the count to zero.
+
+Strict tags would starve two blocks at one key that need the same code, because each would keep
+rewriting the entry with its own tag at count 0. So a fill that finds its own code in another
+block's entry counts up as usual and writes the entry with tag 0, which every block matches. A
+block's own tag is never 0 (a start whose hash is 0 takes 31), and a shared entry stays shared
+while its blocks keep confirming it.
+
+The tag fills the select RAM word to 24 bits, which still fits three 512 x 8 macros per table
+copy. The lookup compares it in P1 and registers one bit beside the entry, which keeps the compare
+off the P2 correction. The restart read takes the tag of its target from a register loaded in the
+restart cycle and compares it on its way to P0.
 
 History and recovery
 --------------------
