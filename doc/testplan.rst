@@ -502,6 +502,17 @@ trace has been matched. The kernels are described with the golden path.
        which redirected only where ``pred_next`` differed from the next PC, the run failed at
        cycle 1166: after the align redirect of cycle 1148 the history lacks the taken bit of
        the first site's cold jalr
+   * - ``top_nested_loops``
+     - ``nested_loops.S``: four outer loops of three iterations from 0x8001_0000, each around
+       two inner counted loops (13 and 40, 18 and 24, 30 and 20, 19 and 17 trips), closed by one
+       conditional back edge each and a ``jal`` back to the start. The bodies hold non-branch
+       instructions only, 60 of the 103 instructions compressed, so that every back edge sits at
+       the address of the requirement's kernel. Each loop's counter is reset in the body of the
+       loop that runs before it, and a load in the first body faults after 60 passes, which ends
+       the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
+       238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
+       misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). Shared select rows
+       give 4.10% (273 of 6,661) before select entries carry a tag, so the run fails there
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -801,6 +812,16 @@ and a run fails on the first break.
        the level, and a lookup reads the row that its link selects
      - The model's expected select write and the L0 pair written with it, and the key of every
        lookup
+     - Every ``top_*`` and ``pred_cluster_*`` run
+   * - A select entry gives a second block only to a block of its tag or when its tag is 0, and
+       every select write leaves the tag the specification gives. An update-queue select
+       replacement carries the tag of A, the block with slots retired just before B
+     - The model keeps its own tag beside every entry. ``lk_pred_monitor`` follows the blocks
+       handed to the update queue, expects a replacement for each B whose alternate outcome
+       flipped its counter, and takes the tag from A's start. A replacement write that no retired
+       pair asked for, or a request passed over, fails the run. Where the design's entries carry
+       the tag, the tag of every entry read in P2 and of every select write is compared with the
+       model's
      - Every ``top_*`` and ``pred_cluster_*`` run
    * - A wrong indirect target whose lookup predicted the exit, missed the indirect table and
        fell back on a zero long target also writes the target array's long target at the exit slot

@@ -24,6 +24,9 @@ module lk_pred_monitor
     input  p2_correct_t                 i_correct,
     input  sel_write_t                  i_sel_write,
     input  sel_write_t                  i_sel_upd,
+    // Blocks handed to the update queue, in retirement order
+    input  retire_block_t [       1:0] i_retire,
+    input  logic                        i_retire_ready,
     // Global history of the committed path up to the last back-end redirect, newest bit 0
     input  logic        [GHIST_BUF-1:0] i_commit_ghist,
     input  logic                        i_ftq_stall,
@@ -54,11 +57,25 @@ module lk_pred_monitor
   // Of the global history only the newest bits the longest fold covers matter
   localparam int LAG_SEARCH_MAX = SLOTS + 1;
 
+  // The model keeps the tag it expects beside each write, whether or not the port carries one
   typedef struct {
     longint      cycle;
     sel_write_t  wr;
     sel_writer_t writer;
+    model_tag_t  tag;
   } sel_rec_t;
+
+  // Select replacement that a retired block B asks for, keyed by A, the block retired before it
+  typedef struct packed {
+    sel_key_t key;
+    pc_t      start;
+  } repl_expect_t;
+
+  // Once the tables hold the tag, it is the entry's last field. We find it by width so that the
+  // model also builds against entries without one, and then check no tag.
+  localparam int UNTAGGED_SEL_W = 2 + $bits(sel_code_e) + NEAR_OFF_W + $bits(hist_upd_t) +
+      SEL_CONF_W;
+  localparam bit DESIGN_SEL_TAG = $bits(sel_entry_t) == UNTAGGED_SEL_W + MODEL_SEL_TAG_W;
 
   // L0 changes of one cycle: the write P2 tried and the claim P2 checked
   typedef struct {
@@ -159,6 +176,21 @@ module lk_pred_monitor
   int unsigned       fill_l0_kept;
   sel_entry_t        last_sel_entry;
   sel_writer_t       last_sel_writer;
+  model_tag_t        last_sel_tag;
+
+  // Select tags: the tag of this cycle's P2 write, the replacements retired blocks ask for, and
+  // counts of the tag cases and of the tags the design read or wrote otherwise
+  model_tag_t        p2_tag;
+  repl_expect_t      repl_expected        [         $];
+  logic              retired_a_valid;
+  retire_block_t     retired_a;
+  int unsigned       sel_decays_seen;
+  int unsigned       sel_tag_misses;
+  int unsigned       sel_shared_writes;
+  int unsigned       sel_tag_checks;
+  int unsigned       sel_tag_errors;
+  int unsigned       repl_unexplained;
+  int unsigned       repl_missed;
 
   // Writer of this cycle's P2 select write, and the misselects by cause
   sel_writer_t       p2_writer;
@@ -197,6 +229,7 @@ module lk_pred_monitor
   bit                restart_entry_kept;
   sel_entry_t        restart_entry;
   sel_writer_t       restart_writer;
+  model_tag_t        restart_tag;
   logic        [1:0] dual_enable_back;
   int unsigned       restart_pairs;
   int unsigned       restart_seconds;
@@ -354,6 +387,17 @@ module lk_pred_monitor
     o_ind_over_cond = 0;
     p2_writer = '0;
     last_sel_writer = '0;
+    last_sel_tag = '0;
+    p2_tag = '0;
+    retired_a_valid = 1'b0;
+    retired_a = '0;
+    sel_decays_seen = 0;
+    sel_tag_misses = 0;
+    sel_shared_writes = 0;
+    sel_tag_checks = 0;
+    sel_tag_errors = 0;
+    repl_unexplained = 0;
+    repl_missed = 0;
     foreach (misselect_by_cause[c]) misselect_by_cause[c] = 0;
     last_claim = '0;
     claim_index = -1;
@@ -407,8 +451,9 @@ module lk_pred_monitor
   endfunction
 
   // A restart pair in P2: three cycles after its restart, with the pair its restart select
-  // entry gives. Returns that entry.
-  function automatic sel_entry_t check_restart_pair(output sel_writer_t writer);
+  // entry gives. Returns that entry and its tag.
+  function automatic sel_entry_t check_restart_pair(output sel_writer_t writer,
+                                                    output model_tag_t tag);
     sel_entry_t entry;
     sel_key_t   key;
     pc_t        c2;
@@ -418,6 +463,7 @@ module lk_pred_monitor
     key    = restart_key_of(i_p2.start[0]);
     entry  = model.read_sel(key);
     writer = model.read_sel_writer(key);
+    tag    = model.read_sel_tag(key);
     diff   = "";
     if (!restart_seen) begin
       restart_unseen++;
@@ -429,9 +475,11 @@ module lk_pred_monitor
       if (restart_entry_kept && key == restart_key) begin
         entry  = restart_entry;
         writer = restart_writer;
+        tag    = restart_tag;
       end
     end
-    second = restart_second(entry, i_p2.start[0], dual_enable_back[1], c2);
+    second = restart_second(sel_for_block(entry, tag, i_p2.start[0]), i_p2.start[0],
+                            dual_enable_back[1], c2);
     if (second) restart_seconds++;
     if (i_p2.blk_valid[1] != second)
       diff = {diff, $sformatf(" second block %0b, model %0b", i_p2.blk_valid[1], second)};
@@ -478,6 +526,7 @@ module lk_pred_monitor
     if (made < restart_cycle || wr.key != restart_key) return;
     restart_entry = model.read_sel(restart_key);
     restart_writer = model.read_sel_writer(restart_key);
+    restart_tag = model.read_sel_tag(restart_key);
     restart_entry_kept = 1'b1;
   endfunction
 
@@ -723,6 +772,86 @@ module lk_pred_monitor
     return diff;
   endfunction
 
+  // Entry of a P2 select write, with the tag it leaves in p2_tag
+  function automatic sel_entry_t select_write_entry(sel_entry_t code, sel_entry_t read,
+                                                    model_tag_t read_tag, model_tag_t tag,
+                                                    bit firm, bit fill, int level);
+    if (sel_foreign(read_tag, tag)) begin
+      sel_tag_misses++;
+      if (sel_confirms(code, read, firm, fill)) sel_shared_writes++;
+    end
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
+    p2_tag = sel_written_tag(code, read, read_tag, tag, firm, fill);
+    return sel_written(code, read, read_tag, tag, firm, fill, level);
+  endfunction
+
+  // Tag that the design read or wrote in an entry
+  function automatic model_tag_t design_tag(sel_entry_t entry);
+    logic [$bits(sel_entry_t)-1:0] bits;
+    bits = entry;
+    return bits[MODEL_SEL_TAG_W-1:0];
+  endfunction
+
+  function automatic string tag_diff(sel_entry_t seen, model_tag_t want);
+    if (!DESIGN_SEL_TAG) return "";
+    sel_tag_checks++;
+    if (design_tag(seen) == want) return "";
+    sel_tag_errors++;
+    return $sformatf(" tag %h, model %h", design_tag(seen), want);
+  endfunction
+
+  // Whether B's alternate outcome happened and flipped the counter of its slot, as B's lookup saw
+  // it, so that B asks for a select replacement of A
+  function automatic bit asks_replacement(retire_block_t b);
+    int c;
+    if (!b.alt.valid || !b.alt_hit) return 1'b0;
+    c = int'(b.alt.slot);
+    if (b.pred_dir.provider[c] == '0) return b.pred_dir.prov_ctr[c] == (b.alt.taken ? 3'd1 : 3'd2);
+    return b.pred_dir.prov_ctr[c] == (b.alt.taken ? 3'd3 : 3'd4);
+  endfunction
+
+  // Blocks handed to the update queue this cycle. A block with no slot is neither A nor B, and
+  // the first block after reset has no A.
+  function automatic void note_retired();
+    for (int k = 0; k < 2; k++) begin
+      if (!i_retire_ready || !i_retire[k].valid || i_retire[k].nslots == '0) continue;
+      if (retired_a_valid && asks_replacement(i_retire[k]))
+        repl_expected.push_back('{
+            key: block_sel_key(retired_a.start, retired_a.snap, retired_a.pred_dir.link),
+            start: retired_a.start
+        });
+      retired_a = i_retire[k];
+      retired_a_valid = 1'b1;
+    end
+  endfunction
+
+  // Tag of an update-queue select write: that of A for the oldest retired pair that asked for a
+  // write to this key. Pairs it passes over were never written. A write that no retired pair
+  // asked for has no tag the model can know, so it fails the run and is kept with tag 0.
+  function automatic model_tag_t replacement_tag(sel_write_t wr);
+    int pick;
+    pick = -1;
+    foreach (repl_expected[i]) begin
+      if (repl_expected[i].key == wr.key) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick < 0) begin
+      repl_unexplained++;
+      $error("[pred_mon] update-queue select write %0d/%0d, which no retired pair asked for: the model cannot tell its tag",
+             wr.key.table_id, wr.key.row);
+      return '0;
+    end
+    for (int i = 0; i < pick; i++) begin
+      repl_missed++;
+      $error("[pred_mon] select replacement %0d/%0d of block %h never written",
+             repl_expected[0].key.table_id, repl_expected[0].key.row, repl_expected[0].start);
+      void'(repl_expected.pop_front());
+    end
+    return block_sel_tag(repl_expected.pop_front().start);
+  endfunction
+
   // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
   // misselect, fill and override decisions with the correction pair, the select write and the
   // L0 write
@@ -751,6 +880,10 @@ module lk_pred_monitor
     bit           restart;
     sel_entry_t   chose;
     sel_writer_t  chose_writer;
+    model_tag_t   chose_tag;
+    model_tag_t   tag          [2];
+    sel_entry_t   hit          [2];
+    model_tag_t   pair_tag;
 
     pairs++;
     // No pair that went from P0 while fectl bit 2 was set has a second block, whatever its
@@ -760,8 +893,11 @@ module lk_pred_monitor
     restart = !i_p2.pred_valid;
     // The entry that chose B2 or gave none: X's own, or the restart select entry
     chose_writer = last_sel_writer;
-    if (restart) chose = check_restart_pair(chose_writer);
+    chose_tag = last_sel_tag;
+    if (restart) chose = check_restart_pair(chose_writer, chose_tag);
     else chose = last_sel_entry;
+    // X's tag, or the restart target's
+    pair_tag = block_sel_tag(restart ? i_p2.start[0] : i_p2.pred_start);
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -782,8 +918,16 @@ module lk_pred_monitor
     key[1] = block_sel_key(i_p2.start[1], i_p2_snap[1], block_link[1]);
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
+      tag[k] = model.read_sel_tag(key[k]);
+      hit[k] = sel_for_block(entry[k], tag[k], i_p2.start[k]);
       if (k == 0 || second) begin
+        string tag_seen;
         sel_checks++;
+        tag_seen = tag_diff(i_sel[k], tag[k]);
+        if (tag_seen != "")
+          pair_error($sformatf("o_sel[%0d].tag", k), $sformatf(
+                     "select entry %0d/%0d of block %0d", key[k].table_id, key[k].row, k),
+                     tag_seen);
         if (!sel_stored_same(i_sel[k], entry[k]))
           pair_error($sformatf("o_sel[%0d]", k), $sformatf(
                      "select entry %0d/%0d of block %0d (%s, model %s)",
@@ -889,7 +1033,7 @@ module lk_pred_monitor
     if (misselect) begin
       // Correction from B1's own select entry, entry K and the L0 entry of X rewritten
       c2_valid = select_second(
-          entry[0],
+          hit[0],
           next[0],
           i_dual_enable,
           fp[0].blk.btb_hit,
@@ -913,8 +1057,9 @@ module lk_pred_monitor
       want_sel = '{
           valid: 1'b1,
           key: i_p2.sel_key,
-          entry: sel_written(
-              block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b0, sel_level(restart)
+          entry: select_write_entry(
+              block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
+              block_firm(fp[0].blk), 1'b0, sel_level(restart)
           )
       };
       // A restart pair has no X, so no L0 write
@@ -931,19 +1076,20 @@ module lk_pred_monitor
         want_sel = '{
             valid: 1'b1,
             key: i_p2.sel_key,
-            entry: sel_written(
-                block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk), 1'b1, sel_level(restart)
+            entry: select_write_entry(
+                block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
+                block_firm(fp[0].blk), 1'b1, sel_level(restart)
             )
         };
         if (!restart) want_l0 = fill_l0_write(want_sel.entry, next[0], fp[0].blk.upd);
         else restart_fills++;
         if (want_sel.entry.valid) fills_confirmed++;
-        model.note_fill(block_sel_code(fp[0].blk), chose, block_firm(fp[0].blk));
+        model.note_fill(block_sel_code(fp[0].blk), chose, chose_tag, block_firm(fp[0].blk));
       end
 
       // Next pair after the last block Z, against the L0's claim for Z
       c2_valid = select_second(
-          entry[last],
+          hit[last],
           next[last],
           i_dual_enable,
           fp[last].blk.btb_hit,
@@ -1014,6 +1160,7 @@ module lk_pred_monitor
       diff = $sformatf(
           " entry %s, model %s", show_sel(i_sel_write.entry), show_sel(want_sel.entry)
       );
+    if (diff == "" && want_sel.valid) diff = tag_diff(i_sel_write.entry, p2_tag);
     if (diff != "") pair_error("select write", "select write", diff);
     if (i_l0_write.valid || want_l0.valid) l0_checks++;
     diff = l0_diff(i_l0_write, want_l0, c2_known);
@@ -1076,6 +1223,7 @@ module lk_pred_monitor
     last_sel_key = key[last];
     last_sel_entry = entry[last];
     last_sel_writer = model.read_sel_writer(key[last]);
+    last_sel_tag = tag[last];
   endfunction
 
   // L0 write of a misselect or fill, keyed by the block X the pair was predicted from. Its
@@ -1272,8 +1420,9 @@ module lk_pred_monitor
     pred_expect_t fp;
     known = 1'b0;
     key   = restart_key_of(start);
-    entry = model.read_sel(key);
-    if (restart_entry_kept && key == restart_key) entry = restart_entry;
+    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start);
+    if (restart_entry_kept && key == restart_key)
+      entry = sel_for_block(restart_entry, restart_tag, start);
     if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
     fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
     known = fp.next_known;
@@ -1517,6 +1666,8 @@ module lk_pred_monitor
         written.delete();
         ind_links.delete();
         sel_pending.delete();
+        repl_expected.delete();
+        retired_a_valid = 1'b0;
         l0_pending.delete();
         l0_enable_p1 = 1'b0;
         last_valid   = 1'b0;
@@ -1545,7 +1696,7 @@ module lk_pred_monitor
         while (sel_pending.size() > 0 &&
                sel_pending[0].cycle <= cycle - longint'(SEL_SEEN_AFTER)) begin
           keep_restart_entry(sel_pending[0].wr, sel_pending[0].cycle);
-          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer);
+          model.apply_sel(sel_pending[0].wr, sel_pending[0].writer, sel_pending[0].tag);
           void'(sel_pending.pop_front());
         end
         while (l0_pending.size() > 0 && l0_pending[0].cycle <= cycle - longint'(L0_SEEN_AFTER)) begin
@@ -1562,6 +1713,7 @@ module lk_pred_monitor
         misselect_history_now = 1'b0;
         misselect_cause_now = MS_UNNAMED;
         p2_writer = '0;
+        p2_tag = '0;
         drop_watch_cycle();
         // Bit j of the history is the cycle c-1-j. An update reads through the second block's
         // RAM copy, so none may start in the cycle a second block was looked up.
@@ -1674,6 +1826,7 @@ module lk_pred_monitor
         end
 
         // This cycle's select writes, the update queue's first so that P2 wins on one entry
+        note_retired();
         if (i_sel_upd.valid) begin
           sel_upd_checks++;
           if (i_sel_upd.entry.valid || i_sel_upd.entry.conf != '0) begin
@@ -1681,10 +1834,26 @@ module lk_pred_monitor
             $error("[pred_mon] update-queue select write %0d/%0d %s is valid or has a count",
                    i_sel_upd.key.table_id, i_sel_upd.key.row, show_sel(i_sel_upd.entry));
           end
-          sel_pending.push_back('{cycle: cycle, wr: i_sel_upd, writer: '{valid: 1'b1, default: '0}});
+          begin
+            model_tag_t upd_tag;
+            string      diff;
+            upd_tag = replacement_tag(i_sel_upd);
+            diff = tag_diff(i_sel_upd.entry, upd_tag);
+            if (diff != "") begin
+              sel_upd_errors++;
+              $error("[pred_mon] update-queue select write %0d/%0d%s", i_sel_upd.key.table_id,
+                     i_sel_upd.key.row, diff);
+            end
+            sel_pending.push_back('{
+                cycle: cycle,
+                wr: i_sel_upd,
+                writer: '{valid: 1'b1, default: '0},
+                tag: upd_tag
+            });
+          end
         end
         if (i_sel_write.valid)
-          sel_pending.push_back('{cycle: cycle, wr: i_sel_write, writer: p2_writer});
+          sel_pending.push_back('{cycle: cycle, wr: i_sel_write, writer: p2_writer, tag: p2_tag});
         // Every written pair whose claim an entry gave marks that entry used
         if (i_l0_write.valid || claim_index >= 0)
           l0_pending.push_back('{
@@ -1760,7 +1929,8 @@ module lk_pred_monitor
     string line;
     compared = compares;
     mismatched = mismatches + fold_mismatches + dir_issue_errors + pair_mismatches + lag_mismatches +
-        busy_lookups + sel_upd_errors + ind_upd_errors + dir_link_differs;
+        busy_lookups + sel_upd_errors + ind_upd_errors + dir_link_differs + repl_unexplained +
+        repl_missed;
     $display("[pred_mon] %0d blocks compared, %0d mismatches, %0d with unwritten long target",
              compares, mismatches, next_unknown);
     $display("[pred_mon] %0d update cycles, %0d lookups right after an update of their row",
@@ -1782,6 +1952,13 @@ module lk_pred_monitor
         "[pred_mon] corners: %0d fills matched an all-zero select entry, %0d indirect fallback writes replaced a long conditional's target, u aged in T1 %0d, T2 %0d, T3 %0d, T4 %0d",
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
+    $display(
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; replacement writes %0d that no retired pair asked for, %0d never written",
+        sel_tag_misses, sel_shared_writes, sel_decays_seen, repl_unexplained, repl_missed);
+    if (DESIGN_SEL_TAG)
+      $display("[pred_mon] select tags read and written by the design: %0d checked, %0d differ",
+               sel_tag_checks, sel_tag_errors);
+    else $display("[pred_mon] select entries of the design carry no tag, so no tag was checked");
     line = "";
     for (int t = 0; t < TAGE_TABLES; t++)
     line = {

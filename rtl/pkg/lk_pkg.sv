@@ -72,6 +72,7 @@ package lk_pkg;
   localparam int SEL_IDX_W = 9;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
+  localparam int SEL_TAG_W = 5;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
@@ -300,6 +301,7 @@ package lk_pkg;
     logic [NEAR_OFF_W-1:0] offset;
     hist_upd_t             upd;
     logic [SEL_CONF_W-1:0] conf;
+    logic [SEL_TAG_W-1:0]  tag;
   } sel_entry_t;
 
   typedef struct packed {
@@ -331,6 +333,21 @@ package lk_pkg;
     key.row = start[13:5] ^ start[22:14] ^ fold ^ path ^ link[SEL_IDX_W-1:0] ^
         SEL_IDX_W'({link[TAGE_IDX_W-1], 4'b0});
     return key;
+  endfunction
+
+  // Select entry tag of a block, from its start alone, so that every history context of one
+  // block carries the same tag. Tag 0 marks an entry shared by blocks of one code, so a start
+  // whose hash is 0 takes 31.
+  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start);
+    logic [SEL_TAG_W-1:0] hash;
+    hash = start[9:5] ^ start[14:10] ^ start[19:15];
+    return (hash == '0) ? '1 : hash;
+  endfunction
+
+  // An entry of the block's own tag or of the shared tag 0 serves the block
+  function automatic logic sel_tag_match(logic [SEL_TAG_W-1:0] entry_tag,
+                                         logic [SEL_TAG_W-1:0] block_tag);
+    return (entry_tag == block_tag) || (entry_tag == '0);
   endfunction
 
   // Lookup issued in P0, one or two blocks. A pair predicted from a block X
