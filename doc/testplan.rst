@@ -511,8 +511,9 @@ trace has been matched. The kernels are described with the golden path.
        loop that runs before it, and a load in the first body faults after 60 passes, which ends
        the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
        238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
-       misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). Shared select rows
-       give 4.10% (273 of 6,661) before select entries carry a tag, so the run fails there
+       misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes
+       with 3.27% (235 of 7,185 second blocks at seed 104). Without the select tag, rows shared
+       by a loop block and a block that starts a pair once per run of that loop gave 4.10%
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -1040,7 +1041,7 @@ were taken when a run was added or changed, and not all of them again on the pre
        and after interrupts to a vector that is not canonical
      - ``top_bad_restart_walk``, ``top_bad_restarts`` (``fault_trap_checks``, at least 1 and
        15)
-     - Reached, and both runs fail on the return stack that the trap recovers (known failures)
+     - Reached and passing (1 and 24 whole-state checks after such a trap)
 
 Cover points
 ------------
