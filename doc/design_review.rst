@@ -561,3 +561,66 @@ recomputed the redirect, fetch-rate and misselect budgets. The redirect latency 
      - low
      - The crossings rows are numbered 37 to 42.
      - None needed
+
+Review of the select tag and the bad-restart checkpoint
+-------------------------------------------------------
+
+Two faults were found in runs of the design and mended with changes to the plan: the select tag
+(rows 50 to 52) and the checkpoint of a bad restart's block (row 53). One reviewer who had no part
+in either received the requirements, the plan, the specification and the two changes, and worked
+cases through them: a one-block loop whose lookups lag four passes behind a decay, two blocks of
+one tag on one row, a restart read and an update-queue replacement meeting a P2 write at one key,
+the L0 write of a decayed fill, and a bad restart with the FTQ full, with a redirect in the cycle
+after it, at reset and named by a later bad restart. The select entry grows from 19 to 24 bits,
+which keeps three 512 x 8 macros a table copy. The reviewer found no fault in the checkpoint and
+the two rows below (51 and 52) in the tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - A select entry has no tag, and its key is shared by a block inside a loop and a block that
+       starts a pair once per run of that loop. The loop block's fills raise the entry to the
+       level within every run, so the other block reads the loop block's code and misselects on
+       every visit. On dense counted loops this gave 4.10% of second blocks.
+     - high
+     - A select entry carries a 5-bit tag of the block start. An entry of another block's tag
+       gives no second block, and a P2 write over it with a count above 0 lowers the count by one
+       and keeps the entry's code and tag.
+     - ``top_nested_loops`` (3.27%, below 4%), and the tag check of the reference model on every
+       entry read in P2 and every select write (``pred_cluster_*``, every top-level run)
+   * - 51
+     - Two blocks of different tags that share a key and need the same code never get a second
+       block. Each fill finds the other's tag at count 0 and writes its own tag at count 0, where
+       the untagged entry climbed to the level and served both.
+     - medium
+     - Tag 0 marks a shared entry, which serves every block at its key, and no block start has
+       tag 0. A confirming fill over another block's entry makes it shared and raises the count,
+       and a shared entry that counts up stays shared.
+     - The shared writes counted by the reference model in ``pred_cluster_*`` (105, 121 and 379
+       in ``_s1``, ``_s2`` and ``_aging``) and ``make rates`` on the whole set. No directed run
+       places two blocks of one code on one row
+   * - 52
+     - The change said that a block loses one pair per visit of the other block. In a one-block
+       loop that the L0 issues, up to four lookups read the decayed entry before the fill that
+       restores it, each giving B1 alone, and their L0 claims are overridden.
+     - low
+     - The specification states the cost from the lag rule.
+     - ``make rates`` (the override counts of every kernel)
+   * - 53
+     - A bad restart gives its empty block a recovery entry but no return-stack checkpoint, so a
+       trap at its fault micro-op restores whatever that FTQ position last held: the checkpoint
+       of a squashed block, of a block 32 entries earlier, or none after reset.
+     - high
+     - lk_hist names the bad restart's block to lk_ras_ind from registers in the cycle it writes
+       the recovery entry, and the stack saves its pointers as that cycle leaves them. This is the
+       only path that gives a block a recovery entry without a P2 write.
+     - ``top_bad_restart_walk`` and ``top_bad_restarts`` (the whole recovered state after every
+       trap at a fault micro-op), and ``ras_stack_seed1`` and ``_seed2`` with bad restarts and
+       traps at their blocks
