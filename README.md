@@ -57,7 +57,10 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   block address XOR global history, path history and the lookup's link, and is checked one stage
   later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
   confidence count that a fill finding the same code with a firm first block raises and every
-  other write clears, and an entry names a second block only at count 7. A restart pair takes its
+  other write clears, and an entry names a second block only at count 7. An entry also carries a
+  five-bit tag of the block start and serves only that block, so a block that shares a row with a
+  busy loop block lowers the loop block's count instead of taking its code. Tag 0 marks an entry
+  shared by blocks that need one code at one key. A restart pair takes its
   second block from a select entry keyed by the restart target alone, read in the redirect
   cycle.
 - Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
@@ -80,7 +83,9 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   Redirects are arbitrated by age (back end, then decode, then align), and a redirect wins over a
   misselect or override in P2.
 - 32-entry return stack with per-block checkpoints and recovery that includes the redirected
-  instruction's push or pop. A call in the first block of a pair and a return in the second meet
+  instruction's push or pop. The empty block of a bad restart gets the stack its redirect
+  recovered as its checkpoint, so a trap at its fault micro-op restores the committed stack. A
+  call in the first block of a pair and a return in the second meet
   in the stack in the same cycle, and the return predicts the call's return address. 512-entry
   indirect table in 256 sets of two ways, indexed by block start, a 20-bit indirect path history
   of eight-bit target hashes and the start of the block before, so an interpreter's dispatch is
