@@ -139,10 +139,11 @@ and also reports measurements on designs that were not kept, each marked as such
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.90 | `make rates` |
-| Fetch rate, straight | >= 6.5 instructions per cycle | 7.85 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.17 | `make rates` |
-| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.21 / 7.64 / 4.37 / 1.68 / 0.98 / 0.32 / 3.57 | `make rates` |
-| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.76, loops_bits 3.73, straight 0.02, interp 0.06, recurse 2.38, ptrchase 3.95, sort 2.22, selfmod 0.00, vm_sv39 1.86 (every kernel met, ptrchase by 0.05 points), each split by cause | `make rates` |
+| Fetch rate, straight | >= 6.5 instructions per cycle | 7.84 | `make rates` |
+| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.18 | `make rates` |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.22 / 7.63 / 4.47 / 1.68 / 0.98 / 0.32 / 3.57 | `make rates` |
+| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.75, loops_bits 4.47, straight 0.02, interp 0.06, recurse 2.21, ptrchase 3.74, sort 1.90, selfmod 0.00, vm_sv39 1.80 (loops_bits misses by 0.47 points, see Known issues), each split by cause | `make rates` |
+| Misselects on the dense counted-loop program `nested_loops.S`, after 238,000 warm-up instructions | < 4% | 3.27% (235 of 7,185 second blocks), fetch rate 7.84 | `make test` (`top_nested_loops`) |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 1,983,204 lookups in the 93 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
@@ -234,6 +235,14 @@ Missed targets:
   launching one. A timing run outside the make targets on the layout without the skew limit also
   found hold violations between unit registers (-201.3 ps at WC), and it was not repeated on this
   layout.
+- loops_bits misselects on 4.47% of its second blocks after warm-up, against the 4% target
+  (`make rates`). The rise from 3.73% came with the select tag and is in loop exits
+  (`exit_changed` 40 to 104): the one-block loop of `dot_backward` (64 trips) now exits as the
+  first block of a pair in 52 of 61 runs, where it exited as the second block and cost an
+  override in 57 of 59. Other blocks' writes at the loop's entry rows used to reset its count and
+  now only lower it, so the loop holds its second block up to the exit, which no select key with
+  nine history bits can see. Two rules were measured, the strict tag (4.56%) and the tag with
+  shared entries (4.47%, kept), and no rule that lets the key see a loop exit was built.
 - `top_pair_pos1` passed on designs before the select confidence count and fails now, against
   the rule that a test that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
@@ -257,7 +266,7 @@ golden path and the reference model, and neither differs.
 
 Weaknesses:
 
-- ptrchase's misselects (3.95%) are 0.05 points below the 4% target, so a small change elsewhere
+- ptrchase's misselects (3.74%) are 0.26 points below the 4% target, so a small change elsewhere
   can take the kernel over it. loops (6.90) keeps 0.40 above its fetch-rate target, and the
   select count costs loops 0.28 instructions per cycle against the design without it.
 - `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
