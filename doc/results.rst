@@ -26,31 +26,31 @@ in the test plan.
      - Redirect latency
    * - loops
      - 6.90
-     - 1.76
+     - 1.75
      - 6
    * - loops_bits
-     - 4.21
-     - 3.73
+     - 4.22
+     - 4.47
      - 6
    * - straight
-     - 7.85
+     - 7.84
      - 0.02
      - 6
    * - interp
-     - 7.64
+     - 7.63
      - 0.06
      - 6
    * - recurse
-     - 4.37
-     - 2.38
+     - 4.47
+     - 2.21
      - 6
    * - ptrchase
      - 1.68
-     - 3.95
+     - 3.74
      - 6
    * - sort
      - 0.98
-     - 2.22
+     - 1.90
      - 6
    * - selfmod
      - 0.32
@@ -58,18 +58,18 @@ in the test plan.
      - 6
    * - vm_sv39
      - 3.57
-     - 1.86
+     - 1.80
      - 7
 
-Every kernel is below the 4% misselect target, ptrchase only just (3.95%). The average fetch rate
-over the nine kernels is 4.17, loops gives 6.90 and straight 7.85, against targets of 4.0 and 6.5.
-Pooled over the set, 0.59% of second blocks misselect (1,389 of 234,267), which we print for
-information only, because the target holds per kernel. interp's dispatch jump is mispredicted on
-10 of 5,412 dispatches (0.18%). A restart takes three cycles to its first FTQ write, and a restart
-pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod) times per restart. The table
-was measured by ``make rates`` on the RTL with the select confidence count at level 7 and the link
-in the select row (commit 5d246c7), and gives the same figures as the kept rows of the rule
-table below.
+Every kernel but loops_bits is below the 4% misselect target. loops_bits misselects on 4.47% of
+its second blocks, which misses the target (see Select tag below), and ptrchase gives 3.74%. The
+average fetch rate over the nine kernels is 4.18, loops gives 6.90 and straight 7.84, against
+targets of 4.0 and 6.5. Pooled over the set, 0.61% of second blocks misselect (1,432 of 236,212),
+which we print for information only, because the target holds per kernel. interp's dispatch jump
+is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to its first FTQ
+write, and a restart pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod) times per
+restart. The table was measured by ``make rates`` on the present RTL, with select entries that
+carry a tag and a back-end model that redirects at every jump to its own fall-through.
 
 ``make rates`` also splits the misselects after warm-up by cause:
 
@@ -85,21 +85,21 @@ table below.
      - Alias
      - First changed
    * - loops
-     - 94
-     - 1
-     - 35
+     - 95
+     - 0
+     - 37
      - 4
      - 0
-     - 2
+     - 0
      - 54
    * - loops_bits
-     - 340
+     - 409
      - 0
-     - 40
-     - 2
-     - 48
-     - 0
-     - 250
+     - 104
+     - 5
+     - 50
+     - 1
+     - 249
    * - straight
      - 0
      - 1
@@ -117,29 +117,29 @@ table below.
      - 0
      - 0
    * - recurse
-     - 271
+     - 280
      - 0
-     - 107
+     - 109
+     - 19
      - 10
-     - 11
-     - 8
-     - 135
-   * - ptrchase
-     - 351
-     - 3
-     - 41
-     - 9
      - 0
-     - 32
-     - 272
+     - 142
+   * - ptrchase
+     - 344
+     - 3
+     - 46
+     - 10
+     - 0
+     - 14
+     - 277
    * - sort
-     - 186
-     - 21
+     - 163
+     - 20
      - 12
      - 25
-     - 10
-     - 37
-     - 123
+     - 9
+     - 5
+     - 132
    * - selfmod
      - 0
      - 0
@@ -149,12 +149,12 @@ table below.
      - 0
      - 0
    * - vm_sv39
-     - 116
-     - 2
-     - 4
-     - 0
+     - 114
      - 0
      - 3
+     - 0
+     - 0
+     - 0
      - 111
 
 "Alias" counts entries last written for a pair from another block, or for a restart pair not by
@@ -164,8 +164,8 @@ block whose code now differs while it is firm or weak, and "long target" a SEL_L
 another second-block target. A fifth cause, the same code with another history update, counts 0
 on every kernel. No misselect of the set falls outside these causes (the unnamed
 column of ``make rates`` is 0 on every kernel). Most remaining misselects are on ordinary pairs
-whose first block's next block changed since the write. Of ptrchase's 351 misselects on
-ordinary pairs, 319 were looked up with other newest history bits or another path history than at
+whose first block's next block changed since the write. Of ptrchase's 344 misselects on
+ordinary pairs, 330 were looked up with other newest history bits or another path history than at
 the write (other_history), so a longer key could tell them apart.
 
 Misselects
@@ -390,6 +390,74 @@ loops, recurse and ptrchase (3.86% to 3.95%). We kept it because without it loop
 are 7. Higher levels cost loops 0.28 instructions per cycle against db2e000, because a loop
 exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
 moves by more than a point between rules whose misselects differ little, which we did not trace.
+
+Select tag
+~~~~~~~~~~
+
+A select entry once had no tag, so a row could be shared by a block inside a loop and a block
+that starts a pair once per run of that loop. The loop block's fills raised the entry to the level
+within every run, and the other block then misselected on the loop block's code at every visit.
+``top_nested_loops`` (dense counted loops, RESOLVE=14, no stall, after 238,000 warm-up
+instructions) measured 4.10% (273 of 6,661 second blocks) on that design. Each entry now carries
+a five-bit tag of the block start, a write over another block's entry lowers its count instead of
+taking it over, and tag 0 marks an entry shared by blocks that need one code at one key (see the
+specification's Select writes). Two rules were measured with ``make rates`` on the whole set, each
+against a reference model that follows it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - loops
+     - loops_bits
+     - straight
+     - recurse
+     - ptrchase
+     - sort
+     - vm_sv39
+     - nested_loops
+   * - No tag (the design before)
+     - 1.76
+     - 3.73
+     - 0.02
+     - 2.38
+     - 3.95
+     - 2.22
+     - 1.86
+     - 4.10
+   * - Tag, decay over another block's entry
+     - 1.79
+     - 4.56
+     - 0.00
+     - 2.20
+     - 3.59
+     - 1.85
+     - 1.80
+     - 3.26
+   * - Tag with shared entries (kept)
+     - 1.75
+     - 4.47
+     - 0.02
+     - 2.21
+     - 3.74
+     - 1.90
+     - 1.80
+     - 3.27
+
+interp and selfmod stay at 0.06% and 0.00%. The fetch rates move by 0.01 to 0.13 (straight 7.72
+with the first rule), and the nested_loops figure is that of ``top_nested_loops`` (``make test``),
+not of ``make rates``.
+
+The tag leaves loops_bits above the target. Its extra misselects are loop exits (``exit_changed``
+40 before, 104 now), and a trace of the model's P2 records (``+PRED_TRACE``, not a make target)
+puts 52 of them on the one-block loop of ``dot_backward`` (64 trips), against 2 before. Before the
+tag, writes of other blocks at the rows that the loop's first passes look up reset the loop
+block's count to 0, and the loop climbed back to the level late in each run, so its last pass fell
+in the second block of a pair in 57 of 59 runs and cost an override there. With the tag those
+writes only lower the count, the loop gets one more pair at its entry, and its last pass falls in
+the first block in 52 of 61 runs, where it misselects. The select row holds the nine newest
+history bits, which are all taken in such a loop, so no entry can see the exit. A rule that lets
+the key see a loop exit was not built.
 
 Restart pairs and vm_sv39
 ~~~~~~~~~~~~~~~~~~~~~~~~~
