@@ -357,8 +357,10 @@ conditional whose target differs from A's ``pred_second_target``, and A's select
 ``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
 indirect table, and when the block's lookup predicted that exit, missed the indirect table
 (``ind_hit`` clear) and so fell back on a zero long target, also the target array, with the
-actual target as long target at the exit's slot. Every target-array write
-of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
+actual target as long target at the exit's slot. An indirect exit that the lookup did not
+predict has no predicted target, so it writes the indirect table even when it jumped to its own
+fall-through, where the back end redirects although ``pred_next`` equals the target. Every
+target-array write of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
 allocates an entry with ``long_slot`` 2 and the call's target.
 
 Update room

@@ -776,7 +776,7 @@ package tb_pred_pkg;
         e.exit_type     = last.stype;
         e.exit_target   = last.pred_next;
         exit_predicted  = b.lookup.exit_valid && int'(b.lookup.exit_slot) == last.slot;
-        e.ind_predicted = exit_predicted ? b.lookup.next : last.pc + pc_t'(2 * last.len);
+        e.ind_predicted = exit_predicted ? b.lookup.next : '0;
       end
     end
 
@@ -805,7 +805,10 @@ package tb_pred_pkg;
     // A wrong indirect target writes the indirect table, and also the target array when the
     // lookup predicted this exit, missed the indirect table and fell back on a zero long target.
     // Every target-array write of a block with an indirect exit carries the actual target.
-    e.allow_ind = e.exit_valid && is_indirect(e.exit_type) && e.exit_target != e.ind_predicted;
+    // An indirect exit the lookup did not predict has no predicted target, so it writes the
+    // indirect table even when it jumped to its own fall-through.
+    e.allow_ind = e.exit_valid && is_indirect(e.exit_type) &&
+        (!exit_predicted || e.exit_target != e.ind_predicted);
     ind_fallback = e.allow_ind && exit_predicted && !b.lookup.ind_hit && b.lookup.next == '0;
     e.ind_long = e.exit_valid && is_indirect(e.exit_type);
     e.need_ind = b.lookup_valid && e.allow_ind;
