@@ -996,9 +996,10 @@ cycle after the block that makes them retires.
   merges into that way, so a set never holds one tag in two ways.
   Target-array results carry the entry's raw types. Masking by ``nslots`` and ``clear_slots`` is
   done in P2.
-* Indirect: when the exit was an indirect jump or call whose target differs from the predicted one,
-  an indirect update (``ind_update_t``) carries the block's start, the lookup's snapshot ``ipath``,
-  its ``ipl`` and the actual target. The queue forms ``ipl`` again at retirement as ``th`` of the
+* Indirect: when the exit was an indirect jump or call that the lookup did not predict as the exit,
+  or whose target differs from the predicted one, an indirect update (``ind_update_t``) carries the
+  block's start, the lookup's snapshot ``ipath``, its ``ipl`` and the actual target. An exit that
+  was not predicted has no predicted target, even when its target is its own fall-through. The queue forms ``ipl`` again at retirement as ``th`` of the
   start of the block that moved into the queue just before this one, blocks with ``nslots`` 0
   included, or 0 for a restart block. The update reads its set in
   its first cycle and writes one way in its second: the way that holds its tag, else the lowest
