@@ -315,8 +315,11 @@ trace has been matched. The kernels are described with the golden path.
        times (``dec_after_align``), each followed by decode's own redirect, at the stale jump and
        to its own target, winning in the next cycle
    * - ``top_pair_misselect_full``
-     - ``pair_mix.S`` with retire naming held 150 of every 200 cycles. A misselect must be
-       followed by the FTQ stall in the next cycle
+     - ``pair_mix.S`` with retire naming held 145 of every 150 cycles, so the FTQ stays near
+       full and is often written with one entry free. A misselect must be followed by the FTQ
+       stall in the next cycle at least twice (``misselect_then_stall``). At seed 65 it is
+       reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4). The earlier hold of 150 of
+       every 200 cycles reached it 0 times once select entries carried a tag
    * - ``top_pair_pos1``
      - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
        and an interrupt with ``after`` set must each name position 1. The run fails on the

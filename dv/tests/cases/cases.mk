@@ -225,10 +225,12 @@ run-top_pair_dropped_misselect_align:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_drop_align.S SEED=70 \
 	  RESOLVE=8 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_ALIGN"
 
-# Retire naming held 150 of every 200 cycles, so the FTQ fills while misselects go on
+# Retire naming held 145 of every 150 cycles. The FTQ then stays near full, and the redirects
+# in each hold drop it a few entries below the stall level, so many pairs are written with one
+# entry free. A hold of 150 of 200 met no misselect there once select entries carried a tag.
 run-top_pair_misselect_full:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=65 \
-	  RUN_ARGS="+RETIRE_HOLD=150 +RETIRE_HOLD_EVERY=200 +REQUIRE_MISSELECT_THEN_STALL"
+	  RUN_ARGS="+RETIRE_HOLD=145 +RETIRE_HOLD_EVERY=150 +REQUIRE_MISSELECT_THEN_STALL=2"
 
 run-top_pair_pos1:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
