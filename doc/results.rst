@@ -646,26 +646,21 @@ period in layout, and to no more than the period less 75 ps in synthesis. An IFU
 IFU's deadline (1,500 ps, or 1,420 ps in synthesis after rounding), and IFU inputs keep the IFU's
 input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
-On the RTL at commit 5d246c7, ``make budgets`` gives a kept-hierarchy netlist of 632,866 cells
-and 72,859 registers (296,785 um^2). It meets 2,500 ps with the 75 ps kept: in OpenSTA its worst
-slack is 147.9 ps without the 75 ps (72.9 ps beyond them) and its total negative slack is 0, and
-the synthesis estimate meets the clock with 25 ps beyond the 75 ps. The latest path of both runs
-from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``); in OpenSTA it passes
-lk_hist, lk_ftq and lk_hist again on the way. The table changed against the one committed before
-(147 of its lines), and it was committed again.
+On the present RTL, ``make budgets`` gives a kept-hierarchy netlist of 637,349 cells and 72,976
+registers (297,495 um^2). In OpenSTA its worst setup slack with the 75 ps kept is 104.4 ps and its
+total negative slack is 0. The synthesis estimate of the same netlist misses the 75 ps by 23 ps,
+on the path from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``). The
+table was made again on this RTL and committed.
 
-No data port keeps the fixed shares of ``syn/pnr/unit.sdc`` whole. Of the 184 data ports of the
-ten units (clock and reset aside), 44 have some bits, 73 in all, that the table leaves out and
-that fall back to the shares. 66 of those bits, on 41 ports, are constants:
-the driving unit ties them off (a tie cell, or a buffer of one), so no path crosses them. The
-other seven are IFU inputs that no timed path reads: ``i_csr`` bits 5, 6 and 8 into lk_hist and
-lk_itlb, and ``i_l2_resp`` bit 0 into lk_itlb. No output gets a minimum delay above its maximum.
-In layout the outputs count from the reference register with a maximum delay of the period less
-the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an output that no timed
-path reads), so it stays above the minimum of -32 ps.
+177 bits on 46 of the data ports fall back to the fixed shares of ``syn/pnr/unit.sdc``, because
+no timed path reaches or reads them (the driving unit ties them off, or no timed path of the IFU
+reads them). They were not sorted further on this run. No output gets a minimum delay above its
+maximum. In layout the outputs count from the reference register with a maximum delay of the
+period less the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an output
+that no timed path reads), so it stays above the minimum of -32 ps.
 
-``make pnr`` gives the table below on the present RTL, whose synthesized logic is that of commit
-5d246c7. The ten units were run two at a time by ``make tools-pnr-unit TOP=<unit>
+``make pnr`` gives the table below on the present RTL, with the hold figures of 32 ps at every
+border and the 75 ps kept in the units' synthesis. The ten units were run two at a time by ``make tools-pnr-unit TOP=<unit>
 FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the target that ``make pnr`` calls for
 one unit after another, and the table is that of ``make tools-pnr-table``. Slacks are the worst
 negative or least positive slack in ps on the extracted parasitics, at the slow corner (WC) and the
@@ -675,8 +670,16 @@ shared with other work.
 
 Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
 RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
-corners, by 23 ps at the least. Four units pass: lk_dec, lk_itlb, lk_align and lk_ras_ind. Six miss
-setup at WC, and two of them (lk_ftq and lk_icache) at BC as well, each by less than 17 ps there.
+corners, by 7.5 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
+Seven miss setup at WC, and lk_icache also at BC by 8.1 ps. The synthesis estimates of the unit
+netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb
+(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 49 ps (lk_bp_sel), 75 ps
+(lk_ftq), 94 ps (lk_icache), 142 ps (lk_bp_dir), 153 ps (lk_hist) and 207 ps (lk_btb). Against the
+layout before these constraints (outputs held to 0 ps and inputs assumed at 50 ps, no margin in
+the units' synthesis), setup at WC moved from 9.6 to -3.3 ps in lk_ras_ind, -15.5 to -59.7 in
+lk_bp_sel, -30.0 to -26.8 in lk_hist, -99.0 to -39.9 in lk_ftq, -136.5 to -67.9 in lk_bp_dir,
+-170.6 to -140.3 in lk_icache and -202.7 to -177.2 in lk_btb, and the least hold slack at BC from
+23.0 to 7.5 ps.
 
 .. list-table::
    :header-rows: 1
@@ -693,135 +696,135 @@ setup at WC, and two of them (lk_ftq and lk_icache) at BC as well, each by less 
      - Worst path
      - Result
    * - lk_dec
-     - 11,957
-     - 15,202
+     - 11,987
+     - 15,429
      - 0
-     - 30.4
-     - 29.7
-     - 91.6
-     - 34.1
-     - 1
+     - 35.8
+     - 26.2
+     - 91.4
+     - 18.4
+     - 5
      -
      - pass
    * - lk_itlb
-     - 33,166
-     - 36,720
+     - 33,142
+     - 36,355
      - 0
-     - 72.0
-     - 30.5
-     - 215.7
-     - 35.3
-     - 2
+     - 73.0
+     - 34.4
+     - 171.3
+     - 21.8
+     - 4
      -
      - pass
    * - lk_align
-     - 134,478
-     - 156,479
+     - 134,741
+     - 153,985
      - 0
-     - 22.3
-     - 29.6
-     - 131.0
-     - 34.2
-     - 15
+     - 41.3
+     - 34.8
+     - 121.3
+     - 18.7
+     - 11
      -
      - pass
    * - lk_ras_ind
-     - 31,024
-     - 33,711
+     - 31,422
+     - 33,990
      - 6
-     - 9.6
-     - 39.3
-     - 79.7
-     - 26.5
-     - 2
-     -
-     - pass
+     - -3.3
+     - 32.9
+     - 86.3
+     - 11.4
+     - 8
+     - WC: the register ``u_table.p2_result_r`` to ``o_ind``
+     - FAIL
    * - lk_hist
-     - 140,869
-     - 156,340
+     - 143,892
+     - 159,032
      - 18
-     - -30.0
-     - 27.8
-     - 20.2
-     - 23.0
-     - 12
+     - -26.8
+     - 13.9
+     - 22.4
+     - 7.5
+     - 9
      - WC: ``i_p2_correct`` to ``o_p0``, through the unit
      - FAIL
-   * - lk_bp_sel
-     - 34,611
-     - 46,386
-     - 48
-     - -15.5
-     - 30.0
-     - 59.1
-     - 32.0
-     - 6
-     - WC: the register ``sel_r`` to ``o_l0_write``
-     - FAIL
    * - lk_ftq
-     - 79,367
-     - 95,716
+     - 79,233
+     - 97,604
      - 64
-     - -99.0
-     - 37.5
-     - -15.4
-     - 26.2
-     - 8
-     - WC and BC: ``i_restart`` to ``o_fetch_req``, through the unit
+     - -39.9
+     - 44.9
+     - 73.2
+     - 17.2
+     - 9
+     - WC: the register ``hist_rd_idx_r`` to ``o_hist_rd``
      - FAIL
-   * - lk_icache
-     - 82,367
-     - 100,365
-     - 36
-     - -170.6
-     - 52.2
-     - -16.9
-     - 24.0
-     - 13
-     - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
+   * - lk_bp_sel
+     - 35,914
+     - 48,914
+     - 48
+     - -59.7
+     - 20.4
+     - 50.8
+     - 20.0
+     - 5
+     - WC: ``i_restart_read`` into a select-table RAM (512 x 8)
      - FAIL
    * - lk_bp_dir
-     - 31,289
-     - 39,167
+     - 31,299
+     - 38,539
      - 24
-     - -136.5
-     - 60.9
-     - 25.4
-     - 35.4
-     - 3
-     - WC: ``i_p0_snap`` into a tagged-table RAM address (256 x 256)
+     - -67.9
+     - 41.6
+     - 38.2
+     - 30.5
+     - 5
+     - WC: ``i_p0_snap`` into a tagged-table RAM (256 x 256)
+     - FAIL
+   * - lk_icache
+     - 82,342
+     - 98,536
+     - 36
+     - -140.3
+     - 30.1
+     - -8.1
+     - 17.4
+     - 11
+     - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
      - FAIL
    * - lk_btb
-     - 57,312
-     - 71,403
+     - 58,648
+     - 73,898
      - 32
-     - -202.7
-     - 42.9
-     - 36.8
-     - 32.5
+     - -177.2
+     - 44.4
+     - 36.1
+     - 23.4
      - 5
-     - WC: ``i_p0`` into a way RAM address (256 x 256)
+     - WC: ``i_p0`` into a way RAM (256 x 256)
      - FAIL
 
 The clock tree of every unit is built with a skew limit of 30 ps (see ``tools/README.rst``). Without
 it the tree is timing-driven and reached the RAM and register-file macros 80 to 300 ps before the
 unit's registers. Every unit miss was then a path from an input port into a macro pin, because
-the input time counts from a register's clock. The previous layout of the same RTL, without the
-limit, missed setup at WC in seven units (lk_ras_ind -16.6, lk_hist -129.2, lk_bp_sel -180.2,
-lk_ftq -240.6, lk_icache -269.9, lk_bp_dir -272.5 and lk_btb -460.7 ps), four of them at BC
+the input time counts from a register's clock. A layout of the RTL before the select tag and
+without the limit missed setup at WC in seven units (lk_ras_ind -16.6, lk_hist -129.2, lk_bp_sel
+-180.2, lk_ftq -240.6, lk_icache -269.9, lk_bp_dir -272.5 and lk_btb -460.7 ps), four of them at BC
 (lk_ftq -74.8, lk_btb -69.6, lk_icache -60.8, lk_bp_dir -36.9), and left three router DRC
-violations in lk_icache. With the limit every unit's macro clock pins lie inside the range of its
-register clocks (lk_ras_ind 161 to 166 ps against 160 to 179 ps, lk_btb 452 to 483 ps against 452
-to 486 ps at WC). The limit gave up some hold slack at BC (lk_hist 34.0 to 23.0 ps, lk_icache 35.4
-to 24.0 ps), which stays met.
+violations in lk_icache. In the layout of that RTL with the limit, every unit's macro clock pins
+lay inside the range of its register clocks (lk_ras_ind 161 to 166 ps against 160 to 179 ps, lk_btb 452 to 483 ps against 452
+to 486 ps at WC), and the limit gave up some hold slack at BC (lk_hist 34.0 to 23.0 ps, lk_icache
+35.4 to 24.0 ps).
 
-Only lk_bp_dir and lk_btb still miss on a path into a RAM. There the macro clock is now 28 to 29 ps
-behind the reference register, and the rest is logic after a late input: 348 ps after an arrival
-at 2,210 ps in lk_bp_dir, and 604 ps after 2,020 ps in lk_btb, where the ``i_p0`` bit ends in a
-chain of buffers and inverters on its way to the way RAM. The other misses are port-to-port and
-register-to-output paths whose times the budgets set, and the clock tree does not change them.
-The latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, still holds the
-tree depths without the limit (for example 300 ps for lk_ftq against 261 ps now).
+lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address, where the
+input's logic follows an arrival late in the period (in the layout before these constraints, 348 ps
+of logic after an arrival at 2,210 ps in lk_bp_dir, and 604 ps after 2,020 ps in lk_btb). The
+other misses are port-to-port and register-to-output paths whose times the budgets set, and the
+clock tree does not change them. The latency table in ``syn/pnr/unit.sdc``, which only the units'
+synthesis reads, still holds the tree depths without the skew limit (for example 300 ps for
+lk_ftq).
 
 ``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal

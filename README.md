@@ -157,10 +157,10 @@ and also reports measurements on designs that were not kept, each marked as such
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
 | Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb, lk_align and lk_ras_ind pass. Six units miss setup at WC by 15.5 (lk_bp_sel), 30.0 (lk_hist), 99.0 (lk_ftq), 136.5 (lk_bp_dir), 170.6 (lk_icache) and 202.7 ps (lk_btb), two of them also at BC (lk_ftq 15.4, lk_icache 16.9) | `make pnr` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 26.8 (lk_hist), 39.9 (lk_ftq), 59.7 (lk_bp_sel), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -98.5 ps, setup BC +462.1 ps, hold WC -394.1 ps and hold BC -214.4 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,359 cycles out of reset of top_reset_mid | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The last run, with a proof budget of 5,400 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes). lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure. The run took 7,685 s. The run before it on this RTL ended the same way | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure. Earlier runs on the RTL before the select tag ended the same way, one of them with a budget of 5,400 s | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,003 of 1,003), branch 99.1% (1,114 of 1,124), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. 26 were killed by `make mutants` on 5d246c7. Rows m17 and m18 left the table when the reset work removed their lines, and m39 and m40, drawn to replace them, were killed by a run of the two rows alone on 5dc02f1 | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on e6c06d4 (59 s for the faults after the unchanged runs): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
@@ -169,31 +169,37 @@ and also reports measurements on designs that were not kept, each marked as such
 Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
 constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size.
 Only lk_bp_sel adds settings of its own, a wider pin spacing. The port budgets come from
-`make budgets`, which times the IFU synthesized with its ten units kept (632,866 cells, meeting
-2,500 ps with 72.9 ps beyond the 75 ps kept). Each border time lies on the delay-proportional
-stretch of the worst paths through it, and it is both the driver's output deadline and the
-receiver's input arrival, so on every path between two units the two budgets add up to no more
-than the period. No data port keeps the template's fixed shares whole. 73 bits on 44 ports fall
-back to them: 66 are constants tied off in the driving unit, and 7 are IFU input bits that no
-timed path reads. The combinational crossings between units, each with its budget split, are
-listed in [doc/results.rst](doc/results.rst).
+`make budgets`, which times the IFU synthesized with its ten units kept (637,349 cells, worst
+setup slack 104.4 ps beyond the 75 ps kept, in static timing without wires). Each border time lies
+on the delay-proportional stretch of the worst paths through it, once over the period for the
+layout and once over the period less the 75 ps margin for the unit's synthesis, and it is both the
+driver's output deadline and the receiver's input arrival. On every path between two units the two
+budgets therefore add up to no more than the period in layout, and keep the margin in synthesis,
+where each unit is also synthesized with 75 ps of clock uncertainty. For hold, every unit input
+assumes the fastest clock-to-output of the platform's flops at the fast corner (32 ps) and every
+unit output is held to the same figure, so the two runs on a net between units check one window.
+177 bits on 46 ports fall back to the template's fixed shares, because no timed path reaches or
+reads them. The combinational crossings between units, each with its budget split, are listed in
+[doc/results.rst](doc/results.rst).
 
-| Unit | Cells | Macros | Setup WC (ps) | Hold WC | Setup BC | Hold BC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| lk_dec | 15,202 | 0 | 30.4 | 29.7 | 91.6 | 34.1 | pass |
-| lk_itlb | 36,720 | 0 | 72.0 | 30.5 | 215.7 | 35.3 | pass |
-| lk_align | 156,479 | 0 | 22.3 | 29.6 | 131.0 | 34.2 | pass |
-| lk_ras_ind | 33,711 | 6 | 9.6 | 39.3 | 79.7 | 26.5 | pass |
-| lk_bp_sel | 46,386 | 48 | -15.5 | 30.0 | 59.1 | 32.0 | miss |
-| lk_hist | 156,340 | 18 | -30.0 | 27.8 | 20.2 | 23.0 | miss |
-| lk_ftq | 95,716 | 64 | -99.0 | 37.5 | -15.4 | 26.2 | miss |
-| lk_bp_dir | 39,167 | 24 | -136.5 | 60.9 | 25.4 | 35.4 | miss |
-| lk_icache | 100,365 | 36 | -170.6 | 52.2 | -16.9 | 24.0 | miss |
-| lk_btb | 71,403 | 32 | -202.7 | 42.9 | 36.8 | 32.5 | miss |
+| Unit | Cells | Macros | Setup WC (ps) | Hold WC | Setup BC | Hold BC | Synthesis estimate against 2,425 ps | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lk_dec | 15,429 | 0 | 35.8 | 26.2 | 91.4 | 18.4 | missed by 12 ps | pass |
+| lk_itlb | 36,355 | 0 | 73.0 | 34.4 | 171.3 | 21.8 | met, 3 ps to spare | pass |
+| lk_align | 153,985 | 0 | 41.3 | 34.8 | 121.3 | 18.7 | missed by 1 ps | pass |
+| lk_ras_ind | 33,990 | 6 | -3.3 | 32.9 | 86.3 | 11.4 | missed by 2 ps | miss |
+| lk_hist | 159,032 | 18 | -26.8 | 13.9 | 22.4 | 7.5 | missed by 153 ps | miss |
+| lk_ftq | 97,604 | 64 | -39.9 | 44.9 | 73.2 | 17.2 | missed by 75 ps | miss |
+| lk_bp_sel | 48,914 | 48 | -59.7 | 20.4 | 50.8 | 20.0 | missed by 49 ps | miss |
+| lk_bp_dir | 38,539 | 24 | -67.9 | 41.6 | 38.2 | 30.5 | missed by 142 ps | miss |
+| lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
+| lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
 
 All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for
 each unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net
-routed, no router DRC violation and its routed netlist proved equal to its RTL. The clock tree of
+routed, no router DRC violation and its routed netlist proved equal to its RTL. The synthesis
+column is the synthesis estimate of the netlist that the layout starts from, against 2,500 ps with
+the 75 ps margin kept, and only lk_itlb meets it. The clock tree of
 each unit is built with a skew limit of 30 ps, which keeps the macros' clock pins with the
 registers (see [doc/results.rst](doc/results.rst) for the layout without it). The assembled run
 (`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
