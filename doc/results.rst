@@ -1,10 +1,10 @@
 Measured results
 ================
 
-Each table below names the make target that measured it and the RTL it was measured on. The
-port budgets and the combinational crossings are of the RTL at commit 5d246c7. The RTL since then
-differs only in checks that synthesis leaves out, and the fetch rates, the unit layouts, the
-gate-level run and the equivalence proof were measured again on the present RTL.
+Each table below names the make target that measured it and the RTL it was measured on. The fetch
+rates, the port budgets, the unit layouts, the assembled run, the gate-level run, the equivalence
+proof and the synthesis figures are of the present RTL. The combinational crossings were listed on
+the RTL at commit 5d246c7 and were not listed again on the present RTL.
 Where it helps to explain a figure, the text also reports measurements on designs that were not
 kept, among them the design at commit db2e000, on which the select rules were first compared. Each
 such paragraph says so and names the make target that took the figure, where one did.

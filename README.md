@@ -130,8 +130,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 
 ## Measured results
 
-The table is of the RTL at the head of this branch, whose synthesized logic is that of commit
-5d246c7 (the RTL since then changes only checks that synthesis leaves out). The rate figures come from the long build of each kernel, with RESOLVE=14
+The table is of the RTL at the head of this branch. The rate figures come from the long build of
+each kernel, with RESOLVE=14
 and a back end that does not stall, counted after a warm-up pass (the rule and each kernel's class
 are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst) gives the details
 and also reports measurements on designs that were not kept, each marked as such.
