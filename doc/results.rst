@@ -1137,23 +1137,22 @@ Gate-level run and equivalence
 ------------------------------
 
 ``make gls`` runs the kept-hierarchy netlist of the present RTL alone, with no RTL of the design
-beside it, from every register and RAM read port unknown (72,859 register outputs and 228 macro
+beside it, from every register and RAM read port unknown (72,976 register outputs and 228 macro
 read ports). top_straight and top_reset_mid pass with the golden path and the predictor checks
-(3,585 and 8,242 lookups, none differing from the reference model), and none of the 20 control
+(3,591 and 8,248 lookups, none differing from the reference model), and none of the 20 control
 output bits is unknown in the last cycle of each reset, in the first cycle after it, or in any of
-the 10,359 cycles out of reset of top_reset_mid. The two runs took 4.6 minutes after synthesis.
+the 10,374 cycles out of reset of top_reset_mid.
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
-compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The last
-run, with a proof budget of 5,400 s (``EQ_WALL_S=5400``) and two proofs at a time, proved ten of
-the eleven modules from power-up and ended in 7,685 s. The lk_align proof ended without an answer
-(exit 2) from power-up after about 2,000 s, because no relation was found between the registers
-(1,173 of them found no partner), and again in the proof after a reset, which used up its budget.
-The run before it, with the default budget of 1,800 s, ended the same way for lk_align after
-proving the other ten. The routed lk_align netlist of ``make pnr``, synthesized from the unit
-alone, is proved equal to the RTL, and on the RTL of db2e000 all eleven modules of its kept-hierarchy netlist
-were proved.
+compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The run
+with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
+from power-up and ended in 3,294 s. The lk_align proof ended without an answer (exit 2) from
+power-up, because no relation was found between the registers (1,173 of them found no partner),
+and again in the proof after a reset, which used up its budget. Runs on the RTL before the select
+tag ended the same way, one of them with a budget of 5,400 s. The routed lk_align netlist of
+``make pnr``, synthesized from the unit alone, is proved equal to the RTL, and on the RTL of
+db2e000 all eleven modules of its kept-hierarchy netlist were proved.
 
 .. list-table::
    :header-rows: 1
@@ -1163,47 +1162,47 @@ were proved.
      - Seconds
      - Result
    * - lk_btb
-     - 58,162
-     - 30
-     - proved
-   * - lk_hist
-     - 137,858
-     - 519
-     - proved
-   * - lk_icache
-     - 84,831
-     - 404
-     - proved
-   * - lk_bp_sel
-     - 38,444
+     - 58,659
      - 44
      - proved
+   * - lk_hist
+     - 137,346
+     - 449
+     - proved
+   * - lk_icache
+     - 84,426
+     - 490
+     - proved
+   * - lk_bp_sel
+     - 38,558
+     - 49
+     - proved
    * - lk_ftq
-     - 84,162
-     - 238
+     - 83,936
+     - 99
      - proved
    * - lk_bp_dir
-     - 31,641
-     - 27
+     - 31,827
+     - 21
      - proved
    * - lk_align
-     - 116,080
-     - 7,137
-     - no answer (exit 2), a failure
+     - 119,538
+     - 2735
+     - no answer (exit 2), from power-up and after reset
    * - lk_itlb
-     - 38,672
-     - 127
+     - 38,935
+     - 31
      - proved
    * - lk_ras_ind
-     - 30,728
-     - 116
+     - 31,801
+     - 47
      - proved
    * - lk_dec
-     - 12,197
-     - 8
+     - 12,210
+     - 6
      - proved
    * - lk_ifu, ten boxes
-     - 101
+     - 123
      - 1
      - proved
 
