@@ -218,22 +218,26 @@ tree balances the units.
 
 Missed targets:
 
-- Place and route does not pass, so no release is named. Six of ten units miss setup in layout
-  (see the table above, worst lk_btb by 202.7 ps at WC), two of them also at BC by less than
-  17 ps. lk_bp_dir and lk_btb miss on a path from a late input into a RAM address, where the
-  input's logic and buffer chain take 348 and 604 ps. The other four misses are port-to-port or
-  register-to-output paths (lk_hist `i_p2_correct` to `o_p0`, lk_bp_sel `sel_r` to
-  `o_l0_write`, lk_ftq `i_restart` to `o_fetch_req`, lk_icache `f1_id_r` to `o_tlb_lookup`)
-  whose times the budgets set. Three attempts at the unit layouts were made on this RTL or its
-  predecessors. The first two (on the RTL of db2e000 and of 84432c0) gave best figures per unit
-  of lk_btb -256.5, lk_ftq -237.4, lk_bp_sel -107.9 and lk_bp_dir -137.1 ps (db2e000) and
-  lk_ras_ind +27.7 ps (84432c0). The third added the clock-tree skew limit, and its figures are
-  those of the table. The budgets and the constraint method were not changed again.
-- `make equiv` does not decide lk_align in the kept-hierarchy netlist. In two runs on the present
-  RTL its proof ended without an answer (exit 2), which counts as a failure, the second time with
-  a budget of 5,400 s from power-up and again after a reset. 1,173 of its registers found no
-  partner. The other ten proofs of both runs passed, and the routed lk_align netlist of
-  `make pnr`, synthesized from the unit alone, was proved.
+- Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
+  (see the table above, worst lk_btb by 177.2 ps at WC), lk_icache also at BC by 8.1 ps.
+  lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address. The other
+  four misses are port-to-port or register-to-output paths (lk_hist `i_p2_correct` to `o_p0`,
+  lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to `o_tlb_lookup`, lk_ras_ind
+  `p2_result_r` to `o_ind`) whose times the budgets set. This layout is the first with hold
+  checked on both sides of every net between units and with the 75 ps margin kept in the units'
+  synthesis and budgets. Three attempts were made on earlier RTL, whose best figures per unit were
+  lk_bp_sel -15.5, lk_hist -30.0, lk_ftq -99.0, lk_bp_dir -136.5, lk_icache -170.6 and lk_btb
+  -202.7 ps, with lk_ras_ind passing, all under the weaker constraints.
+- The unit netlists that the layouts start from are synthesized with 75 ps kept for layout, and
+  their synthesis estimates miss that margin in nine of ten units: by 1 ps (lk_align), 2
+  (lk_ras_ind), 12 (lk_dec), 49 (lk_bp_sel), 75 (lk_ftq), 94 (lk_icache), 142 (lk_bp_dir), 153
+  (lk_hist) and 207 ps (lk_btb). Only lk_itlb meets it, with 3 ps to spare.
+- `make equiv` does not decide lk_align in the kept-hierarchy netlist. On the present RTL its
+  proof ended without an answer (exit 2) from power-up, where 1,173 of its registers found no
+  partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
+  failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
+  from the unit alone, was proved. Runs on the RTL before the select tag ended the same way, one
+  with a budget of 5,400 s.
 - The assembled IFU misses setup at WC by 98.5 ps and hold by 394.1 ps (WC) and 214.4 ps (BC).
   The misses show the clock skew between the units' own trees (mean register clock from 105.5 ps
   in lk_dec to 444.8 ps in lk_btb), which no top-level tree balances in this run. The worst setup
