@@ -588,13 +588,14 @@ choice of history states and the link's subtraction into the select write buffer
 missed by 58 ps. The keys of a correction are now formed for both of its state choices, and the P2
 check only picks one.
 
-The present RTL gives 640,520 cells, 71,221 registers and 298,287 um^2, and meets the clock with
-19 ps beyond the 75 ps kept. The latest path is again the cache path above. The redirect input
-reaches the select write buffer with 54 ps and the select RAMs' write enables with 68 ps to spare,
-and the select RAM addresses are no longer among the worst paths listed. The macros are those of
-db2e000, except that the select tables now take 48 of 512 x 8, three for each 19-bit entry. The
-cache path moved by 38 ps between these runs without a change to the cache, so margins of this
-size can come and go with changes elsewhere in the design.
+The RTL before the select tag gave 640,520 cells, 71,221 registers and 298,287 um^2, and met the
+clock with 19 ps beyond the 75 ps kept, with its latest path in the cache. The present RTL, with
+the select tag and the bad-restart port, gives 643,544 cells, 71,355 registers and 298,339 um^2,
+and meets the clock with 22 ps beyond the 75 ps kept. The latest path is again the cache path
+from the fetch queue's ``f1_id_r`` to the fill unit's line register. The select tables still take
+48 macros of 512 x 8, three for each entry, which is 24 bits with the tag. The cache path moved by
+38 ps between runs without a change to the cache, so margins of this size can come and go with
+changes elsewhere in the design.
 
 Reset is kept off the predictor's stage valids, which removes a path from the reset input through
 each predictor unit. On a design that was not kept, with that change alone, ``make synth`` missed

@@ -155,8 +155,8 @@ and also reports measurements on designs that were not kept, each marked as such
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 14.7 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 65e8408, on an 8-core machine with an empty HOME that was also running one proof. Within it, mutants took 300 s, coverage 545 s and formal 282 s | `.ci/run` |
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). The other runs that passed before pass again | `make test` |
-| Cells, registers, area | | 640,520 cells, 71,221 registers, 298,287 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 19 ps beyond the 75 ps kept (94 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register | `make synth` |
+| Cells, registers, area | | 643,544 cells, 71,355 registers, 298,339 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 22 ps beyond the 75 ps kept (97 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 26.8 (lk_hist), 39.9 (lk_ftq), 59.7 (lk_bp_sel), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -98.5 ps, setup BC +462.1 ps, hold WC -394.1 ps and hold BC -214.4 ps (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,976 register outputs and 228 macro read ports start unknown). 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,374 cycles out of reset of top_reset_mid | `make gls` |
@@ -305,8 +305,10 @@ Weaknesses:
   meet that minimum (3 counted on such a deliberate test bug).
 - `top_pair_misselect_be` and `top_pair_misselect_align` now require the specification's outcome
   (the redirect drops the pair), because the misselect they first required is ruled out.
-- Synthesis meets the clock with 19 ps beyond the 75 ps kept, and the latest path moved by 38 ps
-  between runs without a change to its logic, so the margin can come and go.
+- Synthesis meets the clock with 22 ps beyond the 75 ps kept, and the estimate of nearly the
+  same logic has moved by up to 38 ps between runs, so the margin can come and go. The
+  kept-hierarchy netlist of `make budgets` misses the 75 ps by 23 ps in the same estimate, on the
+  path from `i_redirect_valid` into the select write buffer.
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
