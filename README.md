@@ -342,5 +342,15 @@ Weaknesses:
   the golden trace carries no register values.
 - The formal covers reach a full FTQ and the pointer wraps only along a steered path, with no
   redirect, pair or bad restart near them.
+- The FTQ keeps each block's alternate outcome with a replacement selector whose five-bit tag is
+  always zero, because the update queue sets the tag from the block retired before. The bits were
+  not taken out.
+- The reference model expects the update queue's select replacements in retirement order, and it
+  takes a replacement's tag from the start of the block retired before, which it follows from the
+  retire port. A replacement that no retired pair asked for fails the run.
+- No directed run places two blocks of one code on one select row, so the shared select entry is
+  counted only through the reference model's counts in `pred_cluster_*` and through `make rates`.
+- The predictor cluster testbench's back end redirects at a transfer to its own fall-through only
+  when a random redirect falls there, not at every one as the specification asks of a back end.
 - The gate-level run leaves out the parity injector and the rate and profile monitors, which reach
   the design by RTL names.
