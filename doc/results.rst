@@ -829,9 +829,11 @@ lk_ftq).
 
 ``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
-up to each unit's clock port, so no top-level tree balances the units. It misses at three of the
-four checks, and ``make pnr-ifu`` exits 1 ("assembled IFU: negative slack"). The previous figures
-are those of the layout without the skew limit.
+up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
+hold path out of a unit output into a register, which checks a net between units with both trees
+in it. It misses at five of the six checks, and ``make pnr-ifu`` exits 1 ("assembled IFU:
+negative slack"). The previous figures are those of the layout of the RTL before the select tag,
+under the weaker hold constraints.
 
 .. list-table::
    :header-rows: 1
@@ -842,41 +844,46 @@ are those of the layout without the skew limit.
      - Previous worst
      - Worst path
    * - Setup WC
+     - -52.0
+     - -994
      - -98.5
-     - -3,301
-     - -345.4
-     - lk_icache's ``u_queue.head_r`` out through ``o_block`` into lk_align's ``i_block`` and on to
-       the aligner's register ``a2_r``. The launching clock arrives at 400.5 ps and the capturing
-       one at 194.4 ps, so the skew between the two units' trees is the miss.
+     - lk_btb's way read address register ``rd_addr_r`` into lk_bp_sel's ``btb_r``. The launching
+       clock arrives at 517.1 ps and the capturing one at 198.8 ps, so the skew between the two
+       units' trees is the miss.
    * - Setup BC
-     - 462.1
+     - 449.7
      - 0
      - 462.1
-     - ``i_l2tlb_req_ready`` through lk_itlb (``i_l2_req_ready`` to ``o_ev_miss``) to the IFU
-       output ``o_events[2]``.
+     -
    * - Hold WC
+     - -430.4
+     - -534,690
      - -394.1
-     - -354,913
-     - -627.2
      - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
-       at 443.7 ps against the input's minimum delay of 50 ps.
+       at 501.6 ps against the input's minimum delay of 32 ps.
    * - Hold BC
+     - -240.2
+     - -417,078
      - -214.4
-     - -199,755
-     - -333.2
-     - The same path, with the clock at 261.8 ps.
+     - The same path.
+   * - Hold WC out of a unit output
+     - -106.9
+     -
+     - not run
+     - ``i_redirect`` through lk_hist into lk_icache's ``u_queue.blk_r``, whose clock arrives at
+       331.1 ps.
+   * - Hold BC out of a unit output
+     - -86.7
+     -
+     - not run
+     - lk_bp_sel's ``from_key_r`` into lk_btb's L0 key register.
 
 The misses left are the depth of each unit's own tree, which neither the IFU's input delays nor
-the other units see: the mean register clock of each unit runs from 105.5 ps (lk_dec) and
-142.3 ps (lk_itlb) to 383.2 ps (lk_icache) and 444.8 ps (lk_btb). A top-level clock tree that
-balances the units would have to add that spread in front of the shallow units. The timer found
-6,422 drivers without parasitics and 12,872 with part of them. It does not list them, and the
-wires between the units are meant to have none.
-
-On the layout without the skew limit, a separate OpenSTA run asked only for paths from register to
-register (a script kept outside the repository, so no make target) also found hold misses between
-registers of two units, -201.3 ps at WC from lk_ras_ind's stack top through lk_bp_sel into lk_btb's
-L0 registers. That run was not repeated on the present layout.
+the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
+143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
+balances the units would have to add that spread in front of the shallow units. The wires between
+the units are meant to have no parasitics, and the count of drivers without them was not sorted
+into those wires and others on this run.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~

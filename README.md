@@ -158,7 +158,7 @@ and also reports measurements on designs that were not kept, each marked as such
 | Cells, registers, area | | 643,544 cells, 71,355 registers, 298,339 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 22 ps beyond the 75 ps kept (97 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 26.8 (lk_hist), 39.9 (lk_ftq), 59.7 (lk_bp_sel), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
-| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -98.5 ps, setup BC +462.1 ps, hold WC -394.1 ps and hold BC -214.4 ps (table below) | `make pnr` (`pnr-ifu`) |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -52.0 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -106.9 ps (WC) and -86.7 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,976 register outputs and 228 macro read ports start unknown). 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,374 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure. Earlier runs on the RTL before the select tag ended the same way, one of them with a budget of 5,400 s | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,006 of 1,006), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
@@ -209,10 +209,12 @@ tree balances the units.
 
 | Check | Worst slack (ps) | Worst path |
 | --- | --- | --- |
-| Setup WC | -98.5 | lk_icache's `u_queue.head_r` out through `o_block` into lk_align's `i_block` and its register `a2_r`. The launching clock arrives at 400.5 ps, the capturing one at 194.4 ps |
-| Setup BC | +462.1 | `i_l2tlb_req_ready` through lk_itlb to `o_events[2]` |
-| Hold WC | -394.1 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, whose clock arrives at 443.7 ps against the input's minimum delay of 50 ps |
-| Hold BC | -214.4 | the same path, clock at 261.8 ps |
+| Setup WC | -52.0 | lk_btb's way read address register `rd_addr_r` into lk_bp_sel's `btb_r`. The launching clock arrives at 517.1 ps, the capturing one at 198.8 ps |
+| Setup BC | +449.7 | |
+| Hold WC | -430.4 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, whose clock arrives at 501.6 ps against the input's minimum delay of 32 ps |
+| Hold BC | -240.2 | the same path |
+| Hold WC, out of a unit output | -106.9 | `i_redirect` through lk_hist into lk_icache's `u_queue.blk_r`, whose clock arrives at 331.1 ps |
+| Hold BC, out of a unit output | -86.7 | lk_bp_sel's `from_key_r` into lk_btb's L0 key register |
 
 ## Known issues
 
@@ -238,13 +240,12 @@ Missed targets:
   failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
   from the unit alone, was proved. Runs on the RTL before the select tag ended the same way, one
   with a budget of 5,400 s.
-- The assembled IFU misses setup at WC by 98.5 ps and hold by 394.1 ps (WC) and 214.4 ps (BC).
-  The misses show the clock skew between the units' own trees (mean register clock from 105.5 ps
-  in lk_dec to 444.8 ps in lk_btb), which no top-level tree balances in this run. The worst setup
-  path runs from lk_icache's fetch queue into lk_align, whose clock arrives 206 ps before the
-  launching one. A timing run outside the make targets on the layout without the skew limit also
-  found hold violations between unit registers (-201.3 ps at WC), and it was not repeated on this
-  layout.
+- The assembled IFU misses setup at WC by 52.0 ps and hold by 430.4 ps (WC) and 240.2 ps (BC),
+  and on paths out of a unit output by 106.9 ps (WC) and 86.7 ps (BC). The misses show the clock
+  skew between the units' own trees (mean register clock from 106.1 ps in lk_dec to 500.2 ps in
+  lk_btb), which no top-level tree balances in this run. The worst setup path runs from lk_btb
+  into lk_bp_sel, whose clock arrives 318 ps before the launching one, and the worst hold path
+  is the reset input into lk_btb's reset register.
 - loops_bits misselects on 4.47% of its second blocks after warm-up, against the 4% target
   (`make rates`). The rise from 3.73% came with the select tag and is in loop exits
   (`exit_changed` 40 to 104): the one-block loop of `dot_backward` (64 trips) now exits as the
