@@ -313,7 +313,7 @@ Weaknesses:
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
-  so BC timing of those cells may be incomplete. The assembled run reports 6,442 drivers with no
+  so BC timing of those cells may be incomplete. The assembled run reports 6,377 drivers with no
   parasitics, which were not shown to be only the ideal wires between units.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
