@@ -521,7 +521,7 @@ In the cycle after the restart, P0 takes the restart pair, unless a redirect arr
 Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
 entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
 ``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid or
-does not match R's tag (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
+does not match ``sel_tag_of(R, 0)`` (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
 when bit 2 of the front-end control register is set in the cycle in which the restart pair enters
 P0. A restart has no block X whose target-array entry could hold a second-block target, and the
 return stack is still being recovered, so those two codes give no second block here. The pair
@@ -594,21 +594,33 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
      - Confidence count of the code, 0 to 7 (see Select writes)
    * - ``tag``
      - 5
-     - Tag of the block whose code the entry holds, or 0 for an entry shared by blocks of one code
+     - Tag of the block and exit direction whose code the entry holds, or 0 for an entry shared
+       by blocks of one code
 
-The tag of a block start S is::
+The tag of a block start S whose own exit is taken (t = 1) or not (t = 0) is::
 
-    h             = S[9:5] ^ S[14:10] ^ S[19:15]
-    sel_tag_of(S) = (h != 0) ? h : 31
+    h                = S[9:5] ^ S[14:10] ^ S[19:15] ^ {t, 4'b0}
+    sel_tag_of(S, t) = (h != 0) ? h : 31
 
-(``sel_tag_of`` in lk_pkg). It depends on the start alone, so every history context of a block
-carries the same tag, and it is never 0. Tag 0 is kept for an entry that several blocks at one key
-share because they need the same code (see Select writes). An entry *matches* X when its tag is
-the tag of X or 0. An entry read with the key of X (X's own lookup, or the restart read at R with
-the tag of R) gives a second block only when its valid bit is set and it matches. An entry whose
+(``sel_tag_of`` in lk_pkg). It depends on the start and that one bit alone, so every history
+context of a block with one exit direction carries the same tag, and it is never 0. The bit t is
+the ``taken`` bit of X's full prediction, FP(X).upd.taken, which is known in P2 of X's lookup,
+after the entry has been read. A block's two directions thus keep their codes apart: the code of a
+loop body whose back edge is taken does not serve the pass that leaves the loop, because the
+selected block is counted from FP(X).next and that differs between the two. Tag 0 is kept for an
+entry that several blocks at one key share because they need the same code (see Select writes).
+An entry *matches* X when its tag is ``sel_tag_of(X, FP(X).upd.taken)`` or 0. The restart read
+at R matches with ``sel_tag_of(R, 0)``, because a restart pair has no block X. An entry read with
+the key of X gives a second block only when its valid bit is set and it matches. An entry whose
 valid bit is clear or that does not match gives no second block, but its other fields keep the
 code, count and tag it was last written with, which the next P2 write compares against. Every entry
 is zero after reset and the walk, its count and tag included.
+
+For example, X at 0x8001_0020 ends a two-block loop with a conditional back edge to 0x8001_0000.
+Every pass but the last takes it, so X's entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
+0x8001_0020) under ``sel_tag_of(X, 1)``. In the last pass FP(X) falls through, the same key reads
+the same entry, and its tag is not ``sel_tag_of(X, 0)``, so the pair after X holds
+FP(X).next = 0x8001_0040 alone instead of misselecting on 0x8001_0060.
 
 Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
@@ -691,8 +703,9 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none), and with T, the tag of X. For a restart pair, E is the restart select entry as the
-restart read it and T is the tag of R.
+gave none), and with T = ``sel_tag_of(X, t)``, t being the ``taken`` bit of X's claimed update
+(``pred_upd``). For a restart pair, E is the restart select entry as the restart read it and T is
+``sel_tag_of(R, 0)``.
 
 The write *confirms* E when it is a fill, N is valid, E holds the same code, line bit, offset and
 history update as N (whatever E's own valid bit and tag), and FP(B1) is firm. The entry written at
@@ -704,28 +717,35 @@ K is formed in one of three ways:
 
    * - Case
      - Entry written
+   * - *Kept.* A misselect with FP(B1) firm
+     - E with its count set to 6 and its valid bit clear. Every other field of E is written back
+       unchanged, and N is not used
    * - *Shared.* ``E.tag`` is neither T nor 0, and the write confirms E
      - N's code, line bit, offset and history update, tag 0, count ``E.conf`` + 1
    * - *Decay.* ``E.tag`` is neither T nor 0, the write does not confirm E, and ``E.conf`` is
        above 0
      - E with its count lowered by one and its valid bit clear. Every other field of E, its tag
        included, is written back unchanged, and N is not used, whatever it is.
-   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0)
+   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0, and the write is not kept)
      - N's code, line bit, offset and history update, with count ``E.conf`` + 1 when the write
        confirms E and 0 otherwise. The tag is 0 when ``E.tag`` is 0 and the count is above 0 (a
        shared entry confirmed by one of its blocks stays shared), and T in every other case.
 
 Every count saturates at 7. The valid bit written is set when N is valid and the count is at least
-the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay,
-when N is the no-second-block code the entry written is zero in every field, its tag included.
-Every misselect comes from an entry that matched, and it is not a fill, so it writes N with count 0
-and tag T and never decays. The count is formed in P2 from E and N alone, in the cycle of the
+the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay
+or a kept entry, when N is the no-second-block code the entry written is zero in every field, its
+tag included. Every misselect comes from an entry that matched at the level, and it is not a fill,
+so it never decays: with FP(B1) firm it keeps E one count below the level, and otherwise it writes
+N with count 0 and tag T. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
-again, and after a misselect X gives B1 alone for at least eight passes, counting the pass that
-misselected. An entry whose code changes once in every seven passes or more often never reaches
-the level, so it gives B1 alone instead of misselecting. Note that E is the entry as X's own lookup
+again. After a misselect with FP(B1) firm, X gives B1 alone until a fill finds the kept code again
+(one fill raises it back to the level), and a fill that finds another code writes that code at
+count 0. After a misselect with FP(B1) not firm, X gives B1 alone for at least eight passes,
+counting the pass that misselected. An entry whose code changes once in every seven passes or more
+often, with a weak direction at each change, never reaches the level, so it gives B1 alone instead
+of misselecting. Note that E is the entry as X's own lookup
 read it, and that lookup sees only writes made before its cycle. In a one-block loop that the L0
 issues every cycle, the fill of a pass reads the entry as it stood four passes earlier and writes
 one more than the count written then, so such a loop needs about 28 passes at one key before it
@@ -743,11 +763,13 @@ provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with coun
 valid bit clear even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
 or more (or 2 or less) and a fill finds the same code again.
 
-For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
-one, the misselect writes the rare code with count 0 and its valid bit clear. The next pass through
-X gives B1 alone, and its fill writes the usual code with count 0, because it differs from the
-stored one. The seven passes after that find the same code and raise the count to 1 to 7, and
-the seventh sets the valid bit. A fill that sets the valid bit also wins the L0 write over an
+For example, when FP(B1) takes its other exit once (the exit of a counted loop, which the direction
+tables predict with a firm counter) and then goes back to the usual one, the misselect keeps the
+usual code at count 6 with its valid bit clear. The next pass through X gives B1 alone, and its
+fill finds the usual code again and raises the count to 7, which sets the valid bit. The key of X
+holds ten bits of history at most, so it cannot tell the last pass of a loop of more trips from the
+others, and without the kept entry each such exit would cost the loop eight or more passes of B1
+alone. A fill that sets the valid bit also wins the L0 write over an
 override in its cycle, so that X's L0 entry gives the second block as the select entry does. The
 select writes of the update queue (see Updates) are not compared. They always write their code with
 count 0 and the valid bit clear, so P2 fills must confirm it.
@@ -1042,8 +1064,8 @@ cycle after the block that makes them retires.
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
   them), A's select entry ``sel_key_of(A.start, A.snap, A.link)`` (``A.link`` being the link of A's
   lookup, as the FTQ kept it) is written with ``alt.repl`` with its valid bit clear, count 0 and
-  the tag of A's start (every other field zero when FP'(B) exits through an indirect call or
-  jump). The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
+  the tag ``sel_tag_of(A.start, t)``, t being set when A's actual exit is taken (every other field
+  zero when FP'(B) exits through an indirect call or jump). The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
   A's second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another
