@@ -717,7 +717,7 @@ K is formed in one of three ways:
 
    * - Case
      - Entry written
-   * - *Kept.* A misselect with FP(B1) firm
+   * - *Kept.* A misselect with FP(B1) firm and ``E.tag`` equal to T
      - E with its count set to 6 and its valid bit clear. Every other field of E is written back
        unchanged, and N is not used
    * - *Shared.* ``E.tag`` is neither T nor 0, and the write confirms E
@@ -735,14 +735,18 @@ Every count saturates at 7. The valid bit written is set when N is valid and the
 the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay
 or a kept entry, when N is the no-second-block code the entry written is zero in every field, its
 tag included. Every misselect comes from an entry that matched at the level, and it is not a fill,
-so it never decays: with FP(B1) firm it keeps E one count below the level, and otherwise it writes
-N with count 0 and tag T. The count is formed in P2 from E and N alone, in the cycle of the
+so it never decays: with FP(B1) firm and E of tag T it keeps E one count below the level, and
+otherwise (FP(B1) not firm, or E shared with tag 0) it writes N with count 0 and tag T. A shared
+entry thus stops being shared at its first misselect. That matters because an entry can become
+shared without two blocks: after reset, the walk or a no-second-block write an entry is all zero,
+which is the code ``SEL_FALL`` with a zero update, so the fills of a block that falls through with
+no conditional confirm it and raise it under tag 0. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
-again. After a misselect with FP(B1) firm, X gives B1 alone until a fill finds the kept code again
+again. After a kept misselect, X gives B1 alone until a fill finds the kept code again
 (one fill raises it back to the level), and a fill that finds another code writes that code at
-count 0. After a misselect with FP(B1) not firm, X gives B1 alone for at least eight passes,
+count 0. After any other misselect, X gives B1 alone for at least eight passes,
 counting the pass that misselected. An entry whose code changes once in every seven passes or more
 often, with a weak direction at each change, never reaches the level, so it gives B1 alone instead
 of misselecting. Note that E is the entry as X's own lookup
