@@ -517,6 +517,17 @@ trace has been matched. The kernels are described with the golden path.
        misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes
        with 3.27% (235 of 7,185 second blocks at seed 104). Without the select tag, rows shared
        by a loop block and a block that starts a pair once per run of that loop gave 4.10%
+   * - ``top_counted_exits``
+     - ``counted_exits.S``: the same structure with the back edges of the requirement's dense
+       kernel, at 0x8001_002a, 0x8001_005c, 0x8001_005e, 0x8001_0080, 0x8001_009e, 0x8001_00a0,
+       0x8001_00ca, 0x8001_00e0, 0x8001_00e2, 0x8001_0116, 0x8001_012a and 0x8001_012c, and the
+       ``jal`` at 0x8001_0130. The inner loops run 35 and 17, 28 and 40, 18 and 20, 32 and 27
+       trips, and five of the back edges are ``c.bnez``. The bodies hold ALU instructions and the
+       ending load only, 37 of 85 compressed. The build refuses an image whose branches and jumps
+       from 0x8001_0000 are not exactly those of the kernel. A pass is 7,603 instructions, and the
+       run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 18 passes
+       after 235,742 warm-up instructions (``WARMUP``, the start-up code and 31 passes, about
+       30,000 cycles) must misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``).
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

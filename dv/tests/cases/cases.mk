@@ -13,7 +13,8 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_pair_dropped_misselect_be top_pair_dropped_misselect_align top_fectl_mid_l0 top_fectl_mid_prefetch top_sfence_spare \
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
-  top_ind_fallback top_bad_restart_walk top_bad_restarts top_self_fall top_nested_loops
+  top_ind_fallback top_bad_restart_walk top_bad_restarts top_self_fall top_nested_loops \
+  top_counted_exits
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -444,3 +445,42 @@ run-top_self_fall:
 run-top_nested_loops:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/nested_loops.S SEED=104 \
 	  STALL=0 RESOLVE=14 WARMUP=238000 RUN_ARGS="+MISSELECT_BELOW=4"
+
+# The back edges of counted_exits.S as address, mnemonic and target. The image is refused unless
+# they are the only branches and jumps from counted_top, which must sit at 0x80010000.
+CASE_EXIT_EDGES := 8001002a:bne:80010000 8001005c:c.bnez:8001002e 8001005e:bne:80010000 \
+  80010080:bne:80010062 8001009e:c.bnez:80010084 800100a0:bne:80010062 \
+  800100ca:bne:800100a4 800100e0:c.bnez:800100ce 800100e2:bne:800100a4 \
+  80010116:c.bnez:800100e6 8001012a:c.bnez:80010118 8001012c:bne:800100e6 80010130:jal:80010000
+
+$(BUILD)/sw/counted_exits.elf: $(CASE_DIR)/counted_exits.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld \
+  $(CASE_DIR)/cases.mk
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@.tmp $(SW_COMMON) $< -lgcc
+	@riscv64-unknown-elf-objdump -d -M no-aliases $@.tmp | awk -v edges="$(CASE_EXIT_EDGES)" ' \
+	  BEGIN { \
+	    count = split(edges, list, " "); \
+	    for (i = 1; i <= count; i++) { split(list[i], field, ":"); want[field[1]] = field[2] " " field[3] } \
+	  } \
+	  /<counted_top>:$$/ { top = $$1 } \
+	  $$1 ~ /^[0-9a-f]+:$$/ { \
+	    pc = substr($$1, 1, length($$1) - 1); \
+	    if (length(pc) != 8 || pc < "80010000" || pc >= "80010134" || $$3 !~ /^(c\.)?[bj]/) next; \
+	    target = $$4; sub(/.*,/, "", target); \
+	    if (want[pc] != $$3 " " target) { print "$@: " pc " holds " $$3 " " $$4; bad = 1 } \
+	    found++ \
+	  } \
+	  END { \
+	    if (top != "0000000080010000") { print "$@: counted_top at " top ", not 0x80010000"; bad = 1 } \
+	    if (found != count) { print "$@: " found " branches and jumps in the loops, not " count; bad = 1 } \
+	    exit bad \
+	  }' || { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+# The same dense loops with the back edges of the requirement's kernel. WARMUP is the start-up code
+# and 31 of the 49 passes, about 30,000 cycles at a fetch rate of 7.75, which leaves 18 passes
+# (136,854 instructions, over 16,000 cycles) to measure. Misselects must stay below 4% of second
+# blocks.
+run-top_counted_exits: $(BUILD)/sw/counted_exits.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_exits.S SEED=106 \
+	  STALL=0 RESOLVE=14 WARMUP=235742 RUN_ARGS="+MISSELECT_BELOW=4"
