@@ -525,9 +525,13 @@ trace has been matched. The kernels are described with the golden path.
        trips, and five of the back edges are ``c.bnez``. The bodies hold ALU instructions and the
        ending load only, 37 of 85 compressed. The build refuses an image whose branches and jumps
        from 0x8001_0000 are not exactly those of the kernel. A pass is 7,603 instructions, and the
-       run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 18 passes
-       after 235,742 warm-up instructions (``WARMUP``, the start-up code and 31 passes, about
-       30,000 cycles) must misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``).
+       run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 22 passes
+       after 205,330 warm-up instructions (``WARMUP``, the start-up code and 27 passes, 30,129
+       cycles at seed 106) must misselect on fewer than 4% of second blocks
+       (``+MISSELECT_BELOW=4``). The run fails with 5.26% (331 of 6,289 second blocks over 21,691
+       cycles at a fetch rate of 7.71, seed 106) and is listed as a known failure. Exit changes
+       and first-block changes account for 143 and 188 of the misselects, 201 of them under
+       another history
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

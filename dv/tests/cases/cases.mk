@@ -478,9 +478,8 @@ $(BUILD)/sw/counted_exits.elf: $(CASE_DIR)/counted_exits.S $(CASE_HEADERS) $(SW_
 	@mv $@.tmp $@
 
 # The same dense loops with the back edges of the requirement's kernel. WARMUP is the start-up code
-# and 31 of the 49 passes, about 30,000 cycles at a fetch rate of 7.75, which leaves 18 passes
-# (136,854 instructions, over 16,000 cycles) to measure. Misselects must stay below 4% of second
-# blocks.
+# and 27 of the 49 passes, about 30,000 cycles, which leaves 22 passes, over 16,000 cycles, to
+# measure. Misselects must stay below 4% of second blocks.
 run-top_counted_exits: $(BUILD)/sw/counted_exits.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_exits.S SEED=106 \
-	  STALL=0 RESOLVE=14 WARMUP=235742 RUN_ARGS="+MISSELECT_BELOW=4"
+	  STALL=0 RESOLVE=14 WARMUP=205330 RUN_ARGS="+MISSELECT_BELOW=4"
