@@ -10,10 +10,11 @@ synchronous reset.
 
 The prediction method follows "Multiple Branch and Block Prediction": block-wide pattern entries
 with a counter per slot, global history updated once per block, and per-slot instruction types with
-near-block targets (section 2); a select table that predicts the second block without waiting for the
-first, with its history update and the return-stack bypass between the two blocks (section 3.1);
+near-block targets (section 2); a select table that predicts the second block without waiting for
+the first, with its history update and the return-stack bypass between the two blocks (section 3.1);
 bad-branch recovery entries with the alternate target and a replacement selector (section 3.3); and
-self-aligned blocks over a banked cache (section 4.5). Its table sizes and results are not used here.
+self-aligned blocks over a banked cache (section 4.5). Its table sizes and results are not used
+here.
 
 Fetch blocks
 ------------
@@ -25,8 +26,8 @@ control transfer at the slot of its last halfword, so a block that exits at slot
 exit instruction. A 32-bit instruction that starts in the last slot of a block belongs to the next
 block, and the aligner stitches its halves.
 
-All predictor tables are indexed by the block's start address. A block that starts two bytes later is
-a different block with its own entries.
+All predictor tables are indexed by the block's start address. A block that starts two bytes later
+is a different block with its own entries.
 
 Units
 -----
@@ -74,8 +75,8 @@ Units
 
 The top level, lk_ifu, only connects the units. Every array sits behind the RAM wrapper
 ``lk_ram_1p``, which maps arrays over 4,096 bits onto the platform's one-port macros and builds
-smaller ones from flops. Tables that are read twice a cycle use ``lk_ram_2copy``, two one-port copies
-that are written together.
+smaller ones from flops. Tables that are read twice a cycle use ``lk_ram_2copy``, two one-port
+copies that are written together.
 
 Predictor
 ---------
@@ -132,19 +133,18 @@ shifts by one bit per target, so a target stays visible for about 20 transfers. 
 the block before the looked-up one (the pair's ``pred_start``, or its first block), which restores
 the lagging target, and the block's own start stands in for the newest one. P0 has
 ``pred_start`` beside the starts it already uses, so the set index becomes an XOR of seven terms
-instead of four, with no add. The table is two-way, 256 sets, because one way per index let two of the thirty or so
-live dispatch contexts of interp meet in a set often enough to thrash. An update reads its set
+with no add. The table is two-way, 256 sets, because with one way per index two of the thirty
+or so live dispatch contexts of interp meet in a set often enough to thrash. An update reads its set
 through copy 1 like every other table update, so replacement can pick the way that holds the tag or
 the other way of the one written last.
 
-Each slot's direction comes from the longest-history tagged table whose entry holds the block's
-tag and has the slot's valid bit set, or from the base table. The tag compares and the provider
-and alternate choice happen in P1 on the RAM outputs, so P2 reads one taken bit per slot as it
-did with the base counters alone. A weak provider in an entry that has not yet proved useful
-hands the slot to the alternate. The retire queue steps the provider's counter and usefulness
-and, on a misprediction, claims an entry in a longer table, ageing the candidates when none is
-free. Because the write decision uses what the lookup saw, a block whose counters are all
-saturated the right way costs the lookup side nothing.
+Each slot's direction comes from the longest-history tagged table whose entry holds the block's tag
+and has the slot's valid bit set, or from the base table. The tag compares and the provider and
+alternate choice happen in P1 on the RAM outputs, so P2 reads one taken bit per slot. A weak
+provider in an entry that has not yet proved useful hands the slot to the alternate. The retire
+queue steps the provider's counter and usefulness and, on a misprediction, claims an entry in a
+longer table, ageing the candidates when none is free. Because the write decision uses what the
+lookup saw, a block whose counters are all saturated the right way costs the lookup side nothing.
 
 A block reached on two paths (an inner loop's head, entered from the outer loop and from its own
 back edge) would make its L0 entry alternate between two pairs, so the L0 key folds low bits of
@@ -177,53 +177,74 @@ after the update's read, whether or not the row has reached the RAM. An update g
 buffer it writes has room for it and for the write-back of the update before it. When reads and
 drains cannot keep up (a long run of pairs) the queues fill, and once some queue holds more than 12
 writes the queue holds P0 until it is back to 12. The restart pair ignores the hold, and no update
-starts in the cycle it enters P0. The rate runs count the cycles the hold costs (``make rates``, table_update and update_hold).
+starts in the cycle it enters P0. The rate runs count the cycles the hold costs (``make rates``,
+table_update and update_hold).
 
 An indirect exit whose lookup misses the indirect table takes the target array's long target. A
 block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
-zero long target of a new entry there. The slot's type does not change afterwards, so a write for
-a new type never comes to replace it, and on ptrchase such zeros sent the wrong path to fetch
-faults. A wrong indirect target with a miss in the indirect table therefore also writes the long
-target, and after the first such miss the fallback is a target the slot has taken. The write usually rides in the same update as the
-block's indirect-table write.
+zero long target of a new entry there. The slot's type does not change afterwards, so a write for a
+new type never comes to replace it, and such a zero sends the wrong path to a fetch fault. A wrong
+indirect target with a miss in the indirect table therefore also writes the long target, and after
+the first such miss the fallback is a target the slot has taken. The write usually rides in the same
+update as the block's indirect-table write.
 
 The select key can only use what P0 has, and the snapshot there is two blocks old, so on its own it
 cannot tell which way the blocks just before X went. We therefore XOR the snapshot's path history
 into the row beside its global history, and also the link that the tagged tables take for the two
-updates the snapshot lacks. The low bits of the block before X would help too, but they lengthened
-the P0 path to the select RAM address, so they were left out. A first block whose successor changes
-often, for example through a data-dependent branch, misselects whatever its entry holds. There we
-would rather fetch one block than guess, so each entry keeps a three-bit count of the fills in a row
-that found its code, and a P2 write sets the valid bit only at count 7. A changed code costs eight
-passes with B1 alone, where a wrong guess costs a refetch and B1 alone. Such a pass usually misses
-the L0 as well and overrides, and the fill that confirms the code then keeps its L0 write, so that
-the next pass finds the pair in the L0. The same holds for a first block whose exit turns on a weak
-counter: its tagged provider was just allocated or its counter sits at the middle, so the direction
-and with it the code can change on the next pass. P2 therefore sets the valid bit only when no
-conditional of B1 up to its exit has a weak provider counter. The replacement selector that the
-retire queue writes is treated as such a changed code: it goes in with the valid bit clear, because
-most of these guesses did not hold on the next pass through the block.
+updates the snapshot lacks. The low bits of the block before X would help too, but they would
+lengthen the P0 path to the select RAM address, so the key leaves them out.
+
+A first block whose successor changes often, for example through a data-dependent branch,
+misselects whatever its entry holds. There we would rather fetch one block than guess, so each
+entry keeps a three-bit count of the fills in a row that found its code, and a P2 write sets the
+valid bit only at count 7. A new code therefore gives a second block only after seven fills in a
+row have found it, where a wrong guess costs a refetch and B1 alone. A pass with B1 alone usually
+misses the L0 as well and overrides, and the fill that sets the valid bit keeps its L0 write, so
+that the next pass finds the pair in the L0. Only a fill with a firm B1 counts up. A first block
+whose exit turns on a weak counter (its tagged provider was just allocated or its counter sits at
+the middle) can change direction, and with it the code, on the next pass, so P2 confirms a code
+only when no conditional of B1 up to its exit has a weak provider counter. The replacement
+selector that the retire queue writes goes in with count 0 and the valid bit clear, so P2 fills
+must confirm it like any new code.
+
+A misselect with a firm B1 keeps the entry's code. The usual case is the exit of a counted loop,
+which the direction tables predict with a firm counter, while X's key holds at most ten history
+bits and cannot tell the last pass of the loop from the others. The misselect writes the entry
+back with count 6 and its valid bit clear. The next pass through X gives B1 alone, and its fill
+finds the usual code again and brings the entry back to the level, so a loop exit costs one pass
+with B1 alone rather than eight or more. A misselect with a weak B1 writes the new code at count
+0, as any other change of code does.
 
 Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
 a block that starts a pair once per run of that loop. The body's fills raise the count back to the
 level within every run, so without more the other block reads the body's code and misselects on
-every visit. Each entry therefore carries a five-bit tag formed from the start of the block whose
-code it holds, and only an entry of the reading block's own tag gives a second block. A block that
-finds another tag does not take the entry over at once: its write lowers the count by one and
-clears the valid bit, keeping the other block's code and tag. The busy body loses the pairs that
-read the lowered entry and wins them back with its next fill, and the rare block gets its own code
-in only after its writes have brought the count to zero.
+every visit. Each entry therefore carries a five-bit tag formed from the start of the block X whose
+code it holds and from the direction of X's own exit (``sel_tag_of`` in lk_pkg), and only an entry
+of the reading block's own tag gives a second block. The direction keeps the two codes of a loop's
+back-edge block apart, because the selected block is counted from FP(X).next, which is the loop
+head while the back edge is taken and the fall-through in the pass that leaves the loop. For
+example, X at 0x8001_0020 closes a two-block loop to 0x8001_0000, and its entry holds
+``SEL_FALL`` under X's taken tag. In the last pass FP(X) falls through to 0x8001_0040, the entry
+does not match X's not-taken tag, and the pair holds 0x8001_0040 alone instead of misselecting on
+0x8001_0060.
+
+A block that finds another tag does not take the entry over at once. Its write lowers the count by
+one and clears the valid bit, keeping the other block's code and tag. The busy body loses the pairs
+that read the lowered entry and wins them back with its next fill, and the rare block gets its own
+code in only after its writes have brought the count to zero.
 
 Strict tags would starve two blocks at one key that need the same code, because each would keep
 rewriting the entry with its own tag at count 0. So a fill that finds its own code in another
 block's entry counts up as usual and writes the entry with tag 0, which every block matches. A
-block's own tag is never 0 (a start whose hash is 0 takes 31), and a shared entry stays shared
-while its blocks keep confirming it.
+block's own tag is never 0 (a hash of 0 takes 31), and a shared entry stays shared while its blocks
+keep confirming it.
 
 The tag fills the select RAM word to 24 bits, which still fits three 512 x 8 macros per table
-copy. The lookup compares it in P1 and registers one bit beside the entry, which keeps the compare
-off the P2 correction. The restart read takes the tag of its target from a register loaded in the
-restart cycle and compares it on its way to P0.
+copy. X's exit direction is known only in P2, after the entry has been read, so the lookup compares
+the tag in P1 with both of X's tags and registers the two hits beside the entry. P2 picks one with
+the taken bit of FP(X), which keeps the compare off the P2 correction. A restart pair has no block
+X, so the restart read compares the tag with the not-taken tag of its target, taken from a register
+loaded in the restart cycle, on its way to P0.
 
 History and recovery
 --------------------
@@ -290,24 +311,24 @@ Instruction cache
 -----------------
 
 The cache is virtually indexed and physically tagged, with 256 sets of four ways. Because index bits
-13:12 lie above the page offset, one physical line can live in two sets (a synonym), so the tag holds
-the whole physical page number. Eight fill buffers own one AXI ID each and are matched by physical
-line address, and no line is ever held by two of them. A miss on a line held by a buffer of the
-same set joins it. A miss on a line held by a buffer of another set, or by one dropped by a fence.i,
-waits until that buffer frees and then starts its own fill. Fills complete even when the fetch that
-started them was squashed.
+13:12 lie above the page offset, one physical line can live in two sets (a synonym), so the tag
+holds the whole physical page number. Eight fill buffers own one AXI ID each and are matched by
+physical line address, and no line is ever held by two of them. A miss on a line held by a buffer of
+the same set joins it. A miss on a line held by a buffer of another set, or by one dropped by a
+fence.i, waits until that buffer frees and then starts its own fill. Fills complete even when the
+fetch that started them was squashed.
 
-Every 32 data bits and every way's tag carry a parity bit, kept in the tag rows beside the tags. F1 checks every valid way it
-reads, data and tag, and also looks for two ways holding one tag. A bad way is invalidated at the
-end of that cycle, and a read that would have hit it misses and refills the line through the
-normal path. The check needs no translation, so it only masks the tag compare's result and stays
-off the page-number path.
+Every 32 data bits and every way's tag carry a parity bit, kept in the tag rows beside the tags. F1
+checks every valid way it reads, data and tag, and also looks for two ways holding one tag. A bad
+way is invalidated at the end of that cycle, and a read that would have hit it misses and refills
+the line through the normal path. The check needs no translation, so it only masks the tag compare's
+result and stays off the page-number path.
 
 The ITLB answers its three lookup ports in F1 from 32 entries in flops. A leaf from the L2 TLB is
 written one cycle after its response, from a register. The write looks for an overlapping entry to
 replace, else the lowest invalid one, and takes the lowest set bit of each search as x & -x, so the
-choice stays one-hot and no entry index is encoded and decoded again. Done in the response cycle,
-that search started at the L2 TLB port and did not fit the cycle in the ITLB's own layout.
+choice stays one-hot and no entry index is encoded and decoded again. The write waits a cycle
+because a search in the response cycle would start at the L2 TLB port and does not fit the cycle.
 
 Align and decode
 ----------------
@@ -329,9 +350,9 @@ The decoder checks the target of every direct branch or jump at a block's exit a
 the predicted one is wrong. Its output register holds a bundle of up to eight micro-ops until rename
 takes it. Each lane's check result goes into that register with its micro-op, and the bundle is
 cut after the first mismatch at the output. The redirect is formed from the registered lanes, with
-the target added there, and leaves one cycle later. Checking, cutting and forming the redirect in
-the decode cycle made one path from the instruction buffer to the redirect register, and the
-extra cycle costs only decode redirects.
+the target added there, and leaves one cycle later. This splits what would otherwise be one path
+from the instruction buffer to the redirect register, and the extra cycle costs only decode
+redirects.
 
 Redirects
 ---------
@@ -381,12 +402,10 @@ ready candidates. The long and return-stack codes would need the named block's t
 or the recovered stack, which are not there in time, so they give no second block. In fetch, the
 restart entry's second block is taken after the FTQ write, as a group of one block.
 
-The restart pair still needs three cycles to its FTQ write. We tried P0 in R, with the snapshot
-before every block kept in flops beside the recovery entries (about 9,600 more registers) and the
-return stack's top recovered in R + 1, so that P2 could write the restart block in R + 2. The
-restart lookup then starts from the back-end redirect, which arrives 40% into the cycle, and its
-select key has to pass arbitration, the snapshot mux, the select table's bank and drain choice and
-the one-port RAM's address mux. Full-size synthesis of that variant, with the constraints of
-``make synth``, missed the clock by 54 ps on exactly that path, so R + 3 stays. Note also that P0
+The restart pair needs three cycles to its FTQ write. P0 in R would need the snapshot before every
+block in flops beside the recovery entries (about 9,600 more registers), and the restart lookup
+would start from the back-end redirect, which arrives 40% into the cycle. Its select key would then
+pass arbitration, the snapshot mux, the select table's bank and drain choice and the one-port RAM's
+address mux in one cycle, which full-size synthesis does not fit into the period. Note also that P0
 in R and a second block from the restart select entry exclude each other, because the entry comes
 out of a RAM one cycle after the target is known.
