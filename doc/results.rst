@@ -5,9 +5,6 @@ Each table below names the make target that measured it and the RTL it was measu
 rates, the port budgets, the unit layouts, the assembled run, the gate-level run, the equivalence
 proof and the synthesis figures are of the present RTL. The combinational crossings were listed on
 the RTL at commit 5d246c7 and were not listed again on the present RTL.
-Where it helps to explain a figure, the text also reports measurements on designs that were not
-kept, among them the design at commit db2e000, on which the select rules were first compared. Each
-such paragraph says so and names the make target that took the figure, where one did.
 
 Fetch rate and prediction
 -------------------------
@@ -61,15 +58,14 @@ in the test plan.
      - 1.80
      - 7
 
-Every kernel but loops_bits is below the 4% misselect target. loops_bits misselects on 4.47% of
-its second blocks, which misses the target (see Select tag below), and ptrchase gives 3.74%. The
-average fetch rate over the nine kernels is 4.18, loops gives 6.90 and straight 7.84, against
-targets of 4.0 and 6.5. Pooled over the set, 0.61% of second blocks misselect (1,432 of 236,212),
-which we print for information only, because the target holds per kernel. interp's dispatch jump
-is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to its first FTQ
-write, and a restart pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod) times per
-restart. The table was measured by ``make rates`` on the present RTL, with select entries that
-carry a tag and a back-end model that redirects at every jump to its own fall-through.
+Every kernel but loops_bits is below the 4% misselect target. loops_bits misselects on 4.47% of its
+second blocks, which misses the target (see Loop exits on loops_bits below), and ptrchase gives
+3.74%. The average fetch rate over the nine kernels is 4.18, loops gives 6.90 and straight 7.84,
+against targets of 4.0 and 6.5. Pooled over the set, 0.61% of second blocks misselect (1,432 of
+236,212), which we print for information only, because the target holds per kernel. interp's
+dispatch jump is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to its
+first FTQ write, and a restart pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod)
+times per restart.
 
 ``make rates`` also splits the misselects after warm-up by cause:
 
@@ -163,406 +159,38 @@ block has since changed. "Exit changed" and "turned weak" count entries written 
 block whose code now differs while it is firm or weak, and "long target" a SEL_LONG code that met
 another second-block target. A fifth cause, the same code with another history update, counts 0
 on every kernel. No misselect of the set falls outside these causes (the unnamed
-column of ``make rates`` is 0 on every kernel). Most remaining misselects are on ordinary pairs
+column of ``make rates`` is 0 on every kernel). Most misselects are on ordinary pairs
 whose first block's next block changed since the write. Of ptrchase's 344 misselects on
 ordinary pairs, 330 were looked up with other newest history bits or another path history than at
 the write (other_history), so a longer key could tell them apart.
 
-Misselects
-~~~~~~~~~~
+Loop exits on loops_bits
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures in this section up to the confidence count are of the design at commit db2e000 and
-earlier designs, none of which was kept. On db2e000 four kernels missed the 4% target. Its rule
-let a select write set the valid bit only when no conditional of the first block up to its exit
-had a weak counter.
+loops_bits misselects on 4.47% of its second blocks, above the target. 104 of its misselects are
+loop exits (``exit_changed``), and a trace of the model's P2 records (``+PRED_TRACE``, not a make
+target) puts 52 of them on the one-block loop of ``dot_backward`` (64 trips). Its last pass falls
+in the first block of a pair in 52 of 61 runs, where it misselects. The select row holds the nine
+newest history bits, which are all taken in such a loop, so no entry can see the exit.
 
-On a design that was not kept, the rule also required agreement of provider and alternate. It
-gave 5.38%, 11.44%, 8.31% and 15.04% on loops_bits, ptrchase, sort and vm_sv39 (``make rates``).
+Restart pairs
+~~~~~~~~~~~~~
 
-On a design that was not kept, and on sort's short build rather than the long build of the
-table, 252 of 464 misselects came from a firm first block whose exit changed (a loop exit that the
-lagged select row cannot see), 155 from a first block that turned weak after the entry was
-written, and 57 from the same code with another update or target. No make target prints this
-split.
-
-On a design that was not kept, before the indirect, fault-target and restart-pair changes of
-db2e000, ptrchase misselected 6.59% and vm_sv39 13.98% (``make rates``). db2e000 predicts more
-of ptrchase's indirect calls and gives 13.17%.
-
-Confidence count and link
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-After db2e000, each select entry got a confidence count, and the select row took the lookup's
-link (see the specification's Select tables and Select writes). Every rule below was measured with
-``make rates`` on the whole set while the reference model still followed the rule of db2e000, so each
-of those runs reported model mismatches and failed, and its figures only served to compare rules.
-"Level" is the count at which an ordinary and a restart entry name a second block, and "link" says
-whether the row takes the link. Misselects in percent of second blocks:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - loops
-     - loops_bits
-     - straight
-     - interp
-     - recurse
-     - ptrchase
-     - sort
-     - selfmod
-     - vm_sv39
-   * - db2e000 (firm rule)
-     - 3.84
-     - 6.10
-     - 0.37
-     - 0.13
-     - 2.40
-     - 13.17
-     - 10.45
-     - 0.00
-     - 23.05
-   * - 2 bits, level 1 and 1
-     - 3.84
-     - 5.01
-     - 0.37
-     - 0.13
-     - 2.24
-     - 13.17
-     - 10.30
-     - 0.00
-     - 23.05
-   * - 2 bits, level 2 and 2
-     - 3.79
-     - 4.52
-     - 0.41
-     - 0.05
-     - 2.02
-     - 9.31
-     - 6.74
-     - 0.00
-     - 12.20
-   * - 2 bits, level 2 and 3
-     - 3.78
-     - 4.50
-     - 0.35
-     - 0.05
-     - 2.01
-     - 9.60
-     - 6.01
-     - 0.00
-     - 14.00
-   * - 2 bits, level 3 and 3
-     - 3.91
-     - 4.53
-     - 0.24
-     - 0.06
-     - 1.96
-     - 7.82
-     - 4.75
-     - 0.00
-     - 2.85
-   * - 2 bits, level 3 and 3, T2 fold in place of T1
-     - 4.97
-     - 6.38
-     - 0.42
-     - 0.06
-     - 1.93
-     - 6.00
-     - 7.48
-     - 0.00
-     - 1.68
-   * - 2 bits, level 3 and 3, link
-     - 3.79
-     - 4.62
-     - 0.22
-     - 0.05
-     - 2.13
-     - 7.55
-     - 4.22
-     - 0.00
-     - 1.34
-   * - 3 bits, level 5 and 5, link
-     - 3.86
-     - 4.42
-     - 0.02
-     - 0.06
-     - 2.26
-     - 5.41
-     - 2.79
-     - 0.00
-     - 0.65
-   * - 3 bits, level 7 and 7, link (kept)
-     - 1.76
-     - 3.73
-     - 0.02
-     - 0.06
-     - 2.38
-     - 3.95
-     - 2.22
-     - 0.00
-     - 1.86
-   * - 3 bits, level 7 and 7, no link
-     - 1.65
-     - 4.59
-     - 0.02
-     - 0.06
-     - 1.85
-     - 3.86
-     - 2.67
-     - 0.00
-     - 1.86
-   * - 3 bits, level 7 and 3, link
-     - 1.76
-     - 3.76
-     - 0.02
-     - 0.06
-     - 2.37
-     - 3.96
-     - 2.83
-     - 0.00
-     - 2.12
-
-The fetch rates of the same runs. The redirect latency was 6 on every kernel but vm_sv39 (7) in
-every run, and also 7 on selfmod with level 7 and no link.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - loops
-     - straight
-     - Average
-     - vm_sv39
-   * - db2e000 (firm rule)
-     - 7.18
-     - 7.88
-     - 4.35
-     - 4.36
-   * - 2 bits, level 3 and 3
-     - 7.10
-     - 7.87
-     - 4.34
-     - 4.57
-   * - 2 bits, level 3 and 3, T2 fold in place of T1
-     - 7.02
-     - 7.88
-     - 4.40
-     - 5.31
-   * - 2 bits, level 3 and 3, link
-     - 7.09
-     - 7.87
-     - 4.41
-     - 5.16
-   * - 3 bits, level 5 and 5, link
-     - 6.99
-     - 7.87
-     - 4.37
-     - 5.12
-   * - 3 bits, level 7 and 7, link (kept)
-     - 6.90
-     - 7.85
-     - 4.17
-     - 3.57
-   * - 3 bits, level 7 and 7, no link
-     - 6.91
-     - 7.85
-     - 4.16
-     - 3.46
-   * - 3 bits, level 7 and 3, link
-     - 6.91
-     - 7.85
-     - 4.20
-     - 3.85
-
-With the reference model following the kept rule, ``make rates`` passed on every kernel with no
-mismatch and gave exactly the figures of the kept rows, with 0.59% of second blocks misselected
-when pooled over the set (1,389 of 234,267).
-
-The count does most of the work. An entry that a data-dependent branch sends one way or the other
-rarely finds the same code eight times in a row, so it stops naming a second block. The T2 fold
-spread loops and loops_bits over more rows and raised their misselects, so it was dropped. With
-the two-bit count at level 3 the link lowered the figure on six kernels and raised it on
-loops_bits and recurse. At level 7 it lowers only loops_bits (4.59% to 3.73%) and sort, and raises
-loops, recurse and ptrchase (3.86% to 3.95%). We kept it because without it loops_bits misses
-4%. Level 7 is the first measured level at which every kernel is below 4%, although ptrchase
-(3.95%) is only just below. A lower restart level changed little and raised sort, so both levels
-are 7. Higher levels cost loops 0.28 instructions per cycle against db2e000, because a loop
-exit now leaves the pairs of its loop without a second block for eight passes. vm_sv39's fetch rate
-moves by more than a point between rules whose misselects differ little, which we did not trace.
-
-Select tag
-~~~~~~~~~~
-
-A select entry once had no tag, so a row could be shared by a block inside a loop and a block
-that starts a pair once per run of that loop. The loop block's fills raised the entry to the level
-within every run, and the other block then misselected on the loop block's code at every visit.
-``top_nested_loops`` (dense counted loops, RESOLVE=14, no stall, after 238,000 warm-up
-instructions) measured 4.10% (273 of 6,661 second blocks) on that design. Each entry now carries
-a five-bit tag of the block start, a write over another block's entry lowers its count instead of
-taking it over, and tag 0 marks an entry shared by blocks that need one code at one key (see the
-specification's Select writes). Two rules were measured with ``make rates`` on the whole set, each
-against a reference model that follows it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - loops
-     - loops_bits
-     - straight
-     - recurse
-     - ptrchase
-     - sort
-     - vm_sv39
-     - nested_loops
-   * - No tag (the design before)
-     - 1.76
-     - 3.73
-     - 0.02
-     - 2.38
-     - 3.95
-     - 2.22
-     - 1.86
-     - 4.10
-   * - Tag, decay over another block's entry
-     - 1.79
-     - 4.56
-     - 0.00
-     - 2.20
-     - 3.59
-     - 1.85
-     - 1.80
-     - 3.26
-   * - Tag with shared entries (kept)
-     - 1.75
-     - 4.47
-     - 0.02
-     - 2.21
-     - 3.74
-     - 1.90
-     - 1.80
-     - 3.27
-
-interp and selfmod stay at 0.06% and 0.00%. The fetch rates move by 0.01 to 0.13 (straight 7.72
-with the first rule), and the nested_loops figure is that of ``top_nested_loops`` (``make test``),
-not of ``make rates``.
-
-The tag leaves loops_bits above the target. Its extra misselects are loop exits (``exit_changed``
-40 before, 104 now), and a trace of the model's P2 records (``+PRED_TRACE``, not a make target)
-puts 52 of them on the one-block loop of ``dot_backward`` (64 trips), against 2 before. Before the
-tag, writes of other blocks at the rows that the loop's first passes look up reset the loop
-block's count to 0, and the loop climbed back to the level late in each run, so its last pass fell
-in the second block of a pair in 57 of 59 runs and cost an override there. With the tag those
-writes only lower the count, the loop gets one more pair at its entry, and its last pass falls in
-the first block in 52 of 61 runs, where it misselects. The select row holds the nine newest
-history bits, which are all taken in such a loop, so no entry can see the exit. A rule that lets
-the key see a loop exit was not built.
-
-Restart pairs and vm_sv39
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The restart pair did not raise vm_sv39's misselects. We ran the vm_sv39 long build with the
-arguments that ``make rates`` gives it (``make run PROG=sw/vm_sv39.c LONG=1 SEED=1 STALL=0
-RESOLVE=14 IRQ_EVERY=0``) on db2e000, on the two lines db2e000 merged, on the commit they
-started from, and on copies of db2e000 and of the restart line with the restart pair's second
-block tied off. The copies were made for this experiment alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Misselects
-     - Second blocks
-     - Misselect %
-     - Mispredicts at 0x40000020
-     - Restarts
-   * - Before both lines
-     - 1,573
-     - 11,250
-     - 13.98
-     - 865
-     - 648
-   * - Restart and indirect-path line
-     - 1,115
-     - 5,193
-     - 21.47
-     - 392
-     - 177
-   * - Same, restart second block tied off
-     - 1,449
-     - 6,747
-     - 21.48
-     - 502
-     - 300
-   * - Update link, fence.i and firm-rule line
-     - 1,125
-     - 6,453
-     - 17.43
-     - 493
-     - 268
-   * - db2e000
-     - 1,672
-     - 7,254
-     - 23.05
-     - 550
-     - 353
-   * - db2e000, restart second block tied off
-     - 1,103
-     - 4,995
-     - 22.08
-     - 380
-     - 176
-
-With or without the restart pair's second block, each design misselects about as often. The rise
-came with the other changes on both lines, and each of them also cut the mispredicts of the
-data-dependent branch at 0x40000020 from 865 to between 380 and 550. That branch sits in the
-checksum loop, whose block at 0x4000000a either loops to itself or exits to 0x40000024 on a bit of
-the data. A trace of db2e000's select writes over the last two thirds of the run put 1,880 of
-its 1,935 misselects on pairs predicted from those two blocks, and 1,810 of those had a firm first
-block. The trace came from a display added to a copy of the RTL for this purpose. We read this as follows, without a run that tests it. Once the tagged tables follow
-the data at 0x40000020, the predicted exit of the loop block changes from pass to pass, and a
-select row of nine history bits cannot follow it, while the firm rule lets those predictions
-through. The confidence count stops them (1.86% on vm_sv39 with the kept rule).
-
-Restart
-~~~~~~~
-
-On a design that was not kept, a restart lookup in the redirect cycle itself was built with the
-snapshot before each block in flops beside the recovery entries (about 9,600 registers) and
-synthesized twice at full size (``make synth``). It missed 2,500 ps by 98 ps and then 54 ps on the
-path from the redirect input through arbitration, the snapshot mux and the select key into a
-select-table RAM address, so the restart takes three cycles.
-
-The restart pair holds a second block from a select entry keyed by the restart target.
-Without it a restart pair holds one block by construction (1.00 per restart). With it, on the
-present design, lone-block pairs run from 0.19 per restart (vm_sv39) and 0.25 (recurse) to 0.93
-(sort), and stay at 1.00 on loops and selfmod (``make rates``).
-
-On designs that were not kept, adding the restart pair alone raised vm_sv39's fetch rate from 3.54
-to 5.09 (``make rates``), against 4.36 on db2e000. Its branch at 0x40000020 was then
-mispredicted 392 times instead of 865, with no difference from the reference model. Why the
-restart pair has that effect on the direction tables was not traced.
+The restart pair holds a second block from a select entry keyed by the restart target. Lone-block
+restart pairs run from 0.19 per restart (vm_sv39) and 0.25 (recurse) to 0.93 (sort), and stay at
+1.00 on loops and selfmod (``make rates``).
 
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
-On the present design P2 overrides cost sort 14,812 cycles (wrong_start 8,521, sel_invalid 3,922,
-l0_miss 1,991, wrong_history 378) and ptrchase 15,203 (``make rates``).
+P2 overrides cost sort 14,812 cycles (wrong_start 8,521, sel_invalid 3,922, l0_miss 1,991,
+wrong_history 378) and ptrchase 15,203 (``make rates``).
 
-Two L0 rules were measured on designs that were not kept. A history term in the L0 key raised
-sort's overrides from 6,643 to 11,871, because 64 entries cannot hold a key per history. A strike
-bit that holds a key's pair until a second wrong write lowered the average fetch rate from 3.79 to
-3.73 in one form, and in the other left it within 0.01 of 3.79, slightly below (``make rates``).
-
-selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). On db2e000,
-about 40 cycles of a round ran from the fence.i redirect to the first micro-op, of
-which the three refills the round needs take the L2 latency and R beats shared with unneeded
-bursts, about 7 went to delivering up to the fence.i, and 14 to the back end resolving it. On the
-present design 7.62 of the 10.62 refills of a round deliver nothing, because
-prefetch probes run down the fall-through path of the block behind the fence.i, which does not
-retire and so does not train. Stopping prefetch at a fence.i, not fetching a block's half-line past
-its exit and giving fetch reads priority over install writes were not done.
+selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). 7.62 of the
+10.62 refills of a round deliver nothing, because prefetch probes run down the fall-through path of
+the block behind the fence.i, which does not retire and so does not train. The design does not
+stop prefetch at a fence.i, does not skip a block's half-line past its exit and does not give
+fetch reads priority over install writes.
 
 Table updates take predictor cycles only on vm_sv39 (490 of 32,001 cycles after warm-up), loops
 (274 of 15,588), recurse (263 of 23,476) and sort (116 of 112,616) (``make rates``).
@@ -571,38 +199,19 @@ Synthesis
 ---------
 
 ``make synth`` builds the whole IFU flat at the slow corner against 2,500 ps, with 75 ps kept for
-layout as a setup uncertainty. The RTL of db2e000 gave 656,008 cells, 71,331 registers and
-296,672 um^2, and meets the clock with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest
-path runs from the redirect input into a select-table RAM address (a 512 x 8 macro). The macros are
-48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34 and 32 of 512 x 8, and 82 register
-files of 32 x 46.
+layout as a setup uncertainty. The present RTL gives 643,544 cells, 71,355 registers and
+298,339 um^2, and meets the clock with 22 ps beyond the 75 ps kept. The latest path runs inside the
+cache, from the fetch queue's ``f1_id_r`` to the fill unit's line register. The estimate of that
+path has moved by 38 ps between runs without a change to the cache, so margins of this size can
+come and go with changes elsewhere in the design.
 
-The select confidence count and the link in the select row came after db2e000. On that RTL
-``make synth`` gave 646,186 cells, 71,222 registers and 298,383 um^2 and missed the 75 ps by 19 ps.
-Its latest path ran inside the cache, from the fetch queue's ``f1_id_r`` to the fill unit's
-``set_hi_r``, and the redirect input reached the select RAM address with 60 ps to spare. We then
-formed the select keys of each P0 source before the source mux, picked the redirect's restart key
-last and let a RAM copy keep a read's address through a drain of its bank (see the architecture).
-With those changes alone the latest path ran from the redirect input through the P2 correction's
-choice of history states and the link's subtraction into the select write buffer (``pend_r``), and
-missed by 58 ps. The keys of a correction are now formed for both of its state choices, and the P2
-check only picks one.
-
-The RTL before the select tag gave 640,520 cells, 71,221 registers and 298,287 um^2, and met the
-clock with 19 ps beyond the 75 ps kept, with its latest path in the cache. The present RTL, with
-the select tag and the bad-restart port, gives 643,544 cells, 71,355 registers and 298,339 um^2,
-and meets the clock with 22 ps beyond the 75 ps kept. The latest path is again the cache path
-from the fetch queue's ``f1_id_r`` to the fill unit's line register. The select tables still take
-48 macros of 512 x 8, three for each entry, which is 24 bits with the tag. The cache path moved by
-38 ps between runs without a change to the cache, so margins of this size can come and go with
-changes elsewhere in the design.
+The macros are 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34 and 48 of 512 x 8,
+and 82 register files of 32 x 46. The select tables take the 512 x 8 macros, three for each entry,
+which is 24 bits with the tag.
 
 Reset is kept off the predictor's stage valids, which removes a path from the reset input through
-each predictor unit. On a design that was not kept, with that change alone, ``make synth`` missed
-the 75 ps by 27 ps on the path from the redirect input into the select table's kill registers.
-The select table decides a read's kill and cover bits in the cycle after the read, from
-registers, and gives the same outputs in every cycle as the form that decided them in the read
-cycle (``make rates`` prints the same lines on both designs).
+each predictor unit. The select table decides a read's kill and cover bits in the cycle after the
+read, from registers.
 
 Layout
 ------
@@ -633,25 +242,25 @@ a BUFx2 and each output drives 2.5 fF, four register inputs without their wire, 
 slews nor loads at the IFU's ports are ideal.
 
 The port budgets come from ``make budgets``. It synthesizes the IFU with its ten units kept as
-modules, each built in place with the times of the whole IFU (see ``tools/README.rst``), times that netlist at the slow corner in OpenSTA without wires, with an
-ideal clock and with the 75 ps kept for layout, and takes the arrival and the worst slack at
-every unit port bit. Each border time lies on the delay-proportional stretch of the paths through
-it: the part before the border and the part after it each count 100 ps beyond their logic, for the
-port buffer and the wire to the die edge, and both are scaled until the worst path fills the
-span. Every bit gets two times. The synthesis time fills the period less the 75 ps, and the
-layout time fills the whole period, so the 75 ps of a path between two units is shared out
-between them in proportion to their parts of it. The time becomes the arrival of the receiving
-unit's input and the deadline of the driving unit's output, rounded in steps of 10 ps (inputs up,
-outputs down), so on every path between two units the two budgets add up to no more than the
-period in layout, and to no more than the period less 75 ps in synthesis. An IFU output keeps the
-IFU's deadline (1,500 ps, or 1,420 ps in synthesis after rounding), and IFU inputs keep the IFU's
-input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
+modules, each built in place with the times of the whole IFU (see ``tools/README.rst``), times that
+netlist at the slow corner in OpenSTA without wires, with an ideal clock and with the 75 ps kept for
+layout, and takes the arrival and the worst slack at every unit port bit. Each border time lies on
+the delay-proportional stretch of the paths through it: the part before the border and the part
+after it each count 100 ps beyond their logic, for the port buffer and the wire to the die edge, and
+both are scaled until the worst path fills the span. Every bit gets two times. The synthesis time
+fills the period less the 75 ps, and the layout time fills the whole period, so the 75 ps of a path
+between two units is shared out between them in proportion to their parts of it. The time becomes
+the arrival of the receiving unit's input and the deadline of the driving unit's output, rounded in
+steps of 10 ps (inputs up, outputs down), so on every path between two units the two budgets add up
+to no more than the period in layout, and to no more than the period less 75 ps in synthesis. An IFU
+output keeps the IFU's deadline (1,500 ps, or 1,420 ps in synthesis after rounding), and IFU inputs
+keep the IFU's input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
 On the present RTL, ``make budgets`` gives a kept-hierarchy netlist of 637,349 cells and 72,976
 registers (297,495 um^2). In OpenSTA its worst setup slack with the 75 ps kept is 104.4 ps and its
 total negative slack is 0. The synthesis estimate of the same netlist misses the 75 ps by 23 ps,
 on the path from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``). The
-table was made again on this RTL and committed.
+table in ``syn/pnr/budgets.tcl`` is of this RTL.
 
 177 bits on 46 of the data ports fall back to the fixed shares of ``syn/pnr/unit.sdc``, because
 no timed path reaches or reads them (the driving unit ties them off, or no timed path of the IFU
@@ -661,13 +270,13 @@ period less the deadline, which is never below 0 (it is 0 for the 2,500 ps deadl
 that no timed path reads), so it stays above the minimum of -32 ps.
 
 ``make pnr`` gives the table below on the present RTL, with the hold figures of 32 ps at every
-border and the 75 ps kept in the units' synthesis. The ten units were run two at a time by ``make tools-pnr-unit TOP=<unit>
-FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the target that ``make pnr`` calls for
-one unit after another, and the table is that of ``make tools-pnr-table``. Slacks are the worst
-negative or least positive slack in ps on the extracted parasitics, at the slow corner (WC) and the
-fast corner (BC). Synth cells are the estimate of the unit's synthesis, cells the routed cells
-without fill, tap and end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores
-shared with other work.
+border and the 75 ps kept in the units' synthesis. The ten units were run two at a time by ``make
+tools-pnr-unit TOP=<unit> FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the target
+that ``make pnr`` calls for one unit after another, and the table is that of ``make
+tools-pnr-table``. Slacks are the worst negative or least positive slack in ps on the extracted
+parasitics, at the slow corner (WC) and the fast corner (BC). Synth cells are the estimate of the
+unit's synthesis, cells the routed cells without fill, tap and end cells. Minutes are synthesis,
+layout and proof, on a machine of 8 cores shared with other work.
 
 Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
 RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
@@ -675,12 +284,7 @@ corners, by 7.5 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_it
 Seven miss setup at WC, and lk_icache also at BC by 8.1 ps. The synthesis estimates of the unit
 netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb
 (3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 49 ps (lk_bp_sel), 75 ps
-(lk_ftq), 94 ps (lk_icache), 142 ps (lk_bp_dir), 153 ps (lk_hist) and 207 ps (lk_btb). Against the
-layout before these constraints (outputs held to 0 ps and inputs assumed at 50 ps, no margin in
-the units' synthesis), setup at WC moved from 9.6 to -3.3 ps in lk_ras_ind, -15.5 to -59.7 in
-lk_bp_sel, -30.0 to -26.8 in lk_hist, -99.0 to -39.9 in lk_ftq, -136.5 to -67.9 in lk_bp_dir,
--170.6 to -140.3 in lk_icache and -202.7 to -177.2 in lk_btb, and the least hold slack at BC from
-23.0 to 7.5 ps.
+(lk_ftq), 94 ps (lk_icache), 142 ps (lk_bp_dir), 153 ps (lk_hist) and 207 ps (lk_btb).
 
 .. list-table::
    :header-rows: 1
@@ -807,33 +411,22 @@ lk_bp_sel, -30.0 to -26.8 in lk_hist, -99.0 to -39.9 in lk_ftq, -136.5 to -67.9 
      - WC: ``i_p0`` into a way RAM (256 x 256)
      - FAIL
 
-The clock tree of every unit is built with a skew limit of 30 ps (see ``tools/README.rst``). Without
-it the tree is timing-driven and reached the RAM and register-file macros 80 to 300 ps before the
-unit's registers. Every unit miss was then a path from an input port into a macro pin, because
-the input time counts from a register's clock. A layout of the RTL before the select tag and
-without the limit missed setup at WC in seven units (lk_ras_ind -16.6, lk_hist -129.2, lk_bp_sel
--180.2, lk_ftq -240.6, lk_icache -269.9, lk_bp_dir -272.5 and lk_btb -460.7 ps), four of them at BC
-(lk_ftq -74.8, lk_btb -69.6, lk_icache -60.8, lk_bp_dir -36.9), and left three router DRC
-violations in lk_icache. In the layout of that RTL with the limit, every unit's macro clock pins
-lay inside the range of its register clocks (lk_ras_ind 161 to 166 ps against 160 to 179 ps, lk_btb 452 to 483 ps against 452
-to 486 ps at WC), and the limit gave up some hold slack at BC (lk_hist 34.0 to 23.0 ps, lk_icache
-35.4 to 24.0 ps).
+The clock tree of every unit is built with a skew limit of 30 ps, which keeps the RAM and
+register-file clock pins with the unit's registers (see ``tools/README.rst``). The input times
+count from a register's clock, so a macro clocked early would lose that time on its input paths.
 
 lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address, where the
-input's logic follows an arrival late in the period (in the layout before these constraints, 348 ps
-of logic after an arrival at 2,210 ps in lk_bp_dir, and 604 ps after 2,020 ps in lk_btb). The
-other misses are port-to-port and register-to-output paths whose times the budgets set, and the
-clock tree does not change them. The latency table in ``syn/pnr/unit.sdc``, which only the units'
-synthesis reads, still holds the tree depths without the skew limit (for example 300 ps for
-lk_ftq).
+input's logic follows an arrival late in the period. The other misses are port-to-port and
+register-to-output paths whose times the budgets set, and the clock tree does not change them. The
+latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, holds the depths of
+trees built without the skew limit (for example 300 ps for lk_ftq).
 
 ``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
 up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
 hold path out of a unit output into a register, which checks a net between units with both trees
 in it. It misses at five of the six checks, and ``make pnr-ifu`` exits 1 ("assembled IFU:
-negative slack"). The previous figures are those of the layout of the RTL before the select tag,
-under the weaker hold constraints.
+negative slack").
 
 .. list-table::
    :header-rows: 1
@@ -841,44 +434,37 @@ under the weaker hold constraints.
    * - Check
      - Worst slack (ps)
      - Total (ps)
-     - Previous worst
      - Worst path
    * - Setup WC
      - -52.0
      - -994
-     - -98.5
      - lk_btb's way read address register ``rd_addr_r`` into lk_bp_sel's ``btb_r``. The launching
        clock arrives at 517.1 ps and the capturing one at 198.8 ps, so the skew between the two
        units' trees is the miss.
    * - Setup BC
      - 449.7
      - 0
-     - 462.1
      -
    * - Hold WC
      - -430.4
      - -534,690
-     - -394.1
      - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
        at 501.6 ps against the input's minimum delay of 32 ps.
    * - Hold BC
      - -240.2
      - -417,078
-     - -214.4
      - The same path.
    * - Hold WC out of a unit output
      - -106.9
      -
-     - not run
      - ``i_redirect`` through lk_hist into lk_icache's ``u_queue.blk_r``, whose clock arrives at
        331.1 ps.
    * - Hold BC out of a unit output
      - -86.7
      -
-     - not run
      - lk_bp_sel's ``from_key_r`` into lk_btb's L0 key register.
 
-The misses left are the depth of each unit's own tree, which neither the IFU's input delays nor
+The misses are the depth of each unit's own tree, which neither the IFU's input delays nor
 the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
 143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
 balances the units would have to add that spread in front of the shallow units. The wires between
@@ -890,22 +476,17 @@ Combinational crossings
 
 A path that leaves one unit and enters another should start at a register (or a RAM read) of the
 driving unit, or be a combinational crossing listed here, so that its budget can be split once.
-Six kinds of path that went straight through a unit were moved earlier, none of them adding a
-cycle (cases 36 to 41 of the design review):
+These paths start at registers of the unit that drives them and are not crossings (cases 36 to
+41 of the design review):
 
-* lk_align reads the FTQ with a registered index (``i_block`` to ``o_ftq_rd_idx`` is gone).
-* lk_ftq reads lk_hist's recovery row with a redirect index it registers itself
-  (``i_hist_rd_idx`` to ``o_hist_rd`` is gone, with the port).
-* lk_bp_sel registers the target array's P1 result (``i_btb`` to ``o_correct`` is gone) and, in
-  the same way, the direction records of lk_bp_dir (the paths from ``i_dir`` to ``o_correct``,
-  ``o_pred`` and the other P2 outputs are gone).
-* The L0 in lk_btb compares a key registered from ``o_p0`` (``i_p1`` and ``i_l0_enable`` to
-  ``o_l0`` are gone).
-* lk_hist's ``o_p1`` leaves its P1 register, without the redirect (the paths from the redirect
-  inputs to ``o_p1`` are gone).
+* lk_align reads the FTQ with a registered index.
+* lk_ftq reads lk_hist's recovery row with a redirect index it registers itself.
+* lk_bp_sel registers the target array's P1 result and the direction records of lk_bp_dir.
+* The L0 in lk_btb compares a key registered from ``o_p0``.
+* lk_hist's ``o_p1`` leaves its P1 register, without the redirect.
 
 The list below is of the RTL at commit 5d246c7. Each unit was synthesized alone as the layout flow
-does, with ``syn/pnr/unit_synth.sdc``, ``DESIGN_NAME`` set to the unit so that its rows of the new
+does, with ``syn/pnr/unit_synth.sdc``, ``DESIGN_NAME`` set to the unit so that its rows of the
 budget table apply, and ``SYNTH_THROUGH=1`` (``DESIGN_NAME=<unit> make tools-synth TOP=<unit>
 FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit_synth.sdc SYNTH_THREADS=1 SYNTH_THROUGH=1``, see
 ``tools/README.rst``), which lists every pair of an input and an output port that a path joins.
@@ -1030,8 +611,8 @@ estimate that synthesis prints).
      - P2 is formed here from the P2 registers of lk_hist (pair, L0 claim, snapshot) and
        lk_ras_ind (indirect target, stack top), and the correction must reach lk_hist's P0
        multiplexer in the same cycle for the one-bubble override. The P2 valid also carries a
-       redirect of the same cycle, which drops the pair. ``i_ind`` could move as ``i_dir`` did,
-       but the indirect table's P2 register is reset. ``o_ras_top`` is an observation point.
+       redirect of the same cycle, which drops the pair. ``i_ind`` is not registered here
+       as ``i_dir`` is, because the indirect table's P2 register is reset. ``o_ras_top`` is an observation point.
        The worst pair is ``i_pred_enable`` to ``o_l0_write``.
    * - lk_bp_sel
      - ``i_p2``, ``i_p2_claim``
@@ -1082,8 +663,8 @@ estimate that synthesis prints).
      - -210
      - The select keys of the pair in P0 leave with the restart read, formed for each source
        before the source mux; in the cycle after a redirect they come from the history
-       recovered from the FTQ row (``i_ftq_rd``). The ``i_ftq_rd`` pair is new in this list and
-       is the worst crossing of lk_hist alone.
+       recovered from the FTQ row (``i_ftq_rd``). The ``i_ftq_rd`` pair is the worst crossing
+       of lk_hist alone.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_p2``
@@ -1125,8 +706,7 @@ estimate that synthesis prints).
      - 200-2290 / 1360-2130
      - -14
      - An update starts only in a cycle without a second lookup and with room in its queue, so
-       its valid bit follows this cycle's P0. ``i_restart_c2``, which the earlier list had here,
-       reaches no update output in this synthesis.
+       its valid bit follows this cycle's P0.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_ev_redirect_be``, ``o_ev_redirect_dec``, ``o_ev_redirect_align``
@@ -1135,8 +715,8 @@ estimate that synthesis prints).
      - The event goes to a register in lk_ifu.
 
 Two crossings start at a RAM read and pass P1 logic before the port, because the P2 register
-moved into the receiving unit: ``o_p1_result`` of lk_btb (tag compare, way select and line adds)
-and ``o_p1_dir`` of lk_bp_dir (provider and alternate per slot), both into lk_bp_sel. Both now
+sits in the receiving unit: ``o_p1_result`` of lk_btb (tag compare, way select and line adds)
+and ``o_p1_dir`` of lk_bp_dir (provider and alternate per slot), both into lk_bp_sel. Both
 have budget rows: ``o_p1_result`` is due at 1,200 to 2,350 ps and ``o_p1_dir`` at 1,320 to
 2,370 ps over their timed bits, and lk_bp_sel takes them (``i_p1_btb``, ``i_p1_dir``) at 1,210 to
 2,360 and 1,330 to 2,380 ps, each border time rounded up for the input and down for the output.
@@ -1157,10 +737,8 @@ compared at their pins, so the run decides the whole netlist. On the present RTL
 with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
 from power-up and ended in 3,294 s. The lk_align proof ended without an answer (exit 2) from
 power-up, because no relation was found between the registers (1,173 of them found no partner),
-and again in the proof after a reset, which used up its budget. Runs on the RTL before the select
-tag ended the same way, one of them with a budget of 5,400 s. The routed lk_align netlist of
-``make pnr``, synthesized from the unit alone, is proved equal to the RTL, and on the RTL of
-db2e000 all eleven modules of its kept-hierarchy netlist were proved.
+and again in the proof after a reset, which used up its budget. The routed lk_align netlist of
+``make pnr``, synthesized from the unit alone, is proved equal to the RTL.
 
 .. list-table::
    :header-rows: 1
