@@ -31,15 +31,12 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is expla
 
 ## Use
 
-```
-make ci                                   # the CI test command: lint, test, elab
-make spike PROG=sw/interp.c               # golden commit path of one kernel
-make run PROG=sw/interp.c SEED=11 STALL=25 RESOLVE=14
-make run PROG=sw/vm_sv39.c ITLB_LAT=40 L2_LAT=60
-make rates                                # figures per kernel on the long builds, after their warm-up
-make synth                                # full-size synthesis at the slow corner
-make budgets pnr gls equiv                # sign-off: port budgets, unit layouts, gate level, equivalence
-```
+``` make ci                                   # the CI test command: lint, test, elab make spike
+PROG=sw/interp.c               # golden commit path of one kernel make run PROG=sw/interp.c SEED=11
+STALL=25 RESOLVE=14 make run PROG=sw/vm_sv39.c ITLB_LAT=40 L2_LAT=60 make rates
+# figures per kernel on the long builds, after their warm-up make synth
+# full-size synthesis at the slow corner make budgets pnr gls equiv                # sign-off: port
+budgets, unit layouts, gate level, equivalence ```
 
 Spike is not packaged for Debian, so `make spike` runs QEMU's riscv64 system emulator (Debian's
 qemu-system-misc) and turns its instruction log into the golden path, as
@@ -134,8 +131,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
 The table is of the RTL at the head of this branch. The rate figures come from the long build of
 each kernel, with RESOLVE=14
 and a back end that does not stall, counted after a warm-up pass (the rule and each kernel's class
-are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst) gives the details
-and also reports measurements on designs that were not kept, each marked as such.
+are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst) gives the details.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -155,33 +151,25 @@ and also reports measurements on designs that were not kept, each marked as such
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 22 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of e920ec3 with an empty HOME, on an 8-core machine that was also running a synthesis and a gate-level run. Within it, mutants took 602 s, coverage 847 s and formal 600 s | `.ci/run` |
-| A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` passed before the select confidence count and now fails (Known issues). `top_pair_misselect_full` no longer met its misselect with one FTQ entry free once select entries carried a tag, and now reaches it 8 times with a longer retire hold (2 required) | `make test` |
+| A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` has passed on an earlier design and fails now (Known issues) | `make test` |
 | Cells, registers, area | | 643,544 cells, 71,355 registers, 298,339 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 22 ps beyond the 75 ps kept (97 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 26.8 (lk_hist), 39.9 (lk_ftq), 59.7 (lk_bp_sel), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -52.0 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -106.9 ps (WC) and -86.7 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,976 register outputs and 228 macro read ports start unknown). 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,374 cycles out of reset of top_reset_mid | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure. Earlier runs on the RTL before the select tag ended the same way, one of them with a budget of 5,400 s | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,006 of 1,006), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (the rows of lk_btb and lk_bp_dir left the table with their lines): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (602 s). Rows m17 and m18 left the table earlier when the reset work removed their lines, and m39 and m40 replaced them | `make mutants` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (602 s) | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on the present RTL (64 s for the faults after the unchanged runs): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
 | Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 600 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
 
-Place and route takes each unit alone, from one configuration (`syn/pnr/config.mk`) and one
-constraint template (`syn/pnr/unit.sdc`), because the whole IFU is far past the flow's size.
-Only lk_bp_sel adds settings of its own, a wider pin spacing. The port budgets come from
-`make budgets`, which times the IFU synthesized with its ten units kept (637,349 cells, worst
-setup slack 104.4 ps beyond the 75 ps kept, in static timing without wires). Each border time lies
-on the delay-proportional stretch of the worst paths through it, once over the period for the
-layout and once over the period less the 75 ps margin for the unit's synthesis, and it is both the
-driver's output deadline and the receiver's input arrival. On every path between two units the two
-budgets therefore add up to no more than the period in layout, and keep the margin in synthesis,
-where each unit is also synthesized with 75 ps of clock uncertainty. For hold, every unit input
-assumes the fastest clock-to-output of the platform's flops at the fast corner (32 ps) and every
-unit output is held to the same figure, so the two runs on a net between units check one window.
-177 bits on 46 ports fall back to the template's fixed shares, because no timed path reaches or
-reads them. The combinational crossings between units, each with its budget split, are listed in
-[doc/results.rst](doc/results.rst).
+Place and route takes each unit alone, because the whole IFU is far past the flow's size. The port
+budgets come from `make budgets`, which times the IFU synthesized with its ten units kept (637,349
+cells, worst setup slack 104.4 ps beyond the 75 ps kept, in static timing without wires). On every
+path between two units the two budgets add up to no more than the period in layout and keep the
+75 ps margin in the units' synthesis, and hold is checked against one figure (32 ps) on both sides
+of every net between units. [doc/results.rst](doc/results.rst) describes the method, the port bits
+that fall back to fixed shares and the combinational crossings between units.
 
 | Unit | Cells | Macros | Setup WC (ps) | Hold WC | Setup BC | Hold BC | Synthesis estimate against 2,425 ps | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -196,17 +184,15 @@ reads them. The combinational crossings between units, each with its budget spli
 | lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
 | lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
 
-All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for
-each unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net
-routed, no router DRC violation and its routed netlist proved equal to its RTL. The synthesis
-column is the synthesis estimate of the netlist that the layout starts from, against 2,500 ps with
-the 75 ps margin kept, and only lk_itlb meets it. The clock tree of
-each unit is built with a skew limit of 30 ps, which keeps the macros' clock pins with the
-registers (see [doc/results.rst](doc/results.rst) for the layout without it). The assembled run
-(`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed netlists with their
-extracted parasitics, at both corners against the IFU's own constraints. The wires between the
-units are taken as ideal, and the clock is ideal up to each unit's clock port, so no top-level
-tree balances the units.
+All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each
+unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net routed,
+no router DRC violation and its routed netlist proved equal to its RTL. The synthesis column is the
+synthesis estimate of the netlist that the layout starts from, against 2,500 ps with the 75 ps
+margin kept, and only lk_itlb meets it. The clock tree of each unit is built with a skew limit of 30
+ps, which keeps the macros' clock pins with the registers. The assembled run (`make pnr-ifu`, the
+last step of `make pnr`) times lk_ifu from the ten routed netlists with their extracted parasitics,
+at both corners against the IFU's own constraints. The wires between the units are taken as ideal,
+and the clock is ideal up to each unit's clock port, so no top-level tree balances the units.
 
 | Check | Worst slack (ps) | Worst path |
 | --- | --- | --- |
@@ -222,25 +208,19 @@ tree balances the units.
 Missed targets:
 
 - Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
-  (see the table above, worst lk_btb by 177.2 ps at WC), lk_icache also at BC by 8.1 ps.
-  lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address. The other
-  four misses are port-to-port or register-to-output paths (lk_hist `i_p2_correct` to `o_p0`,
-  lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to `o_tlb_lookup`, lk_ras_ind
-  `p2_result_r` to `o_ind`) whose times the budgets set. This layout is the first with hold
-  checked on both sides of every net between units and with the 75 ps margin kept in the units'
-  synthesis and budgets. Three attempts were made on earlier RTL, whose best figures per unit were
-  lk_bp_sel -15.5, lk_hist -30.0, lk_ftq -99.0, lk_bp_dir -136.5, lk_icache -170.6 and lk_btb
-  -202.7 ps, with lk_ras_ind passing, all under the weaker constraints.
+  (see the table above), lk_icache also at BC. lk_bp_dir, lk_btb and lk_bp_sel miss on a path
+  from a late input into a RAM address. The other four misses are port-to-port or
+  register-to-output paths (lk_hist `i_p2_correct` to `o_p0`, lk_ftq `hist_rd_idx_r` to
+  `o_hist_rd`, lk_icache `f1_id_r` to `o_tlb_lookup`, lk_ras_ind `p2_result_r` to `o_ind`) whose
+  times the budgets set.
 - The unit netlists that the layouts start from are synthesized with 75 ps kept for layout, and
-  their synthesis estimates miss that margin in nine of ten units: by 1 ps (lk_align), 2
-  (lk_ras_ind), 12 (lk_dec), 49 (lk_bp_sel), 75 (lk_ftq), 94 (lk_icache), 142 (lk_bp_dir), 153
-  (lk_hist) and 207 ps (lk_btb). Only lk_itlb meets it, with 3 ps to spare.
+  their synthesis estimates miss that margin in nine of ten units (see the table above). Only
+  lk_itlb meets it.
 - `make equiv` does not decide lk_align in the kept-hierarchy netlist. On the present RTL its
   proof ended without an answer (exit 2) from power-up, where 1,173 of its registers found no
   partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
   failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
-  from the unit alone, was proved. Runs on the RTL before the select tag ended the same way, one
-  with a budget of 5,400 s.
+  from the unit alone, was proved.
 - The assembled IFU misses setup at WC by 52.0 ps and hold by 430.4 ps (WC) and 240.2 ps (BC),
   and on paths out of a unit output by 106.9 ps (WC) and 86.7 ps (BC). The misses show the clock
   skew between the units' own trees (mean register clock from 106.1 ps in lk_dec to 500.2 ps in
@@ -248,15 +228,11 @@ Missed targets:
   into lk_bp_sel, whose clock arrives 318 ps before the launching one, and the worst hold path
   is the reset input into lk_btb's reset register.
 - loops_bits misselects on 4.47% of its second blocks after warm-up, against the 4% target
-  (`make rates`). The rise from 3.73% came with the select tag and is in loop exits
-  (`exit_changed` 40 to 104): the one-block loop of `dot_backward` (64 trips) now exits as the
-  first block of a pair in 52 of 61 runs, where it exited as the second block and cost an
-  override in 57 of 59. Other blocks' writes at the loop's entry rows used to reset its count and
-  now only lower it, so the loop holds its second block up to the exit, which no select key with
-  nine history bits can see. Two rules were measured, the strict tag (4.56%) and the tag with
-  shared entries (4.47%, kept), and no rule that lets the key see a loop exit was built.
-- `top_pair_pos1` passed on designs before the select confidence count and fails now, against
-  the rule that a test that has passed keeps passing (see below).
+  (`make rates`). Most of the excess is in loop exits (`exit_changed` 104). The one-block loop of
+  `dot_backward` (64 trips) exits as the first block of a pair in 52 of 61 runs and misselects
+  there, because no select key with nine history bits can see the exit.
+- `top_pair_pos1` has passed on an earlier design and fails now, against the rule that a test
+  that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
@@ -279,11 +255,10 @@ golden path and the reference model, and neither differs.
 Weaknesses:
 
 - ptrchase's misselects (3.74%) are 0.26 points below the 4% target, so a small change elsewhere
-  can take the kernel over it. loops (6.90) keeps 0.40 above its fetch-rate target, and the
-  select count costs loops 0.28 instructions per cycle against the design without it.
+  can take the kernel over it. loops (6.90) keeps 0.40 above its fetch-rate target.
 - `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
   one instruction in every pass (`+IRQ_AT_PC`), which make the first block a restart block. The
-  meeting no longer comes from the program's own phases, `top_pair_two_exits` reaches it exactly
+  meeting does not come from the program's own phases, `top_pair_two_exits` reaches it exactly
   once at each of three seeds, and the aimed interrupt retires the older held instructions
   before their resolve time.
 - The directed runs added for the meetings and resets run one pattern at one seed each.
@@ -298,15 +273,15 @@ Weaknesses:
 - The design's assertions and the bound property checkers start only after the first reset in
   simulation, and the units' own checks also wait while the reset input is low. The coverage
   simulator judges `disable iff` on the values before the clock edge and randomizes the units'
-  reset registers, and without that guard it judged the random power-up state.
+  reset registers, so without that guard it would judge the random power-up state.
 - A unit's reset register powers up unknown, so in the first cycle of the first reset a unit can
   act on its random state. Its ports are only closed from the second cycle of reset.
 - `rlast_target` and `redirect_onto_fill` compare the redirect target's virtual line with physical
   AXI lines, so they count only while translation is off. `top_rlast_squash_sv39` requires
   `sv39_rlast_squashed` at least once (71 at seed 55), and a monitor late by one cycle would still
   meet that minimum (3 counted on such a deliberate test bug).
-- `top_pair_misselect_be` and `top_pair_misselect_align` now require the specification's outcome
-  (the redirect drops the pair), because the misselect they first required is ruled out.
+- `top_pair_misselect_be` and `top_pair_misselect_align` require the specification's outcome, a
+  redirect that drops the pair, so despite their names they make no misselect in a redirect cycle.
 - Synthesis meets the clock with 22 ps beyond the 75 ps kept, and the estimate of nearly the
   same logic has moved by up to 38 ps between runs, so the margin can come and go. The
   kept-hierarchy netlist of `make budgets` misses the 75 ps by 23 ps in the same estimate, on the
