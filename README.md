@@ -54,13 +54,14 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
   block address XOR global history, path history and the lookup's link, and is checked one stage
   later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
-  confidence count that a fill finding the same code with a firm first block raises and every
-  other write clears, and an entry names a second block only at count 7. An entry also carries a
-  five-bit tag of the block start and serves only that block, so a block that shares a row with a
-  busy loop block lowers the loop block's count instead of taking its code. Tag 0 marks an entry
-  shared by blocks that need one code at one key. A restart pair takes its
-  second block from a select entry keyed by the restart target alone, read in the redirect
-  cycle.
+  confidence count that a fill finding the same code with a firm first block raises, and an entry
+  names a second block only at count 7. A misselect with a firm first block keeps its code one
+  count below the level, so a loop exit costs one pass without a second block. An entry also
+  carries a five-bit tag of the block start and the block's own exit direction and serves only
+  that block in that direction, so a block that shares a row with a busy loop block lowers the
+  loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
+  one code at one key. A restart pair takes its second block from a select entry keyed by the
+  restart target alone, read in the redirect cycle.
 - Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
   targets formed by line-index adds in P1, a long target for the block's exit and a separate
   second-block target. A set never holds one tag twice.
@@ -323,8 +324,9 @@ Weaknesses:
   always zero, because the update queue sets the tag from the block retired before. The bits were
   not taken out.
 - The reference model expects the update queue's select replacements in retirement order, and it
-  takes a replacement's tag from the start of the block retired before, which it follows from the
-  retire port. A replacement that no retired pair asked for fails the run.
+  takes a replacement's tag from the start and the actual exit direction of the block retired
+  before, which it follows from the retire port. A replacement that no retired pair asked for
+  fails the run.
 - No directed run places two blocks of one code on one select row, so the shared select entry is
   counted only through the reference model's counts in `pred_cluster_*` and through `make rates`.
 - The predictor cluster testbench's back end redirects at a transfer to its own fall-through only
