@@ -72,28 +72,26 @@ Instructions retire in order ``RESOLVE`` cycles after acceptance. A block is nam
 truncates it has been sent. A block cut by a trap is named only with a younger block.
 
 Interrupts come every ``IRQ_EVERY`` cycles when no redirect is pending. The trap names the oldest
-accepted instruction that has not retired, and everything from it on is replayed after the
-handler. When the back end holds nothing it names the youngest retired instruction with ``after``
-set. With ``+IRQ_PROGRESS`` the interval counts from the handler's mret, and an interrupt also
-waits until an instruction of the program has retired since the previous one. Without it an
-interval shorter than the handler's round trip takes the interrupt again at the same
-instruction before it retires, and the run makes no progress (seen with ``IRQ_EVERY`` 62 to 72,
-``RESOLVE=30`` and ``L2_LAT=80``). The extreme soak draws set it. With ``+FOLLOW_EVERY=N`` an
-interrupt also follows every N-th branch redirect,
-``FOLLOW_GAP`` cycles after it (default 1), when no redirect is pending and no handler runs. The
-branch has then retired, so the interrupt names it with ``after`` set, and the runs count these
-on the ``COVER`` line (``follow_irqs``). With ``+IRQ_AT_PC=list`` (hex addresses, comma
+accepted instruction that has not retired, and everything from it on is replayed after the handler.
+When the back end holds nothing it names the youngest retired instruction with ``after`` set. With
+``+IRQ_PROGRESS`` the interval counts from the handler's mret, and an interrupt also waits until an
+instruction of the program has retired since the previous one. Without it an interval shorter than
+the handler's round trip takes the interrupt again at the same instruction before it retires, and
+the run makes no progress (seen with ``IRQ_EVERY`` 62 to 72, ``RESOLVE=30`` and ``L2_LAT=80``). The
+extreme soak draws set it. With ``+FOLLOW_EVERY=N`` an interrupt also follows every N-th branch
+redirect, ``FOLLOW_GAP`` cycles after it (default 1), when no redirect is pending and no handler
+runs. The branch has then retired, so the interrupt names it with ``after`` set, and the runs count
+these on the ``COVER`` line (``follow_irqs``). With ``+IRQ_AT_PC=list`` (hex addresses, comma
 separated) an interrupt also names every instance of an instruction at one of these addresses once
-it has been accepted, when no redirect is pending and no handler runs. The older instructions
-held retire first, so the trap names the aimed one, and the instance that the handler returns to
-is not stopped again. With ``+IRQ_AT_ONCE`` each address takes only its first aimed interrupt,
-and that interrupt is also sent while a younger branch waits for its redirect. The branch is
-then replayed after the handler with everything else held, as a back end that traps at its
-oldest instruction would do. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler
-is the ELF symbol ``lk_irq_entry`` when the kernel has one, otherwise four straight-line words
-that the testbench places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its instructions are
-checked against the memory image up to the mret, which returns to the interrupted PC and
-privilege with ``RD_TRAP_RET``.
+it has been accepted, when no redirect is pending and no handler runs. The older instructions held
+retire first, so the trap names the aimed one, and the instance that the handler returns to is not
+stopped again. With ``+IRQ_AT_ONCE`` each address takes only its first aimed interrupt, and that
+interrupt is also sent while a younger branch waits for its redirect. The branch is then replayed
+after the handler with everything else held, as a back end that traps at its oldest instruction
+would do. The runs count these on the ``COVER`` line (``aimed_irqs``). The handler is the ELF symbol
+``lk_irq_entry`` when the kernel has one, otherwise four straight-line words that the testbench
+places at 0x8007_0000 (nop, c.nop, nop, c.nop, mret). Its instructions are checked against the
+memory image up to the mret, which returns to the interrupted PC and privilege with ``RD_TRAP_RET``.
 
 Some runs take bad restarts, redirects to a target that is not canonical, and then trap at the
 fault micro-op as a back end would. With ``+BAD_RESTART_EVERY=N`` an interrupt is taken N cycles
@@ -145,10 +143,10 @@ Some runs send a redirect before its time, to meet a given cycle.
 An early redirect of the first three kinds is the pending branch redirect, or else a refetch
 (``RD_BRANCH``) after the youngest instruction held, or else, when the back end holds nothing, an
 interrupt after the youngest retired instruction. Whatever the back end holds retires when it is
-sent. The next one waits until a new instruction of the program has been accepted, because a
-refetch restarts in front of the align or decode redirect it follows, or of the bundle it met,
-and the two would otherwise meet again for ever. Only the pending redirect and the interrupt change what the golden
-path expects next.
+sent. The next one waits until a new instruction of the program has been accepted, because a refetch
+restarts in front of the align or decode redirect it follows, or of the bundle it met, and the two
+would otherwise meet again for ever. Only the pending redirect and the interrupt change what the
+golden path expects next.
 
 Committed path
 --------------
@@ -242,35 +240,38 @@ that is written into the FTQ is compared with the model:
 
 P2 makes no correction, select write or L0 write in a cycle without an FTQ write.
 
-The monitor also follows the pair due in P2 in the next cycle. Without a correction it is the
-pair the L0 put into P1 behind the pair just written, and after a correction it is the correction
-pair, two cycles later. A pair held by the FTQ stall on the way is not followed. Every followed
-pair must then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag on
-``u_hist.o_p2_snap``, and whether the model judges it a misselect must agree with P2's
-decision. When a back-end or align redirect wins in the cycle such a pair is due, P2
-shows no valid pair, but ``o_p2_snap`` still shows its snapshots, and the monitor asks the model
-whether the pair would have misselected. A restart pair follows no written pair, so when a
-redirect wins three cycles after a restart, the monitor forms the restart pair again from the
-restart select entry as the restart read it and judges it the same way. Every restart pair with a
-second block that does reach P2 checks that judgement against P2's decision. If it would have, the pair must leave no trace. Up to the
-restart pair's FTQ write P2 makes no correction, select write or L0 write, and the restart block
-stands at the redirect target in the entry after the named block. Its history must pass the fold
-check against the committed path (back end) or the trace back to the named block (align). Each
-such pair is counted as ``dropped_misselect_be`` or ``dropped_misselect_align``.
+The monitor also follows the pair due in P2 in the next cycle. Without a correction it is the pair
+the L0 put into P1 behind the pair just written, and after a correction it is the correction pair,
+two cycles later. A pair held by the FTQ stall on the way is not followed. Every followed pair must
+then appear on ``u_hist.o_p2`` with the snapshots of the two-block lag on ``u_hist.o_p2_snap``, and
+whether the model judges it a misselect must agree with P2's decision. When a back-end or align
+redirect wins in the cycle such a pair is due, P2 shows no valid pair, but ``o_p2_snap`` still shows
+its snapshots, and the monitor asks the model whether the pair would have misselected. A restart
+pair follows no written pair, so when a redirect wins three cycles after a restart, the monitor
+forms the restart pair again from the restart select entry as the restart read it and judges it the
+same way. Every restart pair with a second block that does reach P2 checks that judgement against
+P2's decision. If it would have, the pair must leave no trace. Up to the restart pair's FTQ write P2
+makes no correction, select write or L0 write, and the restart block stands at the redirect target
+in the entry after the named block. Its history must pass the fold check against the committed path
+(back end) or the trace back to the named block (align). Each such pair is counted as
+``dropped_misselect_be`` or ``dropped_misselect_align``.
 
-The model forms each select key with its own function, from the block, its snapshot and the
-``link`` it forms for the block's lookup (0 for a restart key), and checks that a pair carries the
-key of the block it was predicted from. A
-select entry keeps its code and confidence count while invalid, so the entry read and the select
-write are compared on the valid bit, the count, the code, line, offset and update. A fill whose
-code the entry as that block's lookup read already held, with B1 firm, is expected to write that
-entry's count plus one (at most 7), and every other P2 select write a count of 0. The valid bit is
-expected set when the count written reaches the level, 7 for ordinary and for restart pairs, which
-the model holds as its own constants. A correct pair makes no select write. The model judges
-firmness from its own prediction of B1: no conditional slot up to the exit (every one when B1
-falls through) may have a tagged provider with counter 3 or 4 or the base table as provider with
-counter 1 or 2. An update-queue select write must have its valid bit clear and a count of 0. A
-block's replacement selector (``alt.repl``) is a code, so it is compared without its count.
+The model forms each select key with its own function, from the block, its snapshot and the ``link``
+it forms for the block's lookup (0 for a restart key), and checks that a pair carries the key of the
+block it was predicted from. A select entry keeps its code, confidence count and tag while invalid,
+so the entry read and the select write are compared on the valid bit, the count, the tag, the code,
+line, offset and update. An entry matches a block X when its tag is 0 or X's tag with the ``taken``
+bit of X's full prediction, and a restart read matches with the not-taken tag of the target. The
+count expected of a P2 select write follows the specification's Select writes, from the entry as
+that block's lookup read it. For example, a fill that finds the entry's code again with B1 firm
+writes the count plus one (at most 7), and a misselect with B1 firm writes the entry back unchanged
+with count 6. The valid bit is expected set when the count written reaches the level, 7 for ordinary
+and for restart pairs, which the model holds as its own constants. A correct pair makes no select
+write. The model judges firmness from its own prediction of B1: no conditional slot up to the exit
+(every one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table
+as provider with counter 1 or 2. An update-queue select write must have its valid bit clear, a count
+of 0 and the tag of A's start with the direction of A's actual exit. A block's replacement selector
+(``alt.repl``) is a code, so it is compared without its count.
 
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
@@ -316,17 +317,17 @@ after a back-end restart, and after an align or decode restart from the named bl
 the cut, whose length it finds from the restart block's folds. A run fails on any difference, and
 when blocks were predicted but no L0 write, snapshot, direction update or fold was checked.
 
-No pair that went from P0 while fectl bit 2 was set (``o_dual_enable`` low in its P0 cycle) may
-hold a second block, whatever its source. A pair with ``pred_valid`` clear is a restart pair, and the monitor checks it against the last
-``u_hist.o_restart`` with ``bad`` clear. It must be written exactly three cycles after that
-restart, start at its target, carry the restart key (the target's select key with every history
-bit zero) and zero ``pred_start`` and ``pred_upd``, and no update may have started in its P0
-cycle. Its second block comes from the restart select entry as the restart read it, so a select
-write made in the restart cycle or later is left out: the model keeps the entry that the first such
-write replaced. Only a valid fall-through or near code gives a second block, formed from the
-target alone, and only while fectl bit 2 was clear in the P0 cycle. ``sel_upd`` is the entry's
-update with a second block and zero without. A misselect or a fill of a restart pair (no second
-block, fectl bit 2 clear) writes the restart key with the code of the restart block's full
+No pair that went from P0 while fectl bit 2 was set (``o_dual_enable`` low in its P0 cycle) may hold
+a second block, whatever its source. A pair with ``pred_valid`` clear is a restart pair, and the
+monitor checks it against the last ``u_hist.o_restart`` with ``bad`` clear. It must be written
+exactly three cycles after that restart, start at its target, carry the restart key (the target's
+select key with every history bit zero) and zero ``pred_start`` and ``pred_upd``, and no update may
+have started in its P0 cycle. Its second block comes from the restart select entry as the restart
+read it, so a select write made in the restart cycle or later is left out: the model keeps the entry
+that the first such write replaced. Only a valid fall-through or near code gives a second block,
+formed from the target alone, and only while fectl bit 2 was clear in the P0 cycle. ``sel_upd`` is
+the entry's update with a second block and zero without. A misselect or a fill of a restart pair (no
+second block, fectl bit 2 clear) writes the restart key with the code of the restart block's full
 prediction, compared with that entry, and makes no L0 write. A restart that a redirect in the next
 cycle drops never reaches P2, and a pair that still did would fail the timing or target check.
 
@@ -347,21 +348,22 @@ set's victim, which then names the other way. Every update at ``u_hist.o_ind_upd
 start, ``ipath`` and link of a lookup written into the FTQ, because the model, which applies the
 update as given, could not notice a wrong path otherwise.
 
-``tb_pred`` also checks every table update against the committed outcome of its block. It
-follows each retired block to the cycle the update queue takes it (``u_ftq.o_retire`` with
-``u_hist.o_retire_ready``). There a block with ``nslots`` above 0 becomes B of a pair whose A is
-the previous such block, and a block with ``nslots`` 0 is passed over. For each pair we expect
-A's second-block target write when B's actual exit is a taken direct call, direct jump or long
+``tb_pred`` also checks every table update against the committed outcome of its block. It follows
+each retired block to the cycle the update queue takes it (``u_ftq.o_retire`` with
+``u_hist.o_retire_ready``). There a block with ``nslots`` above 0 becomes B of a pair whose A is the
+previous such block, and a block with ``nslots`` 0 is passed over. For each pair we expect A's
+second-block target write when B's actual exit is a taken direct call, direct jump or long
 conditional whose target differs from A's ``pred_second_target``, and A's select replacement
 (``alt.repl`` with its valid bit clear, and ``alt.repl_next`` as second-block target for a
 ``SEL_LONG`` code) when B's alternate outcome happened. A wrong indirect target must write the
 indirect table, and when the block's lookup predicted that exit, missed the indirect table
-(``ind_hit`` clear) and so fell back on a zero long target, also the target array, with the
-actual target as long target at the exit's slot. An indirect exit that the lookup did not
-predict has no predicted target, so it writes the indirect table even when it jumped to its own
-fall-through, where the back end redirects although ``pred_next`` equals the target. Every
-target-array write of a block whose exit is indirect must carry the actual target as its long target. For example, an indirect call at slot 2 whose lookup missed the target array
-allocates an entry with ``long_slot`` 2 and the call's target.
+(``ind_hit`` clear) and so fell back on a zero long target, also the target array, with the actual
+target as long target at the exit's slot. An indirect exit that the lookup did not predict has no
+predicted target, so it writes the indirect table even when it jumped to its own fall-through, where
+the back end redirects although ``pred_next`` equals the target. Every target-array write of a block
+whose exit is indirect must carry the actual target as its long target. For example, an indirect
+call at slot 2 whose lookup missed the target array allocates an entry with ``long_slot`` 2 and the
+call's target.
 
 Update room
 -----------
@@ -489,15 +491,15 @@ its block recorded in ``pred_block_t.dir`` when P2 wrote it. Executed counts com
 blocks the update queue takes, as the queue forms their conditional masks, with the exit slot of
 each block for the indirect jumps and returns. After the warm-up, the profile also prints the
 indirect mispredictions by kind and the dispatch share, the share of the executions of the
-indirect jump executed most often that were mispredicted. The lines below show the format only,
-with figures of an earlier design::
+indirect jump executed most often that were mispredicted. The lines below show the format
+only::
 
     tb_ifu: RATE interp indirect_mispredicts after warm-up: jumps 6 of 1758, calls 0 of 0, returns 3 of 3
     tb_ifu: RATE interp dispatch_mispredict_pct 0.34 (6 mispredicts, 1758 executed, pc 008000023c: 0 direction, 6 target)
 
-With ``+PROF_TRACE`` every such redirect is printed with the provider's counter, the alternate and the tag hits, and
-``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot. The profile makes
-no check.
+With ``+PROF_TRACE`` every such redirect is printed with the provider's counter, the alternate and
+the tag hits, and ``+PROF_BLOCK=S`` prints every retired block that starts at S with its snapshot.
+The profile makes no check.
 
 Running
 -------
