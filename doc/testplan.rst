@@ -108,8 +108,8 @@ Unit tests
        miss (each also as the second block of a pair), a faulted block at 0xff8, good blocks at
        0xff8, 0xffe and 0xfe2 to 0xffe read both from a fill and from a valid way, a block inside a
        line whose fill returns an AXI error and one whose second half-line lies in such a line,
-       with align ready in every cycle and in 40% of cycles. It fails on the cache as it was
-       before the zeroing, with the data of a good block in a faulted block's slots
+       with align ready in every cycle and in 40% of cycles. A cache without the zeroing, which
+       leaves the data of a good block in a faulted block's slots, fails it
    * - ``pred_cluster_s1``, ``pred_cluster_s2``, ``pred_cluster_s3``
      - The six predictor units together against a synthetic program and a golden executor:
        random traffic, L0 off and on, predictor off, injected back-end redirects, back-end and
@@ -159,8 +159,8 @@ trace has been matched. The kernels are described with the golden path.
    * - ``top_sort_lat1``
      - Latencies of one cycle, branches resolved after one cycle, 15% backpressure
    * - ``top_random_init``, ``top_random_init_recurse``, ``top_random_init_rams``
-     - ``lk_ifu`` starts from a random state (the last two on seeds that once enabled a RAM read
-       and write together in the first reset cycle)
+     - ``lk_ifu`` starts from a random state (the last two on seeds chosen because their state
+       enabled a RAM read and write together in the first reset cycle)
    * - ``top_reset_mid``
      - A second reset while a refill or walk is outstanding, with a wrong boot PC and a redirect
        held through reset
@@ -179,11 +179,7 @@ trace has been matched. The kernels are described with the golden path.
        and a write of every fectl bit from the first cycle with reset low, and from the second
        also a redirect off the trace, a retire of no block, an R beat of no burst and an L2 TLB
        leaf of no walk. The IFU must take none of them in the cycles the specification names,
-       keep none of the fectl bits, and then match the golden path. The run first failed on two
-       assertions of the design (``a_retire_in_queue``, ``a_r_live_id``) at the edge that ends
-       the first cycle with reset high. The design ignored both transfers, but the assertions'
-       ``disable iff`` saw the unit's reset register already high at that edge. Their
-       antecedents are now judged only out of reset, as ``a_ar_stable``'s was
+       keep none of the fectl bits, and then match the golden path
    * - ``top_reset_traffic_one``, ``top_reset_traffic_late``, ``top_reset_traffic_long``,
        ``top_reset_traffic_walk``
      - The same traffic and checks, with resets of one cycle (E = R+1) on ``interp``, two
@@ -245,12 +241,10 @@ trace has been matched. The kernels are described with the golden path.
        fence.i, a jump and a loop in one line). A read in that cycle finds the flip. Each run
        requires one flip whose event came in the cycle after the redirect and whose line was
        then refilled, and the fence.i run also five flips detected and refilled in all. The
-       fence.i run used to wait for fetch to read the line in the fence.i cycle by itself. At
-       seed 46 that happened for 3 of 600 flips on the design of ``a262f60``, 2 on that of
-       ``1818e01`` and none on that of ``db2e000``, whose aligner stops at a fence.i, so fetch
-       reads nothing while the fence.i resolves. The back end now sends a refetch redirect at
-       the fence.i (``RD_BRANCH`` to the next instruction) one cycle before the fence.i redirect
-       (``+FENCE_LEAD``), so fetch reads the next line in the fence.i cycle. The specification
+       aligner stops at a fence.i, so fetch reads nothing of its own while the fence.i resolves.
+       The back end therefore sends a refetch redirect at the fence.i (``RD_BRANCH`` to the next
+       instruction) one cycle before the fence.i redirect (``+FENCE_LEAD``), so fetch reads the
+       next line in the fence.i cycle. The specification
        allows both redirects, and the read that the fence.i squashes must still raise the event.
        All 600 flips met their case and were refilled (``make run-top_parity_fence_cycle``)
    * - ``top_parity_fence``
@@ -262,9 +256,8 @@ trace has been matched. The kernels are described with the golden path.
        flipped, and the loop in that line then reads the flip. Five such flips must be detected
        and refilled. The count depends on the front end running ahead of a fence.i and on fills
        lasting longer than the fence.i takes to resolve, not on the cycle the fence.i lands in.
-       At ``b6fd3f4`` the run reached 43 such flips, and 40 with seed 5, ``STALL=20`` and
-       ``+AXI_R_GAP=30``. With the aligner stopping at a fence.i (the RTL of ``e08a6da``) the
-       same two runs reached 23 and 22
+       On the RTL of ``e08a6da`` the run reached 23 such flips, and 22 with seed 5, ``STALL=20``
+       and ``+AXI_R_GAP=30``
    * - ``top_parity_multi``
      - ``multi_hit.S``: four lines in one set. A second valid way of the set is given the tag of
        the newest delivered line, with tags of equal parity, so only the multiple hit is an
@@ -279,10 +272,9 @@ trace has been matched. The kernels are described with the golden path.
        flip
    * - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - A misselect meeting a back-end redirect (``pair_mix.S``, seed 63, branches resolved after
-       eight cycles), and an align redirect (``pair_drop_align.S``, seed 64). These runs used to
-       require a misselect on ``u_bp_sel.o_correct`` in the redirect cycle. The specification
+       eight cycles), and an align redirect (``pair_drop_align.S``, seed 64). The specification
        lets the redirect win and drops the pair in P2, with no misselect write or event, so
-       they now require that outcome (``dropped_misselect_be``, ``dropped_misselect_align``),
+       these runs require that outcome (``dropped_misselect_be``, ``dropped_misselect_align``),
        and a correction, select write or L0 write in a redirect cycle is an error in every run
    * - ``top_pair_dropped_misselect_be``, ``top_pair_dropped_misselect_align``
      - ``pair_mix.S`` with branches resolved after one cycle, and ``pair_drop_align.S`` with
@@ -318,8 +310,7 @@ trace has been matched. The kernels are described with the golden path.
      - ``pair_mix.S`` with retire naming held 145 of every 150 cycles, so the FTQ stays near
        full and is often written with one entry free. A misselect must be followed by the FTQ
        stall in the next cycle at least twice (``misselect_then_stall``). At seed 65 it is
-       reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4). The earlier hold of 150 of
-       every 200 cycles reached it 0 times once select entries carried a tag
+       reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4)
    * - ``top_pair_pos1``
      - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
        and an interrupt with ``after`` set must each name position 1. The run fails on the
@@ -388,8 +379,7 @@ trace has been matched. The kernels are described with the golden path.
        71). The flag branch itself is mispredicted in every flag pass, and the pair phase after
        that restart can differ, so the second call lies an odd number of blocks after the
        first and one of them is the last block of a pair. The fillers branch over a
-       ``c.nop``. In a first version they branched to the next instruction, the P2 trace
-       showed them inside one block, and no misselect of the kind was made
+       ``c.nop``, because a branch to the next instruction leaves them inside one block
    * - ``top_tlb_reorder``
      - ``sfence_walk.S`` with walks of 80 to 200 cycles and the L2 TLB request ready low 30% of
        cycles. Walk responses must return out of request order, the request must wait, and an
@@ -407,9 +397,9 @@ trace has been matched. The kernels are described with the golden path.
      - ``sfence_ops.S`` with gaps of up to 50 cycles between R beats and ``RESOLVE=1``, the
        settings a soak run drew. Blocks whose translation faults reach the aligner, and every
        halfword of a valid block the cache hands over must be known (the cache's assertion
-       ``a_half_known``). With the half-lines the cache never read left as they were, the run
-       failed on that assertion and on the cache's assertions on the probe queue and on
-       invalidated ways
+       ``a_half_known``). A cache that leaves the half-lines it never read as they were fails the
+       run on that assertion and on the cache's assertions on the probe queue and on invalidated
+       ways
    * - ``top_counted_loops``
      - ``counted_loops.S``: counted loops of 3, 8, 21 and 64 trips, each with a body of one
        fetch block and of two, run for 24 passes and then for 16 measured passes from the label
@@ -452,9 +442,8 @@ trace has been matched. The kernels are described with the golden path.
        passes, so X ends a pair in both kinds of pass. After 600 warm-up passes (the label
        ``sel_history_window``) the 2,400 measured passes must misselect on fewer than 4% of
        second blocks (``+MISSELECT_BELOW=4``). The run also prints how many pairs predicted
-       from X hold a second block (``+SEL_WATCH_PC``). That was 3 of 3,000 before the select
-       confidence count and 0 of 2,999 with the count at level 7, because X's entry never finds
-       one code twice in a row. The link in the select row does not separate the two kinds of
+       from X hold a second block (``+SEL_WATCH_PC``). That is 0 of 2,999, because X's entry never
+       finds one code twice in a row. The link in the select row does not separate the two kinds of
        pass, since the two blocks it stands for are chain blocks
    * - ``top_restart_contexts``
      - ``restart_contexts.S``: 1,600 rounds in which a random branch goes to one target R, so
@@ -501,10 +490,7 @@ trace has been matched. The kernels are described with the golden path.
        The back end redirects at each of them, and the whole recovered state is checked after
        every redirect. The run requires at least 300 such redirects each at a jal, a jalr and a
        conditional branch whose ``pred_next`` was the fall-through (``+REQUIRE_SELF_FALL=300``,
-       1,153, 1,536 and 768 at seed 104). With the back-end model as it was before this rule,
-       which redirected only where ``pred_next`` differed from the next PC, the run failed at
-       cycle 1166: after the align redirect of cycle 1148 the history lacks the taken bit of
-       the first site's cold jalr
+       1,153, 1,536 and 768 at seed 104)
    * - ``top_nested_loops``
      - ``nested_loops.S``: four outer loops of three iterations from 0x8001_0000, each around
        two inner counted loops (13 and 40, 18 and 24, 30 and 20, 19 and 17 trips), closed by one
@@ -515,8 +501,7 @@ trace has been matched. The kernels are described with the golden path.
        the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
        238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
        misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes
-       with 3.27% (235 of 7,185 second blocks at seed 104). Without the select tag, rows shared
-       by a loop block and a block that starts a pair once per run of that loop gave 4.10%
+       with 3.27% (235 of 7,185 second blocks at seed 104)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -640,45 +625,7 @@ nothing, because prefetch probes run down the fall-through path of the block beh
 (see the measured results).
 
 The specification requires the fence.i redirect and one refill of each line that delivers after
-it, here the three lines of the loop and of ``sm_bump``. The table below is a record of the
-design of ``a262f60``, from ``RATE_KERNELS=selfmod make rates``, before the aligner stopped at a
-fence.i.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Per fence.i round (5,999 rounds), design of ``a262f60``
-     - Average
-     - Total
-   * - Cycles, instructions matched
-     - 64.7, 20.0
-     - 388,305, 120,000
-   * - Back-end redirects (the fence.i itself)
-     - 1.00
-     - 6,007 (8 of another kind)
-   * - Align redirects
-     - 2.00
-     - 12,006
-   * - Refills
-     - 8.83
-     - 52,982
-   * - Refills whose line delivered nothing in the round
-     - 5.83
-     - 34,981
-   * - Bank-conflict cycles
-     - 4.62
-     - 27,715
-
-On that design the round traces (``+FENCE_TRACE=4`` on the short build) showed where the rest
-came from. Every fence.i redirect cuts the block that holds the fence.i and restarts at the next
-instruction, so the block that follows the fence.i block on the predicted path (two bytes past
-the restart PC in the short build) never retired and its ``jal`` to ``sm_bump`` was never
-learned. Fetch ran past the unresolved fence.i into that block and align redirected on the
-``jal`` twice a round. The lines refilled without delivering anything were those of the blocks
-that P2 wrote falling through from that block until the FTQ was full, and the line after
-``sm_bump``. Most bank conflicts came right after an R beat, when a fill write takes the bank.
-Neither these refills nor the bank conflicts are required by the specification.
+it, here the three lines of the loop and of ``sm_bump``.
 
 Soak runs
 ---------
@@ -705,44 +652,15 @@ draws leave out so that a seed still draws what it drew before. Their summaries 
 ``summary_<draw>_s<SEED>.tsv``.
 
 Sixty-two soak runs were made while the settings above were added, with the testbench as it
-stood at each run. Six failed, five of them traced to a fault of the testbench and none to
-the design. Each fault was fixed and every failing setting then passed:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 42 58
-
-   * - Setting
-     - Testbench fault
-   * - ``irq_empty.S`` seed 53013, ``+AXI_AR_STALL=90``
-     - The cache array check dated a fill by its AR handshake, but ARs held by ``arready``
-       leave in an order the ports do not show, so fills dropped by a fence.i were expected in
-       the arrays
-   * - ``selfmod.c`` seed 92973, ``+RESET_AT=1312``
-     - Code patched before a mid-traffic reset stayed in the memory model
-   * - ``sfence_walk.S`` seed 63511, flips every 300 cycles under Sv39
-     - A flip went into a line whose refill was in flight, whose old way was invalid
-   * - ``loops.c`` (now ``loops_bits.c``) seed 62967, flips every 50 cycles and a mid-traffic reset
-     - A flip with no event before its line was fetched again. It passed once the fault above
-       was fixed, but the reload at reset changed its timing too, so its own cause was not
-       traced
-   * - ``parity_fence.S`` seed 97410, ``+AXI_R_GAP=80``, ``L2_LAT=150``
-     - A flip dropped by a fence.i still pulsed its event in the next cycle, which was taken
-       for an event without a flip
-   * - ``selfmod.c`` seed 29958, ``L2_LAT=150``, flips every 300 cycles
-     - A flip made while an install rewrote the tag row of its set was lost
-
-Eight more runs on the finished testbench (``make soak SOAK_SEED=2 SOAK_RUNS=8``) gave two
-failures, ``redirect_meet.S`` seed 95805 and ``selfmod.c`` seed 98877, both with
-``+SYNC_RLAST`` and a random start state. The back end gated its redirect with a refill flag
-that changed at the clock edge, so the DUT and the back end disagreed on whether the redirect
-was sent. With the flag driven after the edge both pass, and so do the CI runs that hold
-redirects for a last beat.
-
-A further fault came from a directed probe of walk jitter (``sfence_walk.S`` seed 73,
-``ITLB_LAT=80``, ``+TLB_JITTER=120``): the L2 TLB page rule took a request raised in the cycle
-of an sfence.vma as live, and failed a correct request for the same page. It is the run
-``top_tlb_reorder`` now.
+stood at each run. Six failed, five of them on faults of the testbench and none on the design, and
+every failing setting passed once the faults were fixed. The sixth, ``loops_bits.c`` seed 62967
+with flips every 50 cycles and a mid-traffic reset, had a flip with no event before its line was
+fetched again. It passed after a fix of another fault that also changed its timing, so its own
+cause was not traced. Eight more runs on the finished testbench (``make soak SOAK_SEED=2
+SOAK_RUNS=8``) gave two failures, ``redirect_meet.S`` seed 95805 and ``selfmod.c`` seed 98877,
+both on a fault of the back-end model, and both passed once it was fixed. A directed probe of walk
+jitter (``sfence_walk.S`` seed 73, ``ITLB_LAT=80``, ``+TLB_JITTER=120``) found a fault of the L2
+TLB page rule, and its settings are the run ``top_tlb_reorder``.
 
 Invariants
 ----------
@@ -817,12 +735,14 @@ and a run fails on the first break.
      - The model's expected select write and the L0 pair written with it, and the key of every
        lookup
      - Every ``top_*`` and ``pred_cluster_*`` run
-   * - A select entry gives a second block only to a block of its tag or when its tag is 0, and
-       every select write leaves the tag the specification gives. An update-queue select
-       replacement carries the tag of A, the block with slots retired just before B
+   * - A select entry gives a second block only when its tag is 0 or the tag of the block with
+       the direction of that block's predicted exit, and every select write leaves the tag the
+       specification gives. An update-queue select
+       replacement carries the tag of A, the block with slots retired just before B, with the
+       direction of A's actual exit
      - The model keeps its own tag beside every entry. ``lk_pred_monitor`` follows the blocks
        handed to the update queue, expects a replacement for each B whose alternate outcome
-       flipped its counter, and takes the tag from A's start. A replacement write that no retired
+       flipped its counter, and takes the tag from A's start and actual exit. A replacement write that no retired
        pair asked for, or a request passed over, fails the run. Where the design's entries carry
        the tag, the tag of every entry read in P2 and of every select write is compared with the
        model's
@@ -855,9 +775,8 @@ Update room counts
 
 ``lk_upd_room_mon`` counts the update starts it judged allowed (taken by right) and the cycles
 in which a two-row buffer surely held two rows and its unit's room was low (refused by right).
-``tb_pred`` fails unless both are above zero. The table gives the counts of the present RTL,
-measured on the merge ``1d49042``. The runs that also ran on commit ``28fdc01`` gave the same
-counts there. The direction buffers have four rows, so they give no refusal that the checker can
+``tb_pred`` fails unless both are above zero. The table gives the counts measured on the merge
+``1d49042``. The direction buffers have four rows, so they give no refusal that the checker can
 confirm.
 
 .. list-table::
@@ -967,8 +886,7 @@ were taken when a run was added or changed, and not all of them again on the pre
      - ``top_pair_misselect_be``, ``top_pair_misselect_align``
      - Covered as the specification decides it. The redirect wins and drops the pair in P2, so
        no misselect is made in that cycle, and a correction, select write or L0 write there, or
-       a ``misselect`` event after it, is an error in every run. The two runs used to require a
-       misselect on ``u_bp_sel.o_correct`` in a redirect cycle and failed. They now require the
+       a ``misselect`` event after it, is an error in every run. The two runs require the
        drop of a pair that would have misselected (87 at seed 63, 13 at seed 64 in ``make test`` on
        commit d5f06d8)
    * - A pair in P2 that would misselect, dropped by a back-end or an align redirect
@@ -977,7 +895,7 @@ were taken when a run was added or changed, and not all of them again on the pre
      - Covered (24 at seed 69, 6 at seed 70). Without aimed stimulus none was reached: at
        seed 69 the reference model judged 1,104 back-end redirects against the pair due in P2
        and none would have misselected, and on ``pair_mix.S`` the align redirects come from
-       jumps whose fall-through is padding that never misselects. The back end now aims its
+       jumps whose fall-through is padding that never misselects. The back end therefore aims its
        redirects at pairs entering P2, and the align run uses ``pair_drop_align.S``
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
@@ -1411,8 +1329,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (1003 of 1003)
      - 99.1% (1114 of 1124)
 
-The ``icache_*`` runs copy the restart PC through a local variable, because Verilator kept a
-stray upper bit when it was taken from the packed struct straight into an assignment pattern.
+The ``icache_*`` runs copy the restart PC through a local variable, because Verilator keeps a
+stray upper bit when it is taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
 within ``.ci/run`` on a clean clone of commit 3683789. The three runs listed as known failures fail
 there too and give no data, so the figures come from the other 143 of 146 simulations. No point is
@@ -1534,195 +1452,7 @@ charged to ``alias`` whose X (or R) was looked up with another T1 or T2 fold (th
 global history bits) or another path history than at the write, so that a select key with more
 history could have told the two lookups apart.
 
-The split of ``make rates`` on the design before the select confidence count (``db2e000``) follows.
-Each row gives ordinary and restart pairs as ordinary / restart.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 12 12 10 10 12 12
-
-   * - Kernel
-     - Total
-     - ``exit_changed``
-     - ``turned_weak``
-     - ``long_target``
-     - ``alias``
-     - ``first_changed``
-     - ``other_history``
-   * - ``loops``
-     - 283 / 2
-     - 111 / 0
-     - 4 / 0
-     - 0 / 0
-     - 13 / 2
-     - 155 / 0
-     - 129 / 0
-   * - ``loops_bits``
-     - 913 / 15
-     - 116 / 6
-     - 39 / 7
-     - 257 / 0
-     - 59 / 2
-     - 442 / 0
-     - 730 / 13
-   * - ``straight``
-     - 16 / 3
-     - 0 / 1
-     - 1 / 1
-     - 0 / 0
-     - 13 / 1
-     - 2 / 0
-     - 1 / 0
-   * - ``interp``
-     - 6 / 1
-     - 0 / 1
-     - 1 / 0
-     - 3 / 0
-     - 1 / 0
-     - 1 / 0
-     - 0 / 0
-   * - ``recurse``
-     - 353 / 5
-     - 97 / 3
-     - 15 / 1
-     - 45 / 0
-     - 7 / 1
-     - 189 / 0
-     - 305 / 1
-   * - ``ptrchase``
-     - 2,524 / 50
-     - 449 / 33
-     - 97 / 13
-     - 0 / 0
-     - 259 / 4
-     - 1,719 / 0
-     - 2,231 / 43
-   * - ``sort``
-     - 2,143 / 269
-     - 104 / 96
-     - 188 / 138
-     - 27 / 0
-     - 603 / 35
-     - 1,194 / 0
-     - 1,534 / 233
-   * - ``selfmod``
-     - 3 / 2
-     - 0 / 0
-     - 2 / 2
-     - 0 / 0
-     - 0 / 0
-     - 1 / 0
-     - 0 / 0
-   * - ``vm_sv39``
-     - 1,659 / 13
-     - 708 / 6
-     - 0 / 0
-     - 0 / 0
-     - 17 / 7
-     - 934 / 0
-     - 1,601 / 2
-
-``other_update`` and ``unnamed`` are 0 on every kernel except ``other_update`` on ``sort``
-(27 / 0). On the four kernels that miss the 4% target, ``first_changed`` is the largest cause
-(442 to 1,719), followed by ``exit_changed`` on ``ptrchase`` and ``vm_sv39``, ``long_target`` on
-``loops_bits`` and ``alias`` on ``sort``, and most misselects come under another history.
-Restart pairs add little except on ``sort``, where they are 269 of its 2,412 misselects.
-
-With the select confidence count the misselects fall on every kernel. At level 3 of a two-bit
-count (``957209e``), ``make rates`` left ``loops_bits`` at 4.53%, ``ptrchase`` at 7.82% and
-``sort`` at 4.75%, and with the link added to the select row (``9f59aff``) at 4.62%, 7.55% and
-4.22%. At level 7 of a three-bit count (``fc0c870``) every kernel is below 4% (``ptrchase``
-3.95%, ``loops_bits`` 3.73%), the reference model compares every lookup with no mismatch, and
-the split is as follows. ``other_update`` and ``unnamed`` are 0 on every kernel.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 12 12 10 10 12 12
-
-   * - Kernel
-     - Total
-     - ``exit_changed``
-     - ``turned_weak``
-     - ``long_target``
-     - ``alias``
-     - ``first_changed``
-     - ``other_history``
-   * - ``loops``
-     - 94 / 1
-     - 35 / 0
-     - 4 / 0
-     - 0 / 0
-     - 1 / 1
-     - 54 / 0
-     - 32 / 0
-   * - ``loops_bits``
-     - 340 / 0
-     - 40 / 0
-     - 2 / 0
-     - 48 / 0
-     - 0 / 0
-     - 250 / 0
-     - 85 / 0
-   * - ``straight``
-     - 0 / 1
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 1
-     - 0 / 0
-     - 0 / 0
-   * - ``interp``
-     - 3 / 0
-     - 0 / 0
-     - 0 / 0
-     - 3 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-   * - ``recurse``
-     - 271 / 0
-     - 107 / 0
-     - 10 / 0
-     - 11 / 0
-     - 8 / 0
-     - 135 / 0
-     - 37 / 0
-   * - ``ptrchase``
-     - 351 / 3
-     - 41 / 0
-     - 9 / 0
-     - 0 / 0
-     - 29 / 3
-     - 272 / 0
-     - 319 / 0
-   * - ``sort``
-     - 186 / 21
-     - 6 / 6
-     - 10 / 15
-     - 10 / 0
-     - 37 / 0
-     - 123 / 0
-     - 149 / 21
-   * - ``selfmod``
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-   * - ``vm_sv39``
-     - 116 / 2
-     - 4 / 0
-     - 0 / 0
-     - 0 / 0
-     - 1 / 2
-     - 111 / 0
-     - 113 / 0
-
-``first_changed`` is still the largest cause on the kernels nearest the target, where X's own
-next block changed since the entry was confirmed, and ``loops_bits`` keeps 48 ``long_target``
-misselects, where X's second-block target no longer matched B1's exit.
+The split of the present RTL is in the measured results.
 
 Dispatch misprediction share
 ----------------------------
@@ -1780,10 +1510,11 @@ covers. ``dv/formal/README.rst`` states every property, assumption and reduction
      - A wrap of the write, fetch, oldest-block, retire-end and head pointers
      - All 5 reached (steps 35 to 39), 44 s
 
-The times are wall-clock seconds of one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores
-that other jobs kept at a load of about 17. The whole run took 221 s. The target fails on any
-failed, undecided or timed-out proof, on an unreached cover and on a cover job that reaches a
-number of covers other than the one listed for it. ``make test`` runs it as the ``formal`` line of the test list.
+The times are wall-clock seconds of one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores that
+other jobs kept at a load of about 17. The whole run took 221 s. The target fails on any failed,
+undecided or timed-out proof, on an unreached cover and on a cover job that reaches a number of
+covers other than the one listed for it. ``make test`` runs it as the ``formal`` line of the test
+list.
 
 The two deep FTQ cover jobs steer the predictor, fetch and back end onto the plainest path
 (single blocks written in every cycle allowed, no redirect), because a free search does not
@@ -1889,8 +1620,8 @@ Not covered
 * A unit's room output is never required to be high. The specification lets a buffered row reach
   the RAM in any later cycle in which no read uses it, so the rows a buffer holds cannot be known
   from the ports, and a unit that refused updates with empty buffers would pass. For the same
-  reason a four-row direction buffer is never judged full. A probe at seed 1, before the burst
-  case was added, took the tightest reading instead, in which each RAM copy writes the oldest row
+  reason a four-row direction buffer is never judged full. A probe at seed 1 took the tightest
+  reading instead, in which each RAM copy writes the oldest row
   in the first cycle in which that copy is not read. The design then disagreed in both directions:
   the target-array room was high in 415 cycles in which that reading held two rows in a way buffer
   (the direction and indirect rooms in 11 and 9 cycles at their depths), and low in 7 in which no
@@ -1920,7 +1651,7 @@ Not covered
 * The aimed back-end redirects pick pairs by the start of their first block alone, and about
   one in fifty of them (27 of 1,374 at seed 69 before restart pairs were judged) meets a pair
   that would have misselected.
-* ``rlast_target`` and ``redirect_onto_fill`` still compare the redirect target's virtual line
+* ``rlast_target`` and ``redirect_onto_fill`` compare the redirect target's virtual line
   with the physical lines at the AXI port, so they count only while translation is off.
   ``rlast_squashed`` takes its translation from the image's tables, not from the ITLB, so it
   counts the meeting as the program's page map gives it, whether or not the ITLB held the
