@@ -58,14 +58,13 @@ in the test plan.
      - 1.80
      - 7
 
-Every kernel but loops_bits is below the 4% misselect target. loops_bits misselects on 4.47% of its
-second blocks, which misses the target (see Loop exits on loops_bits below), and ptrchase gives
-3.74%. The average fetch rate over the nine kernels is 4.18, loops gives 6.90 and straight 7.84,
-against targets of 4.0 and 6.5. Pooled over the set, 0.61% of second blocks misselect (1,432 of
-236,212), which we print for information only, because the target holds per kernel. interp's
-dispatch jump is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to its
-first FTQ write, and a restart pair holds one block alone 0.19 (vm_sv39) to 1.00 (loops, selfmod)
-times per restart.
+Every kernel but loops_bits is below the 4% misselect target (see Loop exits on loops_bits below).
+The average fetch rate over the nine kernels is 4.18, against a target of 4.0. Pooled over the set,
+0.61% of second blocks misselect (1,432 of 236,212), which we print for information only, because
+the target holds per kernel. interp's dispatch jump is mispredicted on 10 of 5,412 dispatches
+(0.18%). A restart takes three cycles to its first FTQ write. The restart pair holds a second block
+from a select entry keyed by the restart target, and holds one block alone 0.19 (vm_sv39) and 0.25
+(recurse) to 0.93 (sort) times per restart, and 1.00 on loops and selfmod.
 
 ``make rates`` also splits the misselects after warm-up by cause:
 
@@ -167,18 +166,11 @@ the write (other_history), so a longer key could tell them apart.
 Loop exits on loops_bits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-loops_bits misselects on 4.47% of its second blocks, above the target. 104 of its misselects are
-loop exits (``exit_changed``), and a trace of the model's P2 records (``+PRED_TRACE``, not a make
-target) puts 52 of them on the one-block loop of ``dot_backward`` (64 trips). Its last pass falls
-in the first block of a pair in 52 of 61 runs, where it misselects. The select row holds the nine
-newest history bits, which are all taken in such a loop, so no entry can see the exit.
-
-Restart pairs
-~~~~~~~~~~~~~
-
-The restart pair holds a second block from a select entry keyed by the restart target. Lone-block
-restart pairs run from 0.19 per restart (vm_sv39) and 0.25 (recurse) to 0.93 (sort), and stay at
-1.00 on loops and selfmod (``make rates``).
+Of the 409 misselects of loops_bits on ordinary pairs, 104 are loop exits (``exit_changed``), and a
+trace of the model's P2 records (``+PRED_TRACE``, not a make target) puts 52 of them on the
+one-block loop of ``dot_backward`` (64 trips). Its last pass falls in the first block of a pair in
+52 of 61 runs, where it misselects. The select row holds the nine newest history bits, which are all
+taken in such a loop, so no entry can see the exit.
 
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
