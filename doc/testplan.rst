@@ -616,16 +616,12 @@ later run in the long build.
 fence.i rounds
 ~~~~~~~~~~~~~~
 
-``selfmod`` runs at a fetch rate of 0.32 after the marker, and nearly all of its time goes to the
-rounds between two fence.i. ``make rates`` therefore prints, for every kernel with a fence.i after
-the marker, the back-end, align and decode redirects, the refills and the bank-conflict cycles
-of an average round (``lk_fence_mon``, described in the testbench document). A round of 20
-instructions takes 62.6 cycles and 10.62 refills, and 7.62 of those refills deliver
-nothing, because prefetch probes run down the fall-through path of the block behind the fence.i
-(see the measured results).
-
-The specification requires the fence.i redirect and one refill of each line that delivers after
-it, here the three lines of the loop and of ``sm_bump``.
+Nearly all of ``selfmod``'s time goes to the rounds between two fence.i. ``make rates`` therefore
+prints, for every kernel with a fence.i after the marker, the back-end, align and decode
+redirects, the refills and the bank-conflict cycles of an average round (``lk_fence_mon``,
+described in the testbench document). The measured results give the figures. The specification
+requires the fence.i redirect and one refill of each line that delivers after it, here the three
+lines of the loop and of ``sm_bump``.
 
 Soak runs
 ---------
