@@ -56,7 +56,7 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
   confidence count that a fill finding the same code with a firm first block raises, and an entry
   names a second block only at count 7. A misselect with a firm first block keeps its code one
-  count below the level, so a loop exit costs one pass without a second block. An entry also
+  count below the level, so one fill that finds the code again restores it. An entry also
   carries a five-bit tag of the block start and the block's own exit direction and serves only
   that block in that direction, so a block that shares a row with a busy loop block lowers the
   loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
