@@ -213,7 +213,7 @@ bits and cannot tell the last pass of the loop from the others. The misselect wr
 back with count 6 and its valid bit clear. The next pass through X gives B1 alone, and its fill
 finds the usual code again and brings the entry back to the level, so a loop exit costs one pass
 with B1 alone rather than eight or more. A misselect with a weak B1 writes the new code at count
-0, as any other change of code does.
+0 under X's tag.
 
 Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
 a block that starts a pair once per run of that loop. The body's fills raise the count back to the
