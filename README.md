@@ -222,19 +222,19 @@ Missed targets:
   partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
   failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
   from the unit alone, was proved.
-- The assembled IFU misses setup at WC by 52.0 ps and hold by 430.4 ps (WC) and 240.2 ps (BC),
-  and on paths out of a unit output by 106.9 ps (WC) and 86.7 ps (BC). The misses show the clock
+- The assembled IFU misses setup at WC and hold at both corners, also on paths out of a unit
+  output (see the table above). The misses show the clock
   skew between the units' own trees (mean register clock from 106.1 ps in lk_dec to 500.2 ps in
   lk_btb), which no top-level tree balances in this run. The worst setup path runs from lk_btb
   into lk_bp_sel, whose clock arrives 318 ps before the launching one, and the worst hold path
   is the reset input into lk_btb's reset register.
 - loops_bits misselects on 4.47% of its second blocks after warm-up, against the 4% target
-  (`make rates`). Most of the excess is in loop exits (`exit_changed` 104). The one-block loop of
+  (`make rates`). 104 of its misselects are loop exits (`exit_changed`). The one-block loop of
   `dot_backward` (64 trips) exits as the first block of a pair in 52 of 61 runs and misselects
   there, because no select key with nine history bits can see the exit.
 - `top_pair_pos1` has passed on an earlier design and fails now, against the rule that a test
   that has passed keeps passing (see below).
-- Restart pairs still misselect when one restart target is reached from several contexts
+- Restart pairs misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
 Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
