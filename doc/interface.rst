@@ -620,7 +620,11 @@ For example, X at 0x8001_0020 ends a two-block loop with a conditional back edge
 Every pass but the last takes it, so X's entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
 0x8001_0020) under ``sel_tag_of(X, 1)``. In the last pass FP(X) falls through, the same key reads
 the same entry, and its tag is not ``sel_tag_of(X, 0)``, so the pair after X holds
-FP(X).next = 0x8001_0040 alone instead of misselecting on 0x8001_0060.
+FP(X).next = 0x8001_0040 alone instead of misselecting on 0x8001_0060. The fill of that pair
+decays the entry to count 6 (see Select writes), so the next run of the loop gives B1 alone once
+more before a fill restores the count. The direction of X's own exit is all the tag adds: when the
+loop's last pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge
+block), the key still cannot tell that pass from the others, and the pair misselects.
 
 Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
@@ -717,39 +721,28 @@ K is formed in one of three ways:
 
    * - Case
      - Entry written
-   * - *Kept.* A misselect with FP(B1) firm and ``E.tag`` equal to T
-     - E with its count set to 6 and its valid bit clear. Every other field of E is written back
-       unchanged, and N is not used
    * - *Shared.* ``E.tag`` is neither T nor 0, and the write confirms E
      - N's code, line bit, offset and history update, tag 0, count ``E.conf`` + 1
    * - *Decay.* ``E.tag`` is neither T nor 0, the write does not confirm E, and ``E.conf`` is
        above 0
      - E with its count lowered by one and its valid bit clear. Every other field of E, its tag
        included, is written back unchanged, and N is not used, whatever it is.
-   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0, and the write is not kept)
+   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0)
      - N's code, line bit, offset and history update, with count ``E.conf`` + 1 when the write
        confirms E and 0 otherwise. The tag is 0 when ``E.tag`` is 0 and the count is above 0 (a
        shared entry confirmed by one of its blocks stays shared), and T in every other case.
 
 Every count saturates at 7. The valid bit written is set when N is valid and the count is at least
-the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay
-or a kept entry, when N is the no-second-block code the entry written is zero in every field, its
-tag included. Every misselect comes from an entry that matched at the level, and it is not a fill,
-so it never decays: with FP(B1) firm and E of tag T it keeps E one count below the level, and
-otherwise (FP(B1) not firm, or E shared with tag 0) it writes N with count 0 and tag T. A shared
-entry thus stops being shared at its first misselect. That matters because an entry can become
-shared without two blocks: after reset, the walk or a no-second-block write an entry is all zero,
-which is the code ``SEL_FALL`` with a zero update, so the fills of a block that falls through with
-no conditional confirm it and raise it under tag 0. The count is formed in P2 from E and N alone, in the cycle of the
+the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay,
+when N is the no-second-block code the entry written is zero in every field, its tag included.
+Every misselect comes from an entry that matched, and it is not a fill, so it writes N with count 0
+and tag T and never decays. The count is formed in P2 from E and N alone, in the cycle of the
 write, and is never read back from the table. A correct pair writes nothing: its entry was at the
 level when it chose B2, and the level is the count's maximum, so raising the count could change
 nothing. A new code therefore gives a second block only after seven fills in a row have found it
-again. After a kept misselect, X gives B1 alone until a fill finds the kept code again
-(one fill raises it back to the level), and a fill that finds another code writes that code at
-count 0. After any other misselect, X gives B1 alone for at least eight passes,
-counting the pass that misselected. An entry whose code changes once in every seven passes or more
-often, with a weak direction at each change, never reaches the level, so it gives B1 alone instead
-of misselecting. Note that E is the entry as X's own lookup
+again, and after a misselect X gives B1 alone for at least eight passes, counting the pass that
+misselected. An entry whose code changes once in every seven passes or more often never reaches
+the level, so it gives B1 alone instead of misselecting. Note that E is the entry as X's own lookup
 read it, and that lookup sees only writes made before its cycle. In a one-block loop that the L0
 issues every cycle, the fill of a pass reads the entry as it stood four passes earlier and writes
 one more than the count written then, so such a loop needs about 28 passes at one key before it
@@ -767,13 +760,11 @@ provider is a T2 entry with counter 4 and u 0, a fill writes X's entry with coun
 valid bit clear even when E holds the same code. The pairs from X hold B1 alone until that counter has moved to 5
 or more (or 2 or less) and a fill finds the same code again.
 
-For example, when FP(B1) takes its other exit once (the exit of a counted loop, which the direction
-tables predict with a firm counter) and then goes back to the usual one, the misselect keeps the
-usual code at count 6 with its valid bit clear. The next pass through X gives B1 alone, and its
-fill finds the usual code again and raises the count to 7, which sets the valid bit. The key of X
-holds ten bits of history at most, so it cannot tell the last pass of a loop of more trips from the
-others, and without the kept entry each such exit would cost the loop eight or more passes of B1
-alone. A fill that sets the valid bit also wins the L0 write over an
+For example, when FP(B1) takes its other exit once (a loop exit) and then goes back to the usual
+one, the misselect writes the rare code with count 0 and its valid bit clear. The next pass through
+X gives B1 alone, and its fill writes the usual code with count 0, because it differs from the
+stored one. The seven passes after that find the same code and raise the count to 1 to 7, and
+the seventh sets the valid bit. A fill that sets the valid bit also wins the L0 write over an
 override in its cycle, so that X's L0 entry gives the second block as the select entry does. The
 select writes of the update queue (see Updates) are not compared. They always write their code with
 count 0 and the valid bit clear, so P2 fills must confirm it.
