@@ -335,12 +335,13 @@ package lk_pkg;
     return key;
   endfunction
 
-  // Select entry tag of a block, from its start alone, so that every history context of one
-  // block carries the same tag. Tag 0 marks an entry shared by blocks of one code, so a start
-  // whose hash is 0 takes 31.
-  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start);
+  // Select entry tag of a block, from its start and the direction of its own exit, so that every
+  // history context of one block carries the same tag while the taken and fall-through passes of
+  // a loop's last block keep their codes apart. Tag 0 marks an entry shared by blocks of one
+  // code, so a hash of 0 takes 31.
+  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start, logic taken);
     logic [SEL_TAG_W-1:0] hash;
-    hash = start[9:5] ^ start[14:10] ^ start[19:15];
+    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ {taken, {(SEL_TAG_W - 1) {1'b0}}};
     return (hash == '0) ? '1 : hash;
   endfunction
 

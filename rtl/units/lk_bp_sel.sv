@@ -98,31 +98,25 @@ module lk_bp_sel
 
   // Lines beyond the target array's five, L-2 and L+4 to L+6, formed in P1
   sel_entry_t [BLOCKS-1:0]                sel_r;
-  logic       [BLOCKS-1:0]                sel_tag_hit_r;
-  sel_entry_t [BLOCKS-1:0]                sel_pick;
+  logic       [BLOCKS-1:0][          1:0] sel_hit_r;
   line_t      [BLOCKS-1:0][EXT_LINES-1:0] lines_ext_r;
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
-  // The tag is compared in P1 and registered, which keeps the compare off the P2 correction
+  // The tag holds the block's own exit direction, which is known only in P2. We compare the tag
+  // of both directions here and register each with the valid bit, so P2 picks one by the exit
+  // and the compare stays off the correction.
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
-      sel_r         <= '0;
-      sel_tag_hit_r <= '0;
+      sel_r     <= '0;
+      sel_hit_r <= '0;
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
         sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
-        sel_tag_hit_r[k] <= i_p1.blk_valid[k] && sel_tag_match(
-            rd_entry[k].tag, sel_tag_of(i_p1.start[k][19:5])
-        );
+        for (int t = 0; t < 2; t++) begin
+          sel_hit_r[k][t] <= i_p1.blk_valid[k] && rd_entry[k].valid &&
+              sel_tag_match(rd_entry[k].tag, sel_tag_of(i_p1.start[k][19:5], t[0]));
+        end
       end
-    end
-  end
-
-  // An entry of another block's own tag gives no second block
-  always_comb begin
-    for (int k = 0; k < BLOCKS; k++) begin
-      sel_pick[k]       = sel_r[k];
-      sel_pick[k].valid = sel_r[k].valid && sel_tag_hit_r[k];
     end
   end
 
@@ -168,7 +162,7 @@ module lk_bp_sel
     end
     if (restart_go) begin
       restart_pc_r  <= i_restart_read.pc;
-      restart_tag_r <= sel_tag_of(i_restart_read.pc[19:5]);
+      restart_tag_r <= sel_tag_of(i_restart_read.pc[19:5], 1'b0);
     end
     if (restart_read_r) restart_entry_r <= rd_entry[0];
   end
@@ -331,7 +325,8 @@ module lk_bp_sel
         .i_ras_top_match  (ras_top_match[k]),
         .i_ras_below_match(ras_below_match[k]),
         .i_ras_c2_match   (ras_c2_match[k]),
-        .i_sel            (sel_pick[k]),
+        .i_sel            (sel_r[k]),
+        .i_sel_hit        (sel_hit_r[k]),
         .i_dual_enable    (i_dual_enable),
         .i_claim_start    (claim_start[k]),
         .i_claim_upd      (claim_upd[k]),
@@ -433,18 +428,20 @@ module lk_bp_sel
   sel_entry_t                 chose_entry;
   logic                       sel_same;
   logic       [         19:5] writer_start;
+  logic                       writer_taken;
   logic       [SEL_TAG_W-1:0] writer_tag;
   logic                       tag_own;
   logic                       tag_foreign;
   logic                       decay;
   sel_entry_t                 sel_new;
 
-  // A restart pair was chosen by the restart select entry
+  // A restart pair was chosen by the restart select entry, which is tagged as a fall-through
   assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
   assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
-  assign writer_tag = sel_tag_of(writer_start);
+  assign writer_taken = i_p2.pred_valid && i_p2.pred_upd.taken;
+  assign writer_tag = sel_tag_of(writer_start, writer_taken);
   assign tag_own = chose_entry.tag == writer_tag;
-  assign tag_foreign = !tag_own && (chose_entry.tag != '0);
+  assign tag_foreign = !sel_tag_match(chose_entry.tag, writer_tag);
   assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
       (chose_entry.offset == code[0].offset) && (chose_entry.upd == code[0].upd);
 
@@ -757,34 +754,40 @@ module lk_bp_sel
       (o_sel_write.entry.upd == chose_entry.upd))
   else $error("lk_bp_sel: decayed select write %p from %p", o_sel_write.entry, chose_entry);
 
-  // Only an entry of the pair's own tag or a shared one gives a second block, so a misselect never
-  // decays and always writes the writer's tag
+  // Only a valid entry of the pair's own tag and exit direction, or a shared one, gives a second
+  // block, so a misselect never decays and always writes the writer's tag
   a_misselect_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> !tag_foreign &&
+      chose_entry.valid && (chose_entry.conf >= conf_level) &&
       (!code[0].valid || (o_sel_write.entry.tag == writer_tag)))
   else
     $error(
-        "lk_bp_sel: misselect on an entry of tag %h, writer's tag %h", chose_entry.tag, writer_tag
+        "lk_bp_sel: misselect on an entry of tag %h count %0d, writer's tag %h",
+        chose_entry.tag,
+        chose_entry.conf,
+        writer_tag
     );
 
   a_restart_second_tag :
-  assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |->
-      (restart_entry.tag == sel_tag_of(
-      restart_pc_r[19:5]
-  )) || (restart_entry.tag == '0))
+  assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |-> sel_tag_match(
+      restart_entry.tag, sel_tag_of(restart_pc_r[19:5], 1'b0)
+  ))
   else $error("lk_bp_sel: restart pair from an entry of tag %h", restart_entry.tag);
 
+  // The entry that gives a second block is valid and carries the tag of the block's exit
+  // direction as P2 found it
   for (genvar k = 0; k < BLOCKS; k++) begin : g_tag_check
     a_second_tag :
     assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] && c2_valid[k] |->
-        (sel_r[k].tag == sel_tag_of(
-        i_p2.start[k][19:5]
-    )) || (sel_r[k].tag == '0))
+        sel_r[k].valid && sel_tag_match(
+        sel_r[k].tag, sel_tag_of(i_p2.start[k][19:5], upd[k].taken)
+    ))
     else
       $error(
-          "lk_bp_sel: block %0d selects after %h from an entry of tag %h",
+          "lk_bp_sel: block %0d selects after %h (taken %b) from an entry of tag %h",
           k,
           i_p2.start[k],
+          upd[k].taken,
           sel_r[k].tag
       );
   end

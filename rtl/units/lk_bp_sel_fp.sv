@@ -30,6 +30,7 @@ module lk_bp_sel_fp
     input  logic                                     i_ras_below_match,
     input  logic                                     i_ras_c2_match,
     input  sel_entry_t                               i_sel,
+    input  logic        [       1:0]                 i_sel_hit,
     input  logic                                     i_dual_enable,
     input  pc_t         [CLAIMS-1:0]                 i_claim_start,
     input  hist_upd_t   [CLAIMS-1:0]                 i_claim_upd,
@@ -375,6 +376,7 @@ module lk_bp_sel_fp
   // Block selected after the next one
   lk_bp_sel_pick u_pick (
       .i_sel            (i_sel),
+      .i_sel_hit        (i_sel_hit),
       .i_btb_hit        (i_btb.hit),
       .i_offsets        (i_btb.offsets),
       .i_long_target    (i_btb.long_target),

@@ -19,6 +19,7 @@ module lk_hist_updq_pair
   typedef struct packed {
     logic                 valid;
     pc_t                  start;
+    logic                 taken;
     logic                 btb_hit;
     logic [BTB_WAY_W-1:0] btb_way;
     pc_t                  second_target;
@@ -45,6 +46,7 @@ module lk_hist_updq_pair
       empty[k] = i_retire[k].nslots == '0;
       own[k].valid = i_retire[k].valid;
       own[k].start = i_retire[k].start;
+      own[k].taken = i_exit_taken[k];
       own[k].btb_hit = i_retire[k].btb_hit;
       own[k].btb_way = i_retire[k].btb_way;
       own[k].second_target = i_retire[k].pred_second_target;
@@ -104,7 +106,7 @@ module lk_hist_updq_pair
       // A replacement gives no second block until a P2 fill finds the same code
       o_sel[k].entry = i_retire[k].alt.repl;
       o_sel[k].entry.valid = 1'b0;
-      o_sel[k].entry.tag = sel_tag_of(earlier[k].start[19:5]);
+      o_sel[k].entry.tag = sel_tag_of(earlier[k].start[19:5], earlier[k].taken);
     end
 
     // A loop block retiring twice in a cycle asks twice for one write, so the later one is kept
@@ -131,7 +133,7 @@ module lk_hist_updq_pair
     a_sel_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel[k].valid |->
         (o_sel[k].entry.tag == sel_tag_of(
-        earlier[k].start[19:5]
+        earlier[k].start[19:5], earlier[k].taken
     )) && (o_sel[k].entry.tag != '0) && (o_sel[k].entry.conf == '0))
     else
       $error(
