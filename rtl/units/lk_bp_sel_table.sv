@@ -170,15 +170,28 @@ module lk_bp_sel_table
     end
   end
 
-  // Fill level of the buffer, from its registers alone
+  // Fill level, from registers alone
   logic [CNT_W-1:0] pend_count;
+  logic [CNT_W-1:0] hold_count;
 
   always_comb begin
     pend_count = '0;
     for (int e = 0; e < PEND; e++) pend_count = pend_count + CNT_W'(pend_r[e].valid);
   end
 
-  assign o_hold = pend_count >= CNT_W'(HOLD_AT);
+  // The hold counts the incoming writes too, because they land whatever it decides. A cycle
+  // without the hold then has at most HOLD_AT - 1 writes buffered or incoming. After it come the
+  // P2 writes of the lookups in P1, in P2 and of that cycle, an update-queue write a cycle, and a
+  // restart read and restart pair, which ignore the hold. A redirect drops the P2 writes of its
+  // cycle and the next, and a bank drains an entry in every held cycle in which no restart reads
+  // it. So a restart read or restart pair meets at most HOLD_AT writes in the buffer, plus one for
+  // every update-queue write made from that cycle on.
+  always_comb begin
+    hold_count = pend_count;
+    for (int w = 0; w < INCOMING; w++) hold_count = hold_count + CNT_W'(incoming_r[w].valid);
+  end
+
+  assign o_hold = hold_count >= CNT_W'(HOLD_AT);
 
   // RAM banks, cleared by the walk
   logic                                           walk_write;
@@ -275,9 +288,11 @@ module lk_bp_sel_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) !overflow)
   else $error("lk_bp_sel_table: write buffer overflow");
 
-  // With P0 held from HOLD_AT on, the lookups still in flight and the update
-  // queue's writes cannot fill the buffer to FORCE_AT while a lookup keeps a
-  // waiting write out of its bank. Only the restart lookup ignores the hold.
+  // A lookup that keeps a waiting write out of its bank meets at most HOLD_AT - 1 writes when it
+  // goes without the hold, and a restart read or restart pair in the hold at most HOLD_AT + 1 =
+  // FORCE_AT - 1 when the update queue wrote once at most from the last cycle without the hold.
+  // The update queue is not held, so two of its writes there into the bank of a restart read or
+  // restart pair can still reach FORCE_AT. dv/scripts/sel_hold_bound.py searches these bounds.
   a_no_forced_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) |(cand_valid & bank_busy) |->
       pend_count < CNT_W'(FORCE_AT))

@@ -255,6 +255,12 @@ Missed targets:
   now only lower it, so the loop holds its second block up to the exit, which no select key with
   nine history bits can see. Two rules were measured, the strict tag (4.56%) and the tag with
   shared entries (4.47%, kept), and no rule that lets the key see a loop exit was built.
+- The select write buffer's hold counts buffered and incoming writes, which leaves room for one
+  update-queue write from the last cycle without the hold to a restart read or restart pair that
+  keeps a waiting write out of its bank. The update queue is not held, so two of its writes into
+  that bank can still bring `a_no_forced_drain` to five buffered writes, and a longer run of them
+  under repeated restarts can overflow the buffer. No run has shown it (`sel_table_s1` and the
+  other tests listed), and holding the update queue's select writes would need a new port.
 - `top_pair_pos1` passed on designs before the select confidence count and fails now, against
   the rule that a test that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
