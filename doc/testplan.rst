@@ -49,6 +49,17 @@ Unit tests
    * - ``commit_model``
      - The committed-path model of the top-level testbench (``lk_commit_model``) against
        hand-worked cases of the specification's history and return-stack rules
+   * - ``sel_table_s1``
+     - ``lk_bp_sel_table`` driven as lk_hist and lk_bp_sel drive it: no lookup while ``o_hold``
+       is set except a restart read (copy 0, restart key) and the restart pair in the next cycle,
+       at most one P2 write two cycles after each lookup and none in the cycle of a redirect or
+       the one after, and update-queue writes in any cycle. A directed case keeps bank 2 busy
+       under one-block fills to that bank, makes a P2 and an update-queue write in the cycle the
+       buffer reaches two entries with a third incoming, and sends a redirect whose restart read
+       and restart pair read bank 2. Random traffic with most keys in two banks follows, and every
+       lookup must return the last write made to its key before its cycle (the P2 write on a key
+       that both wrote in one cycle). The run must meet minimum counts of checks, hold cycles,
+       held lookups, restart pairs and same-key writes
    * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
      - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
        illegal, random words, compressed expansion, exits with right and wrong targets, fetch
