@@ -60,6 +60,10 @@ Unit tests
        lookup must return the last write made to its key before its cycle (the P2 write on a key
        that both wrote in one cycle). The run must meet minimum counts of checks, hold cycles,
        held lookups, restart pairs and same-key writes
+   * - ``sel_table_late_redirect``
+     - The same with the fills and update-queue writes of the directed case going on for one more
+       cycle and the redirect a cycle later, so that two update-queue writes meet the restart read
+       and restart pair in bank 2 (a known failure)
    * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
      - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
        illegal, random words, compressed expansion, exits with right and wrong targets, fetch

@@ -203,33 +203,36 @@ module tb_sel_table;
   // One-block fills keyed to one bank while every lookup reads that bank under another key. In
   // the cycle the buffer reaches two entries, with a third incoming, P2 and the update queue each
   // write, and a back-end redirect follows in the next cycle. Its restart read and restart pair
-  // read the same bank.
-  task automatic fills_then_redirect();
+  // read the same bank. With late set, the fills and update-queue writes go on for one more
+  // cycle and the redirect comes a cycle later.
+  task automatic fills_then_redirect(input bit late);
     intent_t want;
     int      fill;
     int      other;
+    int      redirect_at;
 
-    fill  = 0;
-    other = 100;
-    for (int cycle = 0; cycle < 8; cycle++) begin
+    fill        = 0;
+    other       = 100;
+    redirect_at = late ? 7 : 6;
+    for (int cycle = 0; cycle <= redirect_at + 1; cycle++) begin
       want = '{default: '0};
-      if (cycle < 6) begin
+      if (cycle < redirect_at) begin
         want.lookup = 1'b1;
         want.key0   = key_in_bank(CASE_BANK, other++);
       end
-      if (cycle >= 2 && cycle < 6) begin
+      if (cycle >= 2 && cycle < redirect_at) begin
         want.p2_write  = 1'b1;
         want.write_key = key_in_bank(CASE_BANK, fill++);
       end
-      if (cycle == 5) begin
+      if (cycle >= 5 && cycle < redirect_at) begin
         want.upd_write = 1'b1;
-        want.upd_key   = key_in_bank(CASE_BANK, 50);
+        want.upd_key   = key_in_bank(CASE_BANK, 50 + cycle);
       end
-      if (cycle == 6) begin
+      if (cycle == redirect_at) begin
         want.redirect    = 1'b1;
         want.restart_key = key_in_bank(CASE_BANK, other++);
       end
-      if (cycle == 7) begin
+      if (cycle == redirect_at + 1) begin
         want.second = 1'b1;
         want.key0   = key_in_bank(CASE_BANK, other++);
         want.key1   = key_in_bank(CASE_BANK, other++);
@@ -307,7 +310,7 @@ module tb_sel_table;
     walk = '0;
     idle(4);
 
-    fills_then_redirect();
+    fills_then_redirect($test$plusargs("LATE_REDIRECT"));
     idle(20);
 
     for (int cycle = 0; cycle < RANDOM_CYCLES; cycle++) random_cycle();

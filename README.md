@@ -255,19 +255,13 @@ Missed targets:
   now only lower it, so the loop holds its second block up to the exit, which no select key with
   nine history bits can see. Two rules were measured, the strict tag (4.56%) and the tag with
   shared entries (4.47%, kept), and no rule that lets the key see a loop exit was built.
-- The select write buffer's hold counts buffered and incoming writes, which leaves room for one
-  update-queue write from the last cycle without the hold to a restart read or restart pair that
-  keeps a waiting write out of its bank. The update queue is not held, so two of its writes into
-  that bank can still bring `a_no_forced_drain` to five buffered writes, and a longer run of them
-  under repeated restarts can overflow the buffer. No run has shown it (`sel_table_s1` and the
-  other tests listed), and holding the update queue's select writes would need a new port.
 - `top_pair_pos1` passed on designs before the select confidence count and fails now, against
   the rule that a test that has passed keeps passing (see below).
 - Restart pairs still misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
-Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
-golden path and the reference model, and neither differs.
+Failing tests, listed in `dv/tests/known_failures.txt`. Each top-level run among them compares
+every instruction with the golden path and the reference model, and neither differs.
 
 - `top_counted_loops` sees 2 of 128 loop exits mispredicted after warm-up, because the first
   measured pass follows the warm-up loop's exit, a history that occurs once per run, so every
@@ -281,6 +275,14 @@ golden path and the reference model, and neither differs.
   change their code from round to round, so the select entry before them stays below the level.
   Aimed interrupts at four places did not reach it either. `top_pair_pos1_evict` reaches the
   meeting (8 at seed 72).
+- `sel_table_late_redirect`, a unit test of the select tables, fails `a_no_forced_drain` with five
+  buffered writes. The select hold counts buffered and incoming writes, which leaves room for one
+  update-queue write from the last cycle without the hold to a restart read or restart pair that
+  keeps a waiting write out of its bank. The update queue is not held, and the test brings two
+  of its writes into that bank. A longer run of them under repeated restarts could overflow the
+  buffer. Holding the update queue's select writes would need a new port. A hold from two
+  writes leaves room for two update-queue writes but takes the average fetch rate to 3.99
+  (`make rates`, loops 6.54, ptrchase's misselects 4.00%), so it was not kept.
 
 Weaknesses:
 
