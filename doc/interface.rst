@@ -980,7 +980,12 @@ what two blocks can add, that is while at most 14 direction, 12 target-array, 14
 select writes are waiting.
 
 Select writes hold no RAM. They leave the queue in retirement order, one a cycle, starting in the
-cycle after the block that makes them retires.
+cycle after the block that makes them retires, except in a cycle in which the select tables hold
+lookups (``u_bp_sel.o_sel_hold``), when none leaves. The select tables buffer their writes until
+a cycle in which no lookup reads the RAM bank of the write, and they hold lookups while three or
+more writes are buffered or have been made in the cycle before. Every write the hold cannot stop
+then finds room: the P2 writes of the lookups already issued, the restart read and restart pair,
+which the hold never stops, and the update-queue write of the last cycle without the hold.
 
 * Direction: a block's direction update (``dir_update_t``) carries its start, its conditional
   mask ``cond``, the outcomes ``taken``, the lookup's snapshot ``snap``, the lookup's directions

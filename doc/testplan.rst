@@ -53,17 +53,18 @@ Unit tests
      - ``lk_bp_sel_table`` driven as lk_hist and lk_bp_sel drive it: no lookup while ``o_hold``
        is set except a restart read (copy 0, restart key) and the restart pair in the next cycle,
        at most one P2 write two cycles after each lookup and none in the cycle of a redirect or
-       the one after, and update-queue writes in any cycle. A directed case keeps bank 2 busy
+       the one after, and update-queue writes in order, one a cycle, only in cycles without the
+       hold (a write that meets the hold waits). A directed case keeps bank 2 busy
        under one-block fills to that bank, makes a P2 and an update-queue write in the cycle the
        buffer reaches two entries with a third incoming, and sends a redirect whose restart read
        and restart pair read bank 2. Random traffic with most keys in two banks follows, and every
        lookup must return the last write made to its key before its cycle (the P2 write on a key
        that both wrote in one cycle). The run must meet minimum counts of checks, hold cycles,
-       held lookups, restart pairs and same-key writes
+       held lookups, restart pairs, same-key writes and update-queue writes that waited
    * - ``sel_table_late_redirect``
      - The same with the fills and update-queue writes of the directed case going on for one more
-       cycle and the redirect a cycle later, so that two update-queue writes meet the restart read
-       and restart pair in bank 2 (a known failure)
+       cycle and the redirect a cycle later, so that two update-queue writes are offered before
+       the restart read and restart pair in bank 2
    * - ``dec_seed1``, ``dec_seed2``, ``dec_random_init``
      - ``lk_dec`` against a reference decode model: directed encodings of every class, legal and
        illegal, random words, compressed expansion, exits with right and wrong targets, fetch

@@ -5,7 +5,7 @@ Searches every state of one bank under the contract lk_hist and lk_bp_sel give t
 lookups go only without the hold, except a restart read and, in the next cycle unless another
 redirect comes, the restart pair; each lookup makes at most one P2 write two cycles later, and a
 redirect drops the P2 writes of its cycle and the next; the update queue writes at most once a
-cycle. Every write and every read is in one bank under another key, which is the worst case,
+cycle, and with the update queue held it writes only in cycles without the hold. Every write and every read is in one bank under another key, which is the worst case,
 since other banks drain on their own and a merge only lowers the count. The bank drains one
 entry in a cycle without a read. The update-queue writes are limited to N from the last cycle
 without the hold on, and the table gives the worst count for each N.
@@ -16,7 +16,7 @@ import argparse
 CAP = 16
 
 
-def worst(hold_at, count_incoming, updates, horizon):
+def worst(hold_at, count_incoming, updates, horizon, queue_held=False):
     # buffered, incoming, lookup in P1, lookup in P2, restart read last cycle, update writes
     start = (0, 0, 0, 0, 0, 0)
     frontier = {start}
@@ -38,7 +38,8 @@ def worst(hold_at, count_incoming, updates, horizon):
                     if not hold:
                         reads += [("lookup", 1), ("lookup", 0)]
                 for kind, busy in reads:
-                    for update in (0, 1) if used < updates else (0,):
+                    free = used < updates and not (queue_held and hold)
+                    for update in (0, 1) if free else (0,):
                         for p2_write in (0, 1) if in_p2 and not redirect else (0,):
                             if busy:
                                 result = max(result, buffered)
@@ -63,6 +64,8 @@ def main():
     for updates in range(args.updates + 1):
         print(f"{updates:19d}  {worst(args.hold_at, False, updates, args.horizon):18d}"
               f"  {worst(args.hold_at, True, updates, args.horizon):31d}")
+    held = worst(args.hold_at, True, CAP, args.horizon, queue_held=True)
+    print(f"update queue held too, hold from buffered and incoming: {held}")
 
 
 if __name__ == "__main__":

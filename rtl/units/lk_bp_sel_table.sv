@@ -179,13 +179,13 @@ module lk_bp_sel_table
     for (int e = 0; e < PEND; e++) pend_count = pend_count + CNT_W'(pend_r[e].valid);
   end
 
-  // The hold counts the incoming writes too, because they land whatever it decides. A cycle
-  // without the hold then has at most HOLD_AT - 1 writes buffered or incoming. After it come the
-  // P2 writes of the lookups in P1, in P2 and of that cycle, an update-queue write a cycle, and a
-  // restart read and restart pair, which ignore the hold. A redirect drops the P2 writes of its
-  // cycle and the next, and a bank drains an entry in every held cycle in which no restart reads
-  // it. So a restart read or restart pair meets at most HOLD_AT writes in the buffer, plus one for
-  // every update-queue write made from that cycle on.
+  // The hold counts the incoming writes too, because they land whatever it decides, and it also
+  // stops the update queue's writes in its own cycle. A cycle without the hold then has at most
+  // HOLD_AT - 1 writes buffered or incoming. After it come the P2 writes of the lookups in P1, in
+  // P2 and of that cycle, the one update-queue write of that cycle, and a restart read and restart
+  // pair, which ignore the hold. A redirect drops the P2 writes of its cycle and the next, and a
+  // bank drains an entry in every held cycle in which no restart reads it. So a restart read or
+  // restart pair meets at most HOLD_AT + 1 writes in the buffer.
   always_comb begin
     hold_count = pend_count;
     for (int w = 0; w < INCOMING; w++) hold_count = hold_count + CNT_W'(incoming_r[w].valid);
@@ -290,13 +290,17 @@ module lk_bp_sel_table
 
   // A lookup that keeps a waiting write out of its bank meets at most HOLD_AT - 1 writes when it
   // goes without the hold, and a restart read or restart pair in the hold at most HOLD_AT + 1 =
-  // FORCE_AT - 1 when the update queue wrote once at most from the last cycle without the hold.
-  // The update queue is not held, so two of its writes there into the bank of a restart read or
-  // restart pair can still reach FORCE_AT. dv/scripts/sel_hold_bound.py searches these bounds.
+  // FORCE_AT - 1, since the update queue writes only in cycles without the hold.
+  // dv/scripts/sel_hold_bound.py searches this bound over every state of one bank.
   a_no_forced_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) |(cand_valid & bank_busy) |->
       pend_count < CNT_W'(FORCE_AT))
   else $error("lk_bp_sel_table: %0d buffered writes while a lookup holds a bank", pend_count);
+
+  // The update queue waits while the hold is set, which the bound above needs
+  a_upd_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_hold |-> !i_upd.valid)
+  else $error("lk_bp_sel_table: update-queue select write while the hold is set");
 
   a_keys_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) pend_unique(pend_r))

@@ -648,6 +648,7 @@ module lk_hist
       .i_dir_room    (i_dir_room),
       .i_btb_room    (i_btb_room),
       .i_ind_room    (i_ind_room),
+      .i_sel_hold    (i_sel_hold),
       .o_hold        (upd_hold),
       .o_dir_upd     (o_dir_upd),
       .o_btb_upd     (o_btb_upd),

@@ -4,7 +4,7 @@
 // cycle without a second lookup, taking the oldest write of every table whose
 // write buffer has room, so writes of different blocks to different tables share
 // an update. Lookups are held only while a queue is nearly full. Select writes
-// leave one a cycle.
+// leave one a cycle unless the select tables hold.
 module lk_hist_updq
   import lk_pkg::*;
   import lk_hist_pkg::*;
@@ -26,6 +26,7 @@ module lk_hist_updq
     input  logic i_dir_room,
     input  logic i_btb_room,
     input  logic i_ind_room,
+    input  logic i_sel_hold,
     output logic o_hold,
 
     // Table updates
@@ -67,6 +68,7 @@ module lk_hist_updq
   logic                                    btb_go;
   logic                                    ind_go;
   logic                                    crowded;
+  logic                                    sel_go;
   ras_commit_t [           1:0]            commit;
   ras_commit_t [           1:0]            each;
   ras_op_e     [           1:0]            commit_op;
@@ -281,10 +283,14 @@ module lk_hist_updq
       .i_rst_n(i_rst_n),
       .i_push (sel_push),
       .i_data (sel_in),
-      .i_pop  (sel_count != '0),
+      .i_pop  (sel_go),
       .o_head (sel_head),
       .o_count(sel_count)
   );
+
+  // A select write waits while the select tables hold their lookups, because the table's write
+  // buffer leaves room only for the writes that the hold cannot stop
+  assign sel_go = (sel_count != '0) && !i_sel_hold;
 
   // Update ports
   always_comb begin
@@ -295,7 +301,7 @@ module lk_hist_updq
     o_ind_upd       = ind_head;
     o_ind_upd.valid = issue && ind_go;
     o_sel_upd       = sel_write_t'(sel_head);
-    o_sel_upd.valid = sel_count != '0;
+    o_sel_upd.valid = sel_go;
   end
 
   // Committed stack actions, packed toward port 0, one cycle after retirement

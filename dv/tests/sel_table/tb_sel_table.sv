@@ -21,6 +21,7 @@ module tb_sel_table;
   localparam int MIN_HELD_LOOKUPS = 500;
   localparam int MIN_RESTART_PAIRS = 1000;
   localparam int MIN_SAME_KEY_WRITES = 50;
+  localparam int MIN_UPD_WAITS = 100;
 
   logic             clk;
   logic             rst_n;
@@ -75,6 +76,10 @@ module tb_sel_table;
   int               same_key_writes;
   int               p2_writes;
   int               upd_writes;
+  int               upd_waits;
+
+  // The update queue's select writes wait in order while the hold is set
+  sel_key_t         upd_queue       [   $];
 
   // One cycle's intent. The driver drops what the contract forbids.
   typedef struct {
@@ -165,9 +170,11 @@ module tb_sel_table;
       expect_written[k] = ever_written[rd_key[k]];
     end
 
-    if (want.upd_write) begin
+    if (want.upd_write) upd_queue.push_back(want.upd_key);
+    if ((upd_queue.size() != 0) && hold) upd_waits++;
+    if ((upd_queue.size() != 0) && !hold) begin
       upd.valid = 1'b1;
-      upd.key   = want.upd_key;
+      upd.key   = upd_queue.pop_front();
       upd.entry = random_entry();
       upd_writes++;
     end
@@ -276,6 +283,7 @@ module tb_sel_table;
     same_key_writes = 0;
     p2_writes       = 0;
     upd_writes      = 0;
+    upd_waits       = 0;
     in_p1           = 1'b0;
     in_p2           = 1'b0;
     restart_r       = 1'b0;
@@ -320,6 +328,7 @@ module tb_sel_table;
              errors);
     $display("[tb_sel_table] %0d P2 writes, %0d update-queue writes, %0d on one key in one cycle",
              p2_writes, upd_writes, same_key_writes);
+    $display("[tb_sel_table] %0d cycles an update-queue write waited on the hold", upd_waits);
     $display("[tb_sel_table] %0d hold cycles, %0d lookups held, %0d restart pairs", hold_cycles,
              held_lookups, restart_pairs);
     shortfall("checks", checks, MIN_CHECKS);
@@ -329,6 +338,7 @@ module tb_sel_table;
     shortfall("restart pairs", restart_pairs, MIN_RESTART_PAIRS);
     shortfall("P2 and update-queue writes on one key in one cycle", same_key_writes,
               MIN_SAME_KEY_WRITES);
+    shortfall("cycles an update-queue write waited on the hold", upd_waits, MIN_UPD_WAITS);
     if (errors == 0) $display("[tb_sel_table] every read matched and every count was met");
     $finish;
   end

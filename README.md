@@ -260,8 +260,8 @@ Missed targets:
 - Restart pairs still misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
-Failing tests, listed in `dv/tests/known_failures.txt`. Each top-level run among them compares
-every instruction with the golden path and the reference model, and neither differs.
+Failing tests, listed in `dv/tests/known_failures.txt`. Each compares every instruction with the
+golden path and the reference model, and neither differs.
 
 - `top_counted_loops` sees 2 of 128 loop exits mispredicted after warm-up, because the first
   measured pass follows the warm-up loop's exit, a history that occurs once per run, so every
@@ -275,14 +275,6 @@ every instruction with the golden path and the reference model, and neither diff
   change their code from round to round, so the select entry before them stays below the level.
   Aimed interrupts at four places did not reach it either. `top_pair_pos1_evict` reaches the
   meeting (8 at seed 72).
-- `sel_table_late_redirect`, a unit test of the select tables, fails `a_no_forced_drain` with five
-  buffered writes. The select hold counts buffered and incoming writes, which leaves room for one
-  update-queue write from the last cycle without the hold to a restart read or restart pair that
-  keeps a waiting write out of its bank. The update queue is not held, and the test brings two
-  of its writes into that bank. A longer run of them under repeated restarts could overflow the
-  buffer. Holding the update queue's select writes would need a new port. A hold from two
-  writes leaves room for two update-queue writes but takes the average fetch rate to 3.99
-  (`make rates`, loops 6.54, ptrchase's misselects 4.00%), so it was not kept.
 
 Weaknesses:
 
