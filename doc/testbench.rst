@@ -264,8 +264,7 @@ line, offset and update. An entry matches a block X when its tag is 0 or X's tag
 bit of X's full prediction, and a restart read matches with the not-taken tag of the target. The
 count expected of a P2 select write follows the specification's Select writes, from the entry as
 that block's lookup read it. For example, a fill that finds the entry's code again with B1 firm
-writes the count plus one (at most 7), and a misselect with B1 firm writes the entry back unchanged
-with count 6. The valid bit is expected set when the count written reaches the level, 7 for ordinary
+writes the count plus one (at most 7). The valid bit is expected set when the count written reaches the level, 7 for ordinary
 and for restart pairs, which the model holds as its own constants. A correct pair makes no select
 write. The model judges firmness from its own prediction of B1: no conditional slot up to the exit
 (every one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table

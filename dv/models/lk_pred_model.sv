@@ -14,6 +14,9 @@ package lk_pred_model;
   localparam int MODEL_RESTART_LEVEL = 7;
   localparam int MODEL_CONF_MAX = 7;
 
+  // Count a misselect with a firm first block leaves on the entry it keeps
+  localparam int MODEL_KEPT_CONF = 6;
+
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
   // Select entry tag, kept by the model beside each entry
@@ -225,11 +228,12 @@ package lk_pred_model;
     return key;
   endfunction
 
-  // Tag of a block start in its select entry, the same in every history context. Tag 0 marks an
-  // entry shared by blocks of one code, so a start whose hash is 0 takes 31.
-  function automatic model_tag_t block_sel_tag(pc_t start);
+  // Tag of a block start and its own exit direction (taken set when the block exits), the same
+  // in every history context. Tag 0 marks an entry shared by blocks of one code, so a hash of 0
+  // takes 31.
+  function automatic model_tag_t block_sel_tag(pc_t start, logic taken);
     model_tag_t hash;
-    hash = start[9:5] ^ start[14:10] ^ start[19:15];
+    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ {taken, 4'b0};
     return (hash == '0) ? '1 : hash;
   endfunction
 
@@ -237,11 +241,13 @@ package lk_pred_model;
     return tag == block_tag || tag == '0;
   endfunction
 
-  // An entry read for block X gives a second block only when its tag is X's or shared
-  function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, pc_t start);
+  // An entry read for block X gives a second block only when its tag is shared or that of X with
+  // the direction of X's full prediction (not taken for the restart read)
+  function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, pc_t start,
+                                               logic taken);
     sel_entry_t seen;
     seen = entry;
-    if (!sel_tag_matches(tag, block_sel_tag(start))) seen.valid = 1'b0;
+    if (!sel_tag_matches(tag, block_sel_tag(start, taken))) seen.valid = 1'b0;
     return seen;
   endfunction
 
@@ -354,14 +360,21 @@ package lk_pred_model;
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes for the pair from X (tag of X or R). Over an entry of another
-  // block's tag, a fill that confirms the same code with B1 firm makes the entry shared (tag 0)
-  // and counts up, and any other write decays it while its count is above 0: count one lower,
-  // valid bit clear, code and tag kept. Otherwise the new code goes in with a count one above the
-  // entry as read when a fill finds that code there again with B1 firm, else 0. It names a second
-  // block only at the level. The no-second-block code is written as zero.
+  // Entry a P2 select write makes for the pair from X (tag T of X and its claimed direction, or
+  // of R not taken). A misselect with B1 firm keeps the entry as read one count below the level,
+  // valid bit clear. Over an entry of another tag, a fill that confirms the same code with B1 firm
+  // makes the entry shared (tag 0) and counts up, and any other write decays it while its count
+  // is above 0: count one lower, valid bit clear, code and tag kept. Otherwise the new code goes
+  // in with a count one above the entry as read when a fill finds that code there again with B1
+  // firm, else 0. It names a second block only at the level. The no-second-block code is written
+  // as zero.
   function automatic bit sel_confirms(sel_entry_t code, sel_entry_t read, bit firm, bit fill);
     return fill && code.valid && sel_code_same(read, code) && firm;
+  endfunction
+
+  // Every P2 select write that is not a fill is a misselect
+  function automatic bit sel_kept(bit firm, bit fill);
+    return !fill && firm;
   endfunction
 
   function automatic bit sel_foreign(model_tag_t read_tag, model_tag_t tag);
@@ -370,7 +383,8 @@ package lk_pred_model;
 
   function automatic bit sel_decays(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
                                     model_tag_t tag, bit firm, bit fill);
-    return sel_foreign(read_tag, tag) && !sel_confirms(code, read, firm, fill) && read.conf != '0;
+    return !sel_kept(firm, fill) && sel_foreign(read_tag, tag) &&
+        !sel_confirms(code, read, firm, fill) && read.conf != '0;
   endfunction
 
   function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read,
@@ -378,6 +392,12 @@ package lk_pred_model;
                                              bit fill, int level);
     sel_entry_t entry;
     int         count;
+    if (sel_kept(firm, fill)) begin
+      entry = read;
+      entry.conf = SEL_CONF_W'(MODEL_KEPT_CONF);
+      entry.valid = 1'b0;
+      return entry;
+    end
     if (sel_decays(code, read, read_tag, tag, firm, fill)) begin
       entry = read;
       entry.conf = read.conf - 1'b1;
@@ -394,12 +414,12 @@ package lk_pred_model;
     return entry;
   endfunction
 
-  // Tag that a P2 select write leaves: the read entry's own on a decay, 0 with the no-second-block
-  // code, 0 when the count climbs over another block's tag or over a shared entry, else X's
+  // Tag that a P2 select write leaves: the read entry's own when kept or decayed, 0 with the
+  // no-second-block code, 0 when the count climbs over another tag or over a shared entry, else T
   function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read,
                                                  model_tag_t read_tag, model_tag_t tag, bit firm,
                                                  bit fill);
-    if (sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
+    if (sel_kept(firm, fill) || sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
     if (!code.valid) return '0;
     if (sel_confirms(code, read, firm, fill) && (read_tag == '0 || read_tag != tag)) return '0;
     return tag;

@@ -65,10 +65,12 @@ module lk_pred_monitor
     model_tag_t  tag;
   } sel_rec_t;
 
-  // Select replacement that a retired block B asks for, keyed by A, the block retired before it
+  // Select replacement that a retired block B asks for, keyed by A, the block retired before it,
+  // with A's actual exit direction for the tag
   typedef struct packed {
     sel_key_t key;
     pc_t      start;
+    logic     taken;
   } repl_expect_t;
 
   // Once the tables hold the tag, it is the entry's last field. We find it by width so that the
@@ -478,7 +480,7 @@ module lk_pred_monitor
         tag    = restart_tag;
       end
     end
-    second = restart_second(sel_for_block(entry, tag, i_p2.start[0]), i_p2.start[0],
+    second = restart_second(sel_for_block(entry, tag, i_p2.start[0], 1'b0), i_p2.start[0],
                             dual_enable_back[1], c2);
     if (second) restart_seconds++;
     if (i_p2.blk_valid[1] != second)
@@ -818,18 +820,21 @@ module lk_pred_monitor
       if (retired_a_valid && asks_replacement(i_retire[k]))
         repl_expected.push_back('{
             key: block_sel_key(retired_a.start, retired_a.snap, retired_a.pred_dir.link),
-            start: retired_a.start
+            start: retired_a.start,
+            taken: retired_a.exit_taken
         });
       retired_a = i_retire[k];
       retired_a_valid = 1'b1;
     end
   endfunction
 
-  // Tag of an update-queue select write: that of A for the oldest retired pair that asked for a
-  // write to this key. Pairs it passes over were never written. A write that no retired pair
-  // asked for has no tag the model can know, so it fails the run and is kept with tag 0.
+  // Tag of an update-queue select write: that of A and its actual exit direction, for the oldest
+  // retired pair that asked for a write to this key. Pairs it passes over were never written. A
+  // write that no retired pair asked for has no tag the model can know, so it fails the run and
+  // is kept with tag 0.
   function automatic model_tag_t replacement_tag(sel_write_t wr);
-    int pick;
+    int           pick;
+    repl_expect_t want;
     pick = -1;
     foreach (repl_expected[i]) begin
       if (repl_expected[i].key == wr.key) begin
@@ -849,7 +854,8 @@ module lk_pred_monitor
              repl_expected[0].key.table_id, repl_expected[0].key.row, repl_expected[0].start);
       void'(repl_expected.pop_front());
     end
-    return block_sel_tag(repl_expected.pop_front().start);
+    want = repl_expected.pop_front();
+    return block_sel_tag(want.start, want.taken);
   endfunction
 
   // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
@@ -896,8 +902,9 @@ module lk_pred_monitor
     chose_tag = last_sel_tag;
     if (restart) chose = check_restart_pair(chose_writer, chose_tag);
     else chose = last_sel_entry;
-    // X's tag, or the restart target's
-    pair_tag = block_sel_tag(restart ? i_p2.start[0] : i_p2.pred_start);
+    // Tag T: X's with the direction of its claimed update, or the restart target's not taken
+    pair_tag = restart ? block_sel_tag(i_p2.start[0], 1'b0) :
+        block_sel_tag(i_p2.pred_start, i_p2.pred_upd.taken);
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -919,7 +926,7 @@ module lk_pred_monitor
     for (int k = 0; k < 2; k++) begin
       entry[k] = model.read_sel(key[k]);
       tag[k] = model.read_sel_tag(key[k]);
-      hit[k] = sel_for_block(entry[k], tag[k], i_p2.start[k]);
+      hit[k] = '0;
       if (k == 0 || second) begin
         string tag_seen;
         sel_checks++;
@@ -950,6 +957,8 @@ module lk_pred_monitor
     next[0] = fp[0].next_known ? fp[0].blk.next : i_p2_pred[0].next;
     top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
     check_block(0, i_p2_pred[0], fp[0]);
+    // Whether an entry matches is known only from the block's own full prediction
+    hit[0] = sel_for_block(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd.taken);
     misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
     if (second) second_blocks++;
     if (misselect) begin
@@ -1012,6 +1021,7 @@ module lk_pred_monitor
       next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
+      hit[1] = sel_for_block(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd.taken);
     end
 
     want_correct = '0;
@@ -1420,9 +1430,9 @@ module lk_pred_monitor
     pred_expect_t fp;
     known = 1'b0;
     key   = restart_key_of(start);
-    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start);
+    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start, 1'b0);
     if (restart_entry_kept && key == restart_key)
-      entry = sel_for_block(restart_entry, restart_tag, start);
+      entry = sel_for_block(restart_entry, restart_tag, start, 1'b0);
     if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
     fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
     known = fp.next_known;

@@ -846,6 +846,14 @@ module tb_pred;
              ));
       void'(sel_queue.pop_front());
     end
+    if (wr.entry.tag != sel_queue[0].wr.entry.tag)
+      fail($sformatf(
+           "select replacement %0d/%0d written with tag %h, expected %h",
+           wr.key.table_id,
+           wr.key.row,
+           wr.entry.tag,
+           sel_queue[0].wr.entry.tag
+           ));
     void'(sel_queue.pop_front());
     sel_checks++;
   endfunction
@@ -877,6 +885,7 @@ module tb_pred;
       wr.entry = b.lookup.alt.repl;
       wr.entry.valid = 1'b0;
       wr.entry.conf = '0;
+      wr.entry.tag = lk_pred_model::block_sel_tag(a.start, actual_exit_taken(a));
       sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
       sel_expected++;
       if (!exit_write && b.lookup.alt.repl.code == SEL_LONG && a.lookup.btb_hit &&

@@ -689,6 +689,11 @@ package tb_pred_pkg;
     endfunction
   endclass
 
+  // Only the last instruction a block delivered can be its taken exit
+  function automatic bit actual_exit_taken(blk_rec b);
+    return b.insts.size() > 0 && b.insts[b.insts.size()-1].taken;
+  endfunction
+
   function automatic bit is_direct_long(slot_type_e t);
     return t inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG};
   endfunction
