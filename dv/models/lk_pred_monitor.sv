@@ -187,6 +187,8 @@ module lk_pred_monitor
   logic              retired_a_valid;
   retire_block_t     retired_a;
   int unsigned       sel_decays_seen;
+  int unsigned       sel_kept_seen;
+  int unsigned       sel_other_direction;
   int unsigned       sel_tag_misses;
   int unsigned       sel_shared_writes;
   int unsigned       sel_tag_checks;
@@ -394,6 +396,8 @@ module lk_pred_monitor
     retired_a_valid = 1'b0;
     retired_a = '0;
     sel_decays_seen = 0;
+    sel_kept_seen = 0;
+    sel_other_direction = 0;
     sel_tag_misses = 0;
     sel_shared_writes = 0;
     sel_tag_checks = 0;
@@ -782,9 +786,17 @@ module lk_pred_monitor
       sel_tag_misses++;
       if (sel_confirms(code, read, firm, fill)) sel_shared_writes++;
     end
-    if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
+    if (sel_kept(firm, fill)) sel_kept_seen++;
+    else if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
     p2_tag = sel_written_tag(code, read, read_tag, tag, firm, fill);
     return sel_written(code, read, read_tag, tag, firm, fill, level);
+  endfunction
+
+  // A valid entry that holds the block's own code for its other exit direction gives no second
+  // block
+  function automatic void note_other_direction(sel_entry_t entry, model_tag_t tag, pc_t start,
+                                               logic taken);
+    if (entry.valid && tag != '0 && tag == block_sel_tag(start, !taken)) sel_other_direction++;
   endfunction
 
   // Tag that the design read or wrote in an entry
@@ -959,6 +971,7 @@ module lk_pred_monitor
     check_block(0, i_p2_pred[0], fp[0]);
     // Whether an entry matches is known only from the block's own full prediction
     hit[0] = sel_for_block(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd.taken);
+    note_other_direction(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd.taken);
     misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
     if (second) second_blocks++;
     if (misselect) begin
@@ -1022,6 +1035,7 @@ module lk_pred_monitor
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
       hit[1] = sel_for_block(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd.taken);
+      note_other_direction(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd.taken);
     end
 
     want_correct = '0;
@@ -1963,8 +1977,9 @@ module lk_pred_monitor
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
     $display(
-        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; replacement writes %0d that no retired pair asked for, %0d never written",
-        sel_tag_misses, sel_shared_writes, sel_decays_seen, repl_unexplained, repl_missed);
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d misselects kept their entry; %0d valid entries of the block's other direction read; replacement writes %0d that no retired pair asked for, %0d never written",
+        sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_kept_seen, sel_other_direction,
+        repl_unexplained, repl_missed);
     if (DESIGN_SEL_TAG)
       $display("[pred_mon] select tags read and written by the design: %0d checked, %0d differ",
                sel_tag_checks, sel_tag_errors);
