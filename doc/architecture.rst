@@ -207,13 +207,11 @@ only when no conditional of B1 up to its exit has a weak provider counter. The r
 selector that the retire queue writes goes in with count 0 and the valid bit clear, so P2 fills
 must confirm it like any new code.
 
-A misselect with a firm B1 keeps the entry's code. The usual case is the exit of a counted loop,
-which the direction tables predict with a firm counter, while X's key holds at most ten history
-bits and cannot tell the last pass of the loop from the others. The misselect writes the entry
-back with count 6 and its valid bit clear. The next pass through X gives B1 alone, and its fill
-finds the usual code again and brings the entry back to the level, so a loop exit costs one pass
-with B1 alone rather than eight or more. A misselect with a weak B1 writes the new code at count
-0 under X's tag.
+A misselect writes FP(B1)'s code at count 0 under X's tag, and every other write that does not
+confirm the code clears the count. The exit of a counted loop is the usual misselect that remains:
+the direction tables predict it, but X's key holds at most ten history bits and cannot tell the
+last pass of a long loop from the others. The tag below removes the case where X itself is the
+back-edge block. Where the last pass is the block after X, the pair still misselects.
 
 Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
 a block that starts a pair once per run of that loop. The body's fills raise the count back to the

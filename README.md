@@ -31,12 +31,15 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is expla
 
 ## Use
 
-``` make ci                                   # the CI test command: lint, test, elab make spike
-PROG=sw/interp.c               # golden commit path of one kernel make run PROG=sw/interp.c SEED=11
-STALL=25 RESOLVE=14 make run PROG=sw/vm_sv39.c ITLB_LAT=40 L2_LAT=60 make rates
-# figures per kernel on the long builds, after their warm-up make synth
-# full-size synthesis at the slow corner make budgets pnr gls equiv                # sign-off: port
-budgets, unit layouts, gate level, equivalence ```
+```
+make ci                                   # the CI test command: lint, test, elab
+make spike PROG=sw/interp.c               # golden commit path of one kernel
+make run PROG=sw/interp.c SEED=11 STALL=25 RESOLVE=14
+make run PROG=sw/vm_sv39.c ITLB_LAT=40 L2_LAT=60
+make rates                                # figures per kernel on the long builds, after their warm-up
+make synth                                # full-size synthesis at the slow corner
+make budgets pnr gls equiv                # sign-off: port budgets, unit layouts, gate level, equivalence
+```
 
 Spike is not packaged for Debian, so `make spike` runs QEMU's riscv64 system emulator (Debian's
 qemu-system-misc) and turns its instruction log into the golden path, as
@@ -54,9 +57,8 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
   block address XOR global history, path history and the lookup's link, and is checked one stage
   later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
-  confidence count that a fill finding the same code with a firm first block raises, and an entry
-  names a second block only at count 7. A misselect with a firm first block keeps its code one
-  count below the level, so one fill that finds the code again restores it. An entry also
+  confidence count that a fill finding the same code with a firm first block raises and every
+  other write clears, and an entry names a second block only at count 7. An entry also
   carries a five-bit tag of the block start and the block's own exit direction and serves only
   that block in that direction, so a block that shares a row with a busy loop block lowers the
   loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
