@@ -624,3 +624,76 @@ the two rows below (51 and 52) in the tag.
      - ``top_bad_restart_walk`` and ``top_bad_restarts`` (the whole recovered state after every
        trap at a fault micro-op), and ``ras_stack_seed1`` and ``_seed2`` with bad restarts and
        traps at their blocks
+
+Two more faults were found in runs of the design: misselects at the exits of counted loops (row
+54) and the select write buffer past its hold (row 58). One reviewer who had no part in the change
+received the requirements, the plan and the specification of the first mend, which also kept a
+misselected entry's code one count below the level, and worked cases through it: the
+specification's own two-block loop from reset, two blocks sharing an entry, a code that changes
+with a firm direction in short runs, loop exits in either position of a pair, a restart pair, the
+update queue's replacement writes and the L0 confirm bit. Rows 55 to 57 are the faults found. The
+kept write was then measured on the kernel set and dropped. The hold mend of row 58 was not
+reviewed by a second reader.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 54
+     - X at 0x8001_0020 closes a two-block loop to 0x8001_0000 (35 trips), and X's select entry
+       holds the loop's code at the level. In the last pass FP(X) falls through to 0x8001_0040,
+       the same key reads the same entry, and the pair after X misselects on 0x8001_0060. Each
+       inner loop's exit cost one or two misselects, 5.26% of second blocks on the dense kernel
+       (``counted_exits.S``) and 4.47% on loops_bits.
+     - high
+     - The select tag carries the direction of the block's own exit, ``sel_tag_of(S, t)``. Both
+       directions are compared in P1 and P2 picks one with FP(X)'s taken bit. The exit of the
+       block after X is still not seen by the key.
+     - ``top_counted_exits``, ``top_nested_loops`` and ``make rates`` (misselects below 4% on
+       every kernel), and the tag check of the reference model on every entry read in P2 and
+       every select write
+   * - 55
+     - The kept write wrote a tag-0 entry back with tag 0. After reset an all-zero entry is the
+       code ``SEL_FALL`` with a zero update, so a branch-free block's fills confirm it under tag 0.
+       At the loop exit of row 54 the shared entry matches the not-taken direction, misselects,
+       is kept at count 6, is restored by the next run's first fill and misselects again at every
+       exit.
+     - high
+     - The kept write was first limited to an entry of the writer's own tag, and then dropped
+       (row 56). A misselect writes N at count 0 under the writer's tag, so a shared entry splits
+       at its first misselect.
+     - ``pred_cluster_*`` and every top-level run (the reference model's select writes)
+   * - 56
+     - With the kept write, a code that changes with a firm direction every m passes (m below 8)
+       misselects once per m - 2 second blocks, where the old rule never reached the level.
+       Measured: vm_sv39 4.33%, loops 3.08%, ``top_pair_sel_repl`` 6.87% with the kept write,
+       against 1.75%, 1.68% and 1.73% with the tag alone.
+     - medium
+     - The kept write was dropped.
+     - ``make rates``
+   * - 57
+     - At a loop exit in the second position of a pair, P2 overrides the L0 claim (the confirmed
+       loop pair keyed by X survives), and the fill of the next pair, keyed by the same X, then
+       overwrites that loop pair because the override already cleared its confirm bit. The next
+       run of the loop starts with one override.
+     - low
+     - None. It costs one override bubble per loop run and no misselect; the confirm bit's rule
+       is unchanged.
+     - No run counts it
+   * - 58
+     - One-block fills keyed to bank 2 while every lookup reads bank 2 under another key. The
+       buffer holds two writes with a third incoming, P2 and the update queue each write, and a
+       back-end redirect follows, whose restart read and restart pair read bank 2. The hold,
+       formed from the buffered count alone, let five writes meet a lookup that held their bank
+       (``a_no_forced_drain``), and the update queue, which nothing held, could add more.
+     - medium
+     - The hold counts the incoming writes as well, and the update queue makes no select write in
+       a cycle with the hold set. A restart read or restart pair then meets at most four
+       buffered writes (``dv/scripts/sel_hold_bound.py`` searches every state of one bank).
+     - ``sel_table_s1`` and ``sel_table_late_redirect`` (fail before the mend), and
+       ``a_upd_in_hold`` and ``a_no_forced_drain`` in every run
