@@ -671,8 +671,8 @@ reviewed by a second reader.
    * - 56
      - With the kept write, a code that changes with a firm direction every m passes (m below 8)
        misselects once per m - 2 second blocks, where the old rule never reached the level.
-       Measured: vm_sv39 4.33%, loops 3.08%, ``top_pair_sel_repl`` 6.87% with the kept write,
-       against 1.75%, 1.68% and 1.73% with the tag alone.
+       Measured: vm_sv39 4.33% and loops 3.08% with the kept write, against 1.75% and 1.68% with
+       the tag alone, and ``top_pair_sel_repl`` 6.87% against 1.73% on the design before both.
      - medium
      - The kept write was dropped.
      - ``make rates``
