@@ -477,7 +477,8 @@ These paths start at registers of the unit that drives them and are not crossing
 * The L0 in lk_btb compares a key registered from ``o_p0``.
 * lk_hist's ``o_p1`` leaves its P1 register, without the redirect.
 
-The list below is of the RTL at commit 5d246c7. Each unit was synthesized alone as the layout flow
+The list below is of the RTL at commit 5d246c7, with one row added for a crossing that a later
+change made (lk_hist's ``i_sel_hold`` to ``o_sel_upd``). Each unit was synthesized alone as the layout flow
 does, with ``syn/pnr/unit_synth.sdc``, ``DESIGN_NAME`` set to the unit so that its rows of the
 budget table apply, and ``SYNTH_THROUGH=1`` (``DESIGN_NAME=<unit> make tools-synth TOP=<unit>
 FILELIST=rtl/lk_ifu.f SDC_FILE=syn/pnr/unit_synth.sdc SYNTH_THREADS=1 SYNTH_THROUGH=1``, see
@@ -625,6 +626,14 @@ estimate that synthesis prints).
      - 230 / 1100-2160
      - 904
      - The restart pair has a second block only while dual-block prediction is on.
+   * - lk_hist
+     - ``i_sel_hold``
+     - ``o_sel_upd`` (valid bit)
+     - 830 / 1530
+     - not run
+     - The update queue makes no select write in a cycle in which the select tables hold, and
+       the hold is formed in that cycle from the table's registers. This row was added from the
+       RTL, not from a run of the unit with ``SYNTH_THROUGH=1``.
    * - lk_hist
      - ``i_be_redirect_valid``, ``i_be_redirect``, ``i_dec_redirect``, ``i_align_redirect``
      - ``o_redirect``
