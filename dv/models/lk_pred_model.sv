@@ -14,9 +14,6 @@ package lk_pred_model;
   localparam int MODEL_RESTART_LEVEL = 7;
   localparam int MODEL_CONF_MAX = 7;
 
-  // Count a misselect with a firm first block leaves on the entry it keeps
-  localparam int MODEL_KEPT_CONF = 6;
-
   typedef logic [TAGE_IDX_W-1:0] link_t;
 
   // Select entry tag, kept by the model beside each entry
@@ -361,20 +358,14 @@ package lk_pred_model;
   endfunction
 
   // Entry a P2 select write makes for the pair from X (tag T of X and its claimed direction, or
-  // of R not taken). A misselect with B1 firm keeps the entry as read one count below the level,
-  // valid bit clear. Over an entry of another tag, a fill that confirms the same code with B1 firm
+  // of R not taken). Over an entry of another tag, a fill that confirms the same code with B1 firm
   // makes the entry shared (tag 0) and counts up, and any other write decays it while its count
   // is above 0: count one lower, valid bit clear, code and tag kept. Otherwise the new code goes
   // in with a count one above the entry as read when a fill finds that code there again with B1
-  // firm, else 0. It names a second block only at the level. The no-second-block code is written
-  // as zero.
+  // firm, else 0, so a misselect always writes count 0 and tag T. It names a second block only at
+  // the level. The no-second-block code is written as zero.
   function automatic bit sel_confirms(sel_entry_t code, sel_entry_t read, bit firm, bit fill);
     return fill && code.valid && sel_code_same(read, code) && firm;
-  endfunction
-
-  // Every P2 select write that is not a fill is a misselect
-  function automatic bit sel_kept(bit firm, bit fill);
-    return !fill && firm;
   endfunction
 
   function automatic bit sel_foreign(model_tag_t read_tag, model_tag_t tag);
@@ -383,8 +374,7 @@ package lk_pred_model;
 
   function automatic bit sel_decays(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
                                     model_tag_t tag, bit firm, bit fill);
-    return !sel_kept(firm, fill) && sel_foreign(read_tag, tag) &&
-        !sel_confirms(code, read, firm, fill) && read.conf != '0;
+    return sel_foreign(read_tag, tag) && !sel_confirms(code, read, firm, fill) && read.conf != '0;
   endfunction
 
   function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read,
@@ -392,12 +382,6 @@ package lk_pred_model;
                                              bit fill, int level);
     sel_entry_t entry;
     int         count;
-    if (sel_kept(firm, fill)) begin
-      entry = read;
-      entry.conf = SEL_CONF_W'(MODEL_KEPT_CONF);
-      entry.valid = 1'b0;
-      return entry;
-    end
     if (sel_decays(code, read, read_tag, tag, firm, fill)) begin
       entry = read;
       entry.conf = read.conf - 1'b1;
@@ -414,12 +398,12 @@ package lk_pred_model;
     return entry;
   endfunction
 
-  // Tag that a P2 select write leaves: the read entry's own when kept or decayed, 0 with the
+  // Tag that a P2 select write leaves: the read entry's own on a decay, 0 with the
   // no-second-block code, 0 when the count climbs over another tag or over a shared entry, else T
   function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read,
                                                  model_tag_t read_tag, model_tag_t tag, bit firm,
                                                  bit fill);
-    if (sel_kept(firm, fill) || sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
     if (!code.valid) return '0;
     if (sel_confirms(code, read, firm, fill) && (read_tag == '0 || read_tag != tag)) return '0;
     return tag;

@@ -187,7 +187,6 @@ module lk_pred_monitor
   logic              retired_a_valid;
   retire_block_t     retired_a;
   int unsigned       sel_decays_seen;
-  int unsigned       sel_kept_seen;
   int unsigned       sel_other_direction;
   int unsigned       sel_tag_misses;
   int unsigned       sel_shared_writes;
@@ -396,7 +395,6 @@ module lk_pred_monitor
     retired_a_valid = 1'b0;
     retired_a = '0;
     sel_decays_seen = 0;
-    sel_kept_seen = 0;
     sel_other_direction = 0;
     sel_tag_misses = 0;
     sel_shared_writes = 0;
@@ -786,8 +784,7 @@ module lk_pred_monitor
       sel_tag_misses++;
       if (sel_confirms(code, read, firm, fill)) sel_shared_writes++;
     end
-    if (sel_kept(firm, fill)) sel_kept_seen++;
-    else if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
+    if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
     p2_tag = sel_written_tag(code, read, read_tag, tag, firm, fill);
     return sel_written(code, read, read_tag, tag, firm, fill, level);
   endfunction
@@ -1977,9 +1974,9 @@ module lk_pred_monitor
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
     $display(
-        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d misselects kept their entry; %0d valid entries of the block's other direction read; replacement writes %0d that no retired pair asked for, %0d never written",
-        sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_kept_seen, sel_other_direction,
-        repl_unexplained, repl_missed);
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d valid entries of the block's other direction read; replacement writes %0d that no retired pair asked for, %0d never written",
+        sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_other_direction, repl_unexplained,
+        repl_missed);
     if (DESIGN_SEL_TAG)
       $display("[pred_mon] select tags read and written by the design: %0d checked, %0d differ",
                sel_tag_checks, sel_tag_errors);
