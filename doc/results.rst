@@ -23,11 +23,11 @@ in the test plan.
      - Redirect latency
    * - loops
      - 6.90
-     - 1.75
+     - 1.71
      - 6
    * - loops_bits
      - 4.22
-     - 4.47
+     - 3.22
      - 6
    * - straight
      - 7.84
@@ -38,33 +38,33 @@ in the test plan.
      - 0.06
      - 6
    * - recurse
-     - 4.47
-     - 2.21
+     - 4.48
+     - 2.13
      - 6
    * - ptrchase
      - 1.68
-     - 3.74
+     - 1.92
      - 6
    * - sort
-     - 0.98
-     - 1.90
+     - 0.97
+     - 1.31
      - 6
    * - selfmod
      - 0.32
      - 0.00
      - 6
    * - vm_sv39
-     - 3.57
-     - 1.80
+     - 3.55
+     - 1.33
      - 7
 
-Every kernel but loops_bits is below the 4% misselect target (see Loop exits on loops_bits below).
-The average fetch rate over the nine kernels is 4.18, against a target of 4.0. Pooled over the set,
-0.61% of second blocks misselect (1,432 of 236,212), which we print for information only, because
-the target holds per kernel. interp's dispatch jump is mispredicted on 10 of 5,412 dispatches
-(0.18%). A restart takes three cycles to its first FTQ write. The restart pair holds a second block
-from a select entry keyed by the restart target, and holds one block alone 0.19 (vm_sv39) and 0.25
-(recurse) to 0.93 (sort) times per restart, and 1.00 on loops and selfmod.
+Every kernel is below the 4% misselect target. The average fetch rate over the nine kernels is
+4.18, against a target of 4.0. Pooled over the set, 0.46% of second blocks misselect (1,107 of
+238,972), which we print for information only, because the target holds per kernel. interp's
+dispatch jump is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to
+its first FTQ write. The restart pair holds a second block from a select entry keyed by the restart
+target, and holds one block alone 0.19 (vm_sv39) and 0.25 (recurse) to 0.93 (sort) times per
+restart, and 1.00 on loops and selfmod.
 
 ``make rates`` also splits the misselects after warm-up by cause:
 
@@ -80,21 +80,21 @@ from a select entry keyed by the restart target, and holds one block alone 0.19 
      - Alias
      - First changed
    * - loops
-     - 95
+     - 99
      - 0
-     - 37
-     - 4
+     - 65
+     - 3
      - 0
      - 0
-     - 54
+     - 31
    * - loops_bits
-     - 409
+     - 312
      - 0
-     - 104
-     - 5
-     - 50
-     - 1
-     - 249
+     - 101
+     - 7
+     - 54
+     - 0
+     - 150
    * - straight
      - 0
      - 1
@@ -112,29 +112,29 @@ from a select entry keyed by the restart target, and holds one block alone 0.19 
      - 0
      - 0
    * - recurse
-     - 280
+     - 271
      - 0
-     - 109
+     - 110
      - 19
      - 10
      - 0
-     - 142
-   * - ptrchase
-     - 344
-     - 3
-     - 46
-     - 10
-     - 0
-     - 14
-     - 277
-   * - sort
-     - 163
-     - 20
-     - 12
-     - 25
-     - 9
-     - 5
      - 132
+   * - ptrchase
+     - 210
+     - 0
+     - 38
+     - 9
+     - 0
+     - 5
+     - 158
+   * - sort
+     - 114
+     - 13
+     - 8
+     - 23
+     - 9
+     - 4
+     - 83
    * - selfmod
      - 0
      - 0
@@ -144,13 +144,13 @@ from a select entry keyed by the restart target, and holds one block alone 0.19 
      - 0
      - 0
    * - vm_sv39
-     - 114
+     - 84
      - 0
-     - 3
+     - 2
      - 0
      - 0
      - 0
-     - 111
+     - 82
 
 "Alias" counts entries last written for a pair from another block, or for a restart pair not by
 a restart at the same target. "First changed" counts entries written by the same block whose next
@@ -159,24 +159,26 @@ block whose code now differs while it is firm or weak, and "long target" a SEL_L
 another second-block target. A fifth cause, the same code with another history update, counts 0
 on every kernel. No misselect of the set falls outside these causes (the unnamed
 column of ``make rates`` is 0 on every kernel). Most misselects are on ordinary pairs
-whose first block's next block changed since the write. Of ptrchase's 344 misselects on
-ordinary pairs, 330 were looked up with other newest history bits or another path history than at
+whose first block's next block changed since the write. Of ptrchase's 210 misselects on
+ordinary pairs, 201 were looked up with other newest history bits or another path history than at
 the write (other_history), so a longer key could tell them apart.
 
-Loop exits on loops_bits
-~~~~~~~~~~~~~~~~~~~~~~~~
+Loop exits
+~~~~~~~~~~
 
-Of the 409 misselects of loops_bits on ordinary pairs, 104 are loop exits (``exit_changed``), and a
-trace of the model's P2 records (``+PRED_TRACE``, not a make target) puts 52 of them on the
-one-block loop of ``dot_backward`` (64 trips). Its last pass falls in the first block of a pair in
-52 of 61 runs, where it misselects. The select row holds the nine newest history bits, which are all
-taken in such a loop, so no entry can see the exit.
+The select tag carries the direction of the block's own exit, so the last pass of a loop whose
+back-edge block X is the second block of a pair finds X's entry under the other direction's tag
+and gives B1 alone. Where the last pass is the block after X, the key cannot see it: the select row
+holds at most ten history bits, which are all taken in a long loop. Those exits remain among the
+``exit_changed`` misselects (101 on loops_bits, 65 on loops). The dense counted-loop runs measure
+the same after warm-up: ``top_counted_exits`` 2.18% of second blocks (172 of 7,890) and
+``top_nested_loops`` 1.71%, both against the 4% target (``make test``).
 
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
-P2 overrides cost sort 14,812 cycles (wrong_start 8,521, sel_invalid 3,922, l0_miss 1,991,
-wrong_history 378) and ptrchase 15,203 (``make rates``).
+P2 overrides cost sort 15,175 cycles (wrong_start 8,801, sel_invalid 4,086, l0_miss 1,918,
+wrong_history 370) and ptrchase 15,610 (``make rates``).
 
 selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). 7.62 of the
 10.62 refills of a round deliver nothing, because prefetch probes run down the fall-through path of
@@ -184,8 +186,8 @@ the block behind the fence.i, which does not retire and so does not train. The d
 stop prefetch at a fence.i, does not skip a block's half-line past its exit and does not give
 fetch reads priority over install writes.
 
-Table updates take predictor cycles only on vm_sv39 (490 of 32,001 cycles after warm-up), loops
-(274 of 15,588), recurse (263 of 23,476) and sort (116 of 112,616) (``make rates``).
+Table updates take predictor cycles only on recurse (671 of 22,862 cycles after warm-up), vm_sv39
+(492 of 32,224), loops (271 of 15,603) and sort (65 of 113,611) (``make rates``).
 
 Synthesis
 ---------
