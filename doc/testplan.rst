@@ -517,7 +517,7 @@ trace has been matched. The kernels are described with the golden path.
        the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
        238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
        misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes
-       with 3.27% (235 of 7,185 second blocks at seed 104)
+       with 1.71% (seed 104)
    * - ``top_counted_exits``
      - ``counted_exits.S``: the same structure with the back edges of the requirement's dense
        kernel, at 0x8001_002a, 0x8001_005c, 0x8001_005e, 0x8001_0080, 0x8001_009e, 0x8001_00a0,
@@ -529,10 +529,8 @@ trace has been matched. The kernels are described with the golden path.
        run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 22 passes
        after 205,330 warm-up instructions (``WARMUP``, the start-up code and 27 passes, 30,129
        cycles at seed 106) must misselect on fewer than 4% of second blocks
-       (``+MISSELECT_BELOW=4``). The run fails with 5.26% (331 of 6,289 second blocks over 21,691
-       cycles at a fetch rate of 7.71, seed 106) and is listed as a known failure. Exit changes
-       and first-block changes account for 143 and 188 of the misselects, 201 of them under
-       another history
+       (``+MISSELECT_BELOW=4``). It failed with 5.26% when the select tag held the block start
+       alone, and passes with 2.18% (172 of 7,890 second blocks, seed 106)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

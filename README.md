@@ -141,9 +141,9 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.90 | `make rates` |
 | Fetch rate, straight | >= 6.5 instructions per cycle | 7.84 | `make rates` |
 | Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.18 | `make rates` |
-| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.22 / 7.63 / 4.47 / 1.68 / 0.98 / 0.32 / 3.57 | `make rates` |
-| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.75, loops_bits 4.47, straight 0.02, interp 0.06, recurse 2.21, ptrchase 3.74, sort 1.90, selfmod 0.00, vm_sv39 1.80 (loops_bits misses by 0.47 points, see Known issues), each split by cause | `make rates` |
-| Misselects on the dense counted-loop program `nested_loops.S`, after 238,000 warm-up instructions | < 4% | 3.27% (235 of 7,185 second blocks), fetch rate 7.84 | `make test` (`top_nested_loops`) |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.22 / 7.63 / 4.48 / 1.68 / 0.97 / 0.32 / 3.55 | `make rates` |
+| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.71, loops_bits 3.22, straight 0.02, interp 0.06, recurse 2.13, ptrchase 1.92, sort 1.31, selfmod 0.00, vm_sv39 1.33, each split by cause | `make rates` |
+| Misselects on the dense counted-loop programs after warm-up: `counted_exits.S` (the back edges of the requirement's kernel) after 205,330 instructions, `nested_loops.S` after 238,000 | < 4% | 2.18% (172 of 7,890 second blocks) and 1.71% | `make test` (`top_counted_exits`, `top_nested_loops`) |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,483,642 lookups in the 97 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
