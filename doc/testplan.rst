@@ -529,8 +529,8 @@ trace has been matched. The kernels are described with the golden path.
        run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 22 passes
        after 205,330 warm-up instructions (``WARMUP``, the start-up code and 27 passes, 30,129
        cycles at seed 106) must misselect on fewer than 4% of second blocks
-       (``+MISSELECT_BELOW=4``). It failed with 5.26% when the select tag held the block start
-       alone, and passes with 2.18% (172 of 7,890 second blocks, seed 106)
+       (``+MISSELECT_BELOW=4``). The run passes with 2.18% (172 of 7,890 second blocks, seed
+       106)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
