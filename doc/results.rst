@@ -274,11 +274,11 @@ layout and proof, on a machine of 8 cores shared with other work.
 
 Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
 RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
-corners, by 7.5 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
+corners, by 6.2 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
 Seven miss setup at WC, and lk_icache also at BC by 8.1 ps. The synthesis estimates of the unit
 netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb
-(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 49 ps (lk_bp_sel), 75 ps
-(lk_ftq), 94 ps (lk_icache), 142 ps (lk_bp_dir), 153 ps (lk_hist) and 207 ps (lk_btb).
+(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 44 ps (lk_bp_sel), 75 ps
+(lk_ftq), 94 ps (lk_icache), 135 ps (lk_hist), 142 ps (lk_bp_dir) and 207 ps (lk_btb).
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +302,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 26.2
      - 91.4
      - 18.4
-     - 5
-     -
+     - 2
      - pass
    * - lk_itlb
      - 33,142
@@ -313,8 +312,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 34.4
      - 171.3
      - 21.8
-     - 4
-     -
+     - 6
      - pass
    * - lk_align
      - 134,741
@@ -324,8 +322,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 34.8
      - 121.3
      - 18.7
-     - 11
-     -
+     - 36
      - pass
    * - lk_ras_ind
      - 31,422
@@ -339,15 +336,15 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - WC: the register ``u_table.p2_result_r`` to ``o_ind``
      - FAIL
    * - lk_hist
-     - 143,892
-     - 159,032
+     - 142,480
+     - 158,901
      - 18
-     - -26.8
-     - 13.9
-     - 22.4
-     - 7.5
-     - 9
-     - WC: ``i_p2_correct`` to ``o_p0``, through the unit
+     - -59.6
+     - 15.2
+     - 22.3
+     - 6.2
+     - 41
+     - WC: ``i_p2_correct`` to ``o_dir_upd``, through the unit
      - FAIL
    * - lk_ftq
      - 79,233
@@ -357,19 +354,19 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 44.9
      - 73.2
      - 17.2
-     - 9
+     - 33
      - WC: the register ``hist_rd_idx_r`` to ``o_hist_rd``
      - FAIL
    * - lk_bp_sel
-     - 35,914
-     - 48,914
+     - 36,285
+     - 47,559
      - 48
-     - -59.7
+     - -40.5
+     - 35.5
      - 20.4
-     - 50.8
-     - 20.0
-     - 5
-     - WC: ``i_restart_read`` into a select-table RAM (512 x 8)
+     - 18.9
+     - 19
+     - WC: ``i_p1_btb`` into the register ``btb_r``
      - FAIL
    * - lk_bp_dir
      - 31,299
@@ -390,7 +387,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 30.1
      - -8.1
      - 17.4
-     - 11
+     - 35
      - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
      - FAIL
    * - lk_btb
@@ -401,7 +398,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 44.4
      - 36.1
      - 23.4
-     - 5
+     - 14
      - WC: ``i_p0`` into a way RAM (256 x 256)
      - FAIL
 
@@ -409,8 +406,9 @@ The clock tree of every unit is built with a skew limit of 30 ps, which keeps th
 register-file clock pins with the unit's registers (see ``tools/README.rst``). The input times
 count from a register's clock, so a macro clocked early would lose that time on its input paths.
 
-lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address, where the
-input's logic follows an arrival late in the period. The other misses are port-to-port and
+lk_bp_dir and lk_btb miss on a path from a late input into a RAM address, where the input's logic
+follows an arrival late in the period, and lk_bp_sel on the target array's late P1 result into its
+P2 register. The other misses are port-to-port and
 register-to-output paths whose times the budgets set, and the clock tree does not change them. The
 latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, holds the depths of
 trees built without the skew limit (for example 300 ps for lk_ftq).

@@ -157,7 +157,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` has passed on an earlier design and fails now (Known issues) | `make test` |
 | Cells, registers, area | | 643,544 cells, 71,355 registers, 298,339 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 22 ps beyond the 75 ps kept (97 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 26.8 (lk_hist), 39.9 (lk_ftq), 59.7 (lk_bp_sel), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 39.9 (lk_ftq), 40.5 (lk_bp_sel), 59.6 (lk_hist), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -52.0 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -106.9 ps (WC) and -86.7 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,976 register outputs and 228 macro read ports start unknown). 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,374 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
@@ -180,9 +180,9 @@ that fall back to fixed shares and the combinational crossings between units.
 | lk_itlb | 36,355 | 0 | 73.0 | 34.4 | 171.3 | 21.8 | met, 3 ps to spare | pass |
 | lk_align | 153,985 | 0 | 41.3 | 34.8 | 121.3 | 18.7 | missed by 1 ps | pass |
 | lk_ras_ind | 33,990 | 6 | -3.3 | 32.9 | 86.3 | 11.4 | missed by 2 ps | miss |
-| lk_hist | 159,032 | 18 | -26.8 | 13.9 | 22.4 | 7.5 | missed by 153 ps | miss |
+| lk_hist | 158,901 | 18 | -59.6 | 15.2 | 22.3 | 6.2 | missed by 135 ps | miss |
 | lk_ftq | 97,604 | 64 | -39.9 | 44.9 | 73.2 | 17.2 | missed by 75 ps | miss |
-| lk_bp_sel | 48,914 | 48 | -59.7 | 20.4 | 50.8 | 20.0 | missed by 49 ps | miss |
+| lk_bp_sel | 47,559 | 48 | -40.5 | 35.5 | 20.4 | 18.9 | missed by 44 ps | miss |
 | lk_bp_dir | 38,539 | 24 | -67.9 | 41.6 | 38.2 | 30.5 | missed by 142 ps | miss |
 | lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
 | lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
@@ -211,11 +211,11 @@ and the clock is ideal up to each unit's clock port, so no top-level tree balanc
 Missed targets:
 
 - Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
-  (see the table above), lk_icache also at BC. lk_bp_dir, lk_btb and lk_bp_sel miss on a path
-  from a late input into a RAM address. The other four misses are port-to-port or
-  register-to-output paths (lk_hist `i_p2_correct` to `o_p0`, lk_ftq `hist_rd_idx_r` to
-  `o_hist_rd`, lk_icache `f1_id_r` to `o_tlb_lookup`, lk_ras_ind `p2_result_r` to `o_ind`) whose
-  times the budgets set.
+  (see the table above), lk_icache also at BC. lk_bp_dir and lk_btb miss on a path from a late
+  input into a RAM address, and lk_bp_sel on the target array's late P1 result (`i_p1_btb`) into
+  its P2 register. The other four misses are port-to-port or register-to-output paths (lk_hist
+  `i_p2_correct` to `o_dir_upd`, lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to
+  `o_tlb_lookup`, lk_ras_ind `p2_result_r` to `o_ind`) whose times the budgets set.
 - The unit netlists that the layouts start from are synthesized with 75 ps kept for layout, and
   their synthesis estimates miss that margin in nine of ten units (see the table above). Only
   lk_itlb meets it.
