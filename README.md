@@ -154,9 +154,9 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 22 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of e920ec3 with an empty HOME, on an 8-core machine that was also running a synthesis and a gate-level run. Within it, mutants took 602 s, coverage 847 s and formal 600 s | `.ci/run` |
-| A test that has passed keeps passing | all | Not met by one run. `top_pair_pos1` has passed on an earlier design and fails now (Known issues) | `make test` |
-| Cells, registers, area | | 643,544 cells, 71,355 registers, 298,339 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 22 ps beyond the 75 ps kept (97 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
+| A test that has passed keeps passing | all | met: every test of the list that has passed passes (`top_pair_pos1` passes again, with the one align redirect at position 1 that it requires) | `make test` |
+| Cells, registers, area | | 651,144 cells, 71,356 registers, 298,882 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 39.9 (lk_ftq), 40.5 (lk_bp_sel), 59.6 (lk_hist), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -52.0 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -106.9 ps (WC) and -86.7 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,976 register outputs and 228 macro read ports start unknown). 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,374 cycles out of reset of top_reset_mid | `make gls` |
@@ -230,12 +230,6 @@ Missed targets:
   lk_btb), which no top-level tree balances in this run. The worst setup path runs from lk_btb
   into lk_bp_sel, whose clock arrives 318 ps before the launching one, and the worst hold path
   is the reset input into lk_btb's reset register.
-- loops_bits misselects on 4.47% of its second blocks after warm-up, against the 4% target
-  (`make rates`). 104 of its misselects are loop exits (`exit_changed`). The one-block loop of
-  `dot_backward` (64 trips) exits as the first block of a pair in 52 of 61 runs and misselects
-  there, because no select key with nine history bits can see the exit.
-- `top_pair_pos1` has passed on an earlier design and fails now, against the rule that a test
-  that has passed keeps passing (see below).
 - Restart pairs misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
@@ -249,16 +243,24 @@ golden path and the reference model, and neither differs.
   At seed 102, 29 of 421 restart pairs at one target misselect: a context keeps the target for
   about eight restarts, long enough to raise the count to the restart level of 7, and the first
   restart pair of the next context then misselects.
-- `top_pair_pos1` requires an align redirect naming position 1 of an FTQ entry. In `pair_mix.S`
-  no pair has a chain block as its second block, because the chain blocks evict each other and
-  change their code from round to round, so the select entry before them stays below the level.
-  Aimed interrupts at four places did not reach it either. `top_pair_pos1_evict` reaches the
-  meeting (8 at seed 72).
 
 Weaknesses:
 
-- ptrchase's misselects (3.74%) are 0.26 points below the 4% target, so a small change elsewhere
-  can take the kernel over it. loops (6.90) keeps 0.40 above its fetch-rate target.
+- The select tag sees the direction of the exit of the block X that a pair is predicted from, not
+  the exit of the block after X. Where a counted loop's last pass is FP(X) rather than X, the
+  pair still misselects (loop exits remain among the `exit_changed` misselects of `make rates`,
+  101 on loops_bits).
+- At a loop exit in the second position of a pair, the fill after the override overwrites the
+  loop's confirmed L0 pair, so the next run of the loop starts with one override (review row 57).
+  No run counts it.
+- The bound of four buffered select writes at a restart read or restart pair comes from a search
+  over one bank's states (`dv/scripts/sel_hold_bound.py`) under the hold rules as read from the
+  RTL, not from a proof on the RTL. While the select tables hold, the update queue keeps its
+  select writes, and retirement waits once that queue lacks room for two; no run counts those
+  waits at the top level.
+- loops (6.90) keeps 0.40 above its fetch-rate target. `top_pair_pos1` needs one align redirect
+  naming position 1 of an FTQ entry and gets exactly one at its seed, so a small change of
+  pipeline timing can take it away.
 - `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
   one instruction in every pass (`+IRQ_AT_PC`), which make the first block a restart block. The
   meeting does not come from the program's own phases, `top_pair_two_exits` reaches it exactly
@@ -285,10 +287,10 @@ Weaknesses:
   meet that minimum (3 counted on such a deliberate test bug).
 - `top_pair_misselect_be` and `top_pair_misselect_align` require the specification's outcome, a
   redirect that drops the pair, so despite their names they make no misselect in a redirect cycle.
-- Synthesis meets the clock with 22 ps beyond the 75 ps kept, and the estimate of nearly the
+- Synthesis meets the clock with 8 ps beyond the 75 ps kept, and the estimate of nearly the
   same logic has moved by up to 38 ps between runs, so the margin can come and go. The
-  kept-hierarchy netlist of `make budgets` misses the 75 ps by 23 ps in the same estimate, on the
-  path from `i_redirect_valid` into the select write buffer.
+  kept-hierarchy netlist (`make equiv`, `make gls`) meets the 75 ps with 18 ps to spare in the
+  same estimate, its latest path running from `i_redirect_valid` into the select write buffer.
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
