@@ -5,10 +5,10 @@ branch predictor runs ahead of a 64 KiB, four-way, eight-bank instruction cache 
 and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue. The aligner cuts
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
 rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. It has every feature of the
-requirements. No release is named yet, because `make pnr` does not pass: seven unit layouts and
-the assembled IFU still miss setup or hold, and loops_bits misses the misselect target (see
-[Known issues](#known-issues) for the units and the amounts). `make equiv` also leaves one module
-of the kept-hierarchy netlist undecided.
+requirements and meets its fetch-rate, redirect-latency and misselect targets. No release is named
+yet, because `make pnr` does not pass: seven unit layouts and the assembled IFU still miss setup
+or hold (see [Known issues](#known-issues) for the units and the amounts). `make equiv` also
+leaves one module of the kept-hierarchy netlist undecided.
 
 ```
             redirect, retire, CSR                                  micro-ops to rename
