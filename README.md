@@ -240,7 +240,7 @@ golden path and the reference model, and neither differs.
   measured pass follows the warm-up loop's exit, a history that occurs once per run, so every
   tagged table misses and the base counter mispredicts.
 - `top_restart_contexts` requires no restart pair misselect once the entry's count has settled.
-  At seed 102, 29 of 421 restart pairs at one target misselect: a context keeps the target for
+  At seed 102, 29 of 424 restart pairs at one target misselect: a context keeps the target for
   about eight restarts, long enough to raise the count to the restart level of 7, and the first
   restart pair of the next context then misselects.
 
