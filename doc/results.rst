@@ -250,11 +250,16 @@ to no more than the period in layout, and to no more than the period less 75 ps 
 output keeps the IFU's deadline (1,500 ps, or 1,420 ps in synthesis after rounding), and IFU inputs
 keep the IFU's input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
-On the present RTL, ``make budgets`` gives a kept-hierarchy netlist of 637,349 cells and 72,976
-registers (297,495 um^2). In OpenSTA its worst setup slack with the 75 ps kept is 104.4 ps and its
-total negative slack is 0. The synthesis estimate of the same netlist misses the 75 ps by 23 ps,
-on the path from ``i_redirect_valid`` into lk_bp_sel's select write buffer (``pend_r``). The
-table in ``syn/pnr/budgets.tcl`` is of this RTL.
+The table in ``syn/pnr/budgets.tcl`` was made by ``make budgets`` on the RTL of commit d8bede0,
+before the select tag took the exit direction and before the update queue's select writes waited
+on the select hold. The unit layouts of the present RTL use it, because no port changed. That run
+gave a kept-hierarchy netlist of 637,349 cells, a worst setup slack in OpenSTA of 104.4 ps with the
+75 ps kept, and a synthesis estimate that missed the 75 ps by 23 ps. On the present RTL, ``make
+budgets`` gives a netlist of 643,099 cells and 72,979 registers (297,895 um^2), a worst setup slack
+of 122.9 ps with the 75 ps kept and a total negative slack of 0, and a synthesis estimate that
+meets the 75 ps with 18 ps to spare, its latest path running from ``i_redirect_valid`` into
+lk_bp_sel's select write buffer (``pend_r``). The budgets of that run differ from the table in most
+port bits, by tens of ps, and were neither committed nor used for layout.
 
 177 bits on 46 of the data ports fall back to the fixed shares of ``syn/pnr/unit.sdc``, because
 no timed path reaches or reads them (the driving unit ties them off, or no timed path of the IFU

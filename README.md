@@ -162,13 +162,15 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,979 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,387 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,006 of 1,006), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The three known failures give no data | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (602 s) | `make mutants` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (856 s) | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on the present RTL (64 s for the faults after the unchanged runs): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
-| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 600 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
+| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 721 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
 
 Place and route takes each unit alone, because the whole IFU is far past the flow's size. The port
-budgets come from `make budgets`, which times the IFU synthesized with its ten units kept (637,349
-cells, worst setup slack 104.4 ps beyond the 75 ps kept, in static timing without wires). On every
+budgets come from `make budgets`, which times the IFU synthesized with its ten units kept (643,099
+cells on the present RTL, worst setup slack 122.9 ps beyond the 75 ps kept, in static timing
+without wires). The committed table, which the layouts use, is that of the RTL before the present
+select changes (commit d8bede0, see [doc/results.rst](doc/results.rst)). On every
 path between two units the two budgets add up to no more than the period in layout and keep the
 75 ps margin in the units' synthesis, and hold is checked against one figure (32 ps) on both sides
 of every net between units. [doc/results.rst](doc/results.rst) describes the method, the port bits
