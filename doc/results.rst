@@ -259,7 +259,7 @@ budgets`` gives a netlist of 643,099 cells and 72,979 registers (297,895 um^2), 
 of 122.9 ps with the 75 ps kept and a total negative slack of 0, and a synthesis estimate that
 meets the 75 ps with 18 ps to spare, its latest path running from ``i_redirect_valid`` into
 lk_bp_sel's select write buffer (``pend_r``). The budgets of that run differ from the table in most
-port bits, by tens of ps, and were neither committed nor used for layout.
+port bits (156 of its lines change), and were neither committed nor used for layout.
 
 177 bits on 46 of the data ports fall back to the fixed shares of ``syn/pnr/unit.sdc``, because
 no timed path reaches or reads them (the driving unit ties them off, or no timed path of the IFU
