@@ -1307,7 +1307,7 @@ if one of those points was hit. The RAM wrappers choose their macro shape in the
 ``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
 for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
-.. list-table:: Coverage measured by ``make coverage`` on commit d5f06d8
+.. list-table:: Coverage measured by ``make coverage`` on commit 9653e64
    :header-rows: 1
    :widths: 30 35 35
 
@@ -1318,14 +1318,14 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (43 of 43)
      - 100.0% (58 of 58)
    * - lk_bp_sel
-     - 100.0% (186 of 186)
-     - 98.2% (167 of 170)
+     - 100.0% (189 of 189)
+     - 98.3% (173 of 176)
    * - lk_btb
      - 100.0% (40 of 40)
      - 100.0% (62 of 62)
    * - lk_ras_ind
-     - 100.0% (63 of 63)
-     - 100.0% (50 of 50)
+     - 100.0% (64 of 64)
+     - 100.0% (54 of 54)
    * - lk_hist
      - 100.0% (109 of 109)
      - 98.2% (167 of 170)
@@ -1351,29 +1351,29 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (2 of 2)
      - 100.0% (2 of 2)
    * - Total
-     - 100.0% (1003 of 1003)
-     - 99.1% (1114 of 1124)
+     - 100.0% (1,007 of 1,007)
+     - 99.1% (1,124 of 1,134)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator keeps a
 stray upper bit when it is taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-within ``.ci/run`` on a clean clone of commit 3683789. The three runs listed as known failures fail
-there too and give no data, so the figures come from the other 143 of 146 simulations. No point is
-excluded, and the six cover-point pairs of the Cover points section are all hit. The points never
-hit are these:
+within ``.ci/run`` on a clean clone of commit 9653e64. The two runs listed as known failures fail
+there too and give no data, so the figures come from the other simulations of the list. No point
+is excluded, and the six cover-point pairs of the Cover points section are all hit. The points
+never hit are these:
 
 ::
 
-   rtl/units/lk_bp_sel_fp.sv:567 branch if
+   rtl/units/lk_bp_sel_fp.sv:569 branch if
    rtl/units/lk_bp_sel_table.sv:160 branch if
-   rtl/units/lk_bp_sel_table.sv:307 user c_hold_deep
-   rtl/units/lk_bp_sel_table.sv:329 branch if
+   rtl/units/lk_bp_sel_table.sv:326 user c_hold_deep
+   rtl/units/lk_bp_sel_table.sv:348 branch if
    rtl/units/lk_ftq_redirect.sv:69 branch if
    rtl/units/lk_ftq_redirect.sv:75 branch if
    rtl/units/lk_ftq_redirect.sv:80 branch if
-   rtl/units/lk_hist_updq.sv:95 branch if
-   rtl/units/lk_hist_updq.sv:96 branch if
    rtl/units/lk_hist_updq.sv:97 branch if
+   rtl/units/lk_hist_updq.sv:98 branch if
+   rtl/units/lk_hist_updq.sv:99 branch if
    rtl/units/lk_icache_queue.sv:116 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
