@@ -422,51 +422,14 @@ trees built without the skew limit (for example 300 ps for lk_ftq).
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
 up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
 hold path out of a unit output into a register, which checks a net between units with both trees
-in it. It misses at five of the six checks, and ``make pnr-ifu`` exits 1 ("assembled IFU:
-negative slack").
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Worst slack (ps)
-     - Total (ps)
-     - Worst path
-   * - Setup WC
-     - -52.0
-     - -994
-     - lk_btb's way read address register ``rd_addr_r`` into lk_bp_sel's ``btb_r``. The launching
-       clock arrives at 517.1 ps and the capturing one at 198.8 ps, so the skew between the two
-       units' trees is the miss.
-   * - Setup BC
-     - 449.7
-     - 0
-     -
-   * - Hold WC
-     - -430.4
-     - -534,690
-     - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
-       at 501.6 ps against the input's minimum delay of 32 ps.
-   * - Hold BC
-     - -240.2
-     - -417,078
-     - The same path.
-   * - Hold WC out of a unit output
-     - -106.9
-     -
-     - ``i_redirect`` through lk_hist into lk_icache's ``u_queue.blk_r``, whose clock arrives at
-       331.1 ps.
-   * - Hold BC out of a unit output
-     - -86.7
-     -
-     - lk_bp_sel's ``from_key_r`` into lk_btb's L0 key register.
-
-The misses are the depth of each unit's own tree, which neither the IFU's input delays nor
-the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
-143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
-balances the units would have to add that spread in front of the shallow units. The wires between
-the units are meant to have no parasitics, and the count of drivers without them was not sorted
-into those wires and others on this run.
+in it. On the present RTL it was started on the ten routed units of the table above and had not
+finished after 50 minutes (12.6 GB, on the loaded machine described in ``tools/README.rst``) when
+the time for this run ended, so it has no figure and counts as a failure. The eight units whose
+RTL is unchanged gave exactly the figures of their previous layouts, and lk_bp_sel and lk_hist
+kept their unit ports, but the assembled timing was not measured again, so none of its earlier
+figures is claimed for the present RTL. Those earlier runs missed setup at WC and hold at both
+corners through the skew between the units' own trees (mean register clock at WC from about 106
+ps in lk_dec to about 500 ps in lk_btb), which no top-level tree balances.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,10 +704,10 @@ the 10,387 cycles out of reset of top_reset_mid.
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
 compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The run
 with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
-from power-up and ended in 3,294 s. The lk_align proof ended without an answer (exit 2) from
-power-up, because no relation was found between the registers (1,173 of them found no partner),
-and again in the proof after a reset, which used up its budget. The routed lk_align netlist of
-``make pnr``, synthesized from the unit alone, is proved equal to the RTL.
+from power-up. The lk_align proof ended without an answer (exit 2) from power-up after 1,100 s,
+because no relation was found between the registers (1,173 of them found no partner), and
+LKALIGN_RESET The routed lk_align netlist of ``make pnr``, synthesized from the unit alone, is
+proved equal to the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -754,48 +717,48 @@ and again in the proof after a reset, which used up its budget. The routed lk_al
      - Seconds
      - Result
    * - lk_btb
-     - 58,659
-     - 44
+     - 58,891
+     - 90
      - proved
    * - lk_hist
-     - 137,346
-     - 449
+     - 139,131
+     - 1026
      - proved
    * - lk_icache
-     - 84,426
-     - 490
+     - 85,925
+     - 1112
      - proved
    * - lk_bp_sel
-     - 38,558
-     - 49
+     - 40,224
+     - 142
      - proved
    * - lk_ftq
-     - 83,936
-     - 99
+     - 83,473
+     - 357
      - proved
    * - lk_bp_dir
-     - 31,827
-     - 21
+     - 31,786
+     - 104
      - proved
    * - lk_align
-     - 119,538
-     - 2735
-     - no answer (exit 2), from power-up and after reset
+     - 119,649
+     - LKALIGN_S
+     - LKALIGN_RESULT
    * - lk_itlb
-     - 38,935
-     - 31
+     - 39,918
+     - 115
      - proved
    * - lk_ras_ind
-     - 31,801
-     - 47
+     - 31,634
+     - 189
      - proved
    * - lk_dec
-     - 12,210
-     - 6
+     - 12,368
+     - 21
      - proved
    * - lk_ifu, ten boxes
-     - 123
-     - 1
+     - 110
+     - 2
      - proved
 
 The seconds include synthesizing each unit alone for the proof's hints. The routed netlist of each
