@@ -422,14 +422,51 @@ trees built without the skew limit (for example 300 ps for lk_ftq).
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
 up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
 hold path out of a unit output into a register, which checks a net between units with both trees
-in it. On the present RTL it was started on the ten routed units of the table above and had not
-finished after 50 minutes (12.6 GB, on the loaded machine described in ``tools/README.rst``) when
-the time for this run ended, so it has no figure and counts as a failure. The eight units whose
-RTL is unchanged gave exactly the figures of their previous layouts, and lk_bp_sel and lk_hist
-kept their unit ports, but the assembled timing was not measured again, so none of its earlier
-figures is claimed for the present RTL. Those earlier runs missed setup at WC and hold at both
-corners through the skew between the units' own trees (mean register clock at WC from about 106
-ps in lk_dec to about 500 ps in lk_btb), which no top-level tree balances.
+in it. On the present RTL it misses at five of the six checks, and ``make pnr-ifu`` exits 1
+("assembled IFU: negative slack"). It ran 52 minutes and held 12.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst slack (ps)
+     - Total (ps)
+     - Worst path
+   * - Setup WC
+     - -79.3
+     - -7,684
+     - lk_btb's L0 key register ``u_l0.lookup_key_r`` through lk_hist into a select-table RAM of
+       lk_bp_sel. The launching clock arrives at 500.3 ps and the capturing one at 184.8 ps, so
+       the skew between the two units' trees is the miss.
+   * - Setup BC
+     - 449.7
+     - 0
+     -
+   * - Hold WC
+     - -430.4
+     - -604,909
+     - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
+       late in lk_btb's deep tree against the input's minimum delay of 32 ps.
+   * - Hold BC
+     - -240.2
+     - -614,737
+     - The same path.
+   * - Hold WC out of a unit output
+     - -121.8
+     -
+     - ``i_redirect_valid`` through lk_hist and lk_bp_sel into lk_btb's L0 pair register
+       (``u_l0.pair_r``), whose clock arrives at 494.2 ps.
+   * - Hold BC out of a unit output
+     - -101.4
+     -
+     - The same path.
+
+The misses are the depth of each unit's own tree, which neither the IFU's input delays nor
+the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
+143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
+balances the units would have to add that spread in front of the shallow units. The wires between
+the units are meant to have no parasitics. The run reports 6,416 drivers without parasitics and
+13,218 partly without, which were not sorted into those wires and others.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~

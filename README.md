@@ -6,8 +6,8 @@ and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
 rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. It has every feature of the
 requirements and meets its fetch-rate, redirect-latency and misselect targets. No release is named
-yet, because `make pnr` does not pass: seven unit layouts miss setup, and the assembled IFU was
-not timed on the present RTL (see [Known issues](#known-issues) for the units and the amounts). `make equiv` also
+yet, because `make pnr` does not pass: seven unit layouts and the assembled IFU still miss setup
+or hold (see [Known issues](#known-issues) for the units and the amounts). `make equiv` also
 leaves one module of the kept-hierarchy netlist undecided.
 
 ```
@@ -158,7 +158,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Cells, registers, area | | 651,144 cells, 71,356 registers, 298,882 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 39.9 (lk_ftq), 40.5 (lk_bp_sel), 59.6 (lk_hist), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
-| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not measured on the present RTL: `make pnr-ifu` had not finished after 50 minutes when the run ended, which counts as a failure (Known issues) | `make pnr` (`pnr-ifu`) |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -79.3 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -121.8 ps (WC) and -101.4 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,979 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,387 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 3,294 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,007 of 1,007), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
@@ -189,16 +189,24 @@ that fall back to fixed shares and the combinational crossings between units.
 | lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
 | lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
 
-All figures of the table come from the unit runs of `make pnr` (`make tools-pnr-unit` for each
-unit, two at a time), on the present RTL. Every unit has every net routed, no router DRC violation
-and its routed netlist proved equal to its RTL. The synthesis column is the synthesis estimate of
-the netlist that the layout starts from, against 2,500 ps with the 75 ps margin kept, and only
-lk_itlb meets it. The clock tree of each unit is built with a skew limit of 30 ps, which keeps the
-macros' clock pins with the registers. The assembled run (`make pnr-ifu`, the last step of `make
-pnr`) times lk_ifu from the ten routed netlists with their extracted parasitics, at both corners
-against the IFU's own constraints, with ideal wires between the units and the clock ideal up to
-each unit's clock port. On the present RTL it did not finish (see
-[doc/results.rst](doc/results.rst)).
+All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each
+unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net routed,
+no router DRC violation and its routed netlist proved equal to its RTL. The synthesis column is the
+synthesis estimate of the netlist that the layout starts from, against 2,500 ps with the 75 ps
+margin kept, and only lk_itlb meets it. The clock tree of each unit is built with a skew limit of 30
+ps, which keeps the macros' clock pins with the registers. The assembled run (`make pnr-ifu`, the
+last step of `make pnr`) times lk_ifu from the ten routed netlists with their extracted parasitics,
+at both corners against the IFU's own constraints. The wires between the units are taken as ideal,
+and the clock is ideal up to each unit's clock port, so no top-level tree balances the units.
+
+| Check | Worst slack (ps) | Worst path |
+| --- | --- | --- |
+| Setup WC | -79.3 | lk_btb's L0 key register `u_l0.lookup_key_r` through lk_hist into a select-table RAM of lk_bp_sel. The launching clock arrives at 500.3 ps, the capturing one at 184.8 ps |
+| Setup BC | +449.7 | |
+| Hold WC | -430.4 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, clocked late in lk_btb's deep tree against the input's minimum delay of 32 ps |
+| Hold BC | -240.2 | the same path |
+| Hold WC, out of a unit output | -121.8 | `i_redirect_valid` through lk_hist and lk_bp_sel into lk_btb's L0 pair register, whose clock arrives at 494.2 ps |
+| Hold BC, out of a unit output | -101.4 | the same path |
 
 ## Known issues
 
@@ -218,10 +226,12 @@ Missed targets:
   partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
   failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
   from the unit alone, was proved.
-- The assembled IFU (`make pnr-ifu`) was not timed on the present RTL: the run had not finished
-  after 50 minutes when the time for this work ended. Its earlier runs missed setup at WC and hold
-  at both corners through the clock skew between the units' own trees (mean register clock from
-  about 106 ps in lk_dec to about 500 ps in lk_btb), which no top-level tree balances.
+- The assembled IFU misses setup at WC and hold at both corners, also on paths out of a unit
+  output (see the table above). The misses show the clock skew between the units' own trees
+  (mean register clock from 106.1 ps in lk_dec to 500.2 ps in lk_btb), which no top-level tree
+  balances in this run. The worst setup path runs from lk_btb through lk_hist into lk_bp_sel,
+  whose clock arrives 315 ps before the launching one, and the worst hold path is the reset input
+  into lk_btb's reset register.
 - Restart pairs misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
@@ -286,7 +296,7 @@ Weaknesses:
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
-  so BC timing of those cells may be incomplete. The assembled run reports 6,377 drivers with no
+  so BC timing of those cells may be incomplete. The assembled run reports 6,416 drivers with no
   parasitics, which were not shown to be only the ideal wires between units.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
