@@ -741,9 +741,9 @@ the 10,387 cycles out of reset of top_reset_mid.
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
 compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The run
 with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
-from power-up. The lk_align proof ended without an answer (exit 2) from power-up after 1,100 s,
+from power-up. The lk_align proof ended without an answer (exit 2) from power-up,
 because no relation was found between the registers (1,173 of them found no partner), and
-LKALIGN_RESET The routed lk_align netlist of ``make pnr``, synthesized from the unit alone, is
+again in the proof after a reset, which used up its budget. The run took 4,255 s. The routed lk_align netlist of ``make pnr``, synthesized from the unit alone, is
 proved equal to the RTL.
 
 .. list-table::
@@ -779,8 +779,8 @@ proved equal to the RTL.
      - proved
    * - lk_align
      - 119,649
-     - LKALIGN_S
-     - LKALIGN_RESULT
+     - 2942
+     - no answer (exit 2), from power-up and after reset
    * - lk_itlb
      - 39,918
      - 115
