@@ -308,6 +308,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 91.4
      - 18.4
      - 2
+     -
      - pass
    * - lk_itlb
      - 33,142
@@ -318,6 +319,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 171.3
      - 21.8
      - 6
+     -
      - pass
    * - lk_align
      - 134,741
@@ -328,6 +330,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 121.3
      - 18.7
      - 36
+     -
      - pass
    * - lk_ras_ind
      - 31,422
