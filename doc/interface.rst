@@ -594,35 +594,44 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
      - Confidence count of the code, 0 to 7 (see Select writes)
    * - ``tag``
      - 5
-     - Tag of the block and exit direction whose code the entry holds, or 0 for an entry shared
-       by blocks of one code
+     - Tag of the block and exit whose code the entry holds, or 0 for an entry shared by blocks
+       of one code
 
-The tag of a block start S whose own exit is taken (t = 1) or not (t = 0) is::
+The tag of a block start S whose own exit makes the history update u (``nt_count`` n, ``taken``
+t) is::
 
-    h                = S[9:5] ^ S[14:10] ^ S[19:15] ^ {t, 4'b0}
-    sel_tag_of(S, t) = (h != 0) ? h : 31
+    e                = {t ^ n[4], n[3:0]}
+    h                = S[9:5] ^ S[14:10] ^ S[19:15] ^ e
+    sel_tag_of(S, u) = (h != 0) ? h : 31
 
-(``sel_tag_of`` in lk_pkg). It depends on the start and that one bit alone, so every history
-context of a block with one exit direction carries the same tag, and it is never 0. The bit t is
-the ``taken`` bit of X's full prediction, FP(X).upd.taken, which is known in P2 of X's lookup,
-after the entry has been read. A block's two directions thus keep their codes apart: the code of a
-loop body whose back edge is taken does not serve the pass that leaves the loop, because the
-selected block is counted from FP(X).next and that differs between the two. Tag 0 is kept for an
-entry that several blocks at one key share because they need the same code (see Select writes).
-An entry *matches* X when its tag is ``sel_tag_of(X, FP(X).upd.taken)`` or 0. The restart read
-at R matches with ``sel_tag_of(R, 0)``, because a restart pair has no block X. An entry read with
-the key of X gives a second block only when its valid bit is set and it matches. An entry whose
-valid bit is clear or that does not match gives no second block, but its other fields keep the
-code, count and tag it was last written with, which the next P2 write compares against. Every entry
-is zero after reset and the walk, its count and tag included.
+(``sel_tag_of`` in lk_pkg, with the exit term e from ``sel_exit_of``). It depends on the start
+and that update alone, so every history context of a block with one exit carries the same tag,
+and it is never 0. The update u is that of X's full prediction, FP(X).upd, which is known in P2
+of X's lookup, after the entry has been read. A block's exits thus keep their codes apart when
+they differ in direction or in the number of conditionals passed over before them. The code of a
+loop body whose back edge is taken does not serve the pass that falls out of the loop, nor the
+pass that leaves it through a later taken branch of the same block, because the selected block
+is counted from FP(X).next and that differs between them. Tag 0 is kept for an entry that several
+blocks at one key share because they need the same code (see Select writes). An entry *matches* X
+when its tag is ``sel_tag_of(X, FP(X).upd)`` or 0. The restart read at R matches with
+``sel_tag_of(R, 0)``, 0 being the update with ``nt_count`` 0 and ``taken`` clear, because a
+restart pair has no block X. An entry read with the key of X gives a second block only when its
+valid bit is set and it matches. An entry whose valid bit is clear or that does not match gives
+no second block, but its other fields keep the code, count and tag it was last written with,
+which the next P2 write compares against. Every entry is zero after reset and the walk, its count
+and tag included.
 
 For example, X at 0x8001_0020 ends a two-block loop with a conditional back edge to 0x8001_0000.
 Every pass but the last takes it, so X's entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
-0x8001_0020) under ``sel_tag_of(X, 1)``. In the last pass FP(X) falls through, the same key reads
-the same entry, and its tag is not ``sel_tag_of(X, 0)``, so the pair after X holds
+0x8001_0020) under ``sel_tag_of(X, {0, 1})``, updates being written as {``nt_count``,
+``taken``}. In the last pass FP(X) falls through, the same key reads the same entry, and its tag
+is not ``sel_tag_of(X, {1, 0})``, so the pair after X holds
 FP(X).next = 0x8001_0040 alone instead of misselecting on 0x8001_0060. The fill of that pair
 decays the entry to count 6 (see Select writes), so the next run of the loop gives B1 alone once
-more before a fill restores the count. The direction of X's own exit is all the tag adds: when the
+more before a fill restores the count. The same holds when the back edge at 0x8001_00c0 of X =
+0x8001_00ac is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072. Every pass but
+the last leaves X at 0x8001_00c0 with the update {0, 1}, and the last leaves it at 0x8001_00c2
+with {1, 1}, which gives another tag. The update of X's own exit is all the tag adds: when the
 loop's last pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge
 block), the key still cannot tell that pass from the others, and the pair misselects.
 
@@ -707,8 +716,7 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none), and with T = ``sel_tag_of(X, t)``, t being the ``taken`` bit of X's claimed update
-(``pred_upd``). For a restart pair, E is the restart select entry as the restart read it and T is
+gave none), and with T = ``sel_tag_of(X, u)``, u being X's claimed update (``pred_upd``). For a restart pair, E is the restart select entry as the restart read it and T is
 ``sel_tag_of(R, 0)``.
 
 The write *confirms* E when it is a fill, N is valid, E holds the same code, line bit, offset and
@@ -1064,8 +1072,11 @@ which the hold never stops, and the update-queue write of the last cycle without
   one, or P[c] > 0 and ``prov_ctr[c]`` is 4 for not taken or 3 for taken, all as B's lookup saw
   them), A's select entry ``sel_key_of(A.start, A.snap, A.link)`` (``A.link`` being the link of A's
   lookup, as the FTQ kept it) is written with ``alt.repl`` with its valid bit clear, count 0 and
-  the tag ``sel_tag_of(A.start, t)``, t being set when A's actual exit is taken (every other field
-  zero when FP'(B) exits through an indirect call or jump). The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
+  the tag ``sel_tag_of(A.start, u)``, u being A's actual history update (every other field
+  zero when FP'(B) exits through an indirect call or jump). A's actual update has ``taken`` set
+  when A's actual exit is taken, and its ``nt_count`` is the number of A's executed slots (at or
+  below the exit, or below ``nslots`` without one) whose actual type is conditional, less the
+  taken exit. The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
   A's second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another

@@ -335,14 +335,27 @@ package lk_pkg;
     return key;
   endfunction
 
-  // Select entry tag of a block, from its start and the direction of its own exit, so that every
-  // history context of one block carries the same tag while the taken and fall-through passes of
-  // a loop's last block keep their codes apart. Tag 0 marks an entry shared by blocks of one
-  // code, so a hash of 0 takes 31.
-  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start, logic taken);
+  // Exit term of a select tag: the block's claimed history update, its not-taken count on the low
+  // bits and its exit direction on the top bit
+  localparam int SEL_EXITS = 2 ** SEL_TAG_W;
+
+  function automatic logic [SEL_TAG_W-1:0] sel_exit_of(hist_upd_t upd);
+    return {upd.taken ^ upd.nt_count[SLOT_CNT_W-1], upd.nt_count[SEL_TAG_W-2:0]};
+  endfunction
+
+  // Select entry tag of a block, from its start and the exit term of its own exit, so that
+  // every history context of one block carries the same tag while passes of a loop's last block
+  // that leave it by another branch or by falling through keep their codes apart. Tag 0 marks an
+  // entry shared by blocks of one code, so a hash of 0 takes 31.
+  function automatic logic [SEL_TAG_W-1:0] sel_tag_from(logic [19:5] start,
+                                                        logic [SEL_TAG_W-1:0] exit_term);
     logic [SEL_TAG_W-1:0] hash;
-    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ {taken, {(SEL_TAG_W - 1) {1'b0}}};
+    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ exit_term;
     return (hash == '0) ? '1 : hash;
+  endfunction
+
+  function automatic logic [SEL_TAG_W-1:0] sel_tag_of(logic [19:5] start, hist_upd_t upd);
+    return sel_tag_from(start, sel_exit_of(upd));
   endfunction
 
   // An entry of the block's own tag or of the shared tag 0 serves the block

@@ -98,23 +98,23 @@ module lk_bp_sel
 
   // Lines beyond the target array's five, L-2 and L+4 to L+6, formed in P1
   sel_entry_t [BLOCKS-1:0]                sel_r;
-  logic       [BLOCKS-1:0][          1:0] sel_hit_r;
+  logic       [BLOCKS-1:0][SEL_EXITS-1:0] sel_match_r;
   line_t      [BLOCKS-1:0][EXT_LINES-1:0] lines_ext_r;
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
-  // The tag holds the block's own exit direction, which is known only in P2. We compare the tag
-  // of both directions here and register each with the valid bit, so P2 picks one by the exit
-  // and the compare stays off the correction.
+  // The tag holds the history update of the block's own exit, which is known only in P2. We
+  // compare the tag here against every exit term and register the hits with the valid bit, so P2
+  // picks one by the exit and the compare stays off the correction.
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
-      sel_r     <= '0;
-      sel_hit_r <= '0;
+      sel_r       <= '0;
+      sel_match_r <= '0;
     end else if (i_p1.valid) begin
       for (int k = 0; k < BLOCKS; k++) begin
         sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
-        for (int t = 0; t < 2; t++) begin
-          sel_hit_r[k][t] <= i_p1.blk_valid[k] && rd_entry[k].valid &&
-              sel_tag_match(rd_entry[k].tag, sel_tag_of(i_p1.start[k][19:5], t[0]));
+        for (int e = 0; e < SEL_EXITS; e++) begin
+          sel_match_r[k][e] <= i_p1.blk_valid[k] && rd_entry[k].valid &&
+              sel_tag_match(rd_entry[k].tag, sel_tag_from(i_p1.start[k][19:5], SEL_TAG_W'(e)));
         end
       end
     end
@@ -162,7 +162,7 @@ module lk_bp_sel
     end
     if (restart_go) begin
       restart_pc_r  <= i_restart_read.pc;
-      restart_tag_r <= sel_tag_of(i_restart_read.pc[19:5], 1'b0);
+      restart_tag_r <= sel_tag_of(i_restart_read.pc[19:5], '0);
     end
     if (restart_read_r) restart_entry_r <= rd_entry[0];
   end
@@ -326,7 +326,7 @@ module lk_bp_sel
         .i_ras_below_match(ras_below_match[k]),
         .i_ras_c2_match   (ras_c2_match[k]),
         .i_sel            (sel_r[k]),
-        .i_sel_hit        (sel_hit_r[k]),
+        .i_sel_match      (sel_match_r[k]),
         .i_dual_enable    (i_dual_enable),
         .i_claim_start    (claim_start[k]),
         .i_claim_upd      (claim_upd[k]),
@@ -428,7 +428,7 @@ module lk_bp_sel
   sel_entry_t                 chose_entry;
   logic                       sel_same;
   logic       [         19:5] writer_start;
-  logic                       writer_taken;
+  hist_upd_t                  writer_upd;
   logic       [SEL_TAG_W-1:0] writer_tag;
   logic                       tag_own;
   logic                       tag_foreign;
@@ -438,8 +438,8 @@ module lk_bp_sel
   // A restart pair was chosen by the restart select entry, which is tagged as a fall-through
   assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
   assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
-  assign writer_taken = i_p2.pred_valid && i_p2.pred_upd.taken;
-  assign writer_tag = sel_tag_of(writer_start, writer_taken);
+  assign writer_upd = i_p2.pred_valid ? i_p2.pred_upd : '0;
+  assign writer_tag = sel_tag_of(writer_start, writer_upd);
   assign tag_own = chose_entry.tag == writer_tag;
   assign tag_foreign = !sel_tag_match(chose_entry.tag, writer_tag);
   assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
@@ -754,7 +754,7 @@ module lk_bp_sel
       (o_sel_write.entry.upd == chose_entry.upd))
   else $error("lk_bp_sel: decayed select write %p from %p", o_sel_write.entry, chose_entry);
 
-  // Only a valid entry of the pair's own tag and exit direction, or a shared one, gives a second
+  // Only a valid entry of the pair's own tag and exit, or a shared one, gives a second
   // block, so a misselect never decays and always writes the writer's tag
   a_misselect_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> !tag_foreign &&
@@ -770,24 +770,24 @@ module lk_bp_sel
 
   a_restart_second_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |-> sel_tag_match(
-      restart_entry.tag, sel_tag_of(restart_pc_r[19:5], 1'b0)
+      restart_entry.tag, sel_tag_of(restart_pc_r[19:5], '0)
   ))
   else $error("lk_bp_sel: restart pair from an entry of tag %h", restart_entry.tag);
 
-  // The entry that gives a second block is valid and carries the tag of the block's exit
-  // direction as P2 found it
+  // The entry that gives a second block is valid and carries the tag of the block's exit as P2
+  // found it
   for (genvar k = 0; k < BLOCKS; k++) begin : g_tag_check
     a_second_tag :
     assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] && c2_valid[k] |->
         sel_r[k].valid && sel_tag_match(
-        sel_r[k].tag, sel_tag_of(i_p2.start[k][19:5], upd[k].taken)
+        sel_r[k].tag, sel_tag_of(i_p2.start[k][19:5], upd[k])
     ))
     else
       $error(
-          "lk_bp_sel: block %0d selects after %h (taken %b) from an entry of tag %h",
+          "lk_bp_sel: block %0d selects after %h (update %p) from an entry of tag %h",
           k,
           i_p2.start[k],
-          upd[k].taken,
+          upd[k],
           sel_r[k].tag
       );
   end

@@ -9,49 +9,49 @@ module lk_bp_sel_fp
 #(
     parameter int CLAIMS = 2
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_valid,
-    input  pc_t                                      i_start,
-    input  logic        [       1:0]                 i_clear_slots,
-    input  logic        [ SLOTS-1:0]                 i_slot_ok,
-    input  logic                                     i_pred_enable,
-    input  btb_result_t                              i_btb,
-    input  line_t       [       3:0]                 i_lines_ext,
-    input  logic        [ SLOTS-1:0]                 i_taken,
-    input  ind_result_t                              i_ind,
-    input  pc_t                                      i_ras_top,
-    input  pc_t                                      i_ras_below,
-    input  pc_t                                      i_ras_c2,
-    input  pc_t                                      i_claim_second,
-    input  logic        [LINE_W-4:0]                 i_claim_hi_inc,
-    input  logic        [LINE_W-4:0]                 i_claim_hi_dec,
-    input  logic                                     i_ras_top_match,
-    input  logic                                     i_ras_below_match,
-    input  logic                                     i_ras_c2_match,
-    input  sel_entry_t                               i_sel,
-    input  logic        [       1:0]                 i_sel_hit,
-    input  logic                                     i_dual_enable,
-    input  pc_t         [CLAIMS-1:0]                 i_claim_start,
-    input  hist_upd_t   [CLAIMS-1:0]                 i_claim_upd,
-    output slot_type_e  [ SLOTS-1:0]                 o_types,
-    output logic                                     o_exit_valid,
-    output slot_t                                    o_exit_slot,
-    output pc_t                                      o_next,
-    output hist_upd_t                                o_upd,
-    output ras_op_e                                  o_ras_op,
-    output pc_t                                      o_ret_addr,
-    output logic        [ SLOTS-1:0]                 o_exit_hot,
-    output logic        [ SLOTS-1:0][LINE_OFF_W-1:0] o_slot_ret_low,
-    output logic        [ SLOTS-1:0]                 o_slot_ret_up,
-    output pc_t                                      o_ras_after,
-    output logic        [CLAIMS-1:0]                 o_claim_match,
-    output sel_entry_t                               o_code,
-    output logic                                     o_c2_valid,
-    output pc_t                                      o_c2,
-    output logic                                     o_c2_match,
-    output logic                                     o_ret_match,
-    output alt_t                                     o_alt
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_valid,
+    input  pc_t                                         i_start,
+    input  logic        [          1:0]                 i_clear_slots,
+    input  logic        [    SLOTS-1:0]                 i_slot_ok,
+    input  logic                                        i_pred_enable,
+    input  btb_result_t                                 i_btb,
+    input  line_t       [          3:0]                 i_lines_ext,
+    input  logic        [    SLOTS-1:0]                 i_taken,
+    input  ind_result_t                                 i_ind,
+    input  pc_t                                         i_ras_top,
+    input  pc_t                                         i_ras_below,
+    input  pc_t                                         i_ras_c2,
+    input  pc_t                                         i_claim_second,
+    input  logic        [   LINE_W-4:0]                 i_claim_hi_inc,
+    input  logic        [   LINE_W-4:0]                 i_claim_hi_dec,
+    input  logic                                        i_ras_top_match,
+    input  logic                                        i_ras_below_match,
+    input  logic                                        i_ras_c2_match,
+    input  sel_entry_t                                  i_sel,
+    input  logic        [SEL_EXITS-1:0]                 i_sel_match,
+    input  logic                                        i_dual_enable,
+    input  pc_t         [   CLAIMS-1:0]                 i_claim_start,
+    input  hist_upd_t   [   CLAIMS-1:0]                 i_claim_upd,
+    output slot_type_e  [    SLOTS-1:0]                 o_types,
+    output logic                                        o_exit_valid,
+    output slot_t                                       o_exit_slot,
+    output pc_t                                         o_next,
+    output hist_upd_t                                   o_upd,
+    output ras_op_e                                     o_ras_op,
+    output pc_t                                         o_ret_addr,
+    output logic        [    SLOTS-1:0]                 o_exit_hot,
+    output logic        [    SLOTS-1:0][LINE_OFF_W-1:0] o_slot_ret_low,
+    output logic        [    SLOTS-1:0]                 o_slot_ret_up,
+    output pc_t                                         o_ras_after,
+    output logic        [   CLAIMS-1:0]                 o_claim_match,
+    output sel_entry_t                                  o_code,
+    output logic                                        o_c2_valid,
+    output pc_t                                         o_c2,
+    output logic                                        o_c2_match,
+    output logic                                        o_ret_match,
+    output alt_t                                        o_alt
 );
 
   localparam int LINES = 5;
@@ -237,6 +237,26 @@ module lk_bp_sel_fp
       ({PC_W{sel_ind}} & ind_target) |
       ({PC_W{sel_fall}} & i_btb.fall_through);
 
+  // Select entry hit at the exit. P1 compared the tag for every exit term, so each slot and the
+  // fall-through pick their hit from the counts beside the priority, and the exit picks one.
+  logic [SLOTS-1:0] slot_sel_hit;
+  logic fall_sel_hit;
+  logic sel_hit;
+
+  always_comb begin
+    hist_upd_t exit_upd;
+    for (int i = 0; i < SLOTS; i++) begin
+      exit_upd.nt_count = cond_below[i];
+      exit_upd.taken = 1'b1;
+      slot_sel_hit[i] = i_sel_match[sel_exit_of(exit_upd)];
+    end
+    exit_upd.nt_count = cond_total;
+    exit_upd.taken = 1'b0;
+    fall_sel_hit = i_sel_match[sel_exit_of(exit_upd)];
+  end
+
+  assign sel_hit = (sel_fall && fall_sel_hit) || (|(exit_hot & slot_sel_hit));
+
   assign o_exit_slot = o_exit_valid ? exit_slot_taken : SLOT_W'(i_btb.nslots - SLOT_CNT_W'(1));
   assign o_upd.nt_count = o_exit_valid ? exit_cond_below : cond_total;
   assign o_upd.taken = o_exit_valid;
@@ -376,7 +396,7 @@ module lk_bp_sel_fp
   // Block selected after the next one
   lk_bp_sel_pick u_pick (
       .i_sel            (i_sel),
-      .i_sel_hit        (i_sel_hit),
+      .i_sel_hit        (sel_hit),
       .i_btb_hit        (i_btb.hit),
       .i_offsets        (i_btb.offsets),
       .i_long_target    (i_btb.long_target),

@@ -6,7 +6,7 @@ module lk_bp_sel_pick
   import lk_pkg::*;
 (
     input  sel_entry_t                              i_sel,
-    input  logic       [       1:0]                 i_sel_hit,
+    input  logic                                    i_sel_hit,
     input  logic                                    i_btb_hit,
     input  logic       [ SLOTS-1:0][NEAR_OFF_W-1:0] i_offsets,
     input  pc_t                                     i_long_target,
@@ -172,10 +172,9 @@ module lk_bp_sel_pick
     endcase
   end
 
-  // The entry serves the block only when it is valid and its tag holds the block's exit
-  // direction, whose two compares come ready from P1. No second block after an indirect exit:
-  // the entry was chosen before the target was known.
-  assign o_c2_valid = i_dual_enable && (i_fall ? i_sel_hit[0] : i_sel_hit[1]) && !i_exit_ind &&
+  // The entry serves the block only when it is valid and its tag holds the block's exit. No
+  // second block after an indirect exit: the entry was chosen before the target was known.
+  assign o_c2_valid = i_dual_enable && i_sel_hit && !i_exit_ind &&
       (sel_is_fall || sel_is_near || (i_sel.code == SEL_RAS) ||
       ((i_sel.code == SEL_LONG) && i_btb_hit));
 

@@ -78,6 +78,7 @@ module lk_hist_updq
   slot_type_e  [           1:0]            exit_type;
   logic        [           1:0]            exit_is_pred;
   logic        [           1:0]            exit_taken;
+  hist_upd_t   [           1:0]            exit_upd;
   logic        [           1:0]            exit_indirect;
   logic        [           1:0]            ind_wrong;
   logic        [           1:0]            type_changed;
@@ -144,6 +145,8 @@ module lk_hist_updq
         );
       end
       dir_in[k].valid = |(dir_in[k].cond & dir_changes[k]);
+      exit_upd[k].nt_count = SLOT_CNT_W'($countones(dir_in[k].cond & ~dir_in[k].taken));
+      exit_upd[k].taken = exit_taken[k];
       dir_in[k].start = i_retire[k].start;
       dir_in[k].pred_taken = i_retire[k].pred_dir.taken;
       dir_in[k].snap = i_retire[k].snap;
@@ -199,14 +202,14 @@ module lk_hist_updq
 
   // Second-block targets and select entries of the block before each one
   lk_hist_updq_pair u_pair (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_retire    (i_retire),
-      .i_accept    (accept),
-      .i_exit_type (exit_type),
-      .i_exit_taken(exit_taken),
-      .o_second    (second_in),
-      .o_sel       (sel_in)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_retire   (i_retire),
+      .i_accept   (accept),
+      .i_exit_type(exit_type),
+      .i_exit_upd (exit_upd),
+      .o_second   (second_in),
+      .o_sel      (sel_in)
   );
 
   // Pushes in retirement order, a block's second-target write for the block before it first

@@ -11,7 +11,7 @@ module lk_hist_updq_pair
     input  retire_block_t [1:0] i_retire,
     input  logic                i_accept,
     input  slot_type_e    [1:0] i_exit_type,
-    input  logic          [1:0] i_exit_taken,
+    input  hist_upd_t     [1:0] i_exit_upd,
     output btb_update_t   [1:0] o_second,
     output sel_write_t    [1:0] o_sel
 );
@@ -19,7 +19,7 @@ module lk_hist_updq_pair
   typedef struct packed {
     logic                 valid;
     pc_t                  start;
-    logic                 taken;
+    hist_upd_t            upd;
     logic                 btb_hit;
     logic [BTB_WAY_W-1:0] btb_way;
     pc_t                  second_target;
@@ -46,7 +46,7 @@ module lk_hist_updq_pair
       empty[k] = i_retire[k].nslots == '0;
       own[k].valid = i_retire[k].valid;
       own[k].start = i_retire[k].start;
-      own[k].taken = i_exit_taken[k];
+      own[k].upd = i_exit_upd[k];
       own[k].btb_hit = i_retire[k].btb_hit;
       own[k].btb_way = i_retire[k].btb_way;
       own[k].second_target = i_retire[k].pred_second_target;
@@ -71,7 +71,7 @@ module lk_hist_updq_pair
     for (int k = 0; k < 2; k++) begin
       // Second-block target from B's actual exit. An indirect exit has no fixed target to
       // remember, and its select code gives no second block.
-      long_exit[k] = i_exit_taken[k] &&
+      long_exit[k] = i_exit_upd[k].taken &&
           (i_exit_type[k] inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG});
       actual_write[k] = earlier[k].valid && i_retire[k].valid && !empty[k] &&
           earlier[k].btb_hit && long_exit[k] &&
@@ -106,7 +106,7 @@ module lk_hist_updq_pair
       // A replacement gives no second block until a P2 fill finds the same code
       o_sel[k].entry = i_retire[k].alt.repl;
       o_sel[k].entry.valid = 1'b0;
-      o_sel[k].entry.tag = sel_tag_of(earlier[k].start[19:5], earlier[k].taken);
+      o_sel[k].entry.tag = sel_tag_of(earlier[k].start[19:5], earlier[k].upd);
     end
 
     // A loop block retiring twice in a cycle asks twice for one write, so the later one is kept
@@ -133,7 +133,7 @@ module lk_hist_updq_pair
     a_sel_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) o_sel[k].valid |->
         (o_sel[k].entry.tag == sel_tag_of(
-        earlier[k].start[19:5], earlier[k].taken
+        earlier[k].start[19:5], earlier[k].upd
     )) && (o_sel[k].entry.tag != '0) && (o_sel[k].entry.conf == '0))
     else
       $error(
