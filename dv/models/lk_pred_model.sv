@@ -225,12 +225,17 @@ package lk_pred_model;
     return key;
   endfunction
 
-  // Tag of a block start and its own exit direction (taken set when the block exits), the same
-  // in every history context. Tag 0 marks an entry shared by blocks of one code, so a hash of 0
-  // takes 31.
-  function automatic model_tag_t block_sel_tag(pc_t start, logic taken);
+  // Exit term of a select tag: the not-taken count on the low four bits, its fifth bit folded
+  // with the exit direction on the top bit
+  function automatic model_tag_t sel_exit_term(hist_upd_t upd);
+    return {upd.taken ^ upd.nt_count[4], upd.nt_count[3:0]};
+  endfunction
+
+  // Tag of a block start and the history update of its own exit, the same in every history
+  // context. Tag 0 marks an entry shared by blocks of one code, so a hash of 0 takes 31.
+  function automatic model_tag_t block_sel_tag(pc_t start, hist_upd_t upd);
     model_tag_t hash;
-    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ {taken, 4'b0};
+    hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ sel_exit_term(upd);
     return (hash == '0) ? '1 : hash;
   endfunction
 
@@ -239,12 +244,12 @@ package lk_pred_model;
   endfunction
 
   // An entry read for block X gives a second block only when its tag is shared or that of X with
-  // the direction of X's full prediction (not taken for the restart read)
+  // the update of X's full prediction (the zero update for the restart read)
   function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, pc_t start,
-                                               logic taken);
+                                               hist_upd_t upd);
     sel_entry_t seen;
     seen = entry;
-    if (!sel_tag_matches(tag, block_sel_tag(start, taken))) seen.valid = 1'b0;
+    if (!sel_tag_matches(tag, block_sel_tag(start, upd))) seen.valid = 1'b0;
     return seen;
   endfunction
 
@@ -357,8 +362,8 @@ package lk_pred_model;
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes for the pair from X (tag T of X and its claimed direction, or
-  // of R not taken). Over an entry of another tag, a fill that confirms the same code with B1 firm
+  // Entry a P2 select write makes for the pair from X (tag T of X and its claimed update, or of
+  // R and the zero update). Over an entry of another tag, a fill that confirms the same code with B1 firm
   // makes the entry shared (tag 0) and counts up, and any other write decays it while its count
   // is above 0: count one lower, valid bit clear, code and tag kept. Otherwise the new code goes
   // in with a count one above the entry as read when a fill finds that code there again with B1

@@ -66,11 +66,11 @@ module lk_pred_monitor
   } sel_rec_t;
 
   // Select replacement that a retired block B asks for, keyed by A, the block retired before it,
-  // with A's actual exit direction for the tag
+  // with A's actual history update for the tag
   typedef struct packed {
-    sel_key_t key;
-    pc_t      start;
-    logic     taken;
+    sel_key_t  key;
+    pc_t       start;
+    hist_upd_t upd;
   } repl_expect_t;
 
   // Once the tables hold the tag, it is the entry's last field. We find it by width so that the
@@ -187,7 +187,7 @@ module lk_pred_monitor
   logic              retired_a_valid;
   retire_block_t     retired_a;
   int unsigned       sel_decays_seen;
-  int unsigned       sel_other_direction;
+  int unsigned       sel_other_exit;
   int unsigned       sel_tag_misses;
   int unsigned       sel_shared_writes;
   int unsigned       sel_tag_checks;
@@ -395,7 +395,7 @@ module lk_pred_monitor
     retired_a_valid = 1'b0;
     retired_a = '0;
     sel_decays_seen = 0;
-    sel_other_direction = 0;
+    sel_other_exit = 0;
     sel_tag_misses = 0;
     sel_shared_writes = 0;
     sel_tag_checks = 0;
@@ -482,7 +482,7 @@ module lk_pred_monitor
         tag    = restart_tag;
       end
     end
-    second = restart_second(sel_for_block(entry, tag, i_p2.start[0], 1'b0), i_p2.start[0],
+    second = restart_second(sel_for_block(entry, tag, i_p2.start[0], '0), i_p2.start[0],
                             dual_enable_back[1], c2);
     if (second) restart_seconds++;
     if (i_p2.blk_valid[1] != second)
@@ -789,11 +789,28 @@ module lk_pred_monitor
     return sel_written(code, read, read_tag, tag, firm, fill, level);
   endfunction
 
-  // A valid entry that holds the block's own code for its other exit direction gives no second
-  // block
-  function automatic void note_other_direction(sel_entry_t entry, model_tag_t tag, pc_t start,
-                                               logic taken);
-    if (entry.valid && tag != '0 && tag == block_sel_tag(start, !taken)) sel_other_direction++;
+  // A valid entry that holds the block's own code for another of its exits gives no second block.
+  // The exits are those its slot types allow: a branch at some slot after the conditionals
+  // below it, or the fall-through when no unconditional slot comes first.
+  function automatic void note_other_exit(sel_entry_t entry, model_tag_t tag, pred_block_t blk);
+    model_tag_t own;
+    hist_upd_t  exit_upd;
+    if (!entry.valid || tag == '0) return;
+    own = block_sel_tag(blk.start, blk.upd);
+    if (tag == own) return;
+    exit_upd = '0;
+    for (int s = 0; s < int'(blk.nslots); s++) begin
+      if (!is_cond(blk.types[s]) && !is_uncond(blk.types[s])) continue;
+      exit_upd.taken = 1'b1;
+      if (tag == block_sel_tag(blk.start, exit_upd)) begin
+        sel_other_exit++;
+        return;
+      end
+      if (is_uncond(blk.types[s])) return;
+      exit_upd.nt_count++;
+    end
+    exit_upd.taken = 1'b0;
+    if (tag == block_sel_tag(blk.start, exit_upd)) sel_other_exit++;
   endfunction
 
   // Tag that the design read or wrote in an entry
@@ -809,6 +826,22 @@ module lk_pred_monitor
     if (design_tag(seen) == want) return "";
     sel_tag_errors++;
     return $sformatf(" tag %h, model %h", design_tag(seen), want);
+  endfunction
+
+  // Actual history update of a retired block: the conditionals among its executed slots (up to
+  // and including its exit, or below nslots without one), less a taken exit, and the exit's
+  // direction
+  function automatic hist_upd_t retired_upd(retire_block_t blk);
+    hist_upd_t upd;
+    int        last;
+    upd  = '0;
+    last = blk.exit_valid ? int'(blk.exit_slot) : int'(blk.nslots) - 1;
+    for (int s = 0; s <= last; s++) begin
+      if (blk.known[s] && is_cond(blk.types[s])) upd.nt_count++;
+    end
+    upd.taken = blk.exit_valid && blk.exit_taken;
+    if (upd.taken && blk.known[blk.exit_slot] && is_cond(blk.types[blk.exit_slot])) upd.nt_count--;
+    return upd;
   endfunction
 
   // Whether B's alternate outcome happened and flipped the counter of its slot, as B's lookup saw
@@ -830,14 +863,14 @@ module lk_pred_monitor
         repl_expected.push_back('{
             key: block_sel_key(retired_a.start, retired_a.snap, retired_a.pred_dir.link),
             start: retired_a.start,
-            taken: retired_a.exit_taken
+            upd: retired_upd(retired_a)
         });
       retired_a = i_retire[k];
       retired_a_valid = 1'b1;
     end
   endfunction
 
-  // Tag of an update-queue select write: that of A and its actual exit direction, for the oldest
+  // Tag of an update-queue select write: that of A and its actual history update, for the oldest
   // retired pair that asked for a write to this key. Pairs it passes over were never written. A
   // write that no retired pair asked for has no tag the model can know, so it fails the run and
   // is kept with tag 0.
@@ -864,7 +897,7 @@ module lk_pred_monitor
       void'(repl_expected.pop_front());
     end
     want = repl_expected.pop_front();
-    return block_sel_tag(want.start, want.taken);
+    return block_sel_tag(want.start, want.upd);
   endfunction
 
   // One pair written from P2 into the FTQ: both blocks, the select entries read for them, the
@@ -911,9 +944,9 @@ module lk_pred_monitor
     chose_tag = last_sel_tag;
     if (restart) chose = check_restart_pair(chose_writer, chose_tag);
     else chose = last_sel_entry;
-    // Tag T: X's with the direction of its claimed update, or the restart target's not taken
-    pair_tag = restart ? block_sel_tag(i_p2.start[0], 1'b0) :
-        block_sel_tag(i_p2.pred_start, i_p2.pred_upd.taken);
+    // Tag T: X's with its claimed update, or the restart target's with the zero update
+    pair_tag = restart ? block_sel_tag(i_p2.start[0], '0) :
+        block_sel_tag(i_p2.pred_start, i_p2.pred_upd);
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -967,8 +1000,8 @@ module lk_pred_monitor
     top_after[0] = ras_after(i_ras_top, fp[0].blk.ras_op, return_address(fp[0].blk));
     check_block(0, i_p2_pred[0], fp[0]);
     // Whether an entry matches is known only from the block's own full prediction
-    hit[0] = sel_for_block(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd.taken);
-    note_other_direction(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd.taken);
+    hit[0] = sel_for_block(entry[0], tag[0], i_p2.start[0], fp[0].blk.upd);
+    note_other_exit(entry[0], tag[0], fp[0].blk);
     misselect = second && (i_p2.start[1] != next[0] || i_p2.sel_upd != fp[0].blk.upd);
     if (second) second_blocks++;
     if (misselect) begin
@@ -1031,8 +1064,8 @@ module lk_pred_monitor
       next[1] = fp[1].next_known ? fp[1].blk.next : i_p2_pred[1].next;
       top_after[1] = ras_after(top_after[0], fp[1].blk.ras_op, return_address(fp[1].blk));
       check_block(1, i_p2_pred[1], fp[1]);
-      hit[1] = sel_for_block(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd.taken);
-      note_other_direction(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd.taken);
+      hit[1] = sel_for_block(entry[1], tag[1], i_p2.start[1], fp[1].blk.upd);
+      note_other_exit(entry[1], tag[1], fp[1].blk);
     end
 
     want_correct = '0;
@@ -1441,9 +1474,9 @@ module lk_pred_monitor
     pred_expect_t fp;
     known = 1'b0;
     key   = restart_key_of(start);
-    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start, 1'b0);
+    entry = sel_for_block(model.read_sel(key), model.read_sel_tag(key), start, '0);
     if (restart_entry_kept && key == restart_key)
-      entry = sel_for_block(restart_entry, restart_tag, start, 1'b0);
+      entry = sel_for_block(restart_entry, restart_tag, start, '0);
     if (!restart_second(entry, start, dual_enable_back[1], c2)) return 1'b0;
     fp = model.lookup(start, i_p2_snap[0], '0, '0, clear, i_pred_enable, i_ras_top);
     known = fp.next_known;
@@ -1974,8 +2007,8 @@ module lk_pred_monitor
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
     $display(
-        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d valid entries of the block's other direction read; replacement writes %0d that no retired pair asked for, %0d never written",
-        sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_other_direction, repl_unexplained,
+        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d valid entries of another exit of the block read; replacement writes %0d that no retired pair asked for, %0d never written",
+        sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_other_exit, repl_unexplained,
         repl_missed);
     if (DESIGN_SEL_TAG)
       $display("[pred_mon] select tags read and written by the design: %0d checked, %0d differ",

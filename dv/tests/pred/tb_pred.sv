@@ -885,7 +885,7 @@ module tb_pred;
       wr.entry = b.lookup.alt.repl;
       wr.entry.valid = 1'b0;
       wr.entry.conf = '0;
-      wr.entry.tag = lk_pred_model::block_sel_tag(a.start, actual_exit_taken(a));
+      wr.entry.tag = lk_pred_model::block_sel_tag(a.start, actual_upd(a));
       sel_queue.push_back('{retired: cycle, required: 1'b1, wr: wr});
       sel_expected++;
       if (!exit_write && b.lookup.alt.repl.code == SEL_LONG && a.lookup.btb_hit &&

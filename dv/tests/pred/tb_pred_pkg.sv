@@ -694,6 +694,16 @@ package tb_pred_pkg;
     return b.insts.size() > 0 && b.insts[b.insts.size()-1].taken;
   endfunction
 
+  // History update of the block as executed: a count of its conditionals that fell through, and
+  // whether it left through a taken transfer
+  function automatic hist_upd_t actual_upd(blk_rec b);
+    hist_upd_t upd;
+    upd = '0;
+    foreach (b.insts[i]) if (b.insts[i].kind == K_COND && !b.insts[i].taken) upd.nt_count++;
+    upd.taken = actual_exit_taken(b);
+    return upd;
+  endfunction
+
   function automatic bit is_direct_long(slot_type_e t);
     return t inside {SLOT_CALL, SLOT_JUMP, SLOT_COND_LONG};
   endfunction
