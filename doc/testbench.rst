@@ -260,17 +260,19 @@ The model forms each select key with its own function, from the block, its snaps
 it forms for the block's lookup (0 for a restart key), and checks that a pair carries the key of the
 block it was predicted from. A select entry keeps its code, confidence count and tag while invalid,
 so the entry read and the select write are compared on the valid bit, the count, the tag, the code,
-line, offset and update. An entry matches a block X when its tag is 0 or X's tag with the ``taken``
-bit of X's full prediction, and a restart read matches with the not-taken tag of the target. The
-count expected of a P2 select write follows the specification's Select writes, from the entry as
-that block's lookup read it. For example, a fill that finds the entry's code again with B1 firm
+line, offset and update. An entry matches a block X when its tag is 0 or the tag of X's start with
+the history update of X's full prediction, and a restart read matches with the tag of the target
+and the zero update. The count expected of a P2 select write follows the specification's Select
+writes, from the entry as that block's lookup read it. For example, a fill that finds the entry's code again with B1 firm
 writes the count plus one (at most 7). The valid bit is expected set when the count written reaches the level, 7 for ordinary
 and for restart pairs, which the model holds as its own constants. A correct pair makes no select
 write. The model judges firmness from its own prediction of B1: no conditional slot up to the exit
 (every one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table
 as provider with counter 1 or 2. An update-queue select write must have its valid bit clear, a count
-of 0 and the tag of A's start with the direction of A's actual exit. A block's replacement selector
-(``alt.repl``) is a code, so it is compared without its count.
+of 0 and the tag of A's start with A's actual history update. The monitor counts that update
+from the known conditional slots of the retired block up to its exit, and ``tb_pred`` from the
+instructions A executed. A block's replacement selector (``alt.repl``) is a code, so it is
+compared without its count.
 
 The model keeps the last block P2 wrote, with its L0 key and full prediction, because the next
 pair was predicted from it. A pair's ``pred_start`` must name that block. A misselect or a fill
