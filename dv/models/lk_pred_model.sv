@@ -214,12 +214,12 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
-  // Select key: the row mixes the newest global history bits, the low path history bits and
+  // Select key: the row mixes the global history fold SEL_HIST_FOLD, the low path history bits and
   // the lookup's link, whose top bit goes onto row bit 4
   function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap, link_t link);
     sel_key_t key;
     key.table_id = start[4:2];
-    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[0][SEL_IDX_W-1:0] ^
+    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0] ^
         snap.phist[SEL_IDX_W-1:0] ^ link[SEL_IDX_W-1:0];
     key.row[4] = key.row[4] ^ link[TAGE_IDX_W-1];
     return key;

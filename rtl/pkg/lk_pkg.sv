@@ -73,6 +73,8 @@ package lk_pkg;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
   localparam int SEL_TAG_W = 5;
+  // Folded history of the select row, one of the tagged tables' (0 holds the newest 10 bits)
+  localparam int SEL_HIST_FOLD = 0;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
@@ -322,10 +324,10 @@ package lk_pkg;
   endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5,
-  // the low global and path history bits of the block's snapshot (fold_idx[0]
-  // and phist) and the link of its lookup. The link's top bit, which carries
-  // the newer block's taken bit, goes onto bit 4 beside the rarely set top bit
-  // of its not-taken count.
+  // the low global and path history bits of the block's snapshot
+  // (fold_idx[SEL_HIST_FOLD] and phist) and the link of its lookup. The link's
+  // top bit, which carries the newer block's taken bit, goes onto bit 4 beside
+  // the rarely set top bit of its not-taken count.
   function automatic sel_key_t sel_key_of(logic [22:2] start, logic [SEL_IDX_W-1:0] fold,
                                           logic [SEL_IDX_W-1:0] path, dir_link_t link);
     sel_key_t key;

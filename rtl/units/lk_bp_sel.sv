@@ -390,7 +390,7 @@ module lk_bp_sel
     assign next_pair[k].pred_upd = upd[k];
     assign next_pair[k].sel_key = sel_key_of(
         i_p2.start[k][22:2],
-        i_p2_snap[k].fold_idx[0][SEL_IDX_W-1:0],
+        i_p2_snap[k].fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0],
         i_p2_snap[k].phist[SEL_IDX_W-1:0],
         dir_r[k].link
     );

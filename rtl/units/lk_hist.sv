@@ -373,8 +373,9 @@ module lk_hist
 
   // The L0 pair is predicted from the last block of the pair in P1
   assign l0_from = p1_r.blk_valid[1] ? p1_r.start[1] : p1_r.start[0];
-  assign l0_from_fold = p1_r.blk_valid[1] ? p1_state_r[1].snap.fold_idx[0][SEL_IDX_W-1:0] :
-      p1_state_r[0].snap.fold_idx[0][SEL_IDX_W-1:0];
+  assign l0_from_fold = p1_r.blk_valid[1] ?
+      p1_state_r[1].snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0] :
+      p1_state_r[0].snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0];
   assign l0_from_path = p1_r.blk_valid[1] ? p1_state_r[1].snap.phist[SEL_IDX_W-1:0] :
       p1_state_r[0].snap.phist[SEL_IDX_W-1:0];
   assign p1_link = pair_links_of(
@@ -479,7 +480,7 @@ module lk_hist
     for (genvar k = 0; k < 2; k++) begin : g_block
       assign source_keys[s][k] = sel_key_of(
           source_lookup[s].start[k][22:2],
-          source_state[s][k].snap.fold_idx[0][SEL_IDX_W-1:0],
+          source_state[s][k].snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0],
           source_state[s][k].snap.phist[SEL_IDX_W-1:0],
           link[k]
       );

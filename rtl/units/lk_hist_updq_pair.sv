@@ -52,7 +52,7 @@ module lk_hist_updq_pair
       own[k].second_target = i_retire[k].pred_second_target;
       own[k].sel_key = sel_key_of(
         i_retire[k].start[22:2],
-        i_retire[k].snap.fold_idx[0][SEL_IDX_W-1:0],
+        i_retire[k].snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0],
         i_retire[k].snap.phist[SEL_IDX_W-1:0],
         i_retire[k].pred_dir.link
       );
