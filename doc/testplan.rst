@@ -531,6 +531,21 @@ trace has been matched. The kernels are described with the golden path.
        cycles at seed 106) must misselect on fewer than 4% of second blocks
        (``+MISSELECT_BELOW=4``). The run passes with 2.18% (172 of 7,890 second blocks, seed
        106)
+   * - ``top_counted_slots``
+     - ``counted_slots.S``: the same structure with the body lengths and back edges of the
+       requirement's kernel A, at 0x8001_001c, 0x8001_0038, 0x8001_003a, 0x8001_0052,
+       0x8001_006c, 0x8001_006e, 0x8001_0088, 0x8001_00c0, 0x8001_00c2, 0x8001_00d6,
+       0x8001_00ee and 0x8001_00f2, and the ``jal`` at 0x8001_00f6. The inner loops run 17 and
+       25, 15 and 13, 33 and 26, 11 and 29 trips, and four of the back edges are ``c.bnez``. The
+       bodies hold ALU instructions and the ending load only, 35 of the 80 instructions
+       compressed. The build refuses an image whose branches and jumps from 0x8001_0000 are not
+       exactly those of the kernel, and the golden trace is refused unless every loop ran its
+       exact trip count in each of the 72 passes (``dv/scripts/loop_check.py``). A pass is 4,903
+       instructions. With ``RESOLVE=14`` and a back end that never stalls, the 29 passes after
+       210,878 warm-up instructions (``WARMUP``, the start-up code and 43 passes, 29,807 cycles
+       at seed 107) must misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``).
+       The run fails with 4.17% (230 of 5,517 second blocks over 17,864 measured cycles, seed
+       107) and is listed as a known failure
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

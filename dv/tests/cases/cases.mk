@@ -14,7 +14,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
   top_ind_fallback top_bad_restart_walk top_bad_restarts top_self_fall top_nested_loops \
-  top_counted_exits
+  top_counted_exits top_counted_slots
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -483,3 +483,33 @@ $(BUILD)/sw/counted_exits.elf: $(CASE_DIR)/counted_exits.S $(CASE_HEADERS) $(SW_
 run-top_counted_exits: $(BUILD)/sw/counted_exits.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_exits.S SEED=106 \
 	  STALL=0 RESOLVE=14 WARMUP=205330 RUN_ARGS="+MISSELECT_BELOW=4"
+
+# The back edges of counted_slots.S (the requirement's kernel A) as address, mnemonic, target and
+# trips, the closing jal last. The build refuses an image with other branches or jumps from
+# slots_top, and the golden trace is refused unless every loop ran exactly its trips in each pass.
+CASE_LOOP_CHECK := python3 dv/scripts/loop_check.py
+CASE_SLOT_EDGES := 8001001c:bne:80010000:17 80010038:c.bnez:80010020:25 8001003a:bne:80010000:3 \
+  80010052:bne:8001003e:15 8001006c:c.bnez:80010056:13 8001006e:bne:8001003e:3 \
+  80010088:bne:80010072:33 800100c0:c.bnez:8001008c:26 800100c2:bne:80010072:3 \
+  800100d6:c.bnez:800100c6:11 800100ee:bne:800100d8:29 800100f2:bne:800100c6:3 800100f6:jal:80010000
+CASE_SLOT_PASSES = $(shell sed -n 's/^\#define PASSES \([0-9]*\)$$/\1/p' $(CASE_DIR)/counted_slots.S)
+
+$(BUILD)/sw/counted_slots.elf: $(CASE_DIR)/counted_slots.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld \
+  $(CASE_DIR)/cases.mk dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@.tmp $(SW_COMMON) $< -lgcc
+	@$(CASE_LOOP_CHECK) layout $@.tmp --top slots_top --edges "$(CASE_SLOT_EDGES)" || { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+$(BUILD)/golden/counted_slots.trace: $(BUILD)/sw/counted_slots.elf dv/scripts/golden.py dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_GOLDEN) trace $< $@.tmp
+	@$(CASE_LOOP_CHECK) trips $@.tmp --edges "$(CASE_SLOT_EDGES)" --passes $(CASE_SLOT_PASSES) || \
+	  { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+# WARMUP is the start-up code and 43 of the 72 passes, about 30,000 cycles, which leaves 29 passes,
+# over 16,000 cycles, to measure. Misselects must stay below 4% of second blocks.
+run-top_counted_slots: $(BUILD)/sw/counted_slots.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_slots.S SEED=107 \
+	  STALL=0 RESOLVE=14 WARMUP=210878 RUN_ARGS="+MISSELECT_BELOW=4"
