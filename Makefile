@@ -11,7 +11,7 @@ LINT_WAIVERS := rtl/lint/verilator.vlt
 all: ci
 
 help:
-	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | run-TEST | top-tests | rates | spike PROG=sw/NAME.c | soak"
+	@echo "make lint | test | elab | ci | run PROG=sw/NAME.c | run-TEST | top-tests | rates | loopset | spike PROG=sw/NAME.c | soak"
 	@echo "make coverage | formal | mutants | test-bugs | synth | budgets | pnr | pnr-ifu | gls | equiv"
 
 ci: lint test elab

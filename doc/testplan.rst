@@ -667,6 +667,36 @@ described in the testbench document). The measured results give the figures. The
 requires the fence.i redirect and one refill of each line that delivers after it, here the three
 lines of the loop and of ``sm_bump``.
 
+Generated counted loops
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make loopset`` measures misselects on kernels of kernel A's class, written by
+``dv/scripts/gen_counted_loops.py`` into ``$(BUILD)/loopset`` and not committed. Each kernel has
+four outer loops of three iterations from 0x8001_0000, each around two inner counted loops of 6
+to 16 instructions (back edge included) and 8 to 40 trips. An inner loop is closed by a ``bne``
+or a ``c.bnez``, the outer loop's ``bne`` follows the second inner loop's back edge at once, and
+a ``jal`` after the fourth outer loop returns to the start. About half of the instructions are
+compressed (2,245 of 4,500 over the 48 kernels of seed 1). The counters are decremented and
+reloaded by body instructions as in ``counted_slots.S``, and a load in the first loop faults
+after the last pass. The generator is seeded (``LOOPSET_SEED``, default 1) and writes
+``LOOPSET_COUNT`` kernels (default 48).
+
+Each kernel is refused unless its branches and jumps are the ones the generator lists and every
+loop runs its trip count in the golden trace, and it is then run like ``top_counted_slots``
+(``STALL=0``, ``RESOLVE=14``, ``+MISSELECT_BELOW=4``), ``LOOPSET_JOBS`` runs at a time (default
+3). The warm-up is the start-up code and the whole passes that come nearest to 30,000 cycles at
+7 instructions a cycle, the warm-up rate of ``top_counted_slots``, counted on the golden trace.
+The measured passes hold at least 128,000 instructions, which takes at least 16,000 cycles at
+eight a cycle. The target prints each kernel's misselects, second blocks, misselect share, fetch
+rate, warm-up and measured cycles, and fails if any kernel is at or above 4% or any run failed
+otherwise. It is a measurement and not part of ``make test``.
+
+On the present RTL, 8 of the 48 kernels of seed 1 miss the target: ``loopset_1_13`` (5.82%),
+``loopset_1_35`` (5.07%), ``loopset_1_46`` (4.49%), ``loopset_1_45`` (4.42%), ``loopset_1_27``
+(4.30%), ``loopset_1_14`` (4.25%), ``loopset_1_24`` (4.13%) and ``loopset_1_28`` (4.09%). The
+other 40 range from 0.26% to 3.84%. The warm-ups took 29,242 to 34,995 cycles and the measured
+windows 16,828 to 20,887 cycles, at fetch rates of 6.55 to 7.96.
+
 Soak runs
 ---------
 

@@ -513,3 +513,50 @@ $(BUILD)/golden/counted_slots.trace: $(BUILD)/sw/counted_slots.elf dv/scripts/go
 run-top_counted_slots: $(BUILD)/sw/counted_slots.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_slots.S SEED=107 \
 	  STALL=0 RESOLVE=14 WARMUP=210878 RUN_ARGS="+MISSELECT_BELOW=4"
+
+# Generated kernels of kernel A's class, each run like top_counted_slots. A measurement outside
+# make test: LOOPSET_COUNT kernels from LOOPSET_SEED, LOOPSET_JOBS runs at a time.
+LOOPSET_COUNT ?= 48
+LOOPSET_SEED ?= 1
+LOOPSET_JOBS ?= 3
+LOOPSET_SIM_SEED ?= 108
+LOOPSET_DIR = $(BUILD)/loopset
+LOOPSET_NAMES = $(shell seq -f 'loopset_$(LOOPSET_SEED)_%02g' 0 $$(($(LOOPSET_COUNT) - 1)))
+
+.PHONY: loopset
+.PRECIOUS: $(BUILD)/sw/loopset_%.elf $(BUILD)/golden/loopset_%.warmup
+
+loopset:
+	@mkdir -p $(LOOPSET_DIR) $(TB_OUT)
+	@python3 dv/scripts/gen_counted_loops.py --seed $(LOOPSET_SEED) --count $(LOOPSET_COUNT) \
+	  --out $(LOOPSET_DIR) > /dev/null
+	@rm -f $(LOOPSET_NAMES:%=$(LOOPSET_DIR)/%.status)
+	@$(MAKE) --no-print-directory -k -j$(LOOPSET_JOBS) $(LOOPSET_NAMES:%=loopset-run-%)
+	@python3 dv/scripts/loopset_table.py --build $(BUILD) $(LOOPSET_NAMES)
+
+$(BUILD)/sw/loopset_%.elf: $(LOOPSET_DIR)/loopset_%.S $(SW_COMMON) sw/lib.h sw/link.ld dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@.tmp $(SW_COMMON) $< -lgcc
+	@$(CASE_LOOP_CHECK) layout $@.tmp --top loopset_$*_top --spec $< || { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+# The warm-up is the start-up code and the whole passes that the generator chose, counted on the
+# golden trace, and ends at a pass boundary as in top_counted_slots
+$(BUILD)/golden/loopset_%.trace $(BUILD)/golden/loopset_%.warmup: $(BUILD)/sw/loopset_%.elf \
+  dv/scripts/golden.py dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_GOLDEN) trace $< $(BUILD)/golden/loopset_$*.trace.tmp
+	@$(CASE_LOOP_CHECK) trips $(BUILD)/golden/loopset_$*.trace.tmp --spec $(LOOPSET_DIR)/loopset_$*.S \
+	  --warmup-out $(BUILD)/golden/loopset_$*.warmup || { rm -f $(BUILD)/golden/loopset_$*.trace.tmp; exit 1; }
+	@mv $(BUILD)/golden/loopset_$*.trace.tmp $(BUILD)/golden/loopset_$*.trace
+
+# Each run leaves NAME exit-status seconds in its status file for the table
+loopset-run-%:
+	@start=$$(date +%s); \
+	{ $(MAKE) --no-print-directory $(BUILD)/sw/$*.hex $(BUILD)/golden/$*.trace && \
+	  $(MAKE) --no-print-directory run RUN_NAME=$* PROG=$(LOOPSET_DIR)/$*.S SEED=$(LOOPSET_SIM_SEED) \
+	    STALL=0 RESOLVE=14 WARMUP=$$(cat $(BUILD)/golden/$*.warmup) RUN_ARGS="+MISSELECT_BELOW=4"; \
+	} > $(LOOPSET_DIR)/$*.make.log 2>&1; \
+	status=$$?; \
+	echo "$* $$status $$(( $$(date +%s) - start ))" > $(LOOPSET_DIR)/$*.status; \
+	echo "$*: exit $$status after $$(( $$(date +%s) - start )) s"

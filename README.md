@@ -37,6 +37,7 @@ make spike PROG=sw/interp.c               # golden commit path of one kernel
 make run PROG=sw/interp.c SEED=11 STALL=25 RESOLVE=14
 make run PROG=sw/vm_sv39.c ITLB_LAT=40 L2_LAT=60
 make rates                                # figures per kernel on the long builds, after their warm-up
+make loopset                              # misselects on 48 generated kernels of kernel A's class
 make synth                                # full-size synthesis at the slow corner
 make budgets pnr gls equiv                # sign-off: port budgets, unit layouts, gate level, equivalence
 ```
