@@ -73,8 +73,9 @@ package lk_pkg;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
   localparam int SEL_TAG_W = 5;
-  // Folded history of the select row, one of the tagged tables' (0 holds the newest 10 bits)
-  localparam int SEL_HIST_FOLD = 0;
+  // Folded history of the select row, one of the tagged tables'. T3's 64 bits reach past the
+  // whole run of a counted loop of up to about 60 passes, so its last pass gets a key of its own.
+  localparam int SEL_HIST_FOLD = 2;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
@@ -324,7 +325,7 @@ package lk_pkg;
   endfunction
 
   // Select entry of a block: table by start bits 4:2, row by start bits 22:5,
-  // the low global and path history bits of the block's snapshot
+  // the folded global history and low path history bits of the block's snapshot
   // (fold_idx[SEL_HIST_FOLD] and phist) and the link of its lookup. The link's
   // top bit, which carries the newer block's taken bit, goes onto bit 4 beside
   // the rarely set top bit of its not-taken count.

@@ -435,7 +435,7 @@ module lk_bp_sel
   logic                       decay;
   sel_entry_t                 sel_new;
 
-  // A restart pair was chosen by the restart select entry, which is tagged as a fall-through
+  // A restart pair was chosen by the restart select entry, which is tagged with the zero update
   assign chose_entry = i_p2.pred_valid ? from_entry_r : restart_entry_r;
   assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
   assign writer_upd = i_p2.pred_valid ? i_p2.pred_upd : '0;
