@@ -1518,9 +1518,9 @@ any misselect is ``unnamed``.
        ``make rates``
 
 Each line also counts ``other_history``, which is no cause. It is the number of misselects not
-charged to ``alias`` whose X (or R) was looked up with another T1 or T2 fold (the newest 10 or 25
-global history bits) or another path history than at the write, so that a select key with more
-history could have told the two lookups apart.
+charged to ``alias`` whose X (or R) was looked up with another T4 fold (the newest 160 global
+history bits) or another path history than at the write, so that a select key with more history
+could have told the two lookups apart.
 
 The split of the present RTL is in the measured results.
 

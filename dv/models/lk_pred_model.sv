@@ -414,11 +414,10 @@ package lk_pred_model;
     return tag;
   endfunction
 
-  // Whether a lookup history differs from the writer's in the 10 or 25 newest global history
-  // bits (the folds of T1 and T2) or in the path history, which a longer select key could take
+  // Whether a lookup history differs from the writer's in the 160 newest global history bits
+  // (the fold of T4) or in the path history, which a longer select key could take
   function automatic bit other_history(sel_writer_t writer, hist_snap_t snap);
-    return writer.snap.fold_idx[0] != snap.fold_idx[0] ||
-        writer.snap.fold_idx[1] != snap.fold_idx[1] || writer.snap.phist != snap.phist;
+    return writer.snap.fold_idx[3] != snap.fold_idx[3] || writer.snap.phist != snap.phist;
   endfunction
 
   // Cause of a misselect of the pair (B1, B2) predicted from X (pred_start, none for a restart

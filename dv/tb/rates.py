@@ -149,8 +149,8 @@ def print_misselect_causes(measured, misses):
     print("while it is firm (exit_changed) or weak (turned_weak), whose code is the same with another")
     print("history update (other_update), or whose SEL_LONG code met another second-block target of")
     print("the block before (long_target). other_history (not a cause, and not counted for alias):")
-    print("the block the key belongs to was looked up with other 10 or 25 newest global history bits")
-    print("or another path history than at the write, so a longer key could tell the two apart.")
+    print("the block the key belongs to was looked up with other 160 newest global history bits or")
+    print("another path history than at the write, so a longer key could tell the two apart.")
 
 
 def print_fence_rounds(measured, misses):
