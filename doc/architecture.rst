@@ -208,23 +208,33 @@ selector that the retire queue writes goes in with count 0 and the valid bit cle
 must confirm it like any new code.
 
 A misselect writes FP(B1)'s code at count 0 under X's tag, and every other write that does not
-confirm the code clears the count. The exit of a counted loop is the usual misselect that remains:
-the direction tables predict it, but X's key holds at most ten history bits and cannot tell the
-last pass of a long loop from the others. The tag below removes the case where X itself is the
-back-edge block. Where the last pass is the block after X, the pair still misselects.
+confirm the code clears the count. The exit of a counted loop was the usual misselect that
+remained: the direction tables predict it, but a key with nine history bits cannot tell the last
+pass of a loop from the others. The key therefore takes the 64-bit history, in the fold that T3's
+index already keeps, so each pass of a loop of up to 64/p passes (p history bits a pass, one for a
+body with no other conditional) has a key of its own, and the last pass reads an entry that leads
+out of the loop, whether the back-edge block is X or the block after X. The reach is not exact,
+because the fold XORs 10-bit chunks: while the ones of one loop enter the window and those of an
+earlier loop leave it, passes ten bits apart can meet in one row. The price is warm-up and
+contexts: each key needs its own seven fills before it gives a second block, so a loop that runs
+only a few times, or code whose history does not repeat, gives B1 alone more often. On the loops
+kernel of ``make rates`` the longer key gives 6.53 instructions per cycle, against 6.97 with the
+nine-bit key and the same tag (commit 614157f). The tag below keeps the exits of X apart beyond
+the key, for longer loops and for blocks that share a row.
 
 Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
 a block that starts a pair once per run of that loop. The body's fills raise the count back to the
 level within every run, so without more the other block reads the body's code and misselects on
 every visit. Each entry therefore carries a five-bit tag formed from the start of the block X whose
-code it holds and from the direction of X's own exit (``sel_tag_of`` in lk_pkg), and only an entry
-of the reading block's own tag gives a second block. The direction keeps the two codes of a loop's
-back-edge block apart, because the selected block is counted from FP(X).next, which is the loop
-head while the back edge is taken and the fall-through in the pass that leaves the loop. For
-example, X at 0x8001_0020 closes a two-block loop to 0x8001_0000, and its entry holds
-``SEL_FALL`` under X's taken tag. In the last pass FP(X) falls through to 0x8001_0040, the entry
-does not match X's not-taken tag, and the pair holds 0x8001_0040 alone instead of misselecting on
-0x8001_0060.
+code it holds and from the history update of X's own exit, its not-taken count and direction
+(``sel_tag_of`` in lk_pkg), and only an entry of the reading block's own tag gives a second block.
+The update keeps the codes of a loop's back-edge block apart, because the selected block is counted
+from FP(X).next, which is the loop head while the back edge is taken and something else in the pass
+that leaves the loop, whether X then falls through or leaves by a later taken branch in the same
+block, which passes one more conditional. For example, X at 0x8001_0020 closes a two-block loop to
+0x8001_0000, and its entry holds ``SEL_FALL`` under X's tag for the update {0, 1}. In the last pass
+FP(X) falls through to 0x8001_0040 with the update {1, 0}, the entry does not match, and the pair
+holds 0x8001_0040 alone instead of misselecting on 0x8001_0060.
 
 A block that finds another tag does not take the entry over at once. Its write lowers the count by
 one and clears the valid bit, keeping the other block's code and tag. The busy body loses the pairs
@@ -238,11 +248,13 @@ block's own tag is never 0 (a hash of 0 takes 31), and a shared entry stays shar
 keep confirming it.
 
 The tag fills the select RAM word to 24 bits, which still fits three 512 x 8 macros per table
-copy. X's exit direction is known only in P2, after the entry has been read, so the lookup compares
-the tag in P1 with both of X's tags and registers the two hits beside the entry. P2 picks one with
-the taken bit of FP(X), which keeps the compare off the P2 correction. A restart pair has no block
-X, so the restart read compares the tag with the not-taken tag of its target, taken from a register
-loaded in the restart cycle, on its way to P0.
+copy. X's exit is known only in P2, after the entry has been read, so the lookup compares the tag
+in P1 with X's tag for each of the 32 exit terms and registers the 32 hits beside the entry. In P2
+each slot and the fall-through pick their hit with the not-taken count below them, which is ready
+beside the exit priority, and the one-hot exit picks among them as it picks the next start. That
+keeps the compare off the P2 correction. A restart pair has no block X, so the restart read
+compares the tag with its target's tag for the zero update, taken from a register loaded in the
+restart cycle, on its way to P0.
 
 History and recovery
 --------------------

@@ -653,7 +653,8 @@ reviewed by a second reader.
      - high
      - The select tag carries the direction of the block's own exit, ``sel_tag_of(S, t)``. Both
        directions are compared in P1 and P2 picks one with FP(X)'s taken bit. The exit of the
-       block after X is still not seen by the key.
+       block after X was not seen by the key (row 60), and the tag later took the whole update
+       (row 59).
      - ``top_counted_exits``, ``top_nested_loops`` and ``make rates`` (misselects below 4% on
        every kernel), and the tag check of the reference model on every entry read in P2 and
        every select write
@@ -697,3 +698,29 @@ reviewed by a second reader.
        buffered writes (``dv/scripts/sel_hold_bound.py`` searches every state of one bank).
      - ``sel_table_s1`` and ``sel_table_late_redirect`` (fail before the mend), and
        ``a_upd_in_hold`` and ``a_no_forced_drain`` in every run
+   * - 59
+     - X at 0x8001_00ac holds the back edge of a loop at 0x8001_00c0 and the outer loop's back
+       edge at 0x8001_00c2. Every pass but the last leaves X at 0x8001_00c0, taken, and the last
+       leaves it at 0x8001_00c2, also taken, so key, tag and direction are those of every other
+       pass and the pair after X misselects on the loop's code. With the exits of the block after
+       X (row 60) this gave 4.17% of second blocks on the requirement's kernel A
+       (``counted_slots.S``).
+     - high
+     - The tag hashes the start with X's whole history update, its not-taken count as well as its
+       direction (``sel_tag_of(S, u)``). P1 compares the tag for all 32 exit terms and registers
+       the hits, P2 picks the hit of each slot with the count below it beside the exit priority.
+     - ``top_counted_slots`` (fails before the mend), ``make loopset`` and the tag check of the
+       reference model on every entry read in P2 and every select write
+   * - 60
+     - In a counted loop whose back-edge block is the block after X, X's key is the same in the
+       last pass as in the passes before it, because ten history bits cannot count the passes, so
+       the pair from X misselects at every run of the loop. These were most of the misselects
+       left on kernel A and on the dense kernels of ``make loopset``.
+     - high
+     - The select key folds the 64 newest history bits (T3's index fold) instead of the ten newest,
+       so the passes of a loop of up to about 60 passes have keys of their own. Each key needs its
+       own seven fills, which costs fetch rate on loops that run only a few times (the loops
+       kernel of ``make rates``), and the passes of longer loops past the 64th bit still share a
+       key.
+     - ``top_counted_slots``, ``top_counted_exits``, ``top_nested_loops``, ``make loopset`` and
+       ``make rates``

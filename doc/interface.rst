@@ -554,14 +554,19 @@ There are eight select tables of 512 entries. The entry of a block X is looked u
 X's own lookup snapshot and link (see Index and tag functions)::
 
     table = X[4:2]
-    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[0][8:0] ^ snap.phist[8:0]
+    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[2][8:0] ^ snap.phist[8:0]
             ^ link[8:0] ^ {4'b0, link[9], 4'b0}
 
 (``sel_key_of`` in lk_pkg). ``link`` is the one X's T2 to T4 indices take, 0 for a restart block.
-The row thus mixes the nine newest global history bits of the snapshot and the low bits of its path
-history with the two updates the snapshot lacks. The link's top bit, which carries the newer
-update's ``taken``, lands on bit 4, beside the top bit of that update's ``nt_count``, which is
-rarely set. The key is formed in P0 from the same snapshot and claimed updates as the tagged
+The row thus mixes the snapshot's 64 newest global history bits, folded as T3's index is, and the
+low bits of its path history with the two updates the snapshot lacks (``SEL_HIST_FOLD`` in lk_pkg
+names the fold; its bit 9 is not used). A pass of a counted loop shifts p bits into the history,
+one for its taken back edge and one for each conditional it passes over, so the passes of a loop
+of up to 64/p passes, the last one included, have keys of their own unless their rows meet, while
+the later passes of a longer loop share one key. Rows do meet: the fold XORs the history in 10-bit
+chunks, so when the ones of one loop enter the window while the ones of an earlier loop leave it,
+passes ten bits apart can share a row. The link's top bit, which carries the newer update's ``taken``, lands on bit 4, beside the top
+bit of that update's ``nt_count``, which is rarely set. The key is formed in P0 from the same snapshot and claimed updates as the tagged
 indices. For example, a block X at 0x4000_000a whose lookup lacks a block that fell through after
 two conditionals and X's predecessor, which exited taken after one (``len(U2)`` = 2, U1 =
 ``{nt_count 1, taken 1}``), has ``link`` = 0x241 and XORs 0x051 into its row. An entry
@@ -621,19 +626,24 @@ no second block, but its other fields keep the code, count and tag it was last w
 which the next P2 write compares against. Every entry is zero after reset and the walk, its count
 and tag included.
 
-For example, X at 0x8001_0020 ends a two-block loop with a conditional back edge to 0x8001_0000.
-Every pass but the last takes it, so X's entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
+For example, X at 0x8001_0020 ends a two-block loop of 100 passes with a conditional back edge to
+0x8001_0000. From about the 64th pass on, every pass reads the same entry (see the key above), and every
+pass but the last takes the back edge, so that entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
 0x8001_0020) under ``sel_tag_of(X, {0, 1})``, updates being written as {``nt_count``,
 ``taken``}. In the last pass FP(X) falls through, the same key reads the same entry, and its tag
-is not ``sel_tag_of(X, {1, 0})``, so the pair after X holds
-FP(X).next = 0x8001_0040 alone instead of misselecting on 0x8001_0060. The fill of that pair
-decays the entry to count 6 (see Select writes), so the next run of the loop gives B1 alone once
-more before a fill restores the count. The same holds when the back edge at 0x8001_00c0 of X =
-0x8001_00ac is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072. Every pass but
+is not ``sel_tag_of(X, {1, 0})``, so the pair after X holds FP(X).next = 0x8001_0040 alone instead
+of misselecting on 0x8001_0060. The fill of that pair decays the entry to count 6 (see Select
+writes), so the next run of the loop gives B1 alone once more before a fill restores the count.
+
+The tag also tells two taken exits of X apart. When the back edge at 0x8001_00c0 of X =
+0x8001_00ac is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072, every pass but
 the last leaves X at 0x8001_00c0 with the update {0, 1}, and the last leaves it at 0x8001_00c2
-with {1, 1}, which gives another tag. The update of X's own exit is all the tag adds: when the
-loop's last pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge
-block), the key still cannot tell that pass from the others, and the pair misselects.
+with {1, 1}, which gives another tag. The tag sees only X's own exit. When the loop's last pass is
+FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge block), only the key can
+tell that pass apart, which it does within its reach of 64/p passes. The last pass then reads an
+entry of its own, whose code leads out of the loop once fills have confirmed it. Past that reach,
+or where the row of the last pass meets the row of an earlier pass, the pair misselects or holds
+B1 alone.
 
 Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
@@ -1074,9 +1084,10 @@ which the hold never stops, and the update-queue write of the last cycle without
   lookup, as the FTQ kept it) is written with ``alt.repl`` with its valid bit clear, count 0 and
   the tag ``sel_tag_of(A.start, u)``, u being A's actual history update (every other field
   zero when FP'(B) exits through an indirect call or jump). A's actual update has ``taken`` set
-  when A's actual exit is taken, and its ``nt_count`` is the number of A's executed slots (at or
-  below the exit, or below ``nslots`` without one) whose actual type is conditional, less the
-  taken exit. The write does not read the entry and never decays it. When that code is ``SEL_LONG``,
+  when A's actual exit is taken, and its ``nt_count`` is the number of A's executed conditional
+  branches that were not taken (slots at or below the exit, or below ``nslots`` without one, whose
+  type as align and decode found it, or as predicted where they found none, is conditional). The
+  write does not read the entry and never decays it. When that code is ``SEL_LONG``,
   A's second-block target is also written with ``alt.repl_next`` under the rule above. When B's
   actual exit calls for a second-block target write of A as well (a taken long conditional at
   ``alt.slot``), one write is made, with B's actual next start. After a loop exit or another

@@ -22,49 +22,49 @@ in the test plan.
      - Misselects (% of second blocks)
      - Redirect latency
    * - loops
-     - 6.90
-     - 1.71
+     - 6.53
+     - 0.28
      - 6
    * - loops_bits
-     - 4.22
-     - 3.22
+     - 4.04
+     - 1.76
      - 6
    * - straight
      - 7.84
-     - 0.02
+     - 0.63
      - 6
    * - interp
-     - 7.63
+     - 7.61
      - 0.06
      - 6
    * - recurse
-     - 4.48
-     - 2.13
+     - 4.36
+     - 0.58
      - 6
    * - ptrchase
-     - 1.68
-     - 1.92
+     - 1.66
+     - 0.70
      - 6
    * - sort
-     - 0.97
-     - 1.31
+     - 0.99
+     - 0.56
      - 6
    * - selfmod
      - 0.32
      - 0.00
      - 6
    * - vm_sv39
-     - 3.55
-     - 1.33
+     - 4.83
+     - 0.10
      - 7
 
 Every kernel is below the 4% misselect target. The average fetch rate over the nine kernels is
-4.18, against a target of 4.0. Pooled over the set, 0.46% of second blocks misselect (1,107 of
-238,972), which we print for information only, because the target holds per kernel. interp's
-dispatch jump is mispredicted on 10 of 5,412 dispatches (0.18%). A restart takes three cycles to
-its first FTQ write. The restart pair holds a second block from a select entry keyed by the restart
-target, and holds one block alone 0.19 (vm_sv39) and 0.25 (recurse) to 0.93 (sort) times per
-restart, and 1.00 on loops and selfmod.
+4.24, against a target of 4.0, and loops keeps 0.03 above its own target of 6.5. Pooled over the
+set, 0.12% of second blocks misselect (249 of 216,213), which we print for information only,
+because the target holds per kernel. interp's dispatch jump is mispredicted on 10 of 5,412
+dispatches (0.18%). A restart takes three cycles to its first FTQ write. The restart pair holds a
+second block from a select entry keyed by the restart target, and holds one block alone 0.25
+(recurse) to 0.94 (sort and loops_bits) times per restart, and 1.00 on selfmod.
 
 ``make rates`` also splits the misselects after warm-up by cause:
 
@@ -80,28 +80,28 @@ restart, and 1.00 on loops and selfmod.
      - Alias
      - First changed
    * - loops
-     - 99
+     - 14
      - 0
-     - 65
+     - 9
+     - 0
+     - 0
+     - 2
      - 3
-     - 0
-     - 0
-     - 31
    * - loops_bits
-     - 312
-     - 0
-     - 101
-     - 7
-     - 54
-     - 0
-     - 150
+     - 95
+     - 1
+     - 5
+     - 4
+     - 9
+     - 51
+     - 27
    * - straight
-     - 0
-     - 1
-     - 0
+     - 25
      - 0
      - 0
-     - 1
+     - 0
+     - 0
+     - 25
      - 0
    * - interp
      - 3
@@ -112,29 +112,29 @@ restart, and 1.00 on loops and selfmod.
      - 0
      - 0
    * - recurse
-     - 271
+     - 73
      - 0
-     - 110
-     - 19
+     - 44
+     - 11
+     - 15
+     - 3
+     - 0
+   * - ptrchase
+     - 14
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6
+     - 8
+   * - sort
+     - 6
+     - 11
+     - 5
      - 10
      - 0
-     - 132
-   * - ptrchase
-     - 210
+     - 2
      - 0
-     - 38
-     - 9
-     - 0
-     - 5
-     - 158
-   * - sort
-     - 114
-     - 13
-     - 8
-     - 23
-     - 9
-     - 4
-     - 83
    * - selfmod
      - 0
      - 0
@@ -144,50 +144,81 @@ restart, and 1.00 on loops and selfmod.
      - 0
      - 0
    * - vm_sv39
-     - 84
+     - 7
      - 0
-     - 2
+     - 7
      - 0
      - 0
      - 0
-     - 82
+     - 0
 
 "Alias" counts entries last written for a pair from another block, or for a restart pair not by
 a restart at the same target. "First changed" counts entries written by the same block whose next
 block has since changed. "Exit changed" and "turned weak" count entries written for the same first
 block whose code now differs while it is firm or weak, and "long target" a SEL_LONG code that met
 another second-block target. A fifth cause, the same code with another history update, counts 0
-on every kernel. No misselect of the set falls outside these causes (the unnamed
-column of ``make rates`` is 0 on every kernel). Most misselects are on ordinary pairs
-whose first block's next block changed since the write. Of ptrchase's 210 misselects on
-ordinary pairs, 201 were looked up with other newest history bits or another path history than at
-the write (other_history), so a longer key could tell them apart.
+on every kernel. No misselect of the set falls outside these causes (the unnamed column of ``make
+rates`` is 0 on every kernel). Alias is the largest cause on loops_bits and straight, where the
+64-bit key spreads one block over more rows. Of recurse's 73 misselects on ordinary pairs, 69
+were looked up with another 160-bit history or another path history than at the write
+(other_history), so a longer key could tell them apart.
+
+The longer key costs second blocks where a history does not repeat. Against the nine-bit key with
+the same tag (commit 614157f, ``make rates``), loops falls from 6.97 to 6.53 instructions per
+cycle and its P2 overrides for an invalid select entry rise from 332 to 772, while vm_sv39 rises
+from 3.65 to 4.83 and the average stays at 4.24.
 
 Loop exits
 ~~~~~~~~~~
 
-The select tag carries the direction of the block's own exit, so the last pass of a loop whose
-back-edge block X is the second block of a pair finds X's entry under the other direction's tag
-and gives B1 alone. Where the last pass is the block after X, the key cannot see it: the select row
-holds at most ten history bits, which are all taken in a long loop. Those exits remain among the
-``exit_changed`` misselects (101 on loops_bits, 65 on loops). The dense counted-loop runs measure
-the same after warm-up: ``top_counted_exits`` 2.18% of second blocks (172 of 7,890) and
-``top_nested_loops`` 1.71%, both against the 4% target (``make test``).
+The select key folds the 64 newest history bits, so within its reach every pass of a counted loop
+has a key of its own and the last pass reads an entry whose code leads out of the loop, whether the
+back-edge block is X or the block after X. The tag carries X's whole history update, so a pass
+that leaves X through a later taken branch of the same block does not read the loop's code either.
+The dense counted-loop runs after warm-up (``make test``), all against the 4% target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Misselects
+     - Second blocks
+     - Share
+   * - ``top_counted_slots`` (the requirement's kernel A)
+     - 1
+     - 7,150
+     - 0.01%
+   * - ``top_counted_exits``
+     - 21
+     - 10,048
+     - 0.21%
+   * - ``top_nested_loops``
+     - 19
+     - 9,155
+     - 0.21%
+
+``make loopset`` runs 48 generated kernels of kernel A's class (seed 1: four outer loops of three
+iterations around two inner loops each, 6 to 16 instructions and 8 to 40 trips, about half of them
+compressed, ALU bodies), each with a 30,000-cycle warm-up and at least 16,000 cycles measured. No
+kernel reaches 4%: the worst is loopset_1_18 with 0.78% (54 of 6,882 second blocks), and 45 of
+the 48 stay below 0.5%. Their fetch rates run from 6.60 (loopset_1_47) to 7.96 instructions per
+cycle. On the RTL of commit 7a1808a, before the present tag and key, 8 of the 48 were at or above
+4%, the worst at 5.82% (loopset_1_13).
 
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
-P2 overrides cost sort 15,175 cycles (wrong_start 8,801, sel_invalid 4,086, l0_miss 1,918,
-wrong_history 370) and ptrchase 15,610 (``make rates``).
+P2 overrides cost sort 11,010 cycles (wrong_start 8,983, l0_miss 1,446, wrong_history 298,
+sel_invalid 283) and ptrchase 13,252 (``make rates``).
 
-selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). 7.62 of the
-10.62 refills of a round deliver nothing, because prefetch probes run down the fall-through path of
+selfmod spends 62.6 cycles on each fence.i round of 20 instructions (``make rates``). 7.61 of the
+10.61 refills of a round deliver nothing, because prefetch probes run down the fall-through path of
 the block behind the fence.i, which does not retire and so does not train. The design does not
 stop prefetch at a fence.i, does not skip a block's half-line past its exit and does not give
 fetch reads priority over install writes.
 
-Table updates take predictor cycles only on recurse (671 of 22,862 cycles after warm-up), vm_sv39
-(492 of 32,224), loops (271 of 15,603) and sort (65 of 113,611) (``make rates``).
+Table updates take predictor cycles only on recurse (651 of 23,516 cycles after warm-up) and
+vm_sv39 (255 of 23,651) (``make rates``).
 
 Synthesis
 ---------

@@ -270,7 +270,7 @@ write. The model judges firmness from its own prediction of B1: no conditional s
 (every one when B1 falls through) may have a tagged provider with counter 3 or 4 or the base table
 as provider with counter 1 or 2. An update-queue select write must have its valid bit clear, a count
 of 0 and the tag of A's start with A's actual history update. The monitor counts that update
-from the known conditional slots of the retired block up to its exit, and ``tb_pred`` from the
+from the conditional slots that align and decode found in the retired block up to its exit, and ``tb_pred`` from the
 instructions A executed. A block's replacement selector (``alt.repl``) is a code, so it is
 compared without its count.
 

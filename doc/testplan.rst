@@ -517,7 +517,7 @@ trace has been matched. The kernels are described with the golden path.
        the run. With ``RESOLVE=14`` and a back end that never stalls, the passes after
        238,000 warm-up instructions (``WARMUP``, 34 passes or about 30,000 cycles) must
        misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes
-       with 1.71% (seed 104)
+       with 0.21% (19 of 9,155 second blocks, seed 104)
    * - ``top_counted_exits``
      - ``counted_exits.S``: the same structure with the back edges of the requirement's dense
        kernel, at 0x8001_002a, 0x8001_005c, 0x8001_005e, 0x8001_0080, 0x8001_009e, 0x8001_00a0,
@@ -529,7 +529,7 @@ trace has been matched. The kernels are described with the golden path.
        run ends after 49. With ``RESOLVE=14`` and a back end that never stalls, the 22 passes
        after 205,330 warm-up instructions (``WARMUP``, the start-up code and 27 passes, 30,129
        cycles at seed 106) must misselect on fewer than 4% of second blocks
-       (``+MISSELECT_BELOW=4``). The run passes with 2.18% (172 of 7,890 second blocks, seed
+       (``+MISSELECT_BELOW=4``). The run passes with 0.21% (21 of 10,048 second blocks, seed
        106)
    * - ``top_counted_slots``
      - ``counted_slots.S``: the same structure with the body lengths and back edges of the
@@ -544,8 +544,9 @@ trace has been matched. The kernels are described with the golden path.
        instructions. With ``RESOLVE=14`` and a back end that never stalls, the 29 passes after
        210,878 warm-up instructions (``WARMUP``, the start-up code and 43 passes, 29,807 cycles
        at seed 107) must misselect on fewer than 4% of second blocks (``+MISSELECT_BELOW=4``).
-       The run fails with 4.17% (230 of 5,517 second blocks over 17,864 measured cycles, seed
-       107) and is listed as a known failure
+       The run passes with 0.01% (1 of 7,150 second blocks, seed 107). On the RTL of commit
+       7a1808a, whose select tag held only the exit direction and whose key nine history bits, it
+       fails with 4.17% (230 of 5,517)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
@@ -806,13 +807,12 @@ and a run fails on the first break.
        lookup
      - Every ``top_*`` and ``pred_cluster_*`` run
    * - A select entry gives a second block only when its tag is 0 or the tag of the block with
-       the direction of that block's predicted exit, and every select write leaves the tag the
-       specification gives. An update-queue select
-       replacement carries the tag of A, the block with slots retired just before B, with the
-       direction of A's actual exit
+       the history update of that block's predicted exit, and every select write leaves the tag
+       the specification gives. An update-queue select replacement carries the tag of A, the
+       block with slots retired just before B, with A's actual history update
      - The model keeps its own tag beside every entry. ``lk_pred_monitor`` follows the blocks
        handed to the update queue, expects a replacement for each B whose alternate outcome
-       flipped its counter, and takes the tag from A's start and actual exit. A replacement write that no retired
+       flipped its counter, and takes the tag from A's start and actual history update. A replacement write that no retired
        pair asked for, or a request passed over, fails the run. Where the design's entries carry
        the tag, the tag of every entry read in P2 and of every select write is compared with the
        model's

@@ -56,13 +56,13 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   bit and survives one wrong write, and replacement takes the lowest entry not used since the used
   bits were last cleared. The second block comes from eight select tables of 512 entries
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
-  block address XOR global history, path history and the lookup's link, and is checked one stage
-  later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
+  block address XOR the 64-bit global history folded to ten bits, path history and the lookup's
+  link, so the passes of a counted loop have keys of their own, and is checked one stage later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
   confidence count that a fill finding the same code with a firm first block raises and every
   other write clears, and an entry names a second block only at count 7. An entry also
-  carries a five-bit tag of the block start and the block's own exit direction and serves only
-  that block in that direction, so a block that shares a row with a busy loop block lowers the
-  loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
+  carries a five-bit tag of the block start and the history update of the block's own exit (its
+  not-taken count and direction) and serves only that block leaving by that exit, so a block that
+  shares a row with a busy loop block lowers the loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
   one code at one key. A restart pair takes its second block from a select entry keyed by the
   restart target alone, read in the redirect cycle.
 - Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
@@ -139,12 +139,13 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.90 | `make rates` |
+| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.53 | `make rates` |
 | Fetch rate, straight | >= 6.5 instructions per cycle | 7.84 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.18 | `make rates` |
-| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.22 / 7.63 / 4.48 / 1.68 / 0.97 / 0.32 / 3.55 | `make rates` |
-| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 1.71, loops_bits 3.22, straight 0.02, interp 0.06, recurse 2.13, ptrchase 1.92, sort 1.31, selfmod 0.00, vm_sv39 1.33, each split by cause | `make rates` |
-| Misselects on the dense counted-loop programs after warm-up: `counted_exits.S` (the back edges of the requirement's kernel) after 205,330 instructions, `nested_loops.S` after 238,000 | < 4% | 2.18% (172 of 7,890 second blocks) and 1.71% | `make test` (`top_counted_exits`, `top_nested_loops`) |
+| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.24 | `make rates` |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.04 / 7.61 / 4.36 / 1.66 / 0.99 / 0.32 / 4.83 | `make rates` |
+| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 0.28, loops_bits 1.76, straight 0.63, interp 0.06, recurse 0.58, ptrchase 0.70, sort 0.56, selfmod 0.00, vm_sv39 0.10, each split by cause | `make rates` |
+| Misselects on the dense counted-loop programs after warm-up: `counted_slots.S` (the requirement's kernel A) after 210,878 instructions, `counted_exits.S` (the back edges of the requirement's kernel) after 205,330, `nested_loops.S` after 238,000 | < 4% | 0.01% (1 of 7,150 second blocks), 0.21% (21 of 10,048) and 0.21% (19 of 9,155) | `make test` (`top_counted_slots`, `top_counted_exits`, `top_nested_loops`) |
+| Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.78% (loopset_1_18), fetch rates 6.60 to 7.96 | `make loopset` |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,522,677 lookups in the 98 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
@@ -243,16 +244,36 @@ golden path and the reference model, and neither differs.
   measured pass follows the warm-up loop's exit, a history that occurs once per run, so every
   tagged table misses and the base counter mispredicts.
 - `top_restart_contexts` requires no restart pair misselect once the entry's count has settled.
-  At seed 102, 29 of 424 restart pairs at one target misselect: a context keeps the target for
+  At seed 102, 23 of 416 restart pairs at one target misselect: a context keeps the target for
   about eight restarts, long enough to raise the count to the restart level of 7, and the first
-  restart pair of the next context then misselects.
+  restart pair of the next context then misselects. The run also reaches a restart pair with a
+  second block only 43 times, fewer than the 50 it requires. That count fell when the select key
+  took the 64-bit history, and the cause was not traced.
 
 Weaknesses:
 
-- The select tag sees the direction of the exit of the block X that a pair is predicted from, not
-  the exit of the block after X. Where a counted loop's last pass is FP(X) rather than X, the
-  pair still misselects (loop exits remain among the `exit_changed` misselects of `make rates`,
-  101 on loops_bits).
+- The select key sees a loop's passes only within its 64 history bits, that is 64/p passes when a
+  pass shifts in p bits (one for its taken back edge and one for each conditional it passes
+  over). The last passes of a longer loop share one key, and where the last pass is the block
+  after X the pair misselects once per run of the loop. The fold XORs the history in 10-bit
+  chunks and the row drops the fold's bit 9, so while the ones of one loop enter the window as
+  those of an earlier loop leave it, passes ten bits apart can meet in one row. For example, a
+  40-pass loop after a 17-pass one puts its last pass in the row of passes 9, 19 and 29, whose
+  entry then never reaches the level and gives B1 alone with an override. This was worked
+  through the specification and not measured.
+- The 64-bit key needs seven fills for each of its contexts, so a loop that runs only a few times,
+  or code whose history does not repeat, gives B1 alone more often. loops keeps only 0.03 above
+  its fetch-rate target (6.53), against 6.97 with the nine-bit key and the same tag (commit
+  614157f).
+- Two exits of one block can share a select tag: 16 not-taken conditionals and a fall-through
+  give the same exit term as a taken first conditional, and the map of a hash of 0 to 31 joins
+  two exits whose terms differ by 31. The restart pair's zero update gives the tag of its target
+  falling through with no conditional, and right after reset, when the history is zero, such a
+  target's own key is its restart key.
+- An update-queue select replacement takes A's actual history update. When A was cut by an
+  interrupt or a refetch, that update matches none of A's later full lookups, so the write only
+  clears A's entry in that context, which then gives B1 alone until fills restore its count.
+  This was worked through the specification and not measured.
 - At a loop exit in the second position of a pair, the fill after the override overwrites the
   loop's confirmed L0 pair, so the next run of the loop starts with one override (review row 57).
   No run counts it.
@@ -261,7 +282,7 @@ Weaknesses:
   RTL, not from a proof on the RTL. While the select tables hold, the update queue keeps its
   select writes, and retirement waits once that queue lacks room for two; no run counts those
   waits at the top level.
-- loops (6.90) keeps 0.40 above its fetch-rate target. `top_pair_pos1` needs one align redirect
+- `top_pair_pos1` needs one align redirect
   naming position 1 of an FTQ entry and gets exactly one at its seed, so a small change of
   pipeline timing can take it away.
 - `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
@@ -331,7 +352,7 @@ Weaknesses:
   always zero, because the update queue sets the tag from the block retired before. The bits were
   not taken out.
 - The reference model expects the update queue's select replacements in retirement order, and it
-  takes a replacement's tag from the start and the actual exit direction of the block retired
+  takes a replacement's tag from the start and the actual history update of the block retired
   before, which it follows from the retire port. A replacement that no retired pair asked for
   fails the run.
 - No directed run places two blocks of one code on one select row, so the shared select entry is
