@@ -635,6 +635,15 @@ update queue's replacement writes and the L0 confirm bit. Rows 55 to 57 are the 
 kept write was then measured on the kernel set and dropped. The hold mend of row 58 was not
 reviewed by a second reader.
 
+Two further misselect faults at counted-loop exits were found in runs of the design (rows 59 and
+60). One reviewer who had no part in the mend received the requirements, the plan and the
+specification of both changes and worked cases through them with a model of the key's formulas:
+loops of 8, 40, 70 and 200 passes with the back edge in X or in the block after X, exits whose
+terms meet, blocks sharing a row, the update queue's replacement for a block cut by a redirect,
+the restart pair, the longer key's warm-up and the L0 confirm bit. Rows 61 to 65 are the faults
+found. The reviewer found no fault in the tag examples, in the P1 compare of all exit terms, in
+the shared tag, or in the replacement of a block that was not cut.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -724,3 +733,44 @@ reviewed by a second reader.
        key.
      - ``top_counted_slots``, ``top_counted_exits``, ``top_nested_loops``, ``make loopset`` and
        ``make rates``
+   * - 61
+     - The row folds the 64 history bits in 10-bit chunks and drops the fold's bit 9, so while the
+       ones of one loop enter the window as those of an earlier loop leave it, passes ten bits
+       apart meet in one row. A 40-pass loop after a 17-pass one puts its last pass in the row of
+       passes 9, 19 and 29, whose entry then never reaches the level and gives B1 alone with an
+       override. With two not-taken conditionals in each pass the reach is 64/3 passes, and the
+       last 17 passes of a 40-pass loop share one key and misselect once per run.
+     - high
+     - None in the RTL. The specification states the reach as 64/p passes and the meeting of
+       rows, and the README lists both. A key on a count of passes would need a table of its own.
+     - ``make loopset`` with ``LOOPSET_CONDS`` (loop bodies with not-taken conditionals)
+   * - 62
+     - Every data-dependent branch in the 64-bit window makes a new key, and each key needs seven
+       fills, so code whose history does not repeat (sort's inner loop, ptrchase, interp) gives B1
+       alone more often.
+     - medium
+     - None. Measured by ``make rates``: loops 6.53 (6.97 with the nine-bit key), average 4.24,
+       every target met, loops with 0.03 to spare (README)
+     - ``make rates``
+   * - 63
+     - The specification's example of a decayed entry assumed that every pass of a short loop reads
+       one entry, the design notes named ten history bits where the old row took nine, and the
+       results still described the direction-only tag.
+     - medium
+     - The example uses a loop of 100 passes, past the key's reach, and the texts were corrected.
+     - None (documents)
+   * - 64
+     - The replacement's not-taken count read "executed slots of conditional type, less the taken
+       exit", which for a ``jal`` exit after two not-taken conditionals gives 1 instead of 2.
+     - medium
+     - The count is stated as the number of A's executed conditional branches that were not taken.
+     - The monitor's expected replacement tag in every ``top_*`` run and ``tb_pred``'s in every
+       ``pred_cluster_*`` run
+   * - 65
+     - Exits of one block can share a tag (16 not-taken conditionals and a fall-through against a
+       taken first conditional, or two terms 31 apart under the map of 0 to 31). A replacement for
+       an A cut by an interrupt or a refetch carries an update that no full lookup of A gives. The
+       restart pair's zero update is the tag of its target falling through with no conditional.
+     - low
+     - None. Listed as weaknesses in the README.
+     - No run counts them

@@ -2,7 +2,7 @@ Measured results
 ================
 
 Each table below names the make target that measured it and the RTL it was measured on. The fetch
-rates, the port budgets, the unit layouts, the assembled run, the gate-level run, the equivalence
+rates, the unit layouts, the assembled run, the gate-level run, the equivalence
 proof and the synthesis figures are of the present RTL. The combinational crossings were listed on
 the RTL at commit 5d246c7 and were not listed again on the present RTL.
 
@@ -224,11 +224,11 @@ Synthesis
 ---------
 
 ``make synth`` builds the whole IFU flat at the slow corner against 2,500 ps, with 75 ps kept for
-layout as a setup uncertainty. The present RTL gives 643,544 cells, 71,355 registers and
-298,339 um^2, and meets the clock with 22 ps beyond the 75 ps kept. The latest path runs inside the
-cache, from the fetch queue's ``f1_id_r`` to the fill unit's line register. The estimate of that
-path has moved by 38 ps between runs without a change to the cache, so margins of this size can
-come and go with changes elsewhere in the design.
+layout as a setup uncertainty. The present RTL gives 649,434 cells, 71,421 registers and
+298,751 um^2, and meets the clock with 34 ps beyond the 75 ps kept. The latest path runs from
+``i_redirect_valid`` into lk_bp_sel's select write buffer (``u_table.pend_r``). The estimate of
+the cache's latest path has moved by 38 ps between runs without a change to the cache, so margins
+of this size can come and go with changes elsewhere in the design.
 
 The macros are 48 of 256 x 256, 36 of 64 x 256, 8 of 256 x 128, 6 of 256 x 34 and 48 of 512 x 8,
 and 82 register files of 32 x 46. The select tables take the 512 x 8 macros, three for each entry,
@@ -282,15 +282,13 @@ output keeps the IFU's deadline (1,500 ps, or 1,420 ps in synthesis after roundi
 keep the IFU's input time (1,000 ps), which reset takes too. The table is ``syn/pnr/budgets.tcl``.
 
 The table in ``syn/pnr/budgets.tcl`` was made by ``make budgets`` on the RTL of commit d8bede0,
-before the select tag took the exit direction and before the update queue's select writes waited
-on the select hold. The unit layouts of the present RTL use it, because no port changed. That run
-gave a kept-hierarchy netlist of 637,349 cells, a worst setup slack in OpenSTA of 104.4 ps with the
-75 ps kept, and a synthesis estimate that missed the 75 ps by 23 ps. On the present RTL, ``make
-budgets`` gives a netlist of 643,099 cells and 72,979 registers (297,895 um^2), a worst setup slack
-of 122.9 ps with the 75 ps kept and a total negative slack of 0, and a synthesis estimate that
-meets the 75 ps with 18 ps to spare, its latest path running from ``i_redirect_valid`` into
-lk_bp_sel's select write buffer (``pend_r``). The budgets of that run differ from the table in most
-port bits (156 of its lines change), and were neither committed nor used for layout.
+before the present select tag and key and before the update queue's select writes waited on the
+select hold. The unit layouts of the present RTL use it, because no port changed. That run gave a
+kept-hierarchy netlist of 637,349 cells, a worst setup slack in OpenSTA of 104.4 ps with the 75 ps
+kept, and a synthesis estimate that missed the 75 ps by 23 ps. ``make budgets`` was not run on the
+present RTL. On the RTL of commit 74439b3 (the tag of the exit direction alone) it gave a netlist
+of 643,099 cells, a worst setup slack of 122.9 ps with the 75 ps kept, and budgets that differ
+from the table in 156 of its lines, which were neither committed nor used for layout.
 
 177 bits on 46 of the data ports fall back to the fixed shares of ``syn/pnr/unit.sdc``, because
 no timed path reaches or reads them (the driving unit ties them off, or no timed path of the IFU
@@ -306,15 +304,18 @@ that ``make pnr`` calls for one unit after another, and the table is that of ``m
 tools-pnr-table``. Slacks are the worst negative or least positive slack in ps on the extracted
 parasitics, at the slow corner (WC) and the fast corner (BC). Synth cells are the estimate of the
 unit's synthesis, cells the routed cells without fill, tap and end cells. Minutes are synthesis,
-layout and proof, on a machine of 8 cores shared with other work.
+layout and proof, on a machine of 8 cores shared with other work. All ten units were laid out
+anew in one run. Eight of them were run from the RTL of commit bdfc98b, whose logic of those
+eight units is the present one (only lk_bp_sel and lk_hist changed after it), and lk_bp_sel and
+lk_hist from the present RTL.
 
 Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
 RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
-corners, by 6.2 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
+corners, by 5.6 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
 Seven miss setup at WC, and lk_icache also at BC by 8.1 ps. The synthesis estimates of the unit
 netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb
-(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 44 ps (lk_bp_sel), 75 ps
-(lk_ftq), 94 ps (lk_icache), 135 ps (lk_hist), 142 ps (lk_bp_dir) and 207 ps (lk_btb).
+(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 50 ps (lk_bp_sel), 75 ps
+(lk_ftq), 94 ps (lk_icache), 138 ps (lk_hist), 142 ps (lk_bp_dir) and 207 ps (lk_btb).
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +339,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 26.2
      - 91.4
      - 18.4
-     - 2
+     - 1
      -
      - pass
    * - lk_itlb
@@ -349,7 +350,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 34.4
      - 171.3
      - 21.8
-     - 6
+     - 2
      -
      - pass
    * - lk_align
@@ -360,7 +361,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 34.8
      - 121.3
      - 18.7
-     - 36
+     - 14
      -
      - pass
    * - lk_ras_ind
@@ -371,19 +372,19 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 32.9
      - 86.3
      - 11.4
-     - 8
+     - 3
      - WC: the register ``u_table.p2_result_r`` to ``o_ind``
      - FAIL
    * - lk_hist
-     - 142,480
-     - 158,901
+     - 141,937
+     - 157,338
      - 18
-     - -59.6
-     - 15.2
-     - 22.3
-     - 6.2
-     - 41
-     - WC: ``i_p2_correct`` to ``o_dir_upd``, through the unit
+     - -72.9
+     - 13.6
+     - 10.5
+     - 5.6
+     - 11
+     - WC: ``i_p2_correct`` to ``o_ind_upd``, through the unit
      - FAIL
    * - lk_ftq
      - 79,233
@@ -393,19 +394,19 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 44.9
      - 73.2
      - 17.2
-     - 33
+     - 12
      - WC: the register ``hist_rd_idx_r`` to ``o_hist_rd``
      - FAIL
    * - lk_bp_sel
-     - 36,285
-     - 47,559
+     - 36,794
+     - 49,832
      - 48
-     - -40.5
-     - 35.5
-     - 20.4
+     - -38.4
+     - 26.5
+     - 51.0
      - 18.9
-     - 19
-     - WC: ``i_p1_btb`` into the register ``btb_r``
+     - 10
+     - WC: ``i_restart_read`` into a select-table RAM (512 x 8)
      - FAIL
    * - lk_bp_dir
      - 31,299
@@ -415,7 +416,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 41.6
      - 38.2
      - 30.5
-     - 5
+     - 3
      - WC: ``i_p0_snap`` into a tagged-table RAM (256 x 256)
      - FAIL
    * - lk_icache
@@ -426,7 +427,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 30.1
      - -8.1
      - 17.4
-     - 35
+     - 12
      - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
      - FAIL
    * - lk_btb
@@ -437,7 +438,7 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - 44.4
      - 36.1
      - 23.4
-     - 14
+     - 6
      - WC: ``i_p0`` into a way RAM (256 x 256)
      - FAIL
 
@@ -445,10 +446,10 @@ The clock tree of every unit is built with a skew limit of 30 ps, which keeps th
 register-file clock pins with the unit's registers (see ``tools/README.rst``). The input times
 count from a register's clock, so a macro clocked early would lose that time on its input paths.
 
-lk_bp_dir and lk_btb miss on a path from a late input into a RAM address, where the input's logic
-follows an arrival late in the period, and lk_bp_sel on the target array's late P1 result into its
-P2 register. The other misses are port-to-port and
-register-to-output paths whose times the budgets set, and the clock tree does not change them. The
+lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address, where the
+input's logic follows an arrival late in the period (in lk_bp_sel the restart read's key into a
+select-table RAM). The other misses are port-to-port and register-to-output paths whose times the
+budgets set, and the clock tree does not change them. The
 latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, holds the depths of
 trees built without the skew limit (for example 300 ps for lk_ftq).
 

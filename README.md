@@ -159,7 +159,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | A test that has passed keeps passing | all | met: every test of the list that has passed passes (`top_pair_pos1` passes again, with the one align redirect at position 1 that it requires) | `make test` |
 | Cells, registers, area | | 651,144 cells, 71,356 registers, 298,882 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 39.9 (lk_ftq), 40.5 (lk_bp_sel), 59.6 (lk_hist), 67.9 (lk_bp_dir), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 38.4 (lk_bp_sel), 39.9 (lk_ftq), 67.9 (lk_bp_dir), 72.9 (lk_hist), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -79.3 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -121.8 ps (WC) and -101.4 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,979 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,387 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 4,255 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
@@ -169,10 +169,10 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 721 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
 
 Place and route takes each unit alone, because the whole IFU is far past the flow's size. The port
-budgets come from `make budgets`, which times the IFU synthesized with its ten units kept (643,099
-cells on the present RTL, worst setup slack 122.9 ps beyond the 75 ps kept, in static timing
-without wires). The committed table, which the layouts use, is that of the RTL before the present
-select changes (commit d8bede0, see [doc/results.rst](doc/results.rst)). On every
+budgets come from `make budgets`, which times the IFU synthesized with its ten units kept, in
+static timing without wires. The committed table, which the layouts use, is that of the RTL before
+the present select changes (commit d8bede0, see [doc/results.rst](doc/results.rst)), because no
+port changed, and `make budgets` was not run on the present RTL. On every
 path between two units the two budgets add up to no more than the period in layout and keep the
 75 ps margin in the units' synthesis, and hold is checked against one figure (32 ps) on both sides
 of every net between units. [doc/results.rst](doc/results.rst) describes the method, the port bits
@@ -184,9 +184,9 @@ that fall back to fixed shares and the combinational crossings between units.
 | lk_itlb | 36,355 | 0 | 73.0 | 34.4 | 171.3 | 21.8 | met, 3 ps to spare | pass |
 | lk_align | 153,985 | 0 | 41.3 | 34.8 | 121.3 | 18.7 | missed by 1 ps | pass |
 | lk_ras_ind | 33,990 | 6 | -3.3 | 32.9 | 86.3 | 11.4 | missed by 2 ps | miss |
-| lk_hist | 158,901 | 18 | -59.6 | 15.2 | 22.3 | 6.2 | missed by 135 ps | miss |
+| lk_hist | 157,338 | 18 | -72.9 | 13.6 | 10.5 | 5.6 | missed by 138 ps | miss |
 | lk_ftq | 97,604 | 64 | -39.9 | 44.9 | 73.2 | 17.2 | missed by 75 ps | miss |
-| lk_bp_sel | 47,559 | 48 | -40.5 | 35.5 | 20.4 | 18.9 | missed by 44 ps | miss |
+| lk_bp_sel | 49,832 | 48 | -38.4 | 26.5 | 51.0 | 18.9 | missed by 50 ps | miss |
 | lk_bp_dir | 38,539 | 24 | -67.9 | 41.6 | 38.2 | 30.5 | missed by 142 ps | miss |
 | lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
 | lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
@@ -215,10 +215,10 @@ and the clock is ideal up to each unit's clock port, so no top-level tree balanc
 Missed targets:
 
 - Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
-  (see the table above), lk_icache also at BC. lk_bp_dir and lk_btb miss on a path from a late
-  input into a RAM address, and lk_bp_sel on the target array's late P1 result (`i_p1_btb`) into
-  its P2 register. The other four misses are port-to-port or register-to-output paths (lk_hist
-  `i_p2_correct` to `o_dir_upd`, lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to
+  (see the table above), lk_icache also at BC. lk_bp_dir, lk_btb and lk_bp_sel miss on a path
+  from a late input into a RAM address (in lk_bp_sel the restart read's key, `i_restart_read`,
+  into a select-table RAM). The other four misses are port-to-port or register-to-output paths
+  (lk_hist `i_p2_correct` to `o_ind_upd`, lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to
   `o_tlb_lookup`, lk_ras_ind `p2_result_r` to `o_ind`) whose times the budgets set.
 - The unit netlists that the layouts start from are synthesized with 75 ps kept for layout, and
   their synthesis estimates miss that margin in nine of ten units (see the table above). Only
