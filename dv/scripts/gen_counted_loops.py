@@ -13,6 +13,9 @@ OUTER_TRIPS = 3
 LOOP_SIZES = (6, 16)
 TRIPS = (8, 40)
 LOAD_FAULT = 5
+# Never-taken branches an inner loop may hold. Each must have another instruction after it, and
+# the smallest loop has five besides its back edge.
+MAX_CONDS = LOOP_SIZES[0] - 1
 
 # Warm-up and measured passes. The warm-up is the start-up code and the whole passes that come
 # closest to 30,000 cycles at 7 instructions a cycle, the warm-up rate of counted_slots.S
@@ -83,6 +86,53 @@ def filler(rng):
     return Insn("filler", (2, 4), text2, text4)
 
 
+class NotTaken(Insn):
+    """Forward conditional branch that is never taken. Its target and text are set after sizing."""
+
+    def __init__(self, forms):
+        super().__init__("cond", (2, 4))
+        self.forms = forms
+        self.skip = None
+        self.pc = None
+        self.target = None
+        self.mnemonic = None
+
+    def aim(self, pc, target):
+        self.pc = pc
+        self.target = target
+        self.mnemonic = self.forms[0 if self.size == 2 else 1].split()[0]
+        self.text2 = f"{self.forms[0]}, .+{target - pc}"
+        self.text4 = f"{self.forms[1]}, .+{target - pc}"
+
+
+def not_taken(pair, rng):
+    """A never-taken branch for a loop of the pair, on a counter of another pair or on zero."""
+    nonzero = [INNER[2 * other] for other in range(PAIRS) if other != pair]
+    zero = [INNER[2 * other + 1] for other in range(pair)]
+    if zero and rng.random() < 0.5:
+        register = rng.choice(zero)
+        forms = (f"c.bnez {register}", f"bne {register}, zero")
+    else:
+        register = rng.choice(nonzero)
+        forms = (f"c.beqz {register}", f"beq {register}, zero")
+    if rng.random() < 0.5:
+        forms = (forms[0], "bne zero, zero")
+    return NotTaken(forms)
+
+
+def add_not_taken(rng, body, pair, conds):
+    """Insert conds never-taken branches, one in each stretch of the body, each with an instruction
+    after it, and pick each one's target two to four instructions ahead."""
+    points = [rng.randrange(stretch * len(body) // conds, (stretch + 1) * len(body) // conds)
+              for stretch in range(conds)]
+    for point in reversed(points):
+        body.insert(point, not_taken(pair, rng))
+    for at, insn in enumerate(body):
+        if insn.role == "cond":
+            insn.skip = rng.randint(2, min(4, len(body) - at))
+    return body
+
+
 def place(rng, required, count, ordered=()):
     """Body of count instructions: required ones at random places, the ordered run in its order."""
     body = [None] * count
@@ -107,10 +157,11 @@ class Loop:
         self.edge_pc = None
 
 
-def make_kernel(rng):
+def make_kernel(rng, conds):
     trips = [[rng.randint(*TRIPS) for _ in range(2)] for _ in range(PAIRS)]
-    # The first loop also holds the five-instruction fault run, so it has at least nine
-    sizes = [[rng.randint(LOOP_SIZES[0] + (3 if pair == 0 and inner == 0 else 0), LOOP_SIZES[1])
+    # The first loop also holds the five-instruction fault run, so it has at least nine, and every
+    # loop makes room for its never-taken branches
+    sizes = [[rng.randint(LOOP_SIZES[0] + (3 if pair == 0 and inner == 0 else 0) + conds, LOOP_SIZES[1])
               for inner in range(2)] for pair in range(PAIRS)]
     loops = []
     for pair in range(PAIRS):
@@ -124,8 +175,10 @@ def make_kernel(rng):
         required[0 if reload_in_first else 1].append(reload)
         for inner in range(2):
             ordered = fault_sequence() if pair == 0 and inner == 0 else ()
-            body = place(rng, required[inner], sizes[pair][inner] - 1, ordered)
+            body = place(rng, required[inner], sizes[pair][inner] - 1 - conds, ordered)
             body = [insn if insn is not None else filler(rng) for insn in body]
+            if conds:
+                body = add_not_taken(rng, body, pair, conds)
             loops.append(Loop(f"{'abcd'[pair]}{inner + 1}", INNER[2 * pair + inner],
                               trips[pair][inner], body))
 
@@ -153,6 +206,15 @@ def make_kernel(rng):
             outer_pcs.append(pc)
             pc += 4
     wrap_pc = pc
+
+    # Not-taken targets
+    for loop in loops:
+        offsets = [0]
+        for insn in loop.body:
+            offsets.append(offsets[-1] + insn.size)
+        for at, insn in enumerate(loop.body):
+            if insn.role == "cond":
+                insn.aim(loop.start + offsets[at], loop.start + offsets[at + insn.skip])
     return loops, outer_pcs, wrap_pc, trips
 
 
@@ -164,8 +226,8 @@ def pass_length(loops):
     return length
 
 
-def write_kernel(path, name, seed, index, rng):
-    loops, outer_pcs, wrap_pc, trips = make_kernel(rng)
+def write_kernel(path, name, seed, conds, index, rng):
+    loops, outer_pcs, wrap_pc, trips = make_kernel(rng, conds)
     length = pass_length(loops)
     warm_passes = max(1, round(WARMUP_CYCLES * WARMUP_RATE / length))
     passes = warm_passes + math.ceil(MEASURED_CYCLES * MAX_RATE / length) + 1
@@ -177,15 +239,25 @@ def write_kernel(path, name, seed, index, rng):
         edges.append(f"{outer_pcs[pair]:x}:bne:{loops[2 * pair].start:x}:{OUTER_TRIPS}")
     edges.append(f"{wrap_pc:x}:jal:{BASE:x}")
     body = [insn for loop in loops for insn in loop.body]
+    branches = [insn for insn in body if insn.role == "cond"]
     compressed = sum(1 for insn in body if insn.size == 2) + sum(1 for loop in loops if loop.edge == "c.bnez")
     count = len(body) + len(loops) + PAIRS + 1
 
+    options = f"--seed {seed}" + (f" --conds {conds}" if conds else "")
     lines = [
-        f"// Written by dv/scripts/gen_counted_loops.py --seed {seed}, kernel {index}; not to be edited",
+        f"// Written by dv/scripts/gen_counted_loops.py {options}, kernel {index}; not to be edited",
         f"// loop_check edges {' '.join(edges)}",
+    ]
+    if branches:
+        lines.append("// loop_check not_taken "
+                     + " ".join(f"{insn.pc:x}:{insn.mnemonic}:{insn.target:x}" for insn in branches))
+    summary = f"// {count} instructions, {compressed} compressed, {length} instructions a pass"
+    if branches:
+        summary += f", {len(branches)} of them never-taken branches"
+    lines += [
         f"// loop_check passes {passes}",
         f"// loop_check warm_passes {warm_passes}",
-        f"// {count} instructions, {compressed} compressed, {length} instructions a pass",
+        summary,
         "",
         "  .option norelax",
         "  .option rvc",
@@ -269,13 +341,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--conds", type=int, default=0, help="never-taken branches in each inner loop")
     parser.add_argument("--out", required=True, help="folder of the generated programs")
     args = parser.parse_args()
+    if not 0 <= args.conds <= MAX_CONDS:
+        parser.error(f"--conds must be 0 to {MAX_CONDS}")
     os.makedirs(args.out, exist_ok=True)
+    prefix = f"loopset_c{args.conds}_{args.seed}" if args.conds else f"loopset_{args.seed}"
     for index in range(args.count):
-        name = f"loopset_{args.seed}_{index:02d}"
+        name = f"{prefix}_{index:02d}"
         rng = random.Random(f"{args.seed}:{index}")
-        write_kernel(os.path.join(args.out, f"{name}.S"), name, args.seed, index, rng)
+        write_kernel(os.path.join(args.out, f"{name}.S"), name, args.seed, args.conds, index, rng)
         print(name)
 
 

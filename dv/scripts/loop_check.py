@@ -32,7 +32,7 @@ class Edge:
 
 
 def read_spec(path):
-    """Edges and passes from the loop_check lines at the head of a generated program."""
+    """Edges, never-taken branches and passes from the loop_check lines of a generated program."""
     spec = {}
     with open(path) as f:
         for line in f:
@@ -50,6 +50,8 @@ def apply_spec(args):
         return
     spec = read_spec(args.spec)
     args.edges = (args.edges or []) + [spec["edges"]]
+    if "not_taken" in spec:
+        args.not_taken = (args.not_taken or []) + [spec["not_taken"]]
     if hasattr(args, "passes"):
         args.passes = int(spec["passes"])
         args.warm_passes = int(spec["warm_passes"])
@@ -62,6 +64,28 @@ def parse_edges(texts):
     return sorted(edges, key=lambda edge: edge.pc)
 
 
+def parse_not_taken(texts, edges):
+    """Conditional branches that must never be taken, each jumping past its fall-through."""
+    branches = [Edge(text) for item in texts or [] for text in item.split()]
+    loops = {edge.pc for edge in edges}
+    for branch in branches:
+        if branch.trips is not None or not branch.mnemonic.startswith(("b", "c.b")):
+            raise LoopError(f"not-taken {branch} must be PC:MNEMONIC:TARGET of a conditional branch")
+        if branch.target <= branch.pc + branch.size:
+            raise LoopError(f"not-taken {branch} must jump forward past its fall-through")
+        if branch.pc in loops:
+            raise LoopError(f"not-taken {branch} is also listed as an edge")
+    return sorted(branches, key=lambda branch: branch.pc)
+
+
+def executions_per_pass(pc, edges):
+    count = 1
+    for edge in edges:
+        if edge.trips and edge.target <= pc < edge.pc:
+            count *= edge.trips
+    return count
+
+
 def is_control(mnemonic):
     return mnemonic.startswith(("b", "c.b", "j", "c.j"))
 
@@ -69,7 +93,8 @@ def is_control(mnemonic):
 def check_layout(args):
     apply_spec(args)
     edges = parse_edges(args.edges)
-    want = {edge.pc: edge for edge in edges}
+    branches = parse_not_taken(args.not_taken, edges)
+    want = {edge.pc: edge for edge in edges + branches}
     low = int(args.base, 16)
     high = edges[-1].pc + edges[-1].size
     dump = subprocess.run([OBJDUMP, "-d", "-M", "no-aliases", args.elf], capture_output=True, text=True)
@@ -111,7 +136,8 @@ def check_layout(args):
         problems.append(f"{pc:x}: {want[pc].mnemonic} to {want[pc].target:x} missing")
     if problems:
         raise LoopError(f"{args.elf}: " + "; ".join(problems))
-    print(f"{args.elf}: {len(edges)} branches and jumps from {low:#x} as listed")
+    print(f"{args.elf}: {len(edges)} branches and jumps from {low:#x} as listed"
+          + (f", and {len(branches)} never-taken branches" if branches else ""))
 
 
 def runs_per_pass(edge, edges):
@@ -125,6 +151,9 @@ def runs_per_pass(edge, edges):
 def check_trips(args):
     apply_spec(args)
     edges = parse_edges(args.edges)
+    branches = {branch.pc: branch for branch in parse_not_taken(args.not_taken, edges)}
+    per_pass = {pc: executions_per_pass(pc, edges) for pc in branches}
+    executed = {pc: 0 for pc in branches}
     loops = {edge.pc: edge for edge in edges if edge.trips}
     wraps = [edge for edge in edges if not edge.trips]
     taken = {pc: 0 for pc in loops}
@@ -142,6 +171,10 @@ def check_trips(args):
                 continue
             pc = int(match.group(1), 16)
             instructions += 1
+            if pending in branches:
+                if pc != pending + branches[pending].size:
+                    problems.append(f"{args.trace}:{number}: never-taken {branches[pending]} followed by {pc:#x}")
+                pending = None
             if pending is not None:
                 edge = loops[pending]
                 if pc == edge.target:
@@ -157,10 +190,19 @@ def check_trips(args):
                 pending = None
             if pc in loops:
                 pending = pc
+            elif pc in branches:
+                pending = pc
+                executed[pc] += 1
             elif any(pc == wrap.pc for wrap in wraps):
                 wrap_count += 1
                 if wrap_count == args.warm_passes:
                     warmup = instructions
+                # The run ends in the first loop after the last wrap, so only whole passes are counted
+                for branch_pc, count in executed.items():
+                    if count != per_pass[branch_pc]:
+                        problems.append(f"{args.trace}:{number}: {branches[branch_pc]} ran {count} times in "
+                                        f"pass {wrap_count}, not {per_pass[branch_pc]}")
+                    executed[branch_pc] = 0
             if len(problems) > 20:
                 break
 
@@ -178,7 +220,8 @@ def check_trips(args):
         problems.append(f"fewer than {args.warm_passes} passes to warm up over")
     if problems:
         raise LoopError("\n".join(problems))
-    print(f"{args.trace}: {wrap_count} passes, every loop at its trip count")
+    print(f"{args.trace}: {wrap_count} passes, every loop at its trip count"
+          + (f", {len(branches)} branches never taken" if branches else ""))
     if args.warmup_out:
         with open(args.warmup_out, "w") as out:
             out.write(f"{warmup}\n")
@@ -194,10 +237,12 @@ def main():
     layout.add_argument("--base", default="80010000", help="address of that symbol, hex")
     layout.add_argument("--edges", action="append",
                         help="PC:MNEMONIC:TARGET[:TRIPS] in hex, space-separated, trips omitted on the wrap jump")
+    layout.add_argument("--not-taken", action="append", help="PC:MNEMONIC:TARGET of branches never taken")
     layout.add_argument("--spec", help="generated program whose loop_check lines give the edges")
     trips = commands.add_parser("trips", help="check every loop's trip count on a golden trace")
     trips.add_argument("trace")
     trips.add_argument("--edges", action="append")
+    trips.add_argument("--not-taken", action="append")
     trips.add_argument("--spec", help="generated program whose loop_check lines give edges and passes")
     trips.add_argument("--passes", type=int, help="passes the trace must hold")
     trips.add_argument("--warm-passes", type=int, help="passes in the warm-up")

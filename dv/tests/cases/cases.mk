@@ -515,21 +515,25 @@ run-top_counted_slots: $(BUILD)/sw/counted_slots.elf
 	  STALL=0 RESOLVE=14 WARMUP=210878 RUN_ARGS="+MISSELECT_BELOW=4"
 
 # Generated kernels of kernel A's class, each run like top_counted_slots. A measurement outside
-# make test: LOOPSET_COUNT kernels from LOOPSET_SEED, LOOPSET_JOBS runs at a time.
+# make test: LOOPSET_COUNT kernels from LOOPSET_SEED, LOOPSET_JOBS runs at a time. With
+# LOOPSET_CONDS above 0 every inner loop also holds that many never-taken branches, and the kernels
+# are named loopset_c<CONDS>_<SEED>_NN.
 LOOPSET_COUNT ?= 48
 LOOPSET_SEED ?= 1
+LOOPSET_CONDS ?= 0
 LOOPSET_JOBS ?= 3
 LOOPSET_SIM_SEED ?= 108
 LOOPSET_DIR = $(BUILD)/loopset
-LOOPSET_NAMES = $(shell seq -f 'loopset_$(LOOPSET_SEED)_%02g' 0 $$(($(LOOPSET_COUNT) - 1)))
+LOOPSET_PREFIX = loopset_$(if $(filter-out 0,$(LOOPSET_CONDS)),c$(LOOPSET_CONDS)_)$(LOOPSET_SEED)
+LOOPSET_NAMES = $(shell seq -f '$(LOOPSET_PREFIX)_%02g' 0 $$(($(LOOPSET_COUNT) - 1)))
 
 .PHONY: loopset
 .PRECIOUS: $(BUILD)/sw/loopset_%.elf $(BUILD)/golden/loopset_%.warmup
 
 loopset:
 	@mkdir -p $(LOOPSET_DIR) $(TB_OUT)
-	@python3 dv/scripts/gen_counted_loops.py --seed $(LOOPSET_SEED) --count $(LOOPSET_COUNT) \
-	  --out $(LOOPSET_DIR) > /dev/null
+	@python3 dv/scripts/gen_counted_loops.py --seed $(LOOPSET_SEED) --conds $(LOOPSET_CONDS) \
+	  --count $(LOOPSET_COUNT) --out $(LOOPSET_DIR) > /dev/null
 	@rm -f $(LOOPSET_NAMES:%=$(LOOPSET_DIR)/%.status)
 	@$(MAKE) --no-print-directory -k -j$(LOOPSET_JOBS) $(LOOPSET_NAMES:%=loopset-run-%)
 	@python3 dv/scripts/loopset_table.py --build $(BUILD) $(LOOPSET_NAMES)
