@@ -203,7 +203,9 @@ compressed, ALU bodies), each with a 30,000-cycle warm-up and at least 16,000 cy
 kernel reaches 4%: the worst is loopset_1_18 with 0.78% (54 of 6,882 second blocks), and 45 of
 the 48 stay below 0.5%. Their fetch rates run from 6.60 (loopset_1_47) to 7.96 instructions per
 cycle. On the RTL of commit 7a1808a, before the present tag and key, 8 of the 48 were at or above
-4%, the worst at 5.82% (loopset_1_13).
+4%, the worst at 5.82% (loopset_1_13). With never-taken branches in every loop body, which shift
+more history bits per pass and so shorten the key's reach, 24 kernels with two such branches
+(``LOOPSET_CONDS=2``, seed 2) reach at most 1.39% and 24 with one (seed 3) at most 0.83%.
 
 Overrides and fence.i
 ~~~~~~~~~~~~~~~~~~~~~

@@ -691,7 +691,7 @@ pair) or zero (the second counter of a pair that has already run), and the wide 
 inner loops still have 6 to 16 instructions, with the lower bound raised by the branch count. Every
 pass of such a loop then shifts ``LOOPSET_CONDS`` zeros and the taken back edge into the global
 history. The kernels are named ``loopset_c<CONDS>_<SEED>_NN`` and should be given a seed of their
-own. With 0 the generator writes the same kernels as before.
+own. With 0 the loop bodies hold ALU instructions only.
 
 Each kernel is refused unless its branches and jumps are the ones the generator lists and every
 loop runs its trip count in the golden trace, where every never-taken branch must fall through and
@@ -704,19 +704,20 @@ eight a cycle. The target prints each kernel's misselects, second blocks, missel
 rate, warm-up and measured cycles, and fails if any kernel is at or above 4% or any run failed
 otherwise. It is a measurement and not part of ``make test``.
 
-Before the select key took the 64-bit history fold (``SEL_HIST_FOLD`` 2), 8 of the 48 kernels of
-seed 1 missed the target: ``loopset_1_13`` (5.82%), ``loopset_1_35`` (5.07%), ``loopset_1_46``
-(4.49%), ``loopset_1_45`` (4.42%), ``loopset_1_27`` (4.30%), ``loopset_1_14`` (4.25%),
-``loopset_1_24`` (4.13%) and ``loopset_1_28`` (4.09%). The other 40 range from 0.26% to 3.84%. The
-warm-ups took 29,242 to 34,995 cycles and the measured windows 16,828 to 20,887 cycles, at fetch
-rates of 6.55 to 7.96. Seed 1 has not been measured again with the 64-bit fold.
+On the present RTL no kernel of seed 1 reaches 4%. The worst is ``loopset_1_18`` with 0.78% (54
+of 6,882 second blocks), 45 of the 48 stay below 0.5%, the fetch rates run from 6.60 to 7.96, the
+warm-ups took 29,201 to 35,169 cycles and the measured windows 16,828 to 20,731 cycles. On the RTL
+of commit 7a1808a, whose select tag held only the exit direction and whose key nine history bits,
+8 of the 48 missed the target: ``loopset_1_13`` (5.82%), ``loopset_1_35`` (5.07%),
+``loopset_1_46`` (4.49%), ``loopset_1_45`` (4.42%), ``loopset_1_27`` (4.30%), ``loopset_1_14``
+(4.25%), ``loopset_1_24`` (4.13%) and ``loopset_1_28`` (4.09%).
 
-On the present RTL, with the 64-bit fold, the kernels with never-taken branches all stay below 4%.
-``make loopset LOOPSET_CONDS=2 LOOPSET_SEED=2 LOOPSET_COUNT=24`` gives 0.00% to 1.39%
+With never-taken branches in the bodies, the present RTL also keeps every kernel below 4%. ``make
+loopset LOOPSET_CONDS=2 LOOPSET_SEED=2 LOOPSET_COUNT=24`` gives 0.00% to 1.39%
 (``loopset_c2_2_02``) at fetch rates of 5.84 to 7.39, and ``make loopset LOOPSET_CONDS=1
 LOOPSET_SEED=3 LOOPSET_COUNT=24`` gives 0.00% to 0.83% (``loopset_c1_3_11``) at fetch rates of 6.95
 to 7.51. In the first set 112 of the 192 inner loops run more than 21 trips, so their later passes
-share the newest 64 history bits with the pass before, and this does not bring any kernel near 4%.
+lie beyond the reach of the 64 history bits, and no kernel comes near 4%.
 
 Soak runs
 ---------

@@ -145,7 +145,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.04 / 7.61 / 4.36 / 1.66 / 0.99 / 0.32 / 4.83 | `make rates` |
 | Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 0.28, loops_bits 1.76, straight 0.63, interp 0.06, recurse 0.58, ptrchase 0.70, sort 0.56, selfmod 0.00, vm_sv39 0.10, each split by cause | `make rates` |
 | Misselects on the dense counted-loop programs after warm-up: `counted_slots.S` (the requirement's kernel A) after 210,878 instructions, `counted_exits.S` (the back edges of the requirement's kernel) after 205,330, `nested_loops.S` after 238,000 | < 4% | 0.01% (1 of 7,150 second blocks), 0.21% (21 of 10,048) and 0.21% (19 of 9,155) | `make test` (`top_counted_slots`, `top_counted_exits`, `top_nested_loops`) |
-| Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.78% (loopset_1_18), fetch rates 6.60 to 7.96 | `make loopset` |
+| Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.78% (loopset_1_18), fetch rates 6.60 to 7.96. With one or two never-taken branches in every loop body (24 kernels each, seeds 3 and 2): worst 0.83% and 1.39% | `make loopset` (`LOOPSET_CONDS=1`, `=2`) |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,522,677 lookups in the 98 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
@@ -259,8 +259,9 @@ Weaknesses:
   chunks and the row drops the fold's bit 9, so while the ones of one loop enter the window as
   those of an earlier loop leave it, passes ten bits apart can meet in one row. For example, a
   40-pass loop after a 17-pass one puts its last pass in the row of passes 9, 19 and 29, whose
-  entry then never reaches the level and gives B1 alone with an override. This was worked
-  through the specification and not measured.
+  entry then never reaches the level and gives B1 alone with an override. That case was worked
+  through the specification and not measured. The generated kernels with one or two never-taken
+  branches in every loop body (`make loopset` with `LOOPSET_CONDS`) stay at or below 1.39%.
 - The 64-bit key needs seven fills for each of its contexts, so a loop that runs only a few times,
   or code whose history does not repeat, gives B1 alone more often. loops keeps only 0.03 above
   its fetch-rate target (6.53), against 6.97 with the nine-bit key and the same tag (commit
