@@ -460,7 +460,8 @@ at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units a
 up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
 hold path out of a unit output into a register, which checks a net between units with both trees
 in it. On the present RTL it misses at five of the six checks, and ``make pnr-ifu`` exits 1
-("assembled IFU: negative slack"). It ran 52 minutes and held 12.6 GB.
+("assembled IFU: negative slack"). It ran 22 minutes, and its timer held 12.8 GB when last
+sampled.
 
 .. list-table::
    :header-rows: 1
@@ -470,40 +471,41 @@ in it. On the present RTL it misses at five of the six checks, and ``make pnr-if
      - Total (ps)
      - Worst path
    * - Setup WC
-     - -79.3
-     - -7,684
-     - lk_btb's L0 key register ``u_l0.lookup_key_r`` through lk_hist into a select-table RAM of
-       lk_bp_sel. The launching clock arrives at 500.3 ps and the capturing one at 184.8 ps, so
-       the skew between the two units' trees is the miss.
+     - -55.1
+     - -3,235
+     - lk_btb's L0 key register ``u_l0.lookup_key_r`` through lk_hist into the write enable of a
+       select-table RAM of lk_bp_sel. The launching clock arrives at 499.7 ps and the capturing
+       one at 199.8 ps, so the skew between the two units' trees is the miss.
    * - Setup BC
      - 449.7
      - 0
      -
    * - Hold WC
      - -430.4
-     - -604,909
+     - -526,773
      - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
        late in lk_btb's deep tree against the input's minimum delay of 32 ps.
    * - Hold BC
      - -240.2
-     - -614,737
+     - -425,329
      - The same path.
    * - Hold WC out of a unit output
-     - -121.8
+     - -95.4
      -
-     - ``i_redirect_valid`` through lk_hist and lk_bp_sel into lk_btb's L0 pair register
-       (``u_l0.pair_r``), whose clock arrives at 494.2 ps.
+     - The IFU input ``i_redirect`` through lk_hist into lk_ftq's redirect register
+       (``u_redirect.cut_slot_r``), whose clock arrives at 273.5 ps.
    * - Hold BC out of a unit output
-     - -101.4
+     - -83.2
      -
-     - The same path.
+     - lk_bp_sel's ``from_key_r`` (clock at 115.6 ps) into lk_btb's L0 key register
+       (``u_l0.key_r``, clock at 300.1 ps).
 
 The misses are the depth of each unit's own tree, which neither the IFU's input delays nor
 the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
 143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
 balances the units would have to add that spread in front of the shallow units. The wires between
-the units are meant to have no parasitics. The run reports 6,416 drivers without parasitics and
-13,218 partly without, which were not sorted into those wires and others.
+the units are meant to have no parasitics. The run reports 6,437 drivers without parasitics and
+13,219 partly without, which were not sorted into those wires and others.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -160,7 +160,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Cells, registers, area | | 651,144 cells, 71,356 registers, 298,882 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 38.4 (lk_bp_sel), 39.9 (lk_ftq), 67.9 (lk_bp_dir), 72.9 (lk_hist), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
-| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -79.3 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -121.8 ps (WC) and -101.4 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -55.1 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -95.4 ps (WC) and -83.2 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,979 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,387 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 4,255 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,007 of 1,007), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
@@ -203,12 +203,12 @@ and the clock is ideal up to each unit's clock port, so no top-level tree balanc
 
 | Check | Worst slack (ps) | Worst path |
 | --- | --- | --- |
-| Setup WC | -79.3 | lk_btb's L0 key register `u_l0.lookup_key_r` through lk_hist into a select-table RAM of lk_bp_sel. The launching clock arrives at 500.3 ps, the capturing one at 184.8 ps |
+| Setup WC | -55.1 | lk_btb's L0 key register `u_l0.lookup_key_r` through lk_hist into the write enable of a select-table RAM of lk_bp_sel. The launching clock arrives at 499.7 ps, the capturing one at 199.8 ps |
 | Setup BC | +449.7 | |
 | Hold WC | -430.4 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, clocked late in lk_btb's deep tree against the input's minimum delay of 32 ps |
 | Hold BC | -240.2 | the same path |
-| Hold WC, out of a unit output | -121.8 | `i_redirect_valid` through lk_hist and lk_bp_sel into lk_btb's L0 pair register, whose clock arrives at 494.2 ps |
-| Hold BC, out of a unit output | -101.4 | the same path |
+| Hold WC, out of a unit output | -95.4 | the IFU input `i_redirect` through lk_hist into lk_ftq's redirect register `u_redirect.cut_slot_r`, whose clock arrives at 273.5 ps |
+| Hold BC, out of a unit output | -83.2 | lk_bp_sel's `from_key_r` (clock at 115.6 ps) into lk_btb's L0 key register (clock at 300.1 ps) |
 
 ## Known issues
 
@@ -232,7 +232,7 @@ Missed targets:
   output (see the table above). The misses show the clock skew between the units' own trees
   (mean register clock from 106.1 ps in lk_dec to 500.2 ps in lk_btb), which no top-level tree
   balances in this run. The worst setup path runs from lk_btb through lk_hist into lk_bp_sel,
-  whose clock arrives 315 ps before the launching one, and the worst hold path is the reset input
+  whose clock arrives 300 ps before the launching one, and the worst hold path is the reset input
   into lk_btb's reset register.
 - Restart pairs misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
