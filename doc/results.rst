@@ -770,11 +770,11 @@ Gate-level run and equivalence
 ------------------------------
 
 ``make gls`` runs the kept-hierarchy netlist of the present RTL alone, with no RTL of the design
-beside it, from every register and RAM read port unknown (72,979 register outputs and 228 macro
+beside it, from every register and RAM read port unknown (73,044 register outputs and 228 macro
 read ports). top_straight and top_reset_mid pass with the golden path and the predictor checks
-(3,591 and 8,248 lookups, none differing from the reference model), and none of the 20 control
+(3,623 and 8,161 lookups, none differing from the reference model), and none of the 20 control
 output bits is unknown in the last cycle of each reset, in the first cycle after it, or in any of
-the 10,387 cycles out of reset of top_reset_mid.
+the 10,394 cycles out of reset of top_reset_mid.
 
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes

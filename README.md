@@ -157,11 +157,11 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 48 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 9653e64 with an empty HOME, on an 8-core machine that was also running unit layouts, the equivalence proofs, a gate-level run and the budget timing. Within it, mutants took 856 s, coverage 1,482 s and formal 721 s | `.ci/run` |
 | A test that has passed keeps passing | all | met: every test of the list that has passed passes (`top_pair_pos1` passes again, with the one align redirect at position 1 that it requires) | `make test` |
-| Cells, registers, area | | 651,144 cells, 71,356 registers, 298,882 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 8 ps beyond the 75 ps kept (83 ps at 2,500 ps). The latest path runs inside the cache, from the fetch queue's `f1_id_r` to the fill unit's line register. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
+| Cells, registers, area | | 649,434 cells, 71,421 registers, 298,751 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 34 ps beyond the 75 ps kept (109 ps at 2,500 ps). The latest path runs from `i_redirect_valid` into lk_bp_sel's select write buffer (`u_table.pend_r`). This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 38.4 (lk_bp_sel), 39.9 (lk_ftq), 67.9 (lk_bp_dir), 72.9 (lk_hist), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -55.1 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -95.4 ps (WC) and -83.2 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
-| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (72,979 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,387 cycles out of reset of top_reset_mid | `make gls` |
+| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,044 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,394 cycles out of reset of top_reset_mid | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) and took 4,255 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,007 of 1,007), branch 99.1% (1,124 of 1,134), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (856 s) | `make mutants` |
@@ -192,7 +192,8 @@ that fall back to fixed shares and the combinational crossings between units.
 | lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
 
 All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each
-unit, two at a time) and from `make pnr-ifu`, on the present RTL. Every unit has every net routed,
+unit, two at a time) and from `make pnr-ifu`, on the present RTL. They are a new run of every unit,
+not an ECO, and the tree holds no ECO or metal-change script. Every unit has every net routed,
 no router DRC violation and its routed netlist proved equal to its RTL. The synthesis column is the
 synthesis estimate of the netlist that the layout starts from, against 2,500 ps with the 75 ps
 margin kept, and only lk_itlb meets it. The clock tree of each unit is built with a skew limit of 30
@@ -312,14 +313,15 @@ Weaknesses:
   meet that minimum (3 counted on such a deliberate test bug).
 - `top_pair_misselect_be` and `top_pair_misselect_align` require the specification's outcome, a
   redirect that drops the pair, so despite their names they make no misselect in a redirect cycle.
-- Synthesis meets the clock with 8 ps beyond the 75 ps kept, and the estimate of nearly the
+- Synthesis meets the clock with 34 ps beyond the 75 ps kept, and the estimate of nearly the
   same logic has moved by up to 38 ps between runs, so the margin can come and go. The
-  kept-hierarchy netlist (`make equiv`, `make gls`) meets the 75 ps with 18 ps to spare in the
-  same estimate, its latest path running from `i_redirect_valid` into the select write buffer.
+  kept-hierarchy netlist (`make equiv`, `make gls`, 646,382 cells) misses the 75 ps by 25 ps in
+  the same estimate, its latest path running from `i_redirect_valid` into the select write
+  buffer. That netlist is not laid out; the layouts start from the units' own synthesis.
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
-  so BC timing of those cells may be incomplete. The assembled run reports 6,416 drivers with no
+  so BC timing of those cells may be incomplete. The assembled run reports 6,437 drivers with no
   parasitics, which were not shown to be only the ideal wires between units.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
