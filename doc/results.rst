@@ -782,8 +782,9 @@ compared at their pins, so the run decides the whole netlist. On the present RTL
 with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
 from power-up. The lk_align proof ended without an answer (exit 2) from power-up,
 because no relation was found between the registers (1,173 of them found no partner), and
-again in the proof after a reset, which used up its budget. The run took 4,255 s. The routed lk_align netlist of ``make pnr``, synthesized from the unit alone, is
-proved equal to the RTL.
+again in the proof after a reset, which used up its budget. The proofs took 3,719 s after a
+synthesis of 3.4 minutes. The routed lk_align netlist of ``make pnr``, synthesized from the unit
+alone, is proved equal to the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -793,48 +794,48 @@ proved equal to the RTL.
      - Seconds
      - Result
    * - lk_btb
-     - 58,891
-     - 90
+     - 58,586
+     - 66
      - proved
    * - lk_hist
-     - 139,131
-     - 1026
+     - 142,430
+     - 778
      - proved
    * - lk_icache
-     - 85,925
-     - 1112
+     - 84,935
+     - 768
      - proved
    * - lk_bp_sel
-     - 40,224
-     - 142
+     - 40,531
+     - 83
      - proved
    * - lk_ftq
-     - 83,473
-     - 357
+     - 84,934
+     - 157
      - proved
    * - lk_bp_dir
-     - 31,786
-     - 104
+     - 31,805
+     - 40
      - proved
    * - lk_align
-     - 119,649
-     - 2942
+     - 120,146
+     - 2813
      - no answer (exit 2), from power-up and after reset
    * - lk_itlb
-     - 39,918
-     - 115
+     - 39,005
+     - 37
      - proved
    * - lk_ras_ind
-     - 31,634
-     - 189
+     - 31,624
+     - 64
      - proved
    * - lk_dec
-     - 12,368
-     - 21
+     - 12,291
+     - 10
      - proved
    * - lk_ifu, ten boxes
-     - 110
-     - 2
+     - 105
+     - 1
      - proved
 
 The seconds include synthesizing each unit alone for the proof's hints. The routed netlist of each
