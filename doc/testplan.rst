@@ -328,29 +328,29 @@ trace has been matched. The kernels are described with the golden path.
        stall in the next cycle at least twice (``misselect_then_stall``). At seed 65 it is
        reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4)
    * - ``top_pair_pos1``
-     - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
-       and an interrupt with ``after`` set must each name position 1. The run fails on the
-       align redirect and is a known failure (``make run-top_pair_pos1`` at seed 66: align
-       redirects at position 1 0 of 1, 7,364 align redirects in all, ``be_pos1`` 363,
-       ``irq_after_pos1`` 15). Its align redirects come from the chain jumps, and of the 18,923
-       two-block lookups in the P2 trace of seed 66 (``+PRED_TRACE``) none has a chain block as
-       its second block. ``call chain_0`` is an ``auipc`` and ``jalr`` pair, an indirect call,
-       so no second block follows it. The eight chain blocks evict each other from four ways,
-       and the trace shows them predicted at times with their jumps and at times as
-       fall-throughs. The code found for a chain block thus changes from round to round, and
-       the select entry before it, which must find one code in eight passes in a row, is not
-       seen at the level of 7. Interrupts at every pass through two points of the loop body
-       (0x8000_0236 and 0x8000_023e) or through ``chain_4`` or ``chain_5`` (``+IRQ_AT_PC``)
-       gave no align redirect at position 1 either. The chain therefore gives none on the
-       present design, and ``top_pair_pos1_evict`` takes over that requirement
+     - ``pair_pos1.S`` with backpressure and interrupts. Each pass runs the three random
+       branches of ``pair_mix.S``, then 72 always-taken blocks and the pair of
+       ``pos1_evict.S``: X jumps to B1, whose branch is always taken to B2, and B2 ends in a
+       jump. The taken blocks shift the random branches out of X's select row, so X reads one
+       entry in every pass and names B2 once that entry is at the level. Every fourth pass
+       calls the chain of ``pair_mix.S``, which shares B2's target-array set and evicts B2's
+       jump, so the next pair through X finds it unknown and the align redirect names position
+       1. An interrupt follows every fourth branch redirect (``+FOLLOW_EVERY=4``), so a random
+       branch resolved against its prediction in a second block is also named by an interrupt
+       with ``after`` set. A back-end redirect, an align redirect and an interrupt with
+       ``after`` set must each name position 1 at least once. At seed 66 the run reaches
+       ``be_pos1`` 192, ``align_pos1`` 112 (of 150 chain rounds) and ``irq_after_pos1`` 46, and
+       at seeds 1 to 4 ``align_pos1`` 103 to 112 and ``irq_after_pos1`` 36 to 47. With the
+       chain called only once, ``align_pos1`` is 0. Without the followed interrupts,
+       ``irq_after_pos1`` is 4 at seed 66 and 7 at seed 1
    * - ``top_pair_pos1_evict``
      - ``pos1_evict.S``: a block X jumps to B1, whose branch is always taken to B2 in the same
        line, and B2 ends in a jump. Every sixteenth pass calls the eight-block chain of
        ``pair_mix.S``, which shares B2's target-array set, so B2's entry is evicted. Eight
        filler blocks between the chain and X keep X's select row the same in every pass. Once
-       X's entry is at the level, a pair after a chain round can hold B2 with its jump unknown
-       (14 such pairs at seed 72 in the P2 trace), and the align redirect there names position
-       1 (``align_pos1``, at least once, 8 at seed 72)
+       X's entry is at the level, a pair after a chain round can hold B2 with its jump unknown,
+       and the align redirect there names position 1 (``align_pos1``, at least once, 27 at
+       seed 72)
    * - ``top_pair_sel_repl``
      - ``sel_phase.S``: a branch that changes its mind after a random 8 to 39 passes. A select
        write from the update queue must be followed by the P2 fills that raise its code to the
@@ -995,10 +995,9 @@ were taken when a run was added or changed, and not all of them again on the pre
        position 1
      - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``),
        ``top_pair_pos1_evict`` (``align_pos1``)
-     - Covered. ``top_pair_pos1`` reaches the back-end redirect (363 at seed 66) and the
-       interrupt, and fails on the align redirect, which ``top_pair_pos1_evict`` reaches (8 at
-       seed 72). A decode redirect naming position 1 (``dec_pos1``) is counted but no run
-       requires it
+     - Covered. ``top_pair_pos1`` reaches all three at seed 66 (192, 112 and 46), and
+       ``top_pair_pos1_evict`` reaches the align redirect without interrupts (27 at seed 72). A
+       decode redirect naming position 1 (``dec_pos1``) is counted but no run requires it
    * - sfence.vma by address, by ASID and by both at the top level
      - ``top_sfence_ops`` (``sfence_by_va``, ``sfence_by_asid``, ``sfence_by_both``)
      - Covered. Other runs send register operands as a flush of everything. That an entry the
@@ -1208,8 +1207,7 @@ measured count in the last column comes from ``make run-NAME`` of the run named 
    * - ``align_pos1``, ``irq_after_pos1``
      - Align redirects that win and name position 1, and back-end interrupts with ``after``
        set naming position 1
-     - ``top_pair_pos1_evict`` (the first), ``top_pair_pos1`` (the second, and it still
-       requires the first and fails)
+     - ``top_pair_pos1`` (both), ``top_pair_pos1_evict`` (the first)
    * - ``tlb_resp_reordered``, ``tlb_req_stalled``
      - L2 TLB responses that come back while an older request of the other ID is still
        outstanding, and cycles with a request waiting for ready

@@ -233,9 +233,13 @@ run-top_pair_misselect_full:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=65 \
 	  RUN_ARGS="+RETIRE_HOLD=145 +RETIRE_HOLD_EVERY=150 +REQUIRE_MISSELECT_THEN_STALL=2"
 
+# The chain evicts the jump of the second block of X's pair every fourth pass. An interrupt
+# follows every fourth branch redirect, so those of random branches in a second block name it
+# with after set.
 run-top_pair_pos1:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
-	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+REQUIRE_BE_POS1 +REQUIRE_ALIGN_POS1 +REQUIRE_IRQ_AFTER_POS1"
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_pos1.S SEED=66 \
+	  STALL=10 IRQ_EVERY=400 RUN_ARGS="+FOLLOW_EVERY=4 +REQUIRE_BE_POS1 +REQUIRE_ALIGN_POS1 \
+	  +REQUIRE_IRQ_AFTER_POS1"
 
 # An interrupt at block A in every pass makes A a restart block. Its select key then does not
 # follow what the branch did, so the whole phase reads the entry that the replacement went to.

@@ -284,9 +284,6 @@ Weaknesses:
   RTL, not from a proof on the RTL. While the select tables hold, the update queue keeps its
   select writes, and retirement waits once that queue lacks room for two; no run counts those
   waits at the top level.
-- `top_pair_pos1` needs one align redirect
-  naming position 1 of an FTQ entry and gets exactly one at its seed, so a small change of
-  pipeline timing can take it away.
 - `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
   one instruction in every pass (`+IRQ_AT_PC`), which make the first block a restart block. The
   meeting does not come from the program's own phases, `top_pair_two_exits` reaches it exactly
