@@ -347,7 +347,9 @@ trace has been matched. The kernels are described with the golden path.
      - ``pos1_evict.S``: a block X jumps to B1, whose branch is always taken to B2 in the same
        line, and B2 ends in a jump. Every sixteenth pass calls the eight-block chain of
        ``pair_mix.S``, which shares B2's target-array set, so B2's entry is evicted. Eight
-       filler blocks between the chain and X keep X's select row the same in every pass. Once
+       filler blocks lie between the chain and X, which no longer keeps the chain out of X's
+       64-bit select key, so X should read other entries for a few passes after a chain round
+       (reasoned from the key, not counted). Once
        X's entry is at the level, a pair after a chain round can hold B2 with its jump unknown,
        and the align redirect there names position 1 (``align_pos1``, at least once, 27 at
        seed 72)
