@@ -30,9 +30,9 @@ loop:
 flag_set:
   .option pop
 
-  // The flag stays within reach of T2 and its longer tables, and fifteen taken blocks push it
-  // out of X's select row
-  .rept 15
+  // 72 taken blocks put the flag past the 64 history bits of X's select row, and T4 with its
+  // 160 bits still sees it
+  .rept 72
   beq zero, zero, 1f
   c.nop
 1:
@@ -40,9 +40,9 @@ flag_set:
 
   // The flag branch mispredicts at every flag pass and the pair phase after the restart is not
   // fixed. X2 lies an odd number of blocks after X, so one of the two shapes has its X as the
-  // last block of a pair. Ten fillers keep B1's exit out of X2's select row.
+  // last block of a pair. 72 fillers keep B1's exit out of X2's select row.
   jal ra, shape
-  .rept 10
+  .rept 72
   beq zero, zero, 1f
   c.nop
 1:
