@@ -249,11 +249,11 @@ run-top_pair_sel_repl_one_key:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/sel_washed.S SEED=71 \
 	  RUN_ARGS="+REQUIRE_SEL_UPD_HIT"
 
-# An interrupt at the call to shape_long in every iteration, so that the pair through shape_long
+# An interrupt at the call to shape_long in every pass, so that the pair through shape_long
 # is predicted from the call's block as a restart block
-run-top_pair_two_exits: $(BUILD)/sw/two_exits.elf
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits.S SEED=68 \
-	  RUN_ARGS="+IRQ_AT_PC=$(call CASE_CALL_TO,two_exits,shape_long) +REQUIRE_MISSELECT_SAME_START"
+run-top_pair_two_exits: $(BUILD)/sw/two_exits_long.elf
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/two_exits_long.S SEED=68 \
+	  RUN_ARGS="+IRQ_AT_PC=$(call CASE_CALL_TO,two_exits_long,shape_long) +REQUIRE_MISSELECT_SAME_START"
 
 # The pair settles on one exit for fifteen passes before the other exit to the same target
 run-top_pair_two_exits_settle:
