@@ -35,10 +35,9 @@ First review
      - Override and misselect compare the history updates as well as the start.
      - ``top_two_exits`` (two exits of one block to one target, history checked after every
        redirect), ``top_pair_two_exits_settle`` (a misselect whose second block starts where the
-       first block's prediction goes, so only the updates differ, must happen; the older
-       ``top_pair_two_exits`` reaches it under the select count only with an interrupt at every
-       call to ``shape_long``), and every lookup the
-       reference model compares (``pred_cluster_*``, ``top_*``)
+       first block's prediction goes, so only the updates differ, must happen, and
+       ``top_pair_two_exits`` requires the same with the block before the pair a restart
+       block), and every lookup the reference model compares (``pred_cluster_*``, ``top_*``)
    * - 3
      - A mispredicted indirect call restores its block's checkpoint and loses its own push. The
        same holds for a mispredicted return's pop.

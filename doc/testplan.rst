@@ -371,31 +371,33 @@ trace has been matched. The kernels are described with the golden path.
        whatever the branch did, so the replacement is written to the entry the next passes read.
        The meeting is the same as above
    * - ``top_pair_two_exits``
-     - ``two_exits.S``: a misselect whose second block starts where the first block's
-       prediction goes, so only the history updates differ (``misselect_same_start``, at least
-       once). The back end interrupts every iteration at the call to ``shape_long``
-       (``+IRQ_AT_PC``), so the pair through ``shape_long`` is predicted from the call's block
-       as a restart block. That select key is read while ``shape_long`` is predicted through
-       more than one of its three exits, all of which go to one target, and once its entry has
-       reached the level on one exit the first block is predicted through another. ``make
-       run-top_pair_two_exits`` measured 1 at seed 68, with 700 interrupts, and the same
-       settings at seeds 69 and 70 gave 1 each, so the margin is a single event. Without the
-       interrupts none was reached at seed 68 (36 misselects). The exits of the periodic phase
-       repeat every seven passes, so a select row that sees both exits of a shape never reaches
-       the level of 7, and in the random phase the select row of the block before
-       ``shape_long`` tells its exits apart as the direction tables do
+     - ``two_exits_long.S``: ``shape_long`` of ``two_exits.S``, whose three exits go to one
+       target beyond the next-plus-one line, called once a pass. Fifteen passes in sixteen
+       leave it through its jump, and the sixteenth clears a or, every other time, b, so that
+       one of its two branches is taken. The two flag branches that set a and b lie 72 taken
+       blocks before the call, past the 64 history bits of the call's select row and within
+       the 160 bits of T4. The back end interrupts every pass at the call (``+IRQ_AT_PC``), so
+       the pair through ``shape_long`` is predicted from the call's block as a restart block,
+       which has one select key in every pass. That entry reaches the level on the jump, and
+       once T4 has learned the flags, the flag pass predicts ``shape_long`` through a branch
+       while the pair still claims the jump (``misselect_same_start``, at least once). ``make
+       run-top_pair_two_exits`` measured 30 at seed 68, with 640 interrupts, and seeds 69 and
+       70 gave 30 each. With ``+SEL_WATCH_PC`` at the call, seed 68 counted 30 misselects among
+       the pairs predicted from it. Without the interrupts seed 68 gave 15
    * - ``top_pair_two_exits_settle``
-     - ``two_exits_settle.S``: two shapes of ``if (a && b)`` whose two branches go to one
-       target, called one after the other in every pass. Fifteen passes in sixteen take the
-       first branch and the sixteenth takes the second. A flag branch decides the pass and lies
-       fifteen taken blocks before the first call, so the tagged tables with 25 or more bits
-       of history see it and the select row of X does not. X's entry reaches the level in the
-       fifteen passes, and in the flag pass the first block predicts the second branch while
-       the pair still claims the first (``misselect_same_start``, at least once, 27 at seed
-       71). The flag branch itself is mispredicted in every flag pass, and the pair phase after
-       that restart can differ, so the second call lies an odd number of blocks after the
-       first and one of them is the last block of a pair. The fillers branch over a
-       ``c.nop``, because a branch to the next instruction leaves them inside one block
+     - ``two_exits_settle.S``: two shapes of ``if (a && b)`` whose two branches go to one target,
+       called one after the other in every pass. Fifteen passes in sixteen take the first branch and
+       the sixteenth takes the second. A flag branch decides the pass and lies 72 taken blocks
+       before the first call, so T4 sees it and the 64 history bits of X's select row do not. X's
+       entry reaches the level in the fifteen passes, and in the flag pass the first block predicts
+       the second branch while the pair still claims the first (``misselect_same_start``, at least
+       once, 16 at seed 71, and the same settings at seeds 1 and 2 gave 16 each). The first branch
+       of each shape is mispredicted in five flag passes, with the base table and then T1 to T4 as
+       provider, before T4 holds the flag. The flag branch itself is mispredicted in every flag
+       pass, and the pair phase after that restart can differ, so the second call lies an odd number
+       of blocks after the first and one of them is the last block of a pair. The 72 fillers between
+       the calls keep the first shape's exit out of the second call's select row. The fillers branch
+       over a ``c.nop``, because a branch to the next instruction leaves them inside one block
    * - ``top_tlb_reorder``
      - ``sfence_walk.S`` with walks of 80 to 200 cycles and the L2 TLB request ready low 30% of
        cycles. Walk responses must return out of request order, the request must wait, and an
@@ -1026,7 +1028,7 @@ were taken when a run was added or changed, and not all of them again on the pre
        the other code
    * - Two exits of one block to one target inside one pair
      - ``top_pair_two_exits``, ``top_pair_two_exits_settle`` (``misselect_same_start``)
-     - Covered by ``top_pair_two_exits_settle`` (27 at seed 71) and ``top_pair_two_exits`` (1
+     - Covered by ``top_pair_two_exits_settle`` (16 at seed 71) and ``top_pair_two_exits`` (30
        at seed 68, with an interrupt at every call to ``shape_long``)
    * - A restart pair with a second block
      - ``top_restart_pairs`` (``restart_pair``, at least 150)
@@ -1204,7 +1206,7 @@ measured count in the last column comes from ``make run-NAME`` of the run named 
        (2 at seed 67)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
-     - ``top_pair_two_exits_settle`` (27 at seed 71), ``top_pair_two_exits`` (1 at seed 68)
+     - ``top_pair_two_exits_settle`` (16 at seed 71), ``top_pair_two_exits`` (30 at seed 68)
    * - ``align_pos1``, ``irq_after_pos1``
      - Align redirects that win and name position 1, and back-end interrupts with ``after``
        set naming position 1

@@ -287,11 +287,12 @@ Weaknesses:
 - `top_pair_pos1` needs one align redirect
   naming position 1 of an FTQ entry and gets exactly one at its seed, so a small change of
   pipeline timing can take it away.
-- `top_pair_sel_repl` and `top_pair_two_exits` reach their meetings through interrupts aimed at
-  one instruction in every pass (`+IRQ_AT_PC`), which make the first block a restart block. The
-  meeting does not come from the program's own phases, `top_pair_two_exits` reaches it exactly
-  once at each of three seeds, and the aimed interrupt retires the older held instructions
-  before their resolve time.
+- `top_pair_sel_repl` reaches its meeting through an interrupt aimed at one instruction in every
+  pass (`+IRQ_AT_PC`), which makes the first block a restart block. The meeting does not come
+  from the program's own phases, and the aimed interrupt retires the older held instructions
+  before their resolve time. `top_pair_two_exits` aims the same interrupt so that the block
+  before its pair is a restart block, and it reaches its meeting 30 times at seed 68 (15 without
+  the interrupts).
 - The directed runs added for the meetings and resets run one pattern at one seed each.
 - The whole-state recovery check compares the align and decode recoveries only where the restart
   block retires, and a redirect aimed at a pair is chosen by its start.
