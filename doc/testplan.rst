@@ -366,10 +366,18 @@ trace has been matched. The kernels are described with the golden path.
        seed 67 the update queue then made 18 select writes, and none of their codes was raised
        past count 3
    * - ``top_pair_sel_repl_one_key``
-     - ``sel_washed.S``: the same branch, followed by eleven taken jumps, with phases of 32 to 63
-       passes one way and 2 to 9 the other that no branch ends. Block A then has one select key
-       whatever the branch did, so the replacement is written to the entry the next passes read.
-       The meeting is the same as above
+     - ``sel_washed.S``: the same branch, taken in phases of 32 to 63 passes and not taken in
+       phases of 2 to 9 that no branch ends, followed by 66 taken jumps. These fill the 64
+       history bits that block A's select row folds, so A has one select key whatever the branch
+       did, and the replacement is written to the entry the next passes read. The jump into the
+       first of them goes to the next instruction, so that block is a restart block, and A ends
+       a pair, so the pair that holds B is predicted from A. The replacements are written when the
+       branch turns taken, and the long phase that follows confirms them. The meeting is the same
+       as above. ``make run-top_pair_sel_repl_one_key`` measured 44 at seed 71, one for each of
+       the 44 update-queue select writes, and seed 5 with ``STALL=20`` and ``RESOLVE=6`` gave 44
+       as well. With the branch taken in the short phases instead, the replacements still come
+       only from turns to taken, each short phase ends before seven fills have confirmed its
+       replacement, and seed 71 gave no hit (9 ``sel_upd_miss``)
    * - ``top_pair_two_exits``
      - ``two_exits.S``: a misselect whose second block starts where the first block's
        prediction goes, so only the history updates differ (``misselect_same_start``, at least
@@ -1018,7 +1026,7 @@ were taken when a run was added or changed, and not all of them again on the pre
    * - A replacement-selector write, then the fills that confirm it and a pair through that
        block without a misselect
      - ``top_pair_sel_repl_one_key``, ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Covered (6 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
+     - Covered (44 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
        valid bit clear, and seven fills in a row that find its code with the block firm bring
        it to the level. ``top_pair_sel_repl`` (``sel_phase.S``) reaches it only with an
        interrupt at block A in every pass, because A's select key otherwise follows the
@@ -1200,7 +1208,7 @@ measured count in the last column comes from ``make run-NAME`` of the run named 
        the level again. A P2 write of another code, or any P2 write to the key before a lookup
        issued after the update-queue write reached P2, ends the sequence, and a new update-queue
        write starts it again
-     - ``top_pair_sel_repl_one_key`` (the first, 6 measured at seed 71), ``top_pair_sel_repl``
+     - ``top_pair_sel_repl_one_key`` (the first, 44 measured at seed 71), ``top_pair_sel_repl``
        (2 at seed 67)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started

@@ -1,10 +1,13 @@
-// The branch of sel_phase.S with eleven taken jumps between it and the next pass, and with phases
+// The branch of sel_phase.S with 66 taken jumps between it and the next pass, and with phases
 // that no branch ends. The history and path bits that reach a select row then never depend on
 // the branch, so block A keeps one select key, and the update queue's replacement lands on the
 // entry that the next passes read and confirm. Short phases of 2 to 9 passes go one way and long
-// ones of 32 to 63 passes the other, so the branch cannot learn where a phase ends.
+// ones of 32 to 63 passes the other, so the branch cannot learn where a phase ends. The branch is
+// taken in the long phases, because only its turns to taken were seen to make a replacement
+// write, and a long phase leaves room for the seven fills that confirm it.
 
 #define PASSES 2400
+#define WASH_JUMPS 65
 #define STATE_SEED 0x2545f4914f6cdd1d
 
   .option norvc
@@ -28,13 +31,13 @@ main:
 pass:
   // block A, and the sum the pass must add, 1 plus 2 or 3
   addi s1, s1, 1
-  addi s6, s6, 4
-  sub s6, s6, s3
+  addi s6, s6, 3
+  add s6, s6, s3
   j block_b
 
   .balign 32
 block_b:
-  beqz s3, 1f
+  bnez s3, 1f
   addi s1, s1, 2
   j 2f
   .balign 32
@@ -70,39 +73,19 @@ block_b:
   addi s0, s0, -1
   j wash0
 
-  // Both ways of the branch add their own bits, which these jumps push out of A's select row
+  // Both ways of the branch add their own bits, which these jumps push out of A's select row.
+  // The row folds the 64 newest bits of A's snapshot, which lags A by two blocks, so 64 of these
+  // jumps and the two jumps before wash0 put 66 ones there. wash0 is a restart block, because
+  // the jump into it goes to the next instruction, and its restart pair holds it alone, because
+  // a jump's code is SEL_LONG. A is the 66th block after wash0, so A ends a pair and the pair
+  // after it, which holds B, is predicted from A.
   .balign 32
 wash0:
-  j wash1
+  .rept WASH_JUMPS
+  j 1f
   .balign 32
-wash1:
-  j wash2
-  .balign 32
-wash2:
-  j wash3
-  .balign 32
-wash3:
-  j wash4
-  .balign 32
-wash4:
-  j wash5
-  .balign 32
-wash5:
-  j wash6
-  .balign 32
-wash6:
-  j wash7
-  .balign 32
-wash7:
-  j wash8
-  .balign 32
-wash8:
-  j wash9
-  .balign 32
-wash9:
-  j wash10
-  .balign 32
-wash10:
+1:
+  .endr
   bnez s0, pass
 
 done:
