@@ -2,9 +2,7 @@
 // that no branch ends. The history and path bits that reach a select row then never depend on
 // the branch, so block A keeps one select key, and the update queue's replacement lands on the
 // entry that the next passes read and confirm. Short phases of 2 to 9 passes go one way and long
-// ones of 32 to 63 passes the other, so the branch cannot learn where a phase ends. The branch is
-// taken in the long phases, because only its turns to taken were seen to make a replacement
-// write, and a long phase leaves room for the seven fills that confirm it.
+// ones of 32 to 63 passes the other, so the branch cannot learn where a phase ends.
 
 #define PASSES 2400
 #define WASH_JUMPS 65
@@ -53,7 +51,9 @@ block_b:
   xor s2, s2, t0
   j 3f
 
-  // at the end of a phase, turn and load 32 to 63 passes one way or 2 to 9 the other
+  // At the end of a phase, turn and load 32 to 63 taken passes or 2 to 9 not taken. Only the
+  // turns to taken were seen to make a replacement write, and a long phase leaves room for the
+  // seven fills that confirm it.
   .balign 32
 3:
   addi s4, s4, -1
