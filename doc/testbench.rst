@@ -64,8 +64,9 @@ after acceptance. The redirect target and privilege are always those of the next
 
 The start-up code reaches ``lk_exit`` after ``main`` returns through a c.j to the next
 instruction, so every run that ends its program has one redirect of the second kind.
-``false_half.S``, ``pair_drop_align.S``, ``parity_fence_cycle.S`` and ``sel_washed.S`` also hold
-many jumps to the next instruction, and their runs get a back-end redirect at each.
+``false_half.S``, ``pair_drop_align.S``, ``parity_fence_cycle.S``, ``sel_washed.S`` and
+``misselect_full.S`` also hold many jumps to the next instruction, and their runs get a back-end
+redirect at each.
 
 Instructions retire in order ``RESOLVE`` cycles after acceptance. A block is named on
 ``i_retire_ftq`` once an instruction of a younger block has retired, or once the redirect that

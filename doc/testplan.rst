@@ -323,10 +323,19 @@ trace has been matched. The kernels are described with the golden path.
        times (``dec_after_align``), each followed by decode's own redirect, at the stale jump and
        to its own target, winning in the next cycle
    * - ``top_pair_misselect_full``
-     - ``pair_mix.S`` with retire naming held 145 of every 150 cycles, so the FTQ stays near
-       full and is often written with one entry free. A misselect must be followed by the FTQ
-       stall in the next cycle at least twice (``misselect_then_stall``). At seed 65 it is
-       reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4)
+     - ``misselect_full.S`` with retire naming held 450 of every 460 cycles. Each of the eight
+       segments of a pass ends in a jump to the next instruction, so the block after it is a
+       restart block, and a phase counter turns the segment's two branches the other way once in
+       ten passes. The tagged tables foresee that from the first branch, but the restart select
+       entry sees no history, so the restart pair misselects in that pass, and the nine passes
+       between bring the entry back to the level. Each redirect in a hold keeps the FTQ entries
+       older than its block, so the FTQ creeps up to the stall level, and in many holds one
+       redirect leaves a single entry free for its restart pair. A misselect must be followed by
+       the FTQ stall in the next cycle at least twice (``misselect_then_stall``). ``make
+       run-top_pair_misselect_full`` measured 21 at seed 65 among 671 misselects. Seeds 1 and 2
+       gave 21, ``STALL=10`` gave 20, ``RESOLVE=20`` gave 18, and holds of 400 to 1,000 cycles
+       gave 21 to 26. A hold of 300 of 310 cycles gave 3. ``pair_mix.S`` gave none with a hold
+       of 145 of 150 cycles (198 misselects) and 0 to 8 with holds of 300 to 1,000 cycles
    * - ``top_pair_pos1``
      - ``pair_mix.S`` with backpressure and interrupts. A back-end redirect, an align redirect
        and an interrupt with ``after`` set must each name position 1. The run fails on the
@@ -998,7 +1007,7 @@ were taken when a run was added or changed, and not all of them again on the pre
        redirects at pairs entering P2, and the align run uses ``pair_drop_align.S``
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
-     - Covered
+     - Covered (21 at seed 65)
    * - A back-end redirect, an align redirect and an interrupt with ``after`` set naming
        position 1
      - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``),

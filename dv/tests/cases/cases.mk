@@ -226,12 +226,13 @@ run-top_pair_dropped_misselect_align:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_drop_align.S SEED=70 \
 	  RESOLVE=8 RUN_ARGS="+REQUIRE_DROPPED_MISSELECT_ALIGN"
 
-# Retire naming held 145 of every 150 cycles. The FTQ then stays near full, and the redirects
-# in each hold drop it a few entries below the stall level, so many pairs are written with one
-# entry free. A hold of 150 of 200 met no misselect there once select entries carried a tag.
+# Retire naming held 450 of every 460 cycles. Each redirect in a hold keeps the entries older
+# than its block, so the FTQ creeps up to the stall level, and in many holds one redirect leaves
+# a single entry free for its restart pair. A hold of 300 of 310 cycles met a misselect there
+# only three times.
 run-top_pair_misselect_full:
-	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=65 \
-	  RUN_ARGS="+RETIRE_HOLD=145 +RETIRE_HOLD_EVERY=150 +REQUIRE_MISSELECT_THEN_STALL=2"
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/misselect_full.S SEED=65 \
+	  RUN_ARGS="+RETIRE_HOLD=450 +RETIRE_HOLD_EVERY=460 +REQUIRE_MISSELECT_THEN_STALL=2"
 
 run-top_pair_pos1:
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/pair_mix.S SEED=66 \
