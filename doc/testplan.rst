@@ -323,10 +323,19 @@ trace has been matched. The kernels are described with the golden path.
        times (``dec_after_align``), each followed by decode's own redirect, at the stale jump and
        to its own target, winning in the next cycle
    * - ``top_pair_misselect_full``
-     - ``pair_mix.S`` with retire naming held 145 of every 150 cycles, so the FTQ stays near
-       full and is often written with one entry free. A misselect must be followed by the FTQ
-       stall in the next cycle at least twice (``misselect_then_stall``). At seed 65 it is
-       reached 8 times among 523 misselects (4 to 8 at seeds 1 to 4)
+     - ``misselect_full.S`` with retire naming held 450 of every 460 cycles. Each of the eight
+       segments of a pass ends in a jump to the next instruction, so the block after it is a
+       restart block, and a phase counter turns the segment's two branches the other way once in
+       ten passes. The tagged tables foresee that from the first branch, but the restart select
+       entry sees no history, so the restart pair misselects in that pass, and the nine passes
+       between bring the entry back to the level. Each redirect in a hold keeps the FTQ entries
+       older than its block, so the FTQ creeps up to the stall level, and in many holds one
+       redirect leaves a single entry free for its restart pair. A misselect must be followed by
+       the FTQ stall in the next cycle at least twice (``misselect_then_stall``). ``make
+       run-top_pair_misselect_full`` measured 21 at seed 65 among 671 misselects. Seeds 1 and 2
+       gave 21, ``STALL=10`` gave 20, ``RESOLVE=20`` gave 18, and holds of 400 to 1,000 cycles
+       gave 21 to 26. A hold of 300 of 310 cycles gave 3. ``pair_mix.S`` gave none with a hold
+       of 145 of 150 cycles (198 misselects) and 0 to 8 with holds of 300 to 1,000 cycles
    * - ``top_pair_pos1``
      - ``pair_pos1.S`` with backpressure and interrupts. Each pass runs the three random
        branches of ``pair_mix.S``, then 72 always-taken blocks and the pair of
@@ -368,10 +377,18 @@ trace has been matched. The kernels are described with the golden path.
        seed 67 the update queue then made 18 select writes, and none of their codes was raised
        past count 3
    * - ``top_pair_sel_repl_one_key``
-     - ``sel_washed.S``: the same branch, followed by eleven taken jumps, with phases of 32 to 63
-       passes one way and 2 to 9 the other that no branch ends. Block A then has one select key
-       whatever the branch did, so the replacement is written to the entry the next passes read.
-       The meeting is the same as above
+     - ``sel_washed.S``: the same branch, taken in phases of 32 to 63 passes and not taken in
+       phases of 2 to 9 that no branch ends, followed by 66 taken jumps. These fill the 64
+       history bits that block A's select row folds, so A has one select key whatever the branch
+       did, and the replacement is written to the entry the next passes read. The jump into the
+       first of them goes to the next instruction, so that block is a restart block, and A ends
+       a pair, so the pair that holds B is predicted from A. The replacements are written when the
+       branch turns taken, and the long phase that follows confirms them. The meeting is the same
+       as above. ``make run-top_pair_sel_repl_one_key`` measured 44 at seed 71, one for each of
+       the 44 update-queue select writes, and seed 5 with ``STALL=20`` and ``RESOLVE=6`` gave 44
+       as well. With the branch taken in the short phases instead, the replacements still come
+       only from turns to taken, each short phase ends before seven fills have confirmed its
+       replacement, and seed 71 gave no hit (9 ``sel_upd_miss``)
    * - ``top_pair_two_exits``
      - ``two_exits_long.S``: ``shape_long`` of ``two_exits.S``, whose three exits go to one
        target beyond the next-plus-one line, called once a pass. Fifteen passes in sixteen
@@ -994,7 +1011,7 @@ were taken when a run was added or changed, and not all of them again on the pre
        redirects at pairs entering P2, and the align run uses ``pair_drop_align.S``
    * - A misselect with one FTQ entry free
      - ``top_pair_misselect_full`` (``misselect_then_stall``)
-     - Covered
+     - Covered (21 at seed 65)
    * - A back-end redirect, an align redirect and an interrupt with ``after`` set naming
        position 1
      - ``top_pair_pos1`` (``be_pos1``, ``align_pos1``, ``irq_after_pos1``),
@@ -1021,7 +1038,7 @@ were taken when a run was added or changed, and not all of them again on the pre
    * - A replacement-selector write, then the fills that confirm it and a pair through that
        block without a misselect
      - ``top_pair_sel_repl_one_key``, ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Covered (6 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
+     - Covered (44 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
        valid bit clear, and seven fills in a row that find its code with the block firm bring
        it to the level. ``top_pair_sel_repl`` (``sel_phase.S``) reaches it only with an
        interrupt at block A in every pass, because A's select key otherwise follows the
@@ -1203,7 +1220,7 @@ measured count in the last column comes from ``make run-NAME`` of the run named 
        the level again. A P2 write of another code, or any P2 write to the key before a lookup
        issued after the update-queue write reached P2, ends the sequence, and a new update-queue
        write starts it again
-     - ``top_pair_sel_repl_one_key`` (the first, 6 measured at seed 71), ``top_pair_sel_repl``
+     - ``top_pair_sel_repl_one_key`` (the first, 44 measured at seed 71), ``top_pair_sel_repl``
        (2 at seed 67)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
