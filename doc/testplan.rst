@@ -1392,7 +1392,7 @@ if one of those points was hit. The RAM wrappers choose their macro shape in the
 ``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
 for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
-.. list-table:: Coverage measured by ``make coverage`` on commit 9653e64
+.. list-table:: Coverage measured by ``make coverage`` on commit 4c4d5c6
    :header-rows: 1
    :widths: 30 35 35
 
@@ -1403,8 +1403,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (43 of 43)
      - 100.0% (58 of 58)
    * - lk_bp_sel
-     - 100.0% (189 of 189)
-     - 98.3% (173 of 176)
+     - 99.5% (190 of 191)
+     - 98.3% (175 of 178)
    * - lk_btb
      - 100.0% (40 of 40)
      - 100.0% (62 of 62)
@@ -1436,33 +1436,37 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (2 of 2)
      - 100.0% (2 of 2)
    * - Total
-     - 100.0% (1,007 of 1,007)
-     - 99.1% (1,124 of 1,134)
+     - 99.9% (1,008 of 1,009)
+     - 99.1% (1,126 of 1,136)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator keeps a
 stray upper bit when it is taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-within ``.ci/run`` on a clean clone of commit 9653e64. The two runs listed as known failures fail
+within ``.ci/run`` on a clean clone of commit 4c4d5c6. The two runs listed as known failures fail
 there too and give no data, so the figures come from the other simulations of the list. No point
 is excluded, and the six cover-point pairs of the Cover points section are all hit. The points
 never hit are these:
 
 ::
 
-   rtl/units/lk_bp_sel_fp.sv:569 branch if
+   rtl/units/lk_bp_sel_fp.sv:589 branch if
+   rtl/units/lk_bp_sel_fp.sv:597 line case
    rtl/units/lk_bp_sel_table.sv:160 branch if
    rtl/units/lk_bp_sel_table.sv:326 user c_hold_deep
    rtl/units/lk_bp_sel_table.sv:348 branch if
    rtl/units/lk_ftq_redirect.sv:69 branch if
    rtl/units/lk_ftq_redirect.sv:75 branch if
    rtl/units/lk_ftq_redirect.sv:80 branch if
-   rtl/units/lk_hist_updq.sv:97 branch if
    rtl/units/lk_hist_updq.sv:98 branch if
    rtl/units/lk_hist_updq.sv:99 branch if
+   rtl/units/lk_hist_updq.sv:100 branch if
    rtl/units/lk_icache_queue.sv:116 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
-sources beside it.
+sources beside it. The two points of ``lk_bp_sel_fp.sv`` lie in ``c2_reference``, the plain-add
+copy of the selected-block rule that an assertion compares against: a branch of its fall-through
+case and its ``SEL_PREV`` case, so in these runs that assertion never compared a ``SEL_PREV``
+code.
 
 Override and restart counts
 ---------------------------
