@@ -155,7 +155,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 19 minutes (1,111 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 4c4d5c6 with an empty HOME, on an 8-core machine that was also running two helpers' simulations and a deliberate-test-bug run. Within it, mutants took 348 s, coverage 621 s and formal 303 s | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 19 minutes (1,111 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 4c4d5c6 with an empty HOME, on an 8-core machine that was also running other simulations and the deliberate test bugs. Within it, mutants took 348 s, coverage 621 s and formal 303 s | `.ci/run` |
 | A test that has passed keeps passing | all | met: every test of the list that has passed passes. Five directed runs whose programs relied on the nine-bit select key no longer reached their required meetings with the 64-bit key, and their stimulus was re-aimed so that the program reaches the meeting by construction, with no required count lowered (`top_pair_pos1`, `top_pair_misselect_full`, `top_pair_sel_repl_one_key`, `top_pair_two_exits`, `top_pair_two_exits_settle`; [doc/testplan.rst](doc/testplan.rst)) | `make test` |
 | Cells, registers, area | | 649,434 cells, 71,421 registers, 298,751 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 34 ps beyond the 75 ps kept (109 ps at 2,500 ps). The latest path runs from `i_redirect_valid` into lk_bp_sel's select write buffer (`u_table.pend_r`). This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
