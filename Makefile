@@ -80,13 +80,16 @@ PNR_IFU_DIR = $(BUILD)/pnr/lk_ifu
 PNR_IFU_UNITS = $(foreach unit,$(BUDGET_UNITS),\
   $(firstword $(subst =, ,$(unit)))=$(BUILD)/pnr/$(lastword $(subst =, ,$(unit)))/results/asap7/$(lastword $(subst =, ,$(unit)))/base)
 
+# The units' repair may use the low-threshold cells as well
+PNR_IFU_STD_LIBS = $(STD_LIBS_SS) $(subst _RVT_,_LVT_,$(STD_LIBS_SS))
+
 pnr-ifu: $(EQ_HIER_NETLIST)
 	rm -rf $(PNR_IFU_DIR)
 	mkdir -p $(PNR_IFU_DIR)
 	awk '/^module /{ keep = ($$2 == "$(DESIGN_TOP)" || index($$2, "$(DESIGN_TOP)(") == 1) } \
 	  keep { print } /^endmodule/ { keep = 0 }' $(EQ_HIER_NETLIST) > $(PNR_IFU_DIR)/top.v
 	TOP_NETLIST=$(PNR_IFU_DIR)/top.v UNITS="$(PNR_IFU_UNITS)" SDC=syn/lk_ifu.sdc \
-	  WC_LIBS="$(STD_LIBS_SS) $(MACRO_LIBS)" BC_LIBS="$(subst _SS_,_FF_,$(STD_LIBS_SS)) $(MACRO_LIBS)" \
+	  WC_LIBS="$(PNR_IFU_STD_LIBS) $(MACRO_LIBS)" BC_LIBS="$(subst _SS_,_FF_,$(PNR_IFU_STD_LIBS)) $(MACRO_LIBS)" \
 	  REPORT_DIR=$(PNR_IFU_DIR) sta -no_splash -exit syn/ifu_timing.tcl > $(PNR_IFU_DIR)/sta.log 2>&1 || \
 	  { grep -E '^Error' $(PNR_IFU_DIR)/sta.log | head -5; echo "assembled IFU not timed"; exit 1; }
 	@cat $(PNR_IFU_DIR)/summary.txt

@@ -17,6 +17,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(LK_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(LK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# The repair may swap a cell for its low-threshold twin of the same footprint
+export ASAP7_USE_VT = RVT LVT
+
 # Corners: WC for the single-corner steps, both for timing and repair
 export CORNER = WC
 export CORNERS = WC BC
