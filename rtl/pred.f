@@ -14,6 +14,7 @@ rtl/units/lk_ftq_redirect.sv
 rtl/units/lk_ftq_retire.sv
 rtl/units/lk_ftq.sv
 rtl/units/lk_btb_l0.sv
+rtl/units/lk_btb_way.sv
 rtl/units/lk_btb.sv
 rtl/units/lk_bp_dir_resolve.sv
 rtl/units/lk_bp_dir_update.sv

@@ -159,7 +159,7 @@ module lk_btb
   logic   [BTB_WAYS-1:0][WBUF_CNT_W-1:0]              way_count;
 
   for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
-    lk_ram_2copy_wbuf #(
+    lk_btb_way #(
         .DEPTH  (BTB_SETS),
         .WIDTH  (ENTRY_W),
         .ENTRIES(WBUF_ENTRIES)
