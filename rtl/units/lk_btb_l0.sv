@@ -7,6 +7,8 @@
 // key, or else the lowest invalid entry, or else the lowest entry not used since the used bits
 // were last cleared. An entry whose claim P2 found right is confirmed and survives the next write
 // to its key. Writes land at the clock edge, so a lookup in the write cycle sees the old contents.
+// The pair of a write arrives late, so it waits a cycle in a staging register, from which a lookup
+// of its entry reads it until it reaches the entry.
 module lk_btb_l0
   import lk_pkg::*;
   import lk_l0_pkg::*;
@@ -78,10 +80,19 @@ module lk_btb_l0
     assign lookup_match[e] = valid_r[e] && (key_r[e] == lookup_key_r);
   end
 
+  // A match on the staged entry takes the staged pair
+  logic     [L0_ENTRIES-1:0] stage_entry_r;
+  l0_pair_t                  stage_pair_r;
+  logic     [L0_ENTRIES-1:0] entry_match;
+  logic                      stage_match;
+
+  assign entry_match = lookup_match & ~stage_entry_r;
+  assign stage_match = |(lookup_match & stage_entry_r);
+
   always_comb begin
-    lookup_pair = '0;
+    lookup_pair = stage_pair_r & {$bits(l0_pair_t) {stage_match}};
     for (int e = 0; e < L0_ENTRIES; e++) begin
-      lookup_pair = lookup_pair | (pair_r[e] & {$bits(l0_pair_t) {lookup_match[e]}});
+      lookup_pair = lookup_pair | (pair_r[e] & {$bits(l0_pair_t) {entry_match[e]}});
     end
   end
 
@@ -174,13 +185,23 @@ module lk_btb_l0
     end
   end
 
-  // Keys and pairs
+  // Keys, and pairs through the staging register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_entry_r <= '0;
+    end else begin
+      stage_entry_r <= write_made_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write.valid) stage_pair_r <= i_write.pair;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < L0_ENTRIES; e++) begin
-      if (write_made_mask[e]) begin
-        key_r[e]  <= write_key;
-        pair_r[e] <= i_write.pair;
-      end
+      if (write_made_mask[e]) key_r[e] <= write_key;
+      if (stage_entry_r[e]) pair_r[e] <= stage_pair_r;
     end
   end
 
@@ -242,6 +263,9 @@ module lk_btb_l0
   a_no_write_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_flush |-> !i_write.valid)
   else $error("lk_btb_l0: write during the walk");
+
+  c_staged_pair_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) lookup_valid_r && stage_match);
 
   a_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_armed) i_write.valid |-> !$isunknown(
