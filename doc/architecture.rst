@@ -170,7 +170,9 @@ reads its rows through copy 1, which only the second block of a pair uses, so it
 without a second lookup: a single-block lookup, a full FTQ, the dead cycles of a redirect or a P2
 correction. In the next cycle the rows that change go into a write buffer in front of each RAM
 (``lk_ram_2copy_wbuf``), four rows for each direction RAM and two for each target way and the
-indirect table. The buffer writes each copy on its own, in a cycle in which that copy is not read,
+indirect table. The target ways use their own copy of it (``lk_btb_way``), which forms every
+address select and row enable from the other inputs, so that the late lookup address passes a
+single AND-OR on its way to the 32 macros. The buffer writes each copy on its own, in a cycle in which that copy is not read,
 and every read (both lookups and the update's own) compares its registered row address against the
 buffer and takes the buffered row over the RAM's. A lookup therefore sees an update from the cycle
 after the update's read, whether or not the row has reached the RAM. An update goes only while every

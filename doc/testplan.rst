@@ -28,6 +28,12 @@ Unit tests
        its address in or before its cycle, and the buffer must fill at least once.
    * - ``ram_random_init``
      - The same from a random start state of ``lk_ram_1p``
+   * - ``btb_way_seed1``, ``btb_way_seed2``
+     - ``lk_btb_way`` (one target-array way, 1,024 x 239 on four macros per copy) beside
+       ``lk_ram_2copy_wbuf`` of the same shape, under the same traffic as the buffer cases above:
+       both lookups, the update read and the buffer count must equal the wrapper's in every cycle,
+       every read of a written row must return the model's row, and the buffer must fill and a
+       lone lookup must move to copy 1 at least once.
    * - ``axi_mem_bfm``, ``l2tlb_bfm``
      - The memory and L2 TLB models themselves: bytes against the ELF program headers, error
        lines, P-line patches, walks of the ``vm_sv39`` page map, and a reset with bursts or walks
