@@ -180,6 +180,13 @@ writes the queue holds P0 until it is back to 12. The restart pair ignores the h
 starts in the cycle it enters P0. The rate runs count the cycles the hold costs (``make rates``,
 table_update and update_hold).
 
+The tagged direction tables keep the same buffer in a module of their own (``lk_bp_dir_table``),
+because the folded history of a lookup's snapshot reaches lk_bp_dir only about 250 ps before the
+clock edge. There the address select runs on the rest of the index, and the folded history is
+XORed onto the chosen address last, one gate ahead of the macro pins. A lookup also reads both
+macros of its copy and picks one with a registered row bit, so the macro enables never wait for the
+address.
+
 An indirect exit whose lookup misses the indirect table takes the target array's long target. A
 block can learn an indirect slot without executing it (align saw it behind a cut), which leaves the
 zero long target of a new entry there. The slot's type does not change afterwards, so a write for a

@@ -17,6 +17,7 @@ rtl/units/lk_btb_l0.sv
 rtl/units/lk_btb.sv
 rtl/units/lk_bp_dir_resolve.sv
 rtl/units/lk_bp_dir_update.sv
+rtl/units/lk_bp_dir_table.sv
 rtl/units/lk_bp_dir.sv
 rtl/units/lk_bp_sel_c2.sv
 rtl/units/lk_bp_sel_pick.sv

@@ -103,6 +103,7 @@ module lk_bp_dir
   logic        [   LOOKUPS-1:0]                 lookup_en;
   dir_link_t   [   LOOKUPS-1:0]                 lookup_link;
   logic        [   LOOKUPS-1:0][BASE_IDX_W-1:0] lookup_idx;
+  tagged_idx_t [   LOOKUPS-1:0]                 lookup_tagged_early;
   tagged_idx_t [   LOOKUPS-1:0]                 lookup_tagged_idx;
   tagged_tag_t [   LOOKUPS-1:0]                 lookup_tag;
   logic        [BASE_IDX_W-1:0]                 upd_idx;
@@ -110,7 +111,6 @@ module lk_bp_dir
   tagged_tag_t                                  upd_tag;
   logic        [   LOOKUPS-1:0]                 rd_en;
   logic        [   LOOKUPS-1:0][BASE_ROW_W-1:0] rd_addr;
-  tagged_idx_t [   LOOKUPS-1:0]                 tagged_rd_addr;
 
   // The blocks between a snapshot and its lookup. For B1 the older one's length is the step
   // between the pair's two snapshots, and a restart block has none.
@@ -121,13 +121,13 @@ module lk_bp_dir
       SLOT_CNT_W'(i_p0.pred_upd.nt_count + SLOT_CNT_W'(i_p0.pred_upd.taken)), i_p0.sel_upd
   );
 
-  // Each block of the pair indexes on its own snapshot
+  // Each block of the pair indexes on its own snapshot. Its folded history comes last, so the
+  // tagged tables take it apart from the rest of the index.
   for (genvar k = 0; k < LOOKUPS; k++) begin : g_p0
     assign lookup_en[k] = i_p0.valid && i_p0.blk_valid[k];
     assign lookup_idx[k] = base_index(i_p0.start[k][24:1]);
-    assign lookup_tagged_idx[k] = tagged_index(
-        i_p0.start[k][20:1], i_p0_snap[k].fold_idx, lookup_link[k]
-    );
+    assign lookup_tagged_early[k] = tagged_index(i_p0.start[k][20:1], '0, lookup_link[k]);
+    assign lookup_tagged_idx[k] = lookup_tagged_early[k] ^ i_p0_snap[k].fold_idx;
     assign lookup_tag[k] = tagged_tag(
         i_p0.start[k][9:1], i_p0.start[k][29:21], i_p0_snap[k].fold_tag, i_p0_snap[k].fold_tag2
     );
@@ -142,7 +142,6 @@ module lk_bp_dir
   assign rd_en = lookup_en;
   assign rd_addr[0] = lookup_idx[0][BASE_IDX_W-1:ENTRY_SEL_W];
   assign rd_addr[1] = lookup_idx[1][BASE_IDX_W-1:ENTRY_SEL_W];
-  assign tagged_rd_addr = lookup_tagged_idx;
 
   // P0 to P1 registers
   logic        [LOOKUPS-1:0]                                     p1_valid_r;
@@ -249,7 +248,8 @@ module lk_bp_dir
   tagged_row_t [TAGE_TABLES-1:0][LOOKUPS-1:0]                          tagged_rd_row;
   tagged_row_t [TAGE_TABLES-1:0]                                       tagged_upd_row;
   logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][$bits(tagged_row_t)-1:0] tagged_rd_data;
-  logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][   TAGGED_ROW_IDX_W-1:0] tagged_addr;
+  logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][   TAGGED_ROW_IDX_W-1:0] tagged_addr_early;
+  logic        [TAGE_TABLES-1:0][LOOKUPS-1:0][   TAGGED_ROW_IDX_W-1:0] tagged_addr_late;
 
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_tagged
     tagged_row_t                           upd_row_t;
@@ -257,9 +257,10 @@ module lk_bp_dir
     logic        [$bits(tagged_row_t)-1:0] upd_rd_data_t;
 
     for (genvar k = 0; k < LOOKUPS; k++) begin : g_copy
-      assign tagged_addr[t][k]   = tagged_rd_addr[k][t][TAGE_IDX_W-1:TAGGED_HALF_W];
-      assign tagged_rd_row[t][k] = tagged_row_t'(tagged_rd_data[t][k]);
-      assign tagged_rd[t][k]     = tagged_rd_row[t][k][p1_half_r[k][t]];
+      assign tagged_addr_early[t][k] = lookup_tagged_early[k][t][TAGE_IDX_W-1:TAGGED_HALF_W];
+      assign tagged_addr_late[t][k]  = i_p0_snap[k].fold_idx[t][TAGE_IDX_W-1:TAGGED_HALF_W];
+      assign tagged_rd_row[t][k]     = tagged_row_t'(tagged_rd_data[t][k]);
+      assign tagged_rd[t][k]         = tagged_rd_row[t][k][p1_half_r[k][t]];
     end
 
     // The update's own entry comes from the half its index names
@@ -271,7 +272,7 @@ module lk_bp_dir
     assign tagged_upd_row[t] = tagged_row_t'(upd_rd_data_t);
     assign wr_en_t = upd_wr_r && (upd_row_t != tagged_upd_row[t]);
 
-    lk_ram_2copy_wbuf #(
+    lk_bp_dir_table #(
         .DEPTH(TAGGED_ROWS),
         .WIDTH($bits(tagged_row_t)),
         .MACRO_CHARGE_BITS(TAGGED_MACRO_CHARGE_BITS),
@@ -280,7 +281,8 @@ module lk_bp_dir
         .i_clk      (i_clk),
         .i_rst_n    (rst_n_r),
         .i_rd_en    (rd_en),
-        .i_rd_addr  (tagged_addr[t]),
+        .i_rd_early (tagged_addr_early[t]),
+        .i_rd_late  (tagged_addr_late[t]),
         .o_rd_data  (tagged_rd_data[t]),
         .i_upd_en   (i_upd.valid),
         .i_upd_addr (upd_tagged_idx[t][TAGE_IDX_W-1:TAGGED_HALF_W]),
