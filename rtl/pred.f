@@ -18,6 +18,7 @@ rtl/units/lk_btb_way.sv
 rtl/units/lk_btb.sv
 rtl/units/lk_bp_dir_resolve.sv
 rtl/units/lk_bp_dir_update.sv
+rtl/units/lk_bp_dir_table.sv
 rtl/units/lk_bp_dir.sv
 rtl/units/lk_bp_sel_c2.sv
 rtl/units/lk_bp_sel_pick.sv
