@@ -568,6 +568,23 @@ trace has been matched. The kernels are described with the golden path.
        The run passes with 0.01% (1 of 7,150 second blocks, seed 107). On the RTL of commit
        7a1808a, whose select tag held only the exit direction and whose key nine history bits, it
        fails with 4.17% (230 of 5,517)
+   * - ``top_counted_long``
+     - ``counted_long.S``: the same structure with eight one-block inner loops whose back edges
+       sit at 0x8001_001c, 0x8001_003c, 0x8001_005e, 0x8001_007a, 0x8001_009a, 0x8001_00ba,
+       0x8001_00dc and 0x8001_00fc, outer back edges at 0x8001_003e, 0x8001_007e, 0x8001_00bc and
+       0x8001_00fe, and the ``jal`` at 0x8001_0102. The inner loops run 22 and 40, 33 and 30, 32
+       and 35, 25 and 43 trips. Every inner body holds two forward conditionals that are never
+       taken and skip the one instruction after them, so each pass shifts three history bits and
+       a loop's passes from about the 22nd on share one select key. The loops at 0x8001_001e and
+       0x8001_009e, and those at 0x8001_0060 and 0x8001_00e0, start at one halfword of their
+       lines, so they need the same ``SEL_SAME`` code. The build refuses an image whose branches
+       and jumps from 0x8001_0000 differ from these, and the golden trace is refused unless every
+       loop ran its exact trip count in each of the 53 passes and no listed conditional was
+       taken. A pass is 8,155 instructions. With ``RESOLVE=14``, a back end that never stalls and
+       a memory latency of 8 cycles (the code stays in the cache), the 17 passes after the
+       start-up code and 36 passes (293,629 instructions, about 40,000 cycles) must misselect on
+       fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). On the present RTL it fails with
+       4.15% (224 of 5,403 second blocks, seed 109), a known issue
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted

@@ -14,7 +14,7 @@ CASE_TESTS := top_sv39_top top_sv39_top_straddle top_bare_high top_bare_high_ali
   top_dispatch_pairs top_restart_pairs top_redirect_follows top_sort_follows top_be_then_older \
   top_be_after_align top_be_after_dec top_redirect_meet_target top_sel_history top_restart_contexts \
   top_ind_fallback top_bad_restart_walk top_bad_restarts top_self_fall top_nested_loops \
-  top_counted_exits top_counted_slots
+  top_counted_exits top_counted_slots top_counted_long
 
 CASE_DIR := dv/tests/cases
 CASE_LOG = $(TB_OUT)/$(1).log
@@ -518,6 +518,47 @@ $(BUILD)/golden/counted_slots.trace: $(BUILD)/sw/counted_slots.elf dv/scripts/go
 run-top_counted_slots: $(BUILD)/sw/counted_slots.elf
 	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_slots.S SEED=107 \
 	  STALL=0 RESOLVE=14 WARMUP=210878 RUN_ARGS="+MISSELECT_BELOW=4"
+
+# The back edges and never-taken branches of counted_long.S as address, mnemonic, target and
+# trips. Every inner loop is one block of 22 to 43 passes, and each pass shifts three history
+# bits, so its last passes see the history of its earlier ones.
+CASE_LONG_EDGES := 8001001c:c.bnez:80010000:22 8001003c:c.bnez:8001001e:40 8001003e:bne:80010000:3 \
+  8001005e:c.bnez:80010042:33 8001007a:bne:80010060:30 8001007e:bne:80010042:3 \
+  8001009a:bne:80010082:32 800100ba:c.bnez:8001009e:35 800100bc:bne:80010082:3 \
+  800100dc:bne:800100c0:25 800100fc:c.bnez:800100e0:43 800100fe:bne:800100c0:3 80010102:jal:80010000
+CASE_LONG_NOT_TAKEN := 80010004:c.beqz:8001000a 8001000a:c.beqz:8001000e 80010022:beq:80010028 \
+  80010028:c.beqz:8001002c 80010046:beq:8001004c 8001004c:c.beqz:80010050 80010064:beq:8001006c \
+  8001006c:c.beqz:80010072 80010084:c.beqz:8001008a 8001008a:beq:80010090 800100a0:c.beqz:800100a6 \
+  800100a6:beq:800100ac 800100c4:beq:800100ca 800100ca:c.beqz:800100d0 800100e2:beq:800100e8 \
+  800100e8:beq:800100f0
+CASE_LONG_PASSES = $(shell sed -n 's/^\#define PASSES \([0-9]*\)$$/\1/p' $(CASE_DIR)/counted_long.S)
+CASE_LONG_WARM_PASSES := 36
+
+$(BUILD)/sw/counted_long.elf: $(CASE_DIR)/counted_long.S $(CASE_HEADERS) $(SW_COMMON) sw/lib.h sw/link.ld \
+  $(CASE_DIR)/cases.mk dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_CC) $(SW_CFLAGS) $(SW_LDFLAGS) -o $@.tmp $(SW_COMMON) $< -lgcc
+	@$(CASE_LOOP_CHECK) layout $@.tmp --top long_top --edges "$(CASE_LONG_EDGES)" \
+	  --not-taken "$(CASE_LONG_NOT_TAKEN)" || { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+$(BUILD)/golden/counted_long.trace $(BUILD)/golden/counted_long.warmup: $(BUILD)/sw/counted_long.elf \
+  dv/scripts/golden.py dv/scripts/loop_check.py
+	@mkdir -p $(@D)
+	$(SW_GOLDEN) trace $< $(BUILD)/golden/counted_long.trace.tmp
+	@$(CASE_LOOP_CHECK) trips $(BUILD)/golden/counted_long.trace.tmp --edges "$(CASE_LONG_EDGES)" \
+	  --not-taken "$(CASE_LONG_NOT_TAKEN)" --passes $(CASE_LONG_PASSES) --warm-passes $(CASE_LONG_WARM_PASSES) \
+	  --warmup-out $(BUILD)/golden/counted_long.warmup || { rm -f $(BUILD)/golden/counted_long.trace.tmp; exit 1; }
+	@mv $(BUILD)/golden/counted_long.trace.tmp $(BUILD)/golden/counted_long.trace
+
+# The warm-up is the start-up code and 36 of the 53 passes of 8,155 instructions, about 40,000
+# cycles, which leaves 17 passes, over 16,000 cycles, to measure. The memory answers in 8 cycles,
+# but the code is in the cache long before the window. Misselects must stay below 4% of second
+# blocks.
+run-top_counted_long: $(BUILD)/sw/counted_long.elf $(BUILD)/golden/counted_long.warmup
+	@$(MAKE) --no-print-directory run RUN_NAME=$(@:run-%=%) PROG=$(CASE_DIR)/counted_long.S SEED=109 \
+	  STALL=0 RESOLVE=14 L2_LAT=8 WARMUP=$$(cat $(BUILD)/golden/counted_long.warmup) \
+	  RUN_ARGS="+MISSELECT_BELOW=4"
 
 # Generated kernels of kernel A's class, each run like top_counted_slots. A measurement outside
 # make test: LOOPSET_COUNT kernels from LOOPSET_SEED, LOOPSET_JOBS runs at a time. With
