@@ -20,6 +20,9 @@ package lk_pred_model;
   localparam int MODEL_SEL_TAG_W = 5;
   typedef logic [MODEL_SEL_TAG_W-1:0] model_tag_t;
 
+  // Folded history in the select row: T4's, the 160 newest global history bits
+  localparam int MODEL_SEL_FOLD = 3;
+
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
   // zeroes both targets of an entry, so a target is unknown only if an entry turns valid
   // without one.
@@ -214,12 +217,12 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
-  // Select key: the row mixes the global history fold SEL_HIST_FOLD, the low path history bits and
-  // the lookup's link, whose top bit goes onto row bit 4
+  // Select key: the row mixes T4's history fold, the low path history bits and the lookup's link,
+  // whose top bit goes onto row bit 4
   function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap, link_t link);
     sel_key_t key;
     key.table_id = start[4:2];
-    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[SEL_HIST_FOLD][SEL_IDX_W-1:0] ^
+    key.row = start[13:5] ^ start[22:14] ^ snap.fold_idx[MODEL_SEL_FOLD][SEL_IDX_W-1:0] ^
         snap.phist[SEL_IDX_W-1:0] ^ link[SEL_IDX_W-1:0];
     key.row[4] = key.row[4] ^ link[TAGE_IDX_W-1];
     return key;
@@ -231,25 +234,32 @@ package lk_pred_model;
     return {upd.taken ^ upd.nt_count[4], upd.nt_count[3:0]};
   endfunction
 
-  // Tag of a block start and the history update of its own exit, the same in every history
-  // context. Tag 0 marks an entry shared by blocks of one code, so a hash of 0 takes 31.
+  // Own tag of a block start and the history update of its own exit, the same in every history
+  // context, and never 0: a hash of 0 takes 31
   function automatic model_tag_t block_sel_tag(pc_t start, hist_upd_t upd);
     model_tag_t hash;
     hash = start[9:5] ^ start[14:10] ^ start[19:15] ^ sel_exit_term(upd);
     return (hash == '0) ? '1 : hash;
   endfunction
 
-  function automatic bit sel_tag_matches(model_tag_t tag, model_tag_t block_tag);
-    return tag == block_tag || tag == '0;
+  // Shared tag of an exit, the same for every block: the exit term alone
+  function automatic model_tag_t shared_sel_tag(hist_upd_t upd);
+    return sel_exit_term(upd);
   endfunction
 
-  // An entry read for block X gives a second block only when its tag is shared or that of X with
-  // the update of X's full prediction (the zero update for the restart read)
+  // An entry serves a block that leaves by the exit with this update when its tag is the block's
+  // own tag for that exit or the exit's shared tag. Nothing else tells the two kinds apart.
+  function automatic bit sel_tag_serves(model_tag_t tag, pc_t start, hist_upd_t upd);
+    return tag == block_sel_tag(start, upd) || tag == shared_sel_tag(upd);
+  endfunction
+
+  // An entry read for block X gives a second block only when it serves X's full prediction's exit
+  // (the zero update for the restart read)
   function automatic sel_entry_t sel_for_block(sel_entry_t entry, model_tag_t tag, pc_t start,
                                                hist_upd_t upd);
     sel_entry_t seen;
     seen = entry;
-    if (!sel_tag_matches(tag, block_sel_tag(start, upd))) seen.valid = 1'b0;
+    if (!sel_tag_serves(tag, start, upd)) seen.valid = 1'b0;
     return seen;
   endfunction
 
@@ -362,32 +372,34 @@ package lk_pred_model;
     return seen.valid == want.valid && sel_code_same(seen, want);
   endfunction
 
-  // Entry a P2 select write makes for the pair from X (tag T of X and its claimed update, or of
-  // R and the zero update). Over an entry of another tag, a fill that confirms the same code with B1 firm
-  // makes the entry shared (tag 0) and counts up, and any other write decays it while its count
-  // is above 0: count one lower, valid bit clear, code and tag kept. Otherwise the new code goes
-  // in with a count one above the entry as read when a fill finds that code there again with B1
-  // firm, else 0, so a misselect always writes count 0 and tag T. It names a second block only at
-  // the level. The no-second-block code is written as zero.
+  // Entry a P2 select write makes for the pair from X, with the own tag T and shared tag V of X's
+  // claimed update (of R and the zero update for a restart pair, V then 0). A fill that finds
+  // the same code with B1 firm confirms the entry and counts up: it keeps T over an entry of
+  // tag T and writes V over any other. A write that does not confirm decays an entry whose tag
+  // is neither T nor V while its count is above 0 (count one lower, valid bit clear, code and
+  // tag kept), and otherwise writes the new code with count 0 and tag T, so a misselect always
+  // writes count 0 and tag T. The entry names a second block only at the level. The
+  // no-second-block code is written as zero.
   function automatic bit sel_confirms(sel_entry_t code, sel_entry_t read, bit firm, bit fill);
     return fill && code.valid && sel_code_same(read, code) && firm;
   endfunction
 
-  function automatic bit sel_foreign(model_tag_t read_tag, model_tag_t tag);
-    return !sel_tag_matches(read_tag, tag);
+  function automatic bit sel_foreign(model_tag_t read_tag, model_tag_t tag, model_tag_t shared);
+    return read_tag != tag && read_tag != shared;
   endfunction
 
   function automatic bit sel_decays(sel_entry_t code, sel_entry_t read, model_tag_t read_tag,
-                                    model_tag_t tag, bit firm, bit fill);
-    return sel_foreign(read_tag, tag) && !sel_confirms(code, read, firm, fill) && read.conf != '0;
+                                    model_tag_t tag, model_tag_t shared, bit firm, bit fill);
+    return !sel_confirms(code, read, firm, fill) && sel_foreign(read_tag, tag, shared) &&
+        read.conf != '0;
   endfunction
 
   function automatic sel_entry_t sel_written(sel_entry_t code, sel_entry_t read,
-                                             model_tag_t read_tag, model_tag_t tag, bit firm,
-                                             bit fill, int level);
+                                             model_tag_t read_tag, model_tag_t tag,
+                                             model_tag_t shared, bit firm, bit fill, int level);
     sel_entry_t entry;
     int         count;
-    if (sel_decays(code, read, read_tag, tag, firm, fill)) begin
+    if (sel_decays(code, read, read_tag, tag, shared, firm, fill)) begin
       entry = read;
       entry.conf = read.conf - 1'b1;
       entry.valid = 1'b0;
@@ -404,18 +416,18 @@ package lk_pred_model;
   endfunction
 
   // Tag that a P2 select write leaves: the read entry's own on a decay, 0 with the
-  // no-second-block code, 0 when the count climbs over another tag or over a shared entry, else T
+  // no-second-block code, V when the count climbs over any tag but T, else T
   function automatic model_tag_t sel_written_tag(sel_entry_t code, sel_entry_t read,
-                                                 model_tag_t read_tag, model_tag_t tag, bit firm,
-                                                 bit fill);
-    if (sel_decays(code, read, read_tag, tag, firm, fill)) return read_tag;
+                                                 model_tag_t read_tag, model_tag_t tag,
+                                                 model_tag_t shared, bit firm, bit fill);
+    if (sel_decays(code, read, read_tag, tag, shared, firm, fill)) return read_tag;
     if (!code.valid) return '0;
-    if (sel_confirms(code, read, firm, fill) && (read_tag == '0 || read_tag != tag)) return '0;
+    if (sel_confirms(code, read, firm, fill) && read_tag != tag) return shared;
     return tag;
   endfunction
 
   // Whether a lookup history differs from the writer's in the 160 newest global history bits
-  // (the fold of T4) or in the path history, which a longer select key could take
+  // (the fold of T4) or in the path history, so that only a meeting of select rows joined them
   function automatic bit other_history(sel_writer_t writer, hist_snap_t snap);
     return writer.snap.fold_idx[3] != snap.fold_idx[3] || writer.snap.phist != snap.phist;
   endfunction

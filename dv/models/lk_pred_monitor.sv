@@ -779,25 +779,21 @@ module lk_pred_monitor
   // Entry of a P2 select write, with the tag it leaves in p2_tag
   function automatic sel_entry_t select_write_entry(sel_entry_t code, sel_entry_t read,
                                                     model_tag_t read_tag, model_tag_t tag,
-                                                    bit firm, bit fill, int level);
-    if (sel_foreign(read_tag, tag)) begin
-      sel_tag_misses++;
-      if (sel_confirms(code, read, firm, fill)) sel_shared_writes++;
-    end
-    if (sel_decays(code, read, read_tag, tag, firm, fill)) sel_decays_seen++;
-    p2_tag = sel_written_tag(code, read, read_tag, tag, firm, fill);
-    return sel_written(code, read, read_tag, tag, firm, fill, level);
+                                                    model_tag_t shared, bit firm, bit fill,
+                                                    int level);
+    if (sel_foreign(read_tag, tag, shared)) sel_tag_misses++;
+    if (sel_confirms(code, read, firm, fill) && read_tag != tag) sel_shared_writes++;
+    if (sel_decays(code, read, read_tag, tag, shared, firm, fill)) sel_decays_seen++;
+    p2_tag = sel_written_tag(code, read, read_tag, tag, shared, firm, fill);
+    return sel_written(code, read, read_tag, tag, shared, firm, fill, level);
   endfunction
 
   // A valid entry that holds the block's own code for another of its exits gives no second block.
   // The exits are those its slot types allow: a branch at some slot after the conditionals
   // below it, or the fall-through when no unconditional slot comes first.
   function automatic void note_other_exit(sel_entry_t entry, model_tag_t tag, pred_block_t blk);
-    model_tag_t own;
-    hist_upd_t  exit_upd;
-    if (!entry.valid || tag == '0) return;
-    own = block_sel_tag(blk.start, blk.upd);
-    if (tag == own) return;
+    hist_upd_t exit_upd;
+    if (!entry.valid || sel_tag_serves(tag, blk.start, blk.upd)) return;
     exit_upd = '0;
     for (int s = 0; s < int'(blk.nslots); s++) begin
       if (!is_cond(blk.types[s]) && !is_uncond(blk.types[s])) continue;
@@ -932,6 +928,7 @@ module lk_pred_monitor
     model_tag_t   tag          [2];
     sel_entry_t   hit          [2];
     model_tag_t   pair_tag;
+    model_tag_t   pair_shared;
 
     pairs++;
     // No pair that went from P0 while fectl bit 2 was set has a second block, whatever its
@@ -944,9 +941,11 @@ module lk_pred_monitor
     chose_tag = last_sel_tag;
     if (restart) chose = check_restart_pair(chose_writer, chose_tag);
     else chose = last_sel_entry;
-    // Tag T: X's with its claimed update, or the restart target's with the zero update
+    // Own tag T and shared tag V: X's with its claimed update, or the restart target's with the
+    // zero update
     pair_tag = restart ? block_sel_tag(i_p2.start[0], '0) :
         block_sel_tag(i_p2.pred_start, i_p2.pred_upd);
+    pair_shared = restart ? shared_sel_tag('0) : shared_sel_tag(i_p2.pred_upd);
     second = i_p2.valid && i_p2.blk_valid[1];
     if (i_p2.pred_valid && (!last_valid || i_p2.pred_start != last_blk.start))
       pair_error("pred_start", "pair's pred_start", $sformatf(
@@ -1112,7 +1111,7 @@ module lk_pred_monitor
           valid: 1'b1,
           key: i_p2.sel_key,
           entry: select_write_entry(
-              block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
+              block_sel_code(fp[0].blk), chose, chose_tag, pair_tag, pair_shared,
               block_firm(fp[0].blk), 1'b0, sel_level(restart)
           )
       };
@@ -1131,7 +1130,7 @@ module lk_pred_monitor
             valid: 1'b1,
             key: i_p2.sel_key,
             entry: select_write_entry(
-                block_sel_code(fp[0].blk), chose, chose_tag, pair_tag,
+                block_sel_code(fp[0].blk), chose, chose_tag, pair_tag, pair_shared,
                 block_firm(fp[0].blk), 1'b1, sel_level(restart)
             )
         };
@@ -2007,7 +2006,7 @@ module lk_pred_monitor
         model.zero_sel_fills, model.ind_over_cond, model.tage_aged[0], model.tage_aged[1],
         model.tage_aged[2], model.tage_aged[3]);
     $display(
-        "[pred_mon] select tags: %0d P2 writes read another tag, %0d of them shared, %0d decayed; %0d valid entries of another exit of the block read; replacement writes %0d that no retired pair asked for, %0d never written",
+        "[pred_mon] select tags: %0d P2 writes read a tag of neither the writer nor its exit, %0d wrote the shared tag, %0d decayed; %0d valid entries of another exit of the block read; replacement writes %0d that no retired pair asked for, %0d never written",
         sel_tag_misses, sel_shared_writes, sel_decays_seen, sel_other_exit, repl_unexplained,
         repl_missed);
     if (DESIGN_SEL_TAG)

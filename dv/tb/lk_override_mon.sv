@@ -98,12 +98,10 @@ module lk_override_mon
     if (!dual_now) return OVR_DUAL_OFF;
     if (i_p2_pred[last].exit_valid && exit_type inside {SLOT_ICALL, SLOT_IJUMP})
       return OVR_INDIRECT_EXIT;
-    // An entry of another tag gives no second block, as an invalid one does. The tag joins the
-    // block's start with the history update of its full prediction.
-    if (!i_sel[last].valid || !lk_pred_model::sel_tag_matches(
-            i_sel[last].tag,
-            lk_pred_model::block_sel_tag(
-                i_p2_pred[last].start, i_p2_pred[last].upd)
+    // An entry with neither the block's own tag nor the shared tag of its exit gives no second
+    // block, as an invalid one does. Both come from the history update of its full prediction.
+    if (!i_sel[last].valid || !lk_pred_model::sel_tag_serves(
+            i_sel[last].tag, i_p2_pred[last].start, i_p2_pred[last].upd
         ))
       return OVR_SEL_INVALID;
     if (i_sel[last].code == SEL_LONG && !i_p2_pred[last].btb_hit) return OVR_LONG_MISS;
