@@ -521,12 +521,12 @@ In the cycle after the restart, P0 takes the restart pair, unless a redirect arr
 Its B1 is R, with the restart's ``clear_slots``. Its B2 is the block C2 that the restart select
 entry E_R gives with C1 = R, by the table under Select tables, for the codes ``SEL_FALL``,
 ``SEL_PREV``, ``SEL_SAME``, ``SEL_NEXT`` and ``SEL_NEXT2``. There is no B2 when E_R is invalid or
-does not match ``sel_tag_of(R, 0)`` (see Select tables), when its code is ``SEL_LONG`` or ``SEL_RAS``, or
-when bit 2 of the front-end control register is set in the cycle in which the restart pair enters
-P0. A restart has no block X whose target-array entry could hold a second-block target, and the
-return stack is still being recovered, so those two codes give no second block here. The pair
-carries the restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is present
-(zero otherwise).
+does not match R with the update 0 (see Select tables), when its code is ``SEL_LONG`` or
+``SEL_RAS``, or when bit 2 of the front-end control register is set in the cycle in which the
+restart pair enters P0. A restart has no block X whose target-array entry could hold a second-block
+target, and the return stack is still being recovered, so those two codes give no second block here.
+The pair carries the restart key as ``sel_key``, and E_R's history update as ``sel_upd`` when B2 is
+present (zero otherwise).
 
 A restart select entry is an ordinary row of the select tables, so a P2 write or an update-queue
 select write at an equal key writes it too. Apart from such a meeting, it is written only by P2
@@ -554,23 +554,38 @@ There are eight select tables of 512 entries. The entry of a block X is looked u
 X's own lookup snapshot and link (see Index and tag functions)::
 
     table = X[4:2]
-    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[2][8:0] ^ snap.phist[8:0]
+    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[3][8:0] ^ snap.phist[8:0]
             ^ link[8:0] ^ {4'b0, link[9], 4'b0}
 
 (``sel_key_of`` in lk_pkg). ``link`` is the one X's T2 to T4 indices take, 0 for a restart block.
-The row thus mixes the snapshot's 64 newest global history bits, folded as T3's index is, and the
+The row thus mixes the snapshot's 160 newest global history bits, folded as T4's index is, and the
 low bits of its path history with the two updates the snapshot lacks (``SEL_HIST_FOLD`` in lk_pkg
-names the fold; its bit 9 is not used). A pass of a counted loop shifts p bits into the history,
-one for its taken back edge and one for each conditional it passes over, so the passes of a loop
-of up to 64/p passes, the last one included, have keys of their own unless their rows meet, while
-the later passes of a longer loop share one key. Rows do meet: the fold XORs the history in 10-bit
+names the fold; its bit 9 is not used). A pass of a counted loop shifts p bits into the history, one
+for its taken back edge and one for each conditional it passes over, so the passes of a loop of up
+to 160/p passes, the last one included, have keys of their own unless their rows meet, while the
+later passes of a longer loop share one key. Rows do meet: the fold XORs the history in 10-bit
 chunks, so when the ones of one loop enter the window while the ones of an earlier loop leave it,
-passes ten bits apart can share a row. The link's top bit, which carries the newer update's ``taken``, lands on bit 4, beside the top
-bit of that update's ``nt_count``, which is rarely set. The key is formed in P0 from the same snapshot and claimed updates as the tagged
-indices. For example, a block X at 0x4000_000a whose lookup lacks a block that fell through after
-two conditionals and X's predecessor, which exited taken after one (``len(U2)`` = 2, U1 =
-``{nt_count 1, taken 1}``), has ``link`` = 0x241 and XORs 0x051 into its row. An entry
-(``sel_entry_t``) holds the fields below.
+passes ten bits apart can share a row. The link's top bit, which carries the newer update's
+``taken``, lands on bit 4, beside the top bit of that update's ``nt_count``, which is rarely set.
+The key is formed in P0 from the same snapshot and claimed updates as the tagged indices. For
+example, a block X at 0x4000_000a whose lookup lacks a block that fell through after two
+conditionals and X's predecessor, which exited taken after one (``len(U2)`` = 2, U1 = ``{nt_count 1,
+taken 1}``), has ``link`` = 0x241 and XORs 0x051 into its row.
+
+The reach matters most for the pass before a loop's last one. For example, the one-block loop at
+0x8001_0042 runs 33 passes, and each pass goes past two conditionals that are not taken before
+its back edge, so p = 3. Let X be pass 32. It is looked up with the history before pass 30, whose
+160 newest bits hold the 87 bits of passes 1 to 29 and 73 bits of the code before the loop. The
+history of every other pass holds another number of loop bits, so X reads an entry of its own
+unless the rows meet. In every run of the loop, the block after X (pass 33, B1 = 0x8001_0042)
+falls out of the loop with the update {3, 0}, updates being written as {``nt_count``, ``taken``}.
+X's entry therefore holds ``SEL_FALL`` with the update {3, 0}, and once fills have confirmed it,
+the pair after X is (0x8001_0042, 0x8001_0062), which FP(B1) confirms. Each context of the code
+before the loop gives X a key of its own, and each needs its own fills. In a loop of more than
+about 160/p passes, the pass before the last one reads the entry of the passes before it, whose
+code (here ``SEL_SAME`` at halfword 0x01, B2 = 0x8001_0042 once more) misselects in the last pass.
+
+An entry (``sel_entry_t``) holds the fields below.
 
 .. list-table::
    :header-rows: 1
@@ -599,51 +614,69 @@ two conditionals and X's predecessor, which exited taken after one (``len(U2)`` 
      - Confidence count of the code, 0 to 7 (see Select writes)
    * - ``tag``
      - 5
-     - Tag of the block and exit whose code the entry holds, or 0 for an entry shared by blocks
-       of one code
+     - Own tag of the block and exit whose code the entry holds, or the shared tag of the exit of
+       an entry shared by blocks of one code
 
-The tag of a block start S whose own exit makes the history update u (``nt_count`` n, ``taken``
-t) is::
+A block start S that leaves by an exit with the history update u (``nt_count`` n, ``taken`` t)
+has an exit term e, an *own tag* and a *shared tag*::
 
     e                = {t ^ n[4], n[3:0]}
     h                = S[9:5] ^ S[14:10] ^ S[19:15] ^ e
-    sel_tag_of(S, u) = (h != 0) ? h : 31
+    sel_tag_of(S, u) = (h != 0) ? h : 31      own tag
+    e                                          shared tag
 
-(``sel_tag_of`` in lk_pkg, with the exit term e from ``sel_exit_of``). It depends on the start
-and that update alone, so every history context of a block with one exit carries the same tag,
-and it is never 0. The update u is that of X's full prediction, FP(X).upd, which is known in P2
-of X's lookup, after the entry has been read. A block's exits thus keep their codes apart when
-they differ in direction or in the number of conditionals passed over before them. The code of a
-loop body whose back edge is taken does not serve the pass that falls out of the loop, nor the
-pass that leaves it through a later taken branch of the same block, because the selected block
-is counted from FP(X).next and that differs between them. Tag 0 is kept for an entry that several
-blocks at one key share because they need the same code (see Select writes). An entry *matches* X
-when its tag is ``sel_tag_of(X, FP(X).upd)`` or 0. The restart read at R matches with
-``sel_tag_of(R, 0)``, 0 being the update with ``nt_count`` 0 and ``taken`` clear, because a
-restart pair has no block X. An entry read with the key of X gives a second block only when its
-valid bit is set and it matches. An entry whose valid bit is clear or that does not match gives
-no second block, but its other fields keep the code, count and tag it was last written with,
-which the next P2 write compares against. Every entry is zero after reset and the walk, its count
-and tag included.
+(``sel_exit_of`` and ``sel_tag_of`` in lk_pkg). The own tag depends on the start and the update
+alone, so every history context of a block with one exit carries the same own tag, and it is never
+0. The shared tag depends on the update alone. An entry *matches* X when its tag is X's own tag
+``sel_tag_of(X, FP(X).upd)`` or the shared tag of that exit, ``sel_exit_of(FP(X).upd)``. The update
+FP(X).upd is known in P2 of X's lookup, after the entry has been read, so P1 compares the tag
+against all 32 exit terms and P2 picks the result of X's exit. The restart read at R matches with
+the update 0 (``nt_count`` 0, ``taken`` clear): its own tag is ``sel_tag_of(R, 0)`` and its shared
+tag is 0, because a restart pair has no block X. An entry read with the key of X gives a second
+block only when its valid bit is set and it matches. An entry whose valid bit is clear or that
+does not match gives no second block, but its other fields keep the code, count and tag it was
+last written with, which the next P2 write compares against. Every entry is zero after reset and
+the walk, its count and tag included.
 
-For example, X at 0x8001_0020 ends a two-block loop of 100 passes with a conditional back edge to
-0x8001_0000. From about the 64th pass on, every pass reads the same entry (see the key above), and every
-pass but the last takes the back edge, so that entry holds ``SEL_FALL`` (C1 = 0x8001_0000, C2 =
-0x8001_0020) under ``sel_tag_of(X, {0, 1})``, updates being written as {``nt_count``,
-``taken``}. In the last pass FP(X) falls through, the same key reads the same entry, and its tag
-is not ``sel_tag_of(X, {1, 0})``, so the pair after X holds FP(X).next = 0x8001_0040 alone instead
-of misselecting on 0x8001_0060. The fill of that pair decays the entry to count 6 (see Select
-writes), so the next run of the loop gives B1 alone once more before a fill restores the count.
+A block's exits keep their codes apart when they differ in direction or in the number of
+conditionals passed over before them. The code of a loop body whose back edge is taken does not
+serve the pass that falls out of the loop, nor the pass that leaves it through a later taken branch
+of the same block, because the selected block is counted from FP(X).next and that differs between
+them. An entry carries a shared tag when blocks at one key need the same code after the same exit
+(see Select writes), and it then serves every block that leaves by that exit and no other exit.
+The tag is a value alone, and nothing tells an own tag from a shared one. An own tag that equals
+the shared tag of another exit matches both. For example, the own tag of 0x8001_001e for the
+update {2, 1} is 0x10, which is also the shared tag of {0, 1}.
+
+For example, X at 0x8001_0020 ends a two-block loop of 200 passes with a conditional back edge to
+0x8001_0000. From about the 160th pass on, every pass reads the same entry (see the key above), and
+every pass but the last takes the back edge, so that entry holds ``SEL_FALL`` (C1 = 0x8001_0000,
+C2 = 0x8001_0020) under ``sel_tag_of(X, {0, 1})``. In the last pass FP(X) falls through, the same
+key reads the same entry, and its tag is neither ``sel_tag_of(X, {1, 0})`` nor the shared tag 0x01
+of {1, 0}, so the pair after X holds FP(X).next = 0x8001_0040 alone instead of misselecting on
+0x8001_0060. The fill of that pair decays the entry to count 6 (see Select writes), so the next run
+of the loop gives B1 alone once more before a fill restores the count.
+
+The same holds for an entry that two loops share. The one-block loops at 0x8001_001e (40 passes)
+and 0x8001_009e (35 passes) have the same shape: in every pass but the last, X leaves by its back
+edge with the update {2, 1}, and the pair after X is (X, X), so both need ``SEL_SAME`` at halfword
+0x0f with the update {2, 1}. Their own tags for that exit are 0x10 and 0x14. When their keys meet,
+one loop's fill confirms the other's code and writes the entry with the shared tag of {2, 1}, 0x12
+(see Select writes). In the last pass of the loop at 0x8001_001e, FP(X) goes past all three
+conditionals with the update {3, 0}, so B1 = FP(X).next = 0x8001_003e. X's own tag for that exit
+is 0x01 and the shared tag is 0x03. The entry's tag 0x12 is neither, so the pair after X holds
+B1 alone, which is right, since FP(B1) takes the outer back edge to 0x8001_0000 and not
+0x8001_001e. The last pass of the loop at 0x8001_009e (own tag 0x05) does the same.
 
 The tag also tells two taken exits of X apart. When the back edge at 0x8001_00c0 of X =
 0x8001_00ac is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072, every pass but
 the last leaves X at 0x8001_00c0 with the update {0, 1}, and the last leaves it at 0x8001_00c2
-with {1, 1}, which gives another tag. The tag sees only X's own exit. When the loop's last pass is
-FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge block), only the key can
-tell that pass apart, which it does within its reach of 64/p passes. The last pass then reads an
-entry of its own, whose code leads out of the loop once fills have confirmed it. Past that reach,
-or where the row of the last pass meets the row of an earlier pass, the pair misselects or holds
-B1 alone.
+with {1, 1}, which gives another own tag and another shared tag. The tag sees only X's own exit.
+When the loop's last pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the
+back-edge block), only the key can tell that pass apart, which it does within its reach of 160/p
+passes. The last pass then reads an entry of its own, whose code leads out of the loop once fills
+have confirmed it. Past that reach, or where the row of the last pass meets the row of an earlier
+pass, the pair misselects or holds B1 alone.
 
 Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
@@ -726,12 +759,13 @@ Select writes
 
 A select write from P2 (a misselect or a fill) for the pair predicted from X compares the code N of
 FP(B1) with E, the select entry of X as X's own lookup read it (the entry that chose B2, or that
-gave none), and with T = ``sel_tag_of(X, u)``, u being X's claimed update (``pred_upd``). For a restart pair, E is the restart select entry as the restart read it and T is
-``sel_tag_of(R, 0)``.
+gave none), and with the writer's own tag T = ``sel_tag_of(X, u)`` and shared tag V =
+``sel_exit_of(u)``, u being X's claimed update (``pred_upd``). For a restart pair, E is the restart
+select entry as the restart read it, T is ``sel_tag_of(R, 0)`` and V is 0.
 
 The write *confirms* E when it is a fill, N is valid, E holds the same code, line bit, offset and
 history update as N (whatever E's own valid bit and tag), and FP(B1) is firm. The entry written at
-K is formed in one of three ways:
+K is formed in one of four ways:
 
 .. list-table::
    :header-rows: 1
@@ -739,27 +773,31 @@ K is formed in one of three ways:
 
    * - Case
      - Entry written
-   * - *Shared.* ``E.tag`` is neither T nor 0, and the write confirms E
-     - N's code, line bit, offset and history update, tag 0, count ``E.conf`` + 1
-   * - *Decay.* ``E.tag`` is neither T nor 0, the write does not confirm E, and ``E.conf`` is
+   * - *Own.* The write confirms E, and ``E.tag`` is T
+     - N's code, line bit, offset and history update, tag T, count ``E.conf`` + 1
+   * - *Shared.* The write confirms E, and ``E.tag`` is not T
+     - N's code, line bit, offset and history update, tag V, count ``E.conf`` + 1
+   * - *Decay.* The write does not confirm E, ``E.tag`` is neither T nor V, and ``E.conf`` is
        above 0
      - E with its count lowered by one and its valid bit clear. Every other field of E, its tag
        included, is written back unchanged, and N is not used, whatever it is.
-   * - Otherwise (``E.tag`` is T or 0, or ``E.conf`` is 0)
-     - N's code, line bit, offset and history update, with count ``E.conf`` + 1 when the write
-       confirms E and 0 otherwise. The tag is 0 when ``E.tag`` is 0 and the count is above 0 (a
-       shared entry confirmed by one of its blocks stays shared), and T in every other case.
+   * - *New.* The write does not confirm E, and ``E.tag`` is T or V or ``E.conf`` is 0
+     - N's code, line bit, offset and history update, tag T, count 0
+
+A confirming fill thus keeps the writer's own tag only over an entry that already carries it. Over
+any other entry (another block's own entry, or an entry shared by any exit) it writes the shared
+tag of the writer's exit, and the entry then serves the exit of its latest confirming fill.
 
 Every count saturates at 7. The valid bit written is set when N is valid and the count is at least
 the level, which is 7 for a pair predicted from a block and 7 for a restart pair. Outside a decay,
-when N is the no-second-block code the entry written is zero in every field, its tag included.
-Every misselect comes from an entry that matched, and it is not a fill, so it writes N with count 0
-and tag T and never decays. The count is formed in P2 from E and N alone, in the cycle of the
-write, and is never read back from the table. A correct pair writes nothing: its entry was at the
-level when it chose B2, and the level is the count's maximum, so raising the count could change
-nothing. A new code therefore gives a second block only after seven fills in a row have found it
-again, and after a misselect X gives B1 alone for at least eight passes, counting the pass that
-misselected. An entry whose code changes once in every seven passes or more often never reaches
+when N is the no-second-block code the entry written is zero in every field, its tag included. Every
+misselect comes from an entry that matched, so its tag is T or V, and a misselect is not a fill, so
+it writes N with count 0 and tag T and never decays. The count is formed in P2 from E and N alone,
+in the cycle of the write, and is never read back from the table. A correct pair writes nothing: its
+entry was at the level when it chose B2, and the level is the count's maximum, so raising the count
+could change nothing. A new code therefore gives a second block only after seven fills in a row have
+found it again, and after a misselect X gives B1 alone for at least eight passes, counting the pass
+that misselected. An entry whose code changes once in every seven passes or more often never reaches
 the level, so it gives B1 alone instead of misselecting. Note that E is the entry as X's own lookup
 read it, and that lookup sees only writes made before its cycle. In a one-block loop that the L0
 issues every cycle, the fill of a pass reads the entry as it stood four passes earlier and writes
@@ -794,8 +832,24 @@ than X's, Y's fill decays the entry to count 6 with the valid bit clear, keeping
 X's lookups that read the decayed entry give B1 alone until X's next fill restores the count, and
 in a one-block loop that the L0 issues, up to four lookups can read it. Y never misselects on X's
 code, and Y's own code goes in only once Y's writes have brought the count down to 0. When Y
-instead needs the same code as X, its fill confirms the entry and writes it shared at count 7,
-so from then on the entry serves both blocks, as an untagged entry would.
+instead needs the same code as X after an exit with the same update, its fill confirms the entry
+and writes it with the shared tag of that exit at count 7, so from then on the entry serves both
+blocks when they leave by that exit.
+
+For example, the entry at the key of the loop at 0x8001_001e holds that loop's code (``SEL_SAME``
+at halfword 0x0f, update {2, 1}) with its own tag 0x10 and count 7. A pass of the loop at
+0x8001_009e whose key meets it leaves by its back edge with the update {2, 1}. Its own tag is 0x14
+and its shared tag 0x12, so the entry does not match, and the pair holds B1 alone. Its fill finds
+the same code and confirms it (case *Shared*), writing tag 0x12 and count 7 with the valid bit
+set. A pass of either loop that leaves by the back edge now matches through the shared tag and
+gets its second block. The last pass of either loop
+leaves with the update {3, 0}, whose shared tag is 0x03, and neither own tag (0x01, 0x05) is 0x12,
+so when it reads the entry it does not match and holds B1 alone. Its fill, whose code leads to
+the outer back edge's target, decays the entry to count 6 with the valid bit clear (case *Decay*).
+The next back-edge pass of either loop then holds B1 alone, and its fill confirms the code over
+the tag 0x12 and writes it again with tag 0x12 and count 7. Had the last pass been of a block
+whose own tag for {3, 0} is 0x12, it would match and misselect. A block that reads another
+block's entry matches it by chance for two tag values in 32.
 
 A select write from P2 is seen by every lookup issued after the cycle in which P2 makes it. Both
 blocks of a pair update the speculative history and return stack in order (B1, then B2) in the
