@@ -73,9 +73,10 @@ package lk_pkg;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
   localparam int SEL_TAG_W = 5;
-  // Folded history of the select row, one of the tagged tables'. T3's 64 bits reach past the
-  // whole run of a counted loop of up to about 60 passes, so its last pass gets a key of its own.
-  localparam int SEL_HIST_FOLD = 2;
+  // Folded history of the select row, one of the tagged tables'. T4's 160 bits cover the whole run
+  // of a counted loop of up to 160/p passes of p bits, so the pass before the last one gets a key
+  // of its own.
+  localparam int SEL_HIST_FOLD = 3;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
@@ -346,10 +347,9 @@ package lk_pkg;
     return {upd.taken ^ upd.nt_count[SLOT_CNT_W-1], upd.nt_count[SEL_TAG_W-2:0]};
   endfunction
 
-  // Select entry tag of a block, from its start and the exit term of its own exit, so that
-  // every history context of one block carries the same tag while passes of a loop's last block
-  // that leave it by another branch or by falling through keep their codes apart. Tag 0 marks an
-  // entry shared by blocks of one code, so a hash of 0 takes 31.
+  // Own select tag of a block, from its start and the exit term of its own exit, so that every
+  // history context of one block carries the same tag while passes of a loop's last block that
+  // leave it by another branch or by falling through keep their codes apart. A hash of 0 takes 31.
   function automatic logic [SEL_TAG_W-1:0] sel_tag_from(logic [19:5] start,
                                                         logic [SEL_TAG_W-1:0] exit_term);
     logic [SEL_TAG_W-1:0] hash;
@@ -361,10 +361,11 @@ package lk_pkg;
     return sel_tag_from(start, sel_exit_of(upd));
   endfunction
 
-  // An entry of the block's own tag or of the shared tag 0 serves the block
-  function automatic logic sel_tag_match(logic [SEL_TAG_W-1:0] entry_tag,
-                                         logic [SEL_TAG_W-1:0] block_tag);
-    return (entry_tag == block_tag) || (entry_tag == '0);
+  // An entry serves a block leaving by one exit when it carries the block's own tag for that exit
+  // or the exit's shared tag, which is the exit term itself
+  function automatic logic sel_tag_match(logic [SEL_TAG_W-1:0] entry_tag, logic [19:5] start,
+                                         logic [SEL_TAG_W-1:0] exit_term);
+    return (entry_tag == sel_tag_from(start, exit_term)) || (entry_tag == exit_term);
   endfunction
 
   // Lookup issued in P0, one or two blocks. A pair predicted from a block X

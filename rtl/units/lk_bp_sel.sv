@@ -103,8 +103,8 @@ module lk_bp_sel
   logic       [BLOCKS-1:0][    SLOTS-1:0] slot_ok_r;
 
   // The tag holds the history update of the block's own exit, which is known only in P2. We
-  // compare the tag here against every exit term and register the hits with the valid bit, so P2
-  // picks one by the exit and the compare stays off the correction.
+  // compare the tag here against the own and shared tag of every exit term and register the hits
+  // with the valid bit, so P2 picks one by the exit and the compare stays off the correction.
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       sel_r       <= '0;
@@ -114,7 +114,7 @@ module lk_bp_sel
         sel_r[k] <= i_p1.blk_valid[k] ? rd_entry[k] : '0;
         for (int e = 0; e < SEL_EXITS; e++) begin
           sel_match_r[k][e] <= i_p1.blk_valid[k] && rd_entry[k].valid &&
-              sel_tag_match(rd_entry[k].tag, sel_tag_from(i_p1.start[k][19:5], SEL_TAG_W'(e)));
+              sel_tag_match(rd_entry[k].tag, i_p1.start[k][19:5], SEL_TAG_W'(e));
         end
       end
     end
@@ -143,6 +143,7 @@ module lk_bp_sel
   logic                           restart_read_r;
   pc_t                            restart_pc_r;
   logic       [    SEL_TAG_W-1:0] restart_tag_r;
+  logic       [    SEL_TAG_W-1:0] restart_shared_tag;
   sel_entry_t                     restart_entry_r;
   sel_entry_t                     restart_entry;
   logic                           restart_tag_hit;
@@ -177,9 +178,11 @@ module lk_bp_sel
   end
 
   // The code and line bit pick one candidate line
-  assign restart_entry   = rd_entry[0];
-  assign restart_fall    = restart_entry.code == SEL_FALL;
-  assign restart_tag_hit = sel_tag_match(restart_entry.tag, restart_tag_r);
+  assign restart_entry = rd_entry[0];
+  assign restart_fall = restart_entry.code == SEL_FALL;
+  assign restart_shared_tag = sel_exit_of('0);
+  assign restart_tag_hit = (restart_entry.tag == restart_tag_r) ||
+      (restart_entry.tag == restart_shared_tag);
 
   always_comb begin
     restart_pick = '0;
@@ -430,6 +433,7 @@ module lk_bp_sel
   logic       [         19:5] writer_start;
   hist_upd_t                  writer_upd;
   logic       [SEL_TAG_W-1:0] writer_tag;
+  logic       [SEL_TAG_W-1:0] writer_shared_tag;
   logic                       tag_own;
   logic                       tag_foreign;
   logic                       decay;
@@ -440,8 +444,9 @@ module lk_bp_sel
   assign writer_start = i_p2.pred_valid ? i_p2.pred_start[19:5] : i_p2.start[0][19:5];
   assign writer_upd = i_p2.pred_valid ? i_p2.pred_upd : '0;
   assign writer_tag = sel_tag_of(writer_start, writer_upd);
+  assign writer_shared_tag = sel_exit_of(writer_upd);
   assign tag_own = chose_entry.tag == writer_tag;
-  assign tag_foreign = !sel_tag_match(chose_entry.tag, writer_tag);
+  assign tag_foreign = !sel_tag_match(chose_entry.tag, writer_start, writer_shared_tag);
   assign sel_same = (chose_entry.code == code[0].code) && (chose_entry.line == code[0].line) &&
       (chose_entry.offset == code[0].offset) && (chose_entry.upd == code[0].upd);
 
@@ -463,11 +468,12 @@ module lk_bp_sel
   assign b1_firm = !(|b1_weak);
 
   // A fill that finds the stored code again with B1 firm raises the count, and every other write
-  // clears it. When the entry belongs to another block, such a fill makes it shared (tag 0), so
-  // blocks of one key and one code still reach the level together. Any other write over another
-  // block's entry with a count above zero decays it instead: count one lower, no second block,
-  // code and tag kept, so a block that shares the row with a busy loop block cannot misselect on
-  // the loop block's code. A shared entry that counts up stays shared.
+  // clears it. When the entry does not carry the writer's own tag, such a fill writes the shared
+  // tag of the writer's exit, so blocks of one key and one code still reach the level together
+  // while the block's other exits stay apart. Any other write over an entry that does not match
+  // the writer, with a count above zero, decays it instead: count one lower, no second block, code
+  // and tag kept, so a block that shares the row with a busy loop block cannot misselect on the
+  // loop block's code.
   logic                  conf_raise;
   logic [SEL_CONF_W-1:0] conf_level;
 
@@ -481,8 +487,9 @@ module lk_bp_sel
       sel_new.conf  = chose_entry.conf - SEL_CONF_W'(1);
       sel_new.valid = 1'b0;
     end else begin
-      sel_new      = code[0];
-      sel_new.tag  = (!code[0].valid || (conf_raise && !tag_own)) ? '0 : writer_tag;
+      sel_new     = code[0];
+      sel_new.tag = (conf_raise && !tag_own) ? writer_shared_tag : writer_tag;
+      if (!code[0].valid) sel_new.tag = '0;
       sel_new.conf = '0;
       if (conf_raise) sel_new.conf = chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1);
       sel_new.valid = code[0].valid && (sel_new.conf >= conf_level);
@@ -709,13 +716,13 @@ module lk_bp_sel
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid |-> writer_tag != '0)
   else $error("lk_bp_sel: select write from %h with tag 0", writer_tag);
 
-  // A written entry carries the writer's tag, the shared tag after a confirming fill over another
-  // block's entry or a shared one, or is the no-second-block zero, unless it decays
+  // A written entry carries the writer's own tag, the shared tag of its exit after a confirming
+  // fill over an entry without its own tag, or is the no-second-block zero, unless it decays
   a_sel_write_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay |->
       (!code[0].valid ? (o_sel_write.entry.tag == '0) :
-      ((o_sel_write.entry.tag == '0) ? (conf_raise && (chose_entry.tag != writer_tag)) :
-      (o_sel_write.entry.tag == writer_tag))))
+      (conf_raise && (chose_entry.tag != writer_tag)) ?
+      (o_sel_write.entry.tag == writer_shared_tag) : (o_sel_write.entry.tag == writer_tag)))
   else
     $error(
         "lk_bp_sel: select write tag %h over tag %h, writer's tag %h",
@@ -724,10 +731,10 @@ module lk_bp_sel
         writer_tag
     );
 
-  // A shared entry is only ever written counting up from the entry read
+  // An entry without the writer's own tag is only ever written counting up from the entry read
   a_sel_shared_count :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && !decay &&
-      code[0].valid && (o_sel_write.entry.tag == '0) |->
+      code[0].valid && (o_sel_write.entry.tag != writer_tag) |->
       (o_sel_write.entry.conf != '0) &&
       (o_sel_write.entry.conf == chose_entry.conf + SEL_CONF_W'(chose_entry.conf != '1)))
   else
@@ -737,16 +744,17 @@ module lk_bp_sel
         chose_entry.conf
     );
 
-  // A fill that confirms the code over another block's entry shares it and never decays it
+  // A fill that confirms the code over an entry that does not match the writer shares it for the
+  // writer's exit and never decays it
   a_sel_share_not_decay :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && tag_foreign &&
-      conf_raise |-> !decay && (o_sel_write.entry.tag == '0))
+      conf_raise |-> !decay && (o_sel_write.entry.tag == writer_shared_tag))
   else $error("lk_bp_sel: confirming fill over tag %h not shared", chose_entry.tag);
 
   a_sel_decay :
   assert property (@(posedge i_clk) disable iff (checks_off) o_sel_write.valid && decay |->
-      (o_sel_write.entry.tag != writer_tag) && (o_sel_write.entry.tag != '0) &&
-      !o_sel_write.entry.valid &&
+      (o_sel_write.entry.tag != writer_tag) &&
+      (o_sel_write.entry.tag != writer_shared_tag) && !o_sel_write.entry.valid &&
       (o_sel_write.entry.conf == chose_entry.conf - SEL_CONF_W'(1)) &&
       (o_sel_write.entry.tag == chose_entry.tag) && (o_sel_write.entry.code == chose_entry.code) &&
       (o_sel_write.entry.line == chose_entry.line) &&
@@ -754,8 +762,8 @@ module lk_bp_sel
       (o_sel_write.entry.upd == chose_entry.upd))
   else $error("lk_bp_sel: decayed select write %p from %p", o_sel_write.entry, chose_entry);
 
-  // Only a valid entry of the pair's own tag and exit, or a shared one, gives a second
-  // block, so a misselect never decays and always writes the writer's tag
+  // Only a valid entry of the pair's own tag or the shared tag of its exit gives a second block,
+  // so a misselect never decays and always writes the writer's own tag
   a_misselect_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) misselect |-> !tag_foreign &&
       chose_entry.valid && (chose_entry.conf >= conf_level) &&
@@ -770,17 +778,17 @@ module lk_bp_sel
 
   a_restart_second_tag :
   assert property (@(posedge i_clk) disable iff (checks_off) o_restart_c2.valid |-> sel_tag_match(
-      restart_entry.tag, sel_tag_of(restart_pc_r[19:5], '0)
+      restart_entry.tag, restart_pc_r[19:5], sel_exit_of('0)
   ))
   else $error("lk_bp_sel: restart pair from an entry of tag %h", restart_entry.tag);
 
-  // The entry that gives a second block is valid and carries the tag of the block's exit as P2
-  // found it
+  // The entry that gives a second block is valid and carries the own or shared tag of the block's
+  // exit as P2 found it
   for (genvar k = 0; k < BLOCKS; k++) begin : g_tag_check
     a_second_tag :
     assert property (@(posedge i_clk) disable iff (checks_off) block_valid[k] && c2_valid[k] |->
         sel_r[k].valid && sel_tag_match(
-        sel_r[k].tag, sel_tag_of(i_p2.start[k][19:5], upd[k])
+        sel_r[k].tag, i_p2.start[k][19:5], sel_exit_of(upd[k])
     ))
     else
       $error(
