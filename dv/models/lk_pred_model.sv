@@ -20,8 +20,8 @@ package lk_pred_model;
   localparam int MODEL_SEL_TAG_W = 5;
   typedef logic [MODEL_SEL_TAG_W-1:0] model_tag_t;
 
-  // Folded history in the select row: T4's, the 160 newest global history bits
-  localparam int MODEL_SEL_FOLD = 3;
+  // Folded history in the select row: T3's, the 64 newest global history bits
+  localparam int MODEL_SEL_FOLD = 2;
 
   // Expected prediction of one lookup, with which of its targets the model knows. Allocation
   // zeroes both targets of an entry, so a target is unknown only if an entry turns valid
@@ -217,7 +217,7 @@ package lk_pred_model;
     return 1'b0;
   endfunction
 
-  // Select key: the row mixes T4's history fold, the low path history bits and the lookup's link,
+  // Select key: the row mixes T3's history fold, the low path history bits and the lookup's link,
   // whose top bit goes onto row bit 4
   function automatic sel_key_t block_sel_key(pc_t start, hist_snap_t snap, link_t link);
     sel_key_t key;
@@ -427,7 +427,7 @@ package lk_pred_model;
   endfunction
 
   // Whether a lookup history differs from the writer's in the 160 newest global history bits
-  // (the fold of T4) or in the path history, so that only a meeting of select rows joined them
+  // (the fold of T4) or in the path history, which a longer select key could take
   function automatic bit other_history(sel_writer_t writer, hist_snap_t snap);
     return writer.snap.fold_idx[3] != snap.fold_idx[3] || writer.snap.phist != snap.phist;
   endfunction
