@@ -554,15 +554,15 @@ There are eight select tables of 512 entries. The entry of a block X is looked u
 X's own lookup snapshot and link (see Index and tag functions)::
 
     table = X[4:2]
-    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[3][8:0] ^ snap.phist[8:0]
+    row   = X[13:5] ^ X[22:14] ^ snap.fold_idx[2][8:0] ^ snap.phist[8:0]
             ^ link[8:0] ^ {4'b0, link[9], 4'b0}
 
 (``sel_key_of`` in lk_pkg). ``link`` is the one X's T2 to T4 indices take, 0 for a restart block.
-The row thus mixes the snapshot's 160 newest global history bits, folded as T4's index is, and the
+The row thus mixes the snapshot's 64 newest global history bits, folded as T3's index is, and the
 low bits of its path history with the two updates the snapshot lacks (``SEL_HIST_FOLD`` in lk_pkg
 names the fold; its bit 9 is not used). A pass of a counted loop shifts p bits into the history, one
 for its taken back edge and one for each conditional it passes over, so the passes of a loop of up
-to 160/p passes, the last one included, have keys of their own unless their rows meet, while the
+to 64/p passes, the last one included, have keys of their own unless their rows meet, while the
 later passes of a longer loop share one key. Rows do meet: the fold XORs the history in 10-bit
 chunks, so when the ones of one loop enter the window while the ones of an earlier loop leave it,
 passes ten bits apart can share a row. The link's top bit, which carries the newer update's
@@ -572,18 +572,20 @@ example, a block X at 0x4000_000a whose lookup lacks a block that fell through a
 conditionals and X's predecessor, which exited taken after one (``len(U2)`` = 2, U1 = ``{nt_count 1,
 taken 1}``), has ``link`` = 0x241 and XORs 0x051 into its row.
 
-The reach matters most for the pass before a loop's last one. For example, the one-block loop at
-0x8001_0042 runs 33 passes, and each pass goes past two conditionals that are not taken before
-its back edge, so p = 3. Let X be pass 32. It is looked up with the history before pass 30, whose
-160 newest bits hold the 87 bits of passes 1 to 29 and 73 bits of the code before the loop. The
-history of every other pass holds another number of loop bits, so X reads an entry of its own
-unless the rows meet. In every run of the loop, the block after X (pass 33, B1 = 0x8001_0042)
-falls out of the loop with the update {3, 0}, updates being written as {``nt_count``, ``taken``}.
-X's entry therefore holds ``SEL_FALL`` with the update {3, 0}, and once fills have confirmed it,
-the pair after X is (0x8001_0042, 0x8001_0062), which FP(B1) confirms. Each context of the code
-before the loop gives X a key of its own, and each needs its own fills. In a loop of more than
-about 160/p passes, the pass before the last one reads the entry of the passes before it, whose
-code (here ``SEL_SAME`` at halfword 0x01, B2 = 0x8001_0042 once more) misselects in the last pass.
+The reach matters most for the pass before a loop's last one. For example, a one-block loop at
+0x8001_0042 whose passes each go past two conditionals that are not taken before the back edge has
+p = 3, updates being written as {``nt_count``, ``taken``}. When it runs 15 passes, let X be pass 14.
+It is looked up with the history before pass 12, whose 64 newest bits hold the 33 bits of passes 1
+to 11 and 31 bits of the code before the loop. The history of every other pass holds another
+number of loop bits, so X reads an entry of its own unless the rows meet. In every run of the
+loop, the block after X (pass 15, B1 = 0x8001_0042) falls out of the loop with the update {3, 0},
+so X's entry holds ``SEL_FALL`` with the update {3, 0}, and once fills have confirmed it, the pair
+after X is (0x8001_0042, 0x8001_0062), which FP(B1) confirms. Each context of the code before the
+loop gives X a key of its own, and each needs its own fills. When the same loop runs 33 passes,
+every pass from about the 22nd on sees 64 bits of the loop and reads one key. Pass 32 then reads
+the entry of passes 22 to 31, whose code (``SEL_SAME`` at halfword 0x01, B2 = 0x8001_0042 once
+more) is confirmed in every run, and the pair after pass 32 misselects in the last pass. That is
+one misselect per run of every such loop whose entry is at the level.
 
 An entry (``sel_entry_t``) holds the fields below.
 
@@ -648,12 +650,12 @@ The tag is a value alone, and nothing tells an own tag from a shared one. An own
 the shared tag of another exit matches both. For example, the own tag of 0x8001_001e for the
 update {2, 1} is 0x10, which is also the shared tag of {0, 1}.
 
-For example, X at 0x8001_0020 ends a two-block loop of 200 passes with a conditional back edge to
-0x8001_0000. From about the 160th pass on, every pass reads the same entry (see the key above), and
+For example, X at 0x8001_0020 ends a two-block loop of 100 passes with a conditional back edge to
+0x8001_0000. From about the 64th pass on, every pass reads the same entry (see the key above), and
 every pass but the last takes the back edge, so that entry holds ``SEL_FALL`` (C1 = 0x8001_0000,
-C2 = 0x8001_0020) under ``sel_tag_of(X, {0, 1})``. In the last pass FP(X) falls through, the same
-key reads the same entry, and its tag is neither ``sel_tag_of(X, {1, 0})`` nor the shared tag 0x01
-of {1, 0}, so the pair after X holds FP(X).next = 0x8001_0040 alone instead of misselecting on
+C2 = 0x8001_0020) under ``sel_tag_of(X, {0, 1})``. In the last pass FP(X) falls through, the same key
+reads the same entry, and its tag is neither ``sel_tag_of(X, {1, 0})`` nor the shared tag 0x01 of
+{1, 0}, so the pair after X holds FP(X).next = 0x8001_0040 alone instead of misselecting on
 0x8001_0060. The fill of that pair decays the entry to count 6 (see Select writes), so the next run
 of the loop gives B1 alone once more before a fill restores the count.
 
@@ -668,15 +670,15 @@ is 0x01 and the shared tag is 0x03. The entry's tag 0x12 is neither, so the pair
 B1 alone, which is right, since FP(B1) takes the outer back edge to 0x8001_0000 and not
 0x8001_001e. The last pass of the loop at 0x8001_009e (own tag 0x05) does the same.
 
-The tag also tells two taken exits of X apart. When the back edge at 0x8001_00c0 of X =
-0x8001_00ac is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072, every pass but
-the last leaves X at 0x8001_00c0 with the update {0, 1}, and the last leaves it at 0x8001_00c2
-with {1, 1}, which gives another own tag and another shared tag. The tag sees only X's own exit.
-When the loop's last pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the
-back-edge block), only the key can tell that pass apart, which it does within its reach of 160/p
-passes. The last pass then reads an entry of its own, whose code leads out of the loop once fills
-have confirmed it. Past that reach, or where the row of the last pass meets the row of an earlier
-pass, the pair misselects or holds B1 alone.
+The tag also tells two taken exits of X apart. When the back edge at 0x8001_00c0 of X = 0x8001_00ac
+is followed in X by an outer back edge at 0x8001_00c2 to 0x8001_0072, every pass but the last leaves
+X at 0x8001_00c0 with the update {0, 1}, and the last leaves it at 0x8001_00c2 with {1, 1}, which
+gives another own tag and another shared tag. The tag sees only X's own exit. When the loop's last
+pass is FP(X) rather than X (the pair from 0x8001_0000, whose B1 is the back-edge block), only the
+key can tell that pass apart, which it does within its reach of 64/p passes. The last pass then
+reads an entry of its own, whose code leads out of the loop once fills have confirmed it. Past that
+reach, or where the row of the last pass meets the row of an earlier pass, the pair misselects or
+holds B1 alone.
 
 Given a valid entry E that matches X, the next start C1 = FP(X).next and the speculative
 return stack after the stack actions of every block up to and including X, the selected block C2
