@@ -73,10 +73,10 @@ package lk_pkg;
   localparam int SEL_TABLE_W = 3;
   localparam int SEL_CONF_W = 3;
   localparam int SEL_TAG_W = 5;
-  // Folded history of the select row, one of the tagged tables'. T4's 160 bits cover the whole run
-  // of a counted loop of up to 160/p passes of p bits, so the pass before the last one gets a key
-  // of its own.
-  localparam int SEL_HIST_FOLD = 3;
+  // Folded history of the select row, one of the tagged tables'. T3's 64 bits cover the whole run
+  // of a counted loop of up to 64/p passes of p bits, so the pass before the last one gets a key
+  // of its own. T4's 160 bits split the keys of the loops kernel over too many contexts.
+  localparam int SEL_HIST_FOLD = 2;
   localparam int SEL_LEVEL = 7;
   localparam int SEL_RESTART_LEVEL = 7;
   localparam int RAS_DEPTH = 32;
