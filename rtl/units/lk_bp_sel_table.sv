@@ -108,19 +108,32 @@ module lk_bp_sel_table
   end
 
   // A bank drains when no lookup reads its RAM, or when the lookups that do
-  // want the very entry drained, which they then take from the buffer
+  // want the very entry drained, which they then take from the buffer. The
+  // lookup keys arrive late, so each is compared with every bank's candidate
+  // and every buffered key at once, and no late key selects a candidate.
+  logic [PEND-1:0] entry_cand;
+  logic [PEND-1:0] entry_busy;
+
   always_comb begin
-    bank_busy = '0;
-    for (int k = 0; k < COPIES; k++) begin
-      if (ram_read[k] && (i_rd_key[k] != cand_key[rd_bank[k]])) bank_busy[rd_bank[k]] = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_busy[b] = 1'b0;
+      for (int k = 0; k < COPIES; k++) begin
+        bank_busy[b] = bank_busy[b] ||
+            (ram_read[k] && (rd_bank[k] == BANK_W'(b)) && (i_rd_key[k] != cand_key[b]));
+      end
+      drain[b] = cand_valid[b] && !i_walk.valid && !bank_busy[b];
     end
   end
 
   always_comb begin
-    drained = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      drain[b] = cand_valid[b] && !i_walk.valid && !bank_busy[b];
-      if (drain[b]) drained[cand_idx[b]] = 1'b1;
+    for (int e = 0; e < PEND; e++) begin
+      entry_cand[e] = pend_r[e].valid && (cand_idx[pend_r[e].key.row[BANK_W-1:0]] == PEND_W'(e));
+      entry_busy[e] = 1'b0;
+      for (int k = 0; k < COPIES; k++) begin
+        entry_busy[e] = entry_busy[e] || (ram_read[k] &&
+            (rd_bank[k] == pend_r[e].key.row[BANK_W-1:0]) && (i_rd_key[k] != pend_r[e].key));
+      end
+      drained[e] = entry_cand[e] && !i_walk.valid && !entry_busy[e];
     end
   end
 
