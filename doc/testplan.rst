@@ -583,10 +583,12 @@ trace has been matched. The kernels are described with the golden path.
        taken. A pass is 8,155 instructions. With ``RESOLVE=14``, a back end that never stalls and
        a memory latency of 8 cycles (the code stays in the cache), the 17 passes after the
        start-up code and 36 passes (293,629 instructions, about 40,000 cycles) must misselect on
-       fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes with 0.00% (0 of
-       5,033 second blocks, seed 109). On the RTL of commit d266c89, whose select row folded 64
-       history bits and whose shared entries served every exit, it fails with 4.15% (224 of
-       5,403)
+       fewer than 4% of second blocks (``+MISSELECT_BELOW=4``). The run passes with 3.95% (250 of
+       6,324 second blocks, seed 109), a margin of 0.05 points. The passes from about the 22nd on
+       share one select key, and 182 of the 250 misselects are classed as a changed exit of the
+       same first block with other 160 newest history bits at the write, which is what the last
+       pass of such a loop gives. On the RTL of commit d266c89, whose shared entries served every
+       exit, it fails with 4.15% (224 of 5,403)
    * - ``top_fectl_dual_off``, ``top_fectl_pred_off``
      - fectl written in the first cycle after reset: L0 and dual-block off on ``loops_bits``, and
        every bit set on ``interp``. No second block and, with the predictor off, no predicted
