@@ -35,6 +35,10 @@ module lk_icache_miss
   logic  [1:0] probe_count_r;
   logic        probe_head_r;
   line_t [1:0] probe_line_r;
+  line_t       probe_in_line_r;
+  logic        probe_in_we_r;
+  logic        probe_in_slot_r;
+  line_t [1:0] probe_line;
   line_t       probe_head_line;
   logic        probe_full;
   logic        probe_accept;
@@ -70,7 +74,7 @@ module lk_icache_miss
   // redirect drops the probe anyway, and the restart wins the row select above.
   // Only the head pointer moves, and ready only looks at the count.
   assign probe_full = probe_count_r[1];
-  assign probe_head_line = probe_line_r[probe_head_r];
+  assign probe_head_line = probe_line[probe_head_r];
   assign probe_bank = probe_head_line[1:0];
   assign probe_go = (probe_count_r != 2'd0) && !o_tag_busy[probe_bank] &&
       !i_queue_tag_en[probe_bank];
@@ -89,12 +93,21 @@ module lk_icache_miss
     end
   end
 
-  // A free slot may take a line that is not accepted, because nothing reads it
+  // A free slot may take a line that is not accepted, because nothing reads it.
+  // The probe valid comes too late to enable the slot registers, so every
+  // line is caught in probe_in_line_r and written to its slot a cycle later.
+  // Until then the slot is read through the bypass below.
   always_ff @(posedge i_clk) begin
-    if (i_probe.valid && !probe_full) begin
-      probe_line_r[probe_head_r^probe_count_r[0]] <= i_probe.line;
-    end
+    probe_in_line_r <= i_probe.line;
+    probe_in_we_r   <= i_probe.valid && !probe_full;
+    probe_in_slot_r <= probe_head_r ^ probe_count_r[0];
+    if (probe_in_we_r) probe_line_r[probe_in_slot_r] <= probe_in_line_r;
     pf1_line_r <= probe_head_line;
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_probe_line
+    assign probe_line[s] = (probe_in_we_r && (probe_in_slot_r == 1'(s))) ? probe_in_line_r :
+        probe_line_r[s];
   end
 
   assign o_pf1_valid = pf1_valid_r;

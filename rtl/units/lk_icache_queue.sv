@@ -97,6 +97,7 @@ module lk_icache_queue
   logic f1_valid_r;
   logic [IC_ENTRY_W-1:0] f1_id_r;
   logic [HALVES-1:0] f1_read_r;
+  pc_t [1:0] f1_start_r;
 
   // ITLB miss and events
   logic tlb_wait_any;
@@ -271,11 +272,20 @@ module lk_icache_queue
     end
   end
 
+  // The F1 start addresses are held apart from the entries, because the ITLB
+  // lookup leaves the unit early in the cycle and cannot wait for the select
+  // on f1_id_r. Each register takes what blk_r[f1_id_r] will hold.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (!i_rst_n) f1_start_r[k] <= blk_nxt[0][k].start;
+      else if (grp_new) f1_start_r[k] <= new_start[k];
+      else f1_start_r[k] <= blk_r[pend_id][k].start;
+    end
+  end
+
   assign o_f1_valid = f1_valid_r;
   assign o_f1_read  = f1_read_r;
-  for (genvar k = 0; k < 2; k++) begin : g_f1_start
-    assign o_f1_start[k] = blk_r[f1_id_r][k].start;
-  end
+  assign o_f1_start = f1_start_r;
 
   // ITLB miss of the oldest block waiting for a translation
   always_comb begin
