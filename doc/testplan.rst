@@ -384,17 +384,26 @@ trace has been matched. The kernels are described with the golden path.
        past count 3
    * - ``top_pair_sel_repl_one_key``
      - ``sel_washed.S``: the same branch, taken in phases of 32 to 63 passes and not taken in
-       phases of 2 to 9 that no branch ends, followed by 66 taken jumps. These fill the 64
-       history bits that block A's select row folds, so A has one select key whatever the branch
-       did, and the replacement is written to the entry the next passes read. The jump into the
-       first of them goes to the next instruction, so that block is a restart block, and A ends
-       a pair, so the pair that holds B is predicted from A. The replacements are written when the
-       branch turns taken, and the long phase that follows confirms them. The meeting is the same
-       as above. ``make run-top_pair_sel_repl_one_key`` measured 44 at seed 71, one for each of
-       the 44 update-queue select writes, and seed 5 with ``STALL=20`` and ``RESOLVE=6`` gave 44
-       as well. With the branch taken in the short phases instead, the replacements still come
-       only from turns to taken, each short phase ends before seven fills have confirmed its
-       replacement, and seed 71 gave no hit (9 ``sel_upd_miss``)
+       phases of 2 to 9 that no branch ends, followed by 66 taken jumps. These fill the 64 history
+       bits that block A's select row folds, so A has one select key whatever the branch did, and
+       the replacement is written to the entry the next passes read. The jump into the first of
+       them goes to the next instruction, so that block is a restart block, and A ends a pair, so
+       the pair that holds B is predicted from A. A keeps that place only while every pair of jumps
+       holds two blocks. In the washed history the select row of a jump is its line with the low
+       six bits inverted. The restart at the block two lines before the first jump, the pair after
+       that restart and the restart at the first jump read the rows of the first jump's line and
+       the two lines below it. The program places the first jump at line 33 of its 2 KB
+       (0x8000_0420), so that no jump's row meets those. At line 25, where it stood before, they
+       met, and those pairs need the jumps' code after another exit (a restart, or a block that
+       falls through). Since a shared entry serves one exit, each fill there wrote its own exit's
+       shared tag over the other's, a pair of jumps held one block, A went to the start of a pair,
+       and seed 71 gave no hit (10,866 overrides). The replacements are written when the branch
+       turns taken, and the long phase that follows confirms them. The meeting is the same as
+       above. ``make run-top_pair_sel_repl_one_key`` measured 44 at seed 71, one for each of the 44
+       update-queue select writes (2,069 overrides), and seed 5 with ``STALL=20`` and ``RESOLVE=6``
+       gave 44 as well. With the branch taken in the short phases instead, the replacements still
+       come only from turns to taken, each short phase ends before seven fills have confirmed its
+       replacement, and seed 71 gave no hit and no ``sel_upd_miss``
    * - ``top_pair_two_exits``
      - ``two_exits_long.S``: ``shape_long`` of ``two_exits.S``, whose three exits go to one
        target beyond the next-plus-one line, called once a pass. Fifteen passes in sixteen

@@ -25,7 +25,14 @@ main:
   li s6, 0
   j wash0
 
+  // In the washed history the select row of a jump block is its line with the low six bits
+  // inverted. The skip puts wash0 at 0x8000_0420, line 33 of its 2 KB, so those rows stay clear
+  // of the rows from two lines below wash0 up to its own, which the restarts at 3: and wash0 and
+  // the pair after the restart at 3: read. These need the jumps' code after other exits (a
+  // restart, or 3: falling through). Where the rows met, each fill wrote its own exit's shared
+  // tag over the other's, a pair of jumps held one block, and A no longer ended a pair.
   .balign 32
+  .skip 0x100
 pass:
   // block A, and the sum the pass must add, 1 plus 2 or 3
   addi s1, s1, 1
