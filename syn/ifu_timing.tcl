@@ -80,27 +80,36 @@ foreach corner {WC BC} {
 # Unannotated nets would be timed as ideal wires inside a unit, so count them
 report_parasitic_annotation > [file join $report_dir annotation.rpt]
 
-# No top-level tree balances the units, so the mean clock arrival at each unit's registers is
-# written too, to show how much of a slack between units is skew between their trees
-array set clock_sum {}
+# No top-level tree balances the units. Each unit's layout delays its clock to one arrival at
+# WC, so the mean clock arrival at each unit's registers is written, late at WC and early at BC,
+# to show how much of a slack between units is skew between their trees
+array set clock_sum_WC {}
+array set clock_sum_BC {}
 array set clock_count {}
 foreach pin [all_registers -clock_pins] {
   set instance [lindex [split [get_full_name $pin] /] 0]
-  set arrival [get_property $pin arrival_max_rise]
-  if {[string is double -strict $arrival]} {
-    if {![info exists clock_sum($instance)]} {
-      set clock_sum($instance) 0.0
+  set late [get_property $pin arrival_max_rise]
+  set early [get_property $pin arrival_min_rise]
+  if {[string is double -strict $late] && [string is double -strict $early]} {
+    if {![info exists clock_count($instance)]} {
+      set clock_sum_WC($instance) 0.0
+      set clock_sum_BC($instance) 0.0
       set clock_count($instance) 0
     }
-    set clock_sum($instance) [expr {$clock_sum($instance) + $arrival}]
+    set clock_sum_WC($instance) [expr {$clock_sum_WC($instance) + $late}]
+    set clock_sum_BC($instance) [expr {$clock_sum_BC($instance) + $early}]
     incr clock_count($instance)
   }
 }
 foreach {instance directory} $units {
-  if {![info exists clock_sum($instance)]} {
+  if {![info exists clock_count($instance)]} {
     error "$instance: no register clock pin with an arrival"
   }
   puts $summary [format "clock_mean_%s %.1f" $instance \
-    [expr {$clock_sum($instance) / $clock_count($instance)}]]
+    [expr {$clock_sum_WC($instance) / $clock_count($instance)}]]
+}
+foreach {instance directory} $units {
+  puts $summary [format "clock_mean_BC_%s %.1f" $instance \
+    [expr {$clock_sum_BC($instance) / $clock_count($instance)}]]
 }
 close $summary

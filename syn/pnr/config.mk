@@ -46,6 +46,16 @@ export IO_PLACER_H = M4
 export IO_PLACER_V = M5
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 
+# Clock arrival. The assembled IFU has no tree above the units, so every unit delays its clock
+# at the root after clock tree synthesis (clock_root.tcl) until the register that its port
+# times count from sees this arrival at WC. The deepest tree sets it (lk_btb), and a unit whose
+# tree is deeper fails. The same figure holds in every unit, so no unit's settings may change it.
+export CLOCK_ARRIVAL_TARGET = 540
+# The chain is built of the first cell and then sized from the whole list
+export CLOCK_DELAY_CELLS = BUFx12_ASAP7_75t_R BUFx2_ASAP7_75t_R BUFx4_ASAP7_75t_R \
+  BUFx6f_ASAP7_75t_R BUFx10_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R
+export POST_CTS_TCL = $(PNR_HOME)clock_root.tcl
+
 # Repair
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0

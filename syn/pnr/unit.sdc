@@ -52,12 +52,13 @@ lassign [dict get $port_budgets $unit_name] input_share output_share latency
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# In layout every port time counts from the clock at one of the unit's own registers
-# (-reference_pin), which stands for the neighbours' flops on a balanced top-level tree at each
-# corner, so the latency of the table is dropped there. A single latency overstated the tree at
-# BC by half and left input paths with a hold window at WC that the repair filled with buffers
-# that setup then missed. Synthesis has no tree and keeps the table, with half the latency on
-# the inputs' hold side, because at the fast corner the tree is only about half as deep (141 ps
+# In layout a port between two units counts from the clock at one of the unit's own registers
+# (-reference_pin), which stands for the neighbours' flops, so the latency of the table is
+# dropped there. Every unit's layout delays its clock until that register sees the same arrival
+# at WC, so the neighbours' flops do sit there. A single latency overstated the tree at BC by
+# half and left input paths with a hold window at WC that the repair filled with buffers that
+# setup then missed. Synthesis has no tree and keeps the table, with half the latency on the
+# inputs' hold side, because at the fast corner the tree is only about half as deep (141 ps
 # against 254 ps in align).
 set reference {}
 set layout 0
@@ -73,14 +74,73 @@ if {[info exists ::env(UNIT_BUDGETS)]} {
   }
 }
 
-# Fallback: one share for every data port, reset included
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$latency + $input_share * $clock_period}] -clock core_clk {*}$reference \
-  $data_inputs
-set_input_delay -min $input_delay_min -clock core_clk {*}$reference $data_inputs
-set_output_delay -max [expr {$output_share * $clock_period - $latency}] -clock core_clk \
-  {*}$reference [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clk {*}$reference [all_outputs]
+# Ports that lk_ifu wires to its own ports, or to its own registers, which sit on the clock as it
+# enters the IFU. lk_ifu.sdc times these from the ideal clock, so in layout they count from the
+# unit's clock port instead of the reference register, with the same figures. The unit's
+# registers then sit at the common clock arrival that the layout settings give every unit
+# (CLOCK_ARRIVAL_TARGET), which the inputs' hold and the outputs' setup must pay for. The
+# reset input of every unit is one of them.
+set ifu_ports {
+  lk_hist {i_boot_pc i_be_redirect_valid i_be_redirect i_csr_valid i_csr o_ev_redirect_be
+    o_ev_redirect_dec o_ev_redirect_align}
+  lk_ftq {i_retire_valid i_retire_ftq}
+  lk_itlb {i_csr_valid i_csr o_l2_req_valid i_l2_req_ready o_l2_req i_l2_resp_valid i_l2_resp
+    o_ev_miss}
+  lk_icache {i_axi_arready o_axi_arvalid i_axi_rvalid o_axi_rready i_axi_r o_axi_ar o_ev_miss
+    o_ev_conflict o_ev_parity}
+  lk_dec {o_uop o_uop_valid i_uop_ready}
+  lk_bp_sel {o_ev_override o_ev_misselect}
+}
+set unit_ifu_ports [list i_rst_n]
+if {[dict exists $ifu_ports $unit_name]} {
+  lappend unit_ifu_ports {*}[dict get $ifu_ports $unit_name]
+}
+
+# Fallback: one share for every data port, reset included. Layout splits the ports by their
+# clock reference, and synthesis times them all alike.
+set input_groups [list [all_inputs -no_clocks] $reference]
+set output_groups [list [all_outputs] $reference]
+if {$layout} {
+  foreach name $unit_ifu_ports {
+    if {[llength [get_ports -quiet [list $name "$name\[*\]"]]] == 0} {
+      error "unit.sdc: $unit_name has no port $name"
+    }
+  }
+  foreach kind {input output} {
+    if {$kind eq "input"} {
+      set objects [all_inputs -no_clocks]
+    } else {
+      set objects [all_outputs]
+    }
+    set ifu {}
+    set inner {}
+    foreach port $objects {
+      regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+      if {$name in $unit_ifu_ports} {
+        lappend ifu $port
+      } else {
+        lappend inner $port
+      }
+    }
+    set ${kind}_groups [list $ifu {} $inner $reference]
+  }
+}
+foreach {ports port_reference} $input_groups {
+  if {[llength $ports] == 0} {
+    continue
+  }
+  set_input_delay -max [expr {$latency + $input_share * $clock_period}] -clock core_clk \
+    {*}$port_reference $ports
+  set_input_delay -min $input_delay_min -clock core_clk {*}$port_reference $ports
+}
+foreach {ports port_reference} $output_groups {
+  if {[llength $ports] == 0} {
+    continue
+  }
+  set_output_delay -max [expr {$output_share * $clock_period - $latency}] -clock core_clk \
+    {*}$port_reference $ports
+  set_output_delay -min $output_delay_min -clock core_clk {*}$port_reference $ports
+}
 
 # Budgets of the unit's ports from the whole IFU, over the fallback. The layout flow reads a
 # copy of this file elsewhere, so the settings name the table (UNIT_BUDGETS).
@@ -125,13 +185,14 @@ if {[dict exists $port_times $design_name]} {
         puts "unit.sdc: $design_name has no port $port, its budget row is skipped"
         continue
       }
+      set port_reference [expr {$port in $unit_ifu_ports ? {} : $reference}]
       if {$direction eq "input"} {
-        set_input_delay -max [expr {$latency + $time}] -clock core_clk {*}$reference $ports
+        set_input_delay -max [expr {$latency + $time}] -clock core_clk {*}$port_reference $ports
       } else {
         # A deadline within the hold window of the period end is moved earlier, so that no
         # output has a minimum delay above its maximum
         set delay [expr {max($clock_period - $output_margin - $time - $latency, $output_delay_min)}]
-        set_output_delay -max $delay -clock core_clk {*}$reference $ports
+        set_output_delay -max $delay -clock core_clk {*}$port_reference $ports
       }
     }
   }
