@@ -42,18 +42,47 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts $out "cells $cells"
 puts $out "macros $macros"
 
-# Mean clock arrival at the registers, the latency that the unit constraints should assume
-set clock_total 0.0
+# Mean clock arrival at the registers, late at WC and early at BC
+set clock_total_WC 0.0
+set clock_total_BC 0.0
 set clock_count 0
 foreach pin [all_registers -clock_pins] {
-  set arrival [get_property $pin arrival_max_rise]
-  if {[string is double -strict $arrival]} {
-    set clock_total [expr {$clock_total + $arrival}]
+  set late [get_property $pin arrival_max_rise]
+  set early [get_property $pin arrival_min_rise]
+  if {[string is double -strict $late] && [string is double -strict $early]} {
+    set clock_total_WC [expr {$clock_total_WC + $late}]
+    set clock_total_BC [expr {$clock_total_BC + $early}]
     incr clock_count
   }
 }
 if {$clock_count > 0} {
-  puts $out [format "clock_mean_WC %.1f" [expr {$clock_total / $clock_count}]]
+  puts $out [format "clock_mean_WC %.1f" [expr {$clock_total_WC / $clock_count}]]
+  puts $out [format "clock_mean_BC %.1f" [expr {$clock_total_BC / $clock_count}]]
+}
+
+# Arrival at the register that the port times count from, which the layout settings set to
+# CLOCK_ARRIVAL_TARGET at WC after the clock tree. A missing figure is left out and fails the unit.
+set sdc_file [file join $::env(RESULTS_DIR) 6_1_fill.sdc]
+set reference_name {}
+if {[file exists $sdc_file]} {
+  set sdc [open $sdc_file]
+  set sdc_text [read $sdc]
+  close $sdc
+  if {![regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference_name]} {
+    regexp {\-reference_pin \[get_pins ([^\s\]]+)\]} $sdc_text -> reference_name
+  }
+}
+set reference [expr {$reference_name eq "" ? {} : [get_pins -quiet $reference_name]}]
+if {[llength $reference] == 1} {
+  set late [get_property $reference arrival_max_rise]
+  set early [get_property $reference arrival_min_rise]
+  if {[string is double -strict $late] && [string is double -strict $early]} {
+    puts $out [format "clock_reference_WC %.1f" $late]
+    puts $out [format "clock_reference_BC %.1f" $early]
+  }
+}
+if {[info exists ::env(CLOCK_ARRIVAL_TARGET)]} {
+  puts $out "clock_target $::env(CLOCK_ARRIVAL_TARGET)"
 }
 close $out
 

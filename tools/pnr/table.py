@@ -21,6 +21,14 @@ def timing(fields, side, corner):
     return f"{float(wns):.0f}/{float(tns):.0f}"
 
 
+def clock(fields):
+    late = fields.get("clock_reference_WC")
+    early = fields.get("clock_reference_BC")
+    if late is None or early is None:
+        return "none"
+    return f"{float(late):.0f}/{float(early):.0f}"
+
+
 def synth_cells(fields):
     words = fields.get("synth_estimate", "").split()
     return words[1] if len(words) > 2 and words[2] == "cells," else "none"
@@ -33,6 +41,7 @@ def verdict(fields):
         fields.get("open_nets") == "0",
         fields.get("route_drc") == "0",
         fields.get("eq_status") == "0",
+        fields.get("clock_reference_WC") is not None,
     ]
     for side in ("setup", "hold"):
         for corner in ("WC", "BC"):
@@ -43,13 +52,13 @@ def verdict(fields):
 
 def main(paths):
     header = ("unit", "synth cells", "cells", "macros", "open nets", "DRC", "setup WC", "hold WC",
-              "setup BC", "hold BC", "eq", "minutes", "result")
+              "setup BC", "hold BC", "clock", "eq", "minutes", "result")
     rows = []
     failed = False
     for path in paths:
         unit = os.path.basename(os.path.dirname(path))
         if not os.path.exists(path):
-            rows.append((unit,) + ("none",) * 11 + ("FAIL",))
+            rows.append((unit,) + ("none",) * 12 + ("FAIL",))
             failed = True
             continue
         fields = read_summary(path)
@@ -67,6 +76,7 @@ def main(paths):
             timing(fields, "hold", "WC"),
             timing(fields, "setup", "BC"),
             timing(fields, "hold", "BC"),
+            clock(fields),
             "proved" if eq_status == "0" else f"exit {eq_status}",
             f"{int(fields.get('total_s', '0')) / 60:.0f}",
             result,
@@ -74,7 +84,8 @@ def main(paths):
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
-    print("timing as WNS/TNS in ps; a missing figure is 'none' and fails the unit")
+    print("timing as WNS/TNS in ps, clock as the reference register's arrival at WC/BC in ps;")
+    print("a missing figure is 'none' and fails the unit")
     return 1 if failed else 0
 
 
