@@ -46,13 +46,13 @@ export IO_PLACER_H = M4
 export IO_PLACER_V = M5
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 
-# Clock arrival. The assembled IFU has no tree above the units, so every unit delays its clock
+# Clock arrival. The assembled IFU has no clock tree above the units, so every unit delays its clock
 # at the root after clock tree synthesis (clock_root.tcl) until the register that its port
 # times count from sees this arrival at WC. The deepest tree sets it, and a unit whose tree is
-# deeper fails. lk_btb's tree reached its reference register at 596 ps after clock tree synthesis,
-# and no other unit's tree has come near that. The same figure holds in every unit, so no unit's
-# settings may change it.
-export CLOCK_ARRIVAL_TARGET = 600
+# deeper fails. lk_btb's tree, the deepest, reaches its registers at 450 to 465 ps with its
+# macros placed by hand (lk_btb.mk). The same figure holds in every unit, so no unit's settings
+# may change it.
+export CLOCK_ARRIVAL_TARGET = 500
 # The chain is built of the first cell and then sized from the whole list
 export CLOCK_DELAY_CELLS = BUFx12_ASAP7_75t_R BUFx2_ASAP7_75t_R BUFx4_ASAP7_75t_R \
   BUFx6f_ASAP7_75t_R BUFx10_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R
