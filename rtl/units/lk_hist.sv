@@ -612,8 +612,19 @@ module lk_hist
   // Update queue: an update reads through the second block's RAM copy. The
   // restart pair keeps it out whether or not it has a second block, so that
   // no update waits on the restart select read.
-  assign upd_block   = walk_r;
-  assign pair_lookup = o_p0.valid && (o_p0.blk_valid[1] || from_restart);
+  assign upd_block = walk_r;
+
+  // The pair bit of o_p0 is formed again beside the source mux, with the P2 correction's valid
+  // and second-block bits picked last, because they arrive late and the table update valids wait
+  // on this bit
+  logic pair_open;
+  logic other_pair;
+
+  assign pair_open = !winner.valid && !stall;
+  assign other_pair = (l0_hit ? i_l0.pair.blk_valid[1] : (hold_r.valid && hold_r.blk_valid[1])) &&
+      o_dual_enable;
+  assign pair_lookup = (restart_p0_r && !winner.valid) ||
+      (pair_open && (correct ? (i_p2_correct.blk_valid[1] && o_dual_enable) : other_pair));
 
   // Entries whose first block is a restart block, which indexes with no block before it
   logic [FTQ_ENTRIES-1:0] restart_entry_r;
@@ -722,6 +733,11 @@ module lk_hist
   assert property (@(posedge i_clk) !rst_n_r ##1 !rst_n_r |->
       !o_p0.valid && !o_p1.valid && !o_p2.valid)
   else $error("lk_hist: predictor stage valid while reset is held");
+
+  a_pair_lookup :
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      pair_lookup == (o_p0.valid && (o_p0.blk_valid[1] || from_restart)))
+  else $error("lk_hist: pair bit of the update queue differs from the lookup's");
 
   a_p2_write_when_valid :
   assert property (@(posedge i_clk) disable iff (checks_off) i_p2_pred[0].valid |-> o_p2.valid)
