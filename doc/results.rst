@@ -246,9 +246,14 @@ Layout
 Place and route runs each unit alone through the stock flow, because the whole IFU is far past the
 flow's size. Each unit takes the same configuration (``syn/pnr/config.mk``) and constraint
 template (``syn/pnr/unit.sdc``). The configuration also reads a file of a unit's own settings
-where there is one, and only lk_bp_sel has one (``syn/pnr/lk_bp_sel.mk``). It places that unit's
-pins two tracks apart, because at the default spacing the vias of neighbouring input pins on the
-die edge break the V3 and V4 cut-spacing rule. Each unit is synthesized for layout against
+where there is one (``syn/pnr/<unit>.mk``). lk_bp_sel places its pins two tracks apart, because
+at the default spacing the vias of neighbouring input pins on the die edge break the V3 and V4
+cut-spacing rule. lk_ras_ind and lk_hist repair setup with a margin of 20 ps. Their registered
+outputs (o_ind, o_p2, o_p2_claim) must reach the port 140 to 210 ps after the clock, and the hold
+buffers at BC take most of that, so without the margin the repair leaves these paths a few
+picoseconds short after routing. lk_hist also leaves its ports unbuffered, because a buffer at
+each end took about 30 ps of the 70 ps that its pass-through paths from i_p2_correct to o_p0
+have. Each unit is synthesized for layout against
 ``syn/pnr/unit_synth.sdc``, which is the template with reset untimed, because reset reaches every
 register unbuffered until placement builds its tree. In layout every port time counts from the
 clock at one of the unit's own registers (``-reference_pin``, the first register clock pin the
@@ -256,7 +261,7 @@ timer lists), which stands for the neighbours' flops on a balanced top-level tre
 synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps.
 The units' synthesis keeps 75 ps of it for layout as a setup uncertainty, as ``make synth`` does,
 and the layout times against the whole period, with a hold margin of 20 ps in the repair and no
-setup margin.
+setup margin unless a unit's settings give one.
 
 Hold is checked against one figure on both sides of every net between units. Every unit input
 assumes its earliest change 32 ps after the clock, which is the fastest clock-to-output of the
