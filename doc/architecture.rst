@@ -252,9 +252,16 @@ code in only after its writes have brought the count to zero.
 
 Strict tags would starve two blocks at one key that need the same code, because each would keep
 rewriting the entry with its own tag at count 0. So a fill that finds its own code in another
-block's entry counts up as usual and writes the entry with tag 0, which every block matches. A
-block's own tag is never 0 (a hash of 0 takes 31), and a shared entry stays shared while its blocks
-keep confirming it.
+block's entry counts up as usual and writes the entry with the shared tag of its own exit, which is
+that exit's term alone (``sel_exit_of``). An entry serves a block when it carries the block's own
+tag for its exit or that exit's shared tag, so the shared entry serves every block that leaves by
+the same kind of exit and no other exit. For example, two one-block loops at 0x8001_001e and
+0x8001_009e that meet in one row both need ``SEL_SAME`` after their taken back edges {2, 1}, and
+their fills share the entry under the shared tag of {2, 1}. The pass that falls out of the loop at
+0x8001_001e leaves by {3, 0}, matches neither its own tag in that entry nor the shared one, and its
+pair holds B1 alone instead of misselecting. A block's own tag is never 0 (a hash of 0 takes 31),
+but it can equal the shared tag of some other exit, and such an entry then serves both (listed
+among the weaknesses).
 
 The tag fills the select RAM word to 24 bits, which still fits three 512 x 8 macros per table
 copy. X's exit is known only in P2, after the entry has been read, so the lookup compares the tag

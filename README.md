@@ -57,14 +57,19 @@ gcc-riscv64-unknown-elf. `.ci/run` installs both.
   bits were last cleared. The second block comes from eight select tables of 512 entries
   (fall-through, four near lines, a second-block long target or the return stack), indexed by the
   block address XOR the 64-bit global history folded to ten bits, path history and the lookup's
-  link, so the passes of a counted loop have keys of their own, and is checked one stage later. A misselect rewrites the entry and refetches. Each select entry carries a three-bit
-  confidence count that a fill finding the same code with a firm first block raises and every
-  other write clears, and an entry names a second block only at count 7. An entry also
-  carries a five-bit tag of the block start and the history update of the block's own exit (its
-  not-taken count and direction) and serves only that block leaving by that exit, so a block that
-  shares a row with a busy loop block lowers the loop block's count instead of taking its code. Tag 0 marks an entry shared by blocks that need
-  one code at one key. A restart pair takes its second block from a select entry keyed by the
-  restart target alone, read in the redirect cycle.
+  link, so the passes of a counted loop within the history's reach have keys of their own, and is
+  checked one stage later. A misselect rewrites the entry and refetches. Each select entry carries
+  a three-bit confidence count that a fill finding the same code with a firm first block raises
+  and every other write clears, and an entry names a second block only at count 7. An entry also
+  carries a five-bit tag. A block's own tag hashes its start with the history update of its own
+  exit (its not-taken count and direction), and the shared tag of an exit is that exit's term
+  alone. An entry serves a block leaving by an exit when it carries the block's own tag or that
+  exit's shared tag. A fill that confirms the code over an entry without the writer's own tag
+  writes the shared tag of the writer's exit, so blocks that need one code after the same kind of
+  exit share the entry while their other exits stay apart, and a block that shares a row with a
+  busy loop block lowers the loop block's count instead of taking its code. A restart pair takes
+  its second block from a select entry keyed by the restart target alone, read in the redirect
+  cycle.
 - Target array of 4,096 entries in four ways indexed by block, with per-slot types, near-block
   targets formed by line-index adds in P1, a long target for the block's exit and a separate
   second-block target. A set never holds one tag twice.
