@@ -246,22 +246,54 @@ Layout
 Place and route runs each unit alone through the stock flow, because the whole IFU is far past the
 flow's size. Each unit takes the same configuration (``syn/pnr/config.mk``) and constraint
 template (``syn/pnr/unit.sdc``). The configuration also reads a file of a unit's own settings
-where there is one (``syn/pnr/<unit>.mk``). lk_bp_sel places its pins two tracks apart, because
-at the default spacing the vias of neighbouring input pins on the die edge break the V3 and V4
-cut-spacing rule. lk_ras_ind and lk_hist repair setup with a margin of 20 ps. Their registered
-outputs (o_ind, o_p2, o_p2_claim) must reach the port 140 to 210 ps after the clock, and the hold
-buffers at BC take most of that, so without the margin the repair leaves these paths a few
-picoseconds short after routing. lk_hist also leaves its ports unbuffered, because a buffer at
-each end took about 30 ps of the 70 ps that its pass-through paths from i_p2_correct to o_p0
-have. Each unit is synthesized for layout against
-``syn/pnr/unit_synth.sdc``, which is the template with reset untimed, because reset reaches every
-register unbuffered until placement builds its tree. In layout every port time counts from the
-clock at one of the unit's own registers (``-reference_pin``, the first register clock pin the
-timer lists), which stands for the neighbours' flops on a balanced top-level tree at each corner;
-synthesis has no tree and keeps the latency table of ``syn/pnr/unit.sdc``. The period is 2,500 ps.
-The units' synthesis keeps 75 ps of it for layout as a setup uncertainty, as ``make synth`` does,
-and the layout times against the whole period, with a hold margin of 20 ps in the repair and no
-setup margin unless a unit's settings give one.
+where there is one (``syn/pnr/<unit>.mk``). The repair may swap a cell for its LVT twin of the
+same footprint in every unit. The units' own settings are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Settings and why
+   * - lk_btb
+     - The 32 way RAMs are placed by hand (``lk_btb_macros.tcl``), each way in a column pair
+       around its own channel, turned so that their address and enable pins face the middle, and
+       the ``i_p0`` pins sit at the left end of the middle channel (``lk_btb_io.tcl``), because
+       the lookup addresses arrive late and must reach all 32 RAMs in the cycle.
+   * - lk_icache
+     - The 36 data and tag RAMs are placed by hand in three columns on each side of an 80 um
+       channel (``lk_icache_macros.tcl``), and the restart pins sit at the foot of that channel
+       (``lk_icache_pins.tcl``), because bits 12 and 13 of the restart address arrive late and
+       reach the row address of every RAM.
+   * - lk_bp_sel
+     - Pins two tracks apart, because at the default spacing the vias of neighbouring input pins
+       on the die edge break the V3 and V4 cut-spacing rule.
+   * - lk_ras_ind, lk_hist
+     - Setup repaired with a margin of 20 ps. Their registered outputs (``o_ind``, ``o_p2``,
+       ``o_p2_claim``) must reach the port 140 to 210 ps after the clock, and the hold buffers at
+       BC take most of that, so without the margin the repair leaves these paths a few
+       picoseconds short after routing. lk_hist also leaves its ports unbuffered, because a
+       buffer at each end took about 30 ps of the 70 ps that its pass-through paths from
+       ``i_p2_correct`` to ``o_p0`` have. The load of its inputs then falls on the driving unit's
+       output cell, which only the assembled run times.
+
+Each unit is synthesized for layout against ``syn/pnr/unit_synth.sdc``, which is the template
+with reset untimed, because reset reaches every register unbuffered until placement builds its
+tree. The period is 2,500 ps. The units' synthesis keeps 75 ps of it for layout as a setup
+uncertainty, as ``make synth`` does, and the layout times against the whole period, with a hold
+margin of 20 ps in the repair and no setup margin unless a unit's settings give one.
+
+The assembled IFU has no clock tree above the units, so the units share one clock arrival
+instead. After clock tree synthesis each unit's layout puts a chain of buffers between the clock
+port and its tree (``syn/pnr/clock_root.tcl``) until the register that its port times count from
+sees the clock at 500 ps at WC (``CLOCK_ARRIVAL_TARGET`` in ``config.mk``). The chain is kept
+from later changes, and a unit whose tree is already deeper than the target fails. lk_btb's tree
+is the deepest and takes one buffer. A port between two units counts from that register's clock
+(``-reference_pin``), which therefore stands for the neighbour's flops at the same arrival. A port
+that lk_ifu wires to one of its own ports (a hand-written table in ``unit.sdc``, and the reset
+input of every unit) counts from the unit's clock port instead, as ``syn/lk_ifu.sdc`` times it
+from the ideal clock, so the unit's layout pays for the 500 ps: its outputs lose it on setup, and
+its inputs need that much delay before a register for hold. Synthesis has no tree and keeps the
+latency table of ``syn/pnr/unit.sdc``.
 
 Hold is checked against one figure on both sides of every net between units. Every unit input
 assumes its earliest change 32 ps after the clock, which is the fastest clock-to-output of the

@@ -376,8 +376,8 @@ trace has been matched. The kernels are described with the golden path.
        ``pass``), so A is a restart block, and its select key then does not follow what the
        branch did in the last passes. Every pass of a phase reads one entry, and a replacement
        written when the branch turns is the code that the rest of the phase confirms. ``make
-       run-top_pair_sel_repl`` measured 2 at seed 67, with 4,986 interrupts in 167,454
-       cycles, and the same settings at seed 68 gave 2 as well. Without the interrupts A's key
+       run-top_pair_sel_repl`` measured 1 at seed 67 with the shared tag of one exit (2 before it),
+       with 4,986 interrupts. Without the interrupts A's key
        moves with the branch's recent outcomes, and the tagged tables foresee each change of
        phase from the loop exit before it (19 mispredictions of the branch in 4,986 passes). At
        seed 67 the update queue then made 18 select writes, and none of their codes was raised
@@ -1074,7 +1074,7 @@ were taken when a run was added or changed, and not all of them again on the pre
    * - A replacement-selector write, then the fills that confirm it and a pair through that
        block without a misselect
      - ``top_pair_sel_repl_one_key``, ``top_pair_sel_repl`` (``sel_upd_hit``)
-     - Covered (44 at seed 71, 2 at seed 67). A replacement is written with count 0 and its
+     - Covered (44 at seed 71, 1 at seed 67). A replacement is written with count 0 and its
        valid bit clear, and seven fills in a row that find its code with the block firm bring
        it to the level. ``top_pair_sel_repl`` (``sel_phase.S``) reaches it only with an
        interrupt at block A in every pass, because A's select key otherwise follows the
@@ -1257,7 +1257,7 @@ measured count in the last column comes from ``make run-NAME`` of the run named 
        issued after the update-queue write reached P2, ends the sequence, and a new update-queue
        write starts it again
      - ``top_pair_sel_repl_one_key`` (the first, 44 measured at seed 71), ``top_pair_sel_repl``
-       (2 at seed 67)
+       (1 at seed 67)
    * - ``misselect_same_start``
      - Misselects whose correction starts where the misselected second block started
      - ``top_pair_two_exits_settle`` (16 at seed 71), ``top_pair_two_exits`` (30 at seed 68)

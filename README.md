@@ -144,14 +144,14 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.53 | `make rates` |
-| Fetch rate, straight | >= 6.5 instructions per cycle | 7.84 | `make rates` |
-| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.24 | `make rates` |
-| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.04 / 7.61 / 4.36 / 1.66 / 0.99 / 0.32 / 4.83 | `make rates` |
-| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 0.28, loops_bits 1.76, straight 0.63, interp 0.06, recurse 0.58, ptrchase 0.70, sort 0.56, selfmod 0.00, vm_sv39 0.10, each split by cause | `make rates` |
-| Misselects on the dense counted-loop programs after warm-up: `counted_slots.S` (the requirement's kernel A) after 210,878 instructions, `counted_exits.S` (the back edges of the requirement's kernel) after 205,330, `nested_loops.S` after 238,000 | < 4% | 0.01% (1 of 7,150 second blocks), 0.21% (21 of 10,048) and 0.21% (19 of 9,155) | `make test` (`top_counted_slots`, `top_counted_exits`, `top_nested_loops`) |
-| Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.78% (loopset_1_18), fetch rates 6.60 to 7.96. With one or two never-taken branches in every loop body (24 kernels each, seeds 3 and 2): worst 0.83% and 1.39% | `make loopset` (`LOOPSET_CONDS=1`, `=2`) |
-| Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on vm_sv39) | `make rates` |
+| Fetch rate, loops (dense counted loops) | >= 6.5 instructions per cycle | 6.57 | `make rates` |
+| Fetch rate, straight | >= 6.5 instructions per cycle | 7.83 | `make rates` |
+| Fetch rate, average over the nine kernels | >= 4.0 instructions per cycle | 4.25 | `make rates` |
+| Fetch rate in instructions per cycle, loops_bits / interp / recurse / ptrchase / sort / selfmod / vm_sv39 | | 4.05 / 7.61 / 4.37 / 1.66 / 0.99 / 0.32 / 4.83 | `make rates` |
+| Misselects, share of second blocks after warm-up | < 4% on every kernel | loops 0.18, loops_bits 0.75, straight 0.22, interp 0.06, recurse 0.57, ptrchase 0.20, sort 0.83, selfmod 0.00, vm_sv39 0.12, each split by cause | `make rates` |
+| Misselects on the dense counted-loop programs after warm-up: `counted_slots.S` (the requirement's kernel A) after 210,878 instructions, `counted_exits.S` (the back edges of the requirement's kernel) after 205,330, `nested_loops.S` after 238,000, `counted_long.S` (one-block loops of 22 to 43 passes at the addresses of a dense counted-loop kernel, bare M mode) after 36 of its 53 passes | < 4% | 0.01% (1 of 7,045 second blocks), 0.18% (18 of 9,952), 0.18% (16 of 9,121) and 3.95% (250 of 6,324) | `make test` (`top_counted_slots`, `top_counted_exits`, `top_nested_loops`, `top_counted_long`) |
+| Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.79% (loopset_1_18), fetch rates 6.59 to 7.96. With one or two never-taken branches in every loop body (24 kernels each, seeds 3 and 2): worst 0.83% and 1.09%, lowest fetch rates 6.80 and 5.84. Measured on commit e64bb3d, whose select rule is the present one; the later changes keep every unit's port behaviour, and `make rates` gives the same figures on both | `make loopset` (`LOOPSET_CONDS=1`, `=2`) |
+| Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on selfmod and vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
 | Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,782,847 lookups in the 99 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
 | Tests of the list that pass (golden path, reference model and every checker) | all | 156 of 158 pass. The 2 failures are the known failures listed below | `make test` |
@@ -261,17 +261,28 @@ Weaknesses:
 - The select key sees a loop's passes only within its 64 history bits, that is 64/p passes when a
   pass shifts in p bits (one for its taken back edge and one for each conditional it passes
   over). The last passes of a longer loop share one key, and where the last pass is the block
-  after X the pair misselects once per run of the loop. The fold XORs the history in 10-bit
-  chunks and the row drops the fold's bit 9, so while the ones of one loop enter the window as
-  those of an earlier loop leave it, passes ten bits apart can meet in one row. For example, a
-  40-pass loop after a 17-pass one puts its last pass in the row of passes 9, 19 and 29, whose
-  entry then never reaches the level and gives B1 alone with an override. That case was worked
-  through the specification and not measured. The generated kernels with one or two never-taken
-  branches in every loop body (`make loopset` with `LOOPSET_CONDS`) stay at or below 1.39%.
+  after X the pair misselects once per run of the loop. This cause is not mended. On
+  `counted_long.S` (one-block loops of 22 to 43 passes that shift three bits each)
+  `top_counted_long` stays below 4% by only 0.05 points (3.95%, 250 of 6,324 second blocks), and
+  its monitor classes 182 of the 250 as a changed exit whose 160-bit history differs. The row folded from T4's 160-bit history removed them (0.00% on
+  that program), but loops then fetched 6.28 instructions per cycle, below its target of 6.5
+  (`make rates`), because every context of the longer history needs its own seven fills, and
+  directed runs built on the 64-bit reach lost their required meetings, so the row keeps the 64-bit fold. The fold
+  XORs the history in 10-bit chunks and the row drops the fold's bit 9, so while the ones of one
+  loop enter the window as those of an earlier loop leave it, passes ten bits apart can meet in
+  one row. For example, a 40-pass loop after a 17-pass one puts its last pass in the row of
+  passes 9, 19 and 29, whose entry then never reaches the level and gives B1 alone with an
+  override. That case was worked through the specification and not measured.
 - The 64-bit key needs seven fills for each of its contexts, so a loop that runs only a few times,
-  or code whose history does not repeat, gives B1 alone more often. loops keeps only 0.03 above
-  its fetch-rate target (6.53), against 6.97 with the nine-bit key and the same tag (commit
-  614157f).
+  or code whose history does not repeat, gives B1 alone more often. loops keeps only 0.07 above
+  its fetch-rate target (6.57), against 6.97 with the nine-bit key and the tag of that time
+  (commit 614157f).
+- A shared tag is an exit term, so a shared entry serves every block at its key that leaves by
+  an exit of that shape. It also serves a block whose own tag for its exit happens to equal the
+  entry's shared tag (the own tag of 0x8001_001e for the update {2, 1} is 0x10, the shared tag of
+  {0, 1}), and a block whose start hashes to 0 has own tags equal to its exits' shared tags. 68
+  of the 250 misselects of `top_counted_long` are such aliases. The restart read matches the
+  shared tag 0, which zeroed entries and entries shared by the exit {0, 0} carry.
 - Two exits of one block can share a select tag: 16 not-taken conditionals and a fall-through
   give the same exit term as a taken first conditional, and the map of a hash of 0 to 31 joins
   two exits whose terms differ by 31. The restart pair's zero update gives the tag of its target
