@@ -336,25 +336,25 @@ maximum. In layout the outputs count from the reference register with a maximum 
 period less the deadline, which is never below 0 (it is 0 for the 2,500 ps deadline of an output
 that no timed path reads), so it stays above the minimum of -32 ps.
 
-``make pnr`` gives the table below on the present RTL, with the hold figures of 32 ps at every
-border and the 75 ps kept in the units' synthesis. The ten units were run two at a time by ``make
-tools-pnr-unit TOP=<unit> FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the target
-that ``make pnr`` calls for one unit after another, and the table is that of ``make
-tools-pnr-table``. Slacks are the worst negative or least positive slack in ps on the extracted
-parasitics, at the slow corner (WC) and the fast corner (BC). Synth cells are the estimate of the
-unit's synthesis, cells the routed cells without fill, tap and end cells. Minutes are synthesis,
-layout and proof, on a machine of 8 cores shared with other work. All ten units were laid out
-anew in one run. Eight of them were run from the RTL of commit bdfc98b, whose logic of those
-eight units is the present one (only lk_bp_sel and lk_hist changed after it), and lk_bp_sel and
-lk_hist from the present RTL.
+``make pnr`` gives the table below on the present RTL. The ten units were run four at a time by
+``make tools-pnr-unit TOP=<unit> FILELIST=rtl/lk_ifu.f PNR_BUILD=$(BUILD)/pnr PNR_CORES=2``, the
+target that ``make pnr`` calls for one unit after another, and the table is that of ``make
+tools-pnr-table``. All ten were laid out anew from the present RTL and settings, nine of them in one
+run and lk_ftq once more after its setup margin was added. Slacks are the worst negative or least
+positive slack in ps on the extracted parasitics, at the slow corner (WC) and the fast corner (BC).
+Synth cells are the estimate of the unit's synthesis, cells the routed cells without fill, tap and
+end cells. Minutes are synthesis, layout and proof, on a machine of 8 cores shared with other work.
 
 Every unit has every net routed, no router DRC violation and its routed netlist proved equal to its
 RTL (the proof ends with exit 0, with every macro compared at its pins), and hold is met at both
-corners, by 5.6 ps at the least (lk_hist at BC). Three units pass: lk_dec, lk_itlb and lk_align.
-Seven miss setup at WC, and lk_icache also at BC by 8.1 ps. The synthesis estimates of the unit
-netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb
-(3 ps to spare), by 1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 50 ps (lk_bp_sel), 75 ps
-(lk_ftq), 94 ps (lk_icache), 138 ps (lk_hist), 142 ps (lk_bp_dir) and 207 ps (lk_btb).
+corners, by 0.4 ps at the least (lk_hist at WC). Seven units pass. Three miss setup at WC: lk_dec by
+10.8 ps, lk_hist by 51.8 ps (total -209.8 ps) and lk_icache by 27.8 ps (total -82.4 ps), so
+``make pnr`` fails. The reference register's clock arrives at 458 ps (lk_btb) to 493 ps (lk_itlb) at
+WC after routing and at 251 to 275 ps at BC, against the target of 500 ps at WC that the chain is
+sized for after clock tree synthesis. The synthesis estimates of the unit netlists that the
+layouts start from miss 2,500 ps with the 75 ps kept in every unit but lk_itlb (3 ps to spare), by
+1 ps (lk_align), 2 ps (lk_ras_ind), 12 ps (lk_dec), 27 ps (lk_bp_sel), 75 ps (lk_ftq), 81 ps
+(lk_icache), 101 ps (lk_bp_dir), 123 ps (lk_hist) and 179 ps (lk_btb).
 
 .. list-table::
    :header-rows: 1
@@ -372,125 +372,131 @@ netlists that the layouts start from miss 2,500 ps with the 75 ps kept in every 
      - Result
    * - lk_dec
      - 11,987
-     - 15,429
+     - 15,488
      - 0
-     - 35.8
-     - 26.2
-     - 91.4
-     - 18.4
-     - 1
-     -
-     - pass
+     - -10.8
+     - 22.4
+     - 83.0
+     - 0.7
+     - 9
+     - WC: the IFU input ``i_uop_ready`` through the unit to ``o_inst_ready`` (to lk_align)
+     - FAIL
    * - lk_itlb
      - 33,142
-     - 36,355
+     - 38,372
      - 0
-     - 73.0
-     - 34.4
-     - 171.3
-     - 21.8
-     - 2
+     - 38.1
+     - 44.1
+     - 163.4
+     - 23.7
+     - 4
      -
      - pass
    * - lk_align
      - 134,741
-     - 153,985
+     - 155,991
      - 0
-     - 41.3
-     - 34.8
-     - 121.3
-     - 18.7
-     - 14
+     - 26.8
+     - 30.1
+     - 116.8
+     - 18.0
+     - 31
      -
      - pass
    * - lk_ras_ind
      - 31,422
-     - 33,990
+     - 34,379
      - 6
-     - -3.3
-     - 32.9
-     - 86.3
-     - 11.4
-     - 3
-     - WC: the register ``u_table.p2_result_r`` to ``o_ind``
-     - FAIL
+     - 16.7
+     - 24.8
+     - 94.3
+     - 11.8
+     - 4
+     -
+     - pass
    * - lk_hist
-     - 141,937
-     - 157,338
+     - 142,709
+     - 162,209
      - 18
-     - -72.9
-     - 13.6
-     - 10.5
-     - 5.6
-     - 11
-     - WC: ``i_p2_correct`` to ``o_ind_upd``, through the unit
+     - -51.8
+     - 0.4
+     - 36.1
+     - 1.0
+     - 23
+     - WC: the IFU input ``i_be_redirect`` through the unit to ``o_redirect`` (to the other units)
      - FAIL
    * - lk_ftq
      - 79,233
-     - 97,604
+     - 94,712
      - 64
-     - -39.9
-     - 44.9
-     - 73.2
-     - 17.2
-     - 12
-     - WC: the register ``hist_rd_idx_r`` to ``o_hist_rd``
-     - FAIL
+     - 2.9
+     - 23.2
+     - 95.0
+     - 11.7
+     - 13
+     -
+     - pass
    * - lk_bp_sel
-     - 36,794
-     - 49,832
+     - 37,728
+     - 49,899
      - 48
-     - -38.4
-     - 26.5
-     - 51.0
-     - 18.9
-     - 10
-     - WC: ``i_restart_read`` into a select-table RAM (512 x 8)
-     - FAIL
+     - 12.3
+     - 14.3
+     - 52.9
+     - 20.8
+     - 9
+     -
+     - pass
    * - lk_bp_dir
-     - 31,299
-     - 38,539
+     - 31,589
+     - 38,628
      - 24
-     - -67.9
-     - 41.6
-     - 38.2
-     - 30.5
-     - 3
-     - WC: ``i_p0_snap`` into a tagged-table RAM (256 x 256)
-     - FAIL
+     - 10.8
+     - 30.2
+     - 64.9
+     - 23.3
+     - 20
+     -
+     - pass
    * - lk_icache
-     - 82,342
-     - 98,536
+     - 82,414
+     - 108,052
      - 36
-     - -140.3
-     - 30.1
-     - -8.1
-     - 17.4
-     - 12
-     - WC: the register ``u_queue.f1_id_r`` to ``o_tlb_lookup``; BC: ``i_restart`` to ``o_fetch_ready``
+     - -27.8
+     - 22.7
+     - 28.6
+     - 2.6
+     - 23
+     - WC: ``i_restart`` bit 13 into the row address of a data RAM (64 x 256); also ``i_restart`` to ``o_fetch_ready`` at -15.1
      - FAIL
    * - lk_btb
-     - 58,648
-     - 73,898
+     - 58,972
+     - 75,255
      - 32
-     - -177.2
-     - 44.4
-     - 36.1
-     - 23.4
-     - 6
-     - WC: ``i_p0`` into a way RAM (256 x 256)
-     - FAIL
+     - 30.9
+     - 26.2
+     - 96.4
+     - 24.9
+     - 30
+     -
+     - pass
 
 The clock tree of every unit is built with a skew limit of 30 ps, which keeps the RAM and
-register-file clock pins with the unit's registers (see ``tools/README.rst``). The input times
-count from a register's clock, so a macro clocked early would lose that time on its input paths.
+register-file clock pins with the unit's registers (see ``tools/README.rst``).
 
-lk_bp_dir, lk_btb and lk_bp_sel miss on a path from a late input into a RAM address, where the
-input's logic follows an arrival late in the period (in lk_bp_sel the restart read's key into a
-select-table RAM). The other misses are port-to-port and register-to-output paths whose times the
-budgets set, and the clock tree does not change them. The
-latency table in ``syn/pnr/unit.sdc``, which only the units' synthesis reads, holds the depths of
-trees built without the skew limit (for example 300 ps for lk_ftq).
+lk_dec and lk_hist miss on paths that enter from an IFU input and leave for another unit within
+the cycle: the rename stage's ready through lk_dec to the aligner, and the back end's redirect
+through lk_hist to every unit. Such a path starts at the ideal clock, with the IFU's earliest input
+time of 32 ps, and ends at a register that sits at the common clock arrival, so it needs about
+250 ps of delay at BC for hold. At WC the same buffers take about 550 ps, and the budgets leave the
+path only 180 ps beyond the clock arrival (arrival 1,010 ps, deadline 1,190 ps after the
+reference register's clock), so hold at BC and setup at WC cannot both be met. In lk_dec a setup
+margin of 20 ps was tried: setup then passed by 31.5 ps and hold at BC missed by 10.8 ps, so the
+setting was not kept. lk_icache misses on the late bits of the restart address into the row
+address of its data RAMs, which lie across the whole unit. The hand placement around a middle
+channel brought the miss from -42.4 ps (automatic placement, same RTL before the start address
+registers) to -21.7 ps in one run and -27.8 ps in this one, and the layouts of one netlist were seen
+to move by 30 ps with pin placement alone.
 
 ``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal

@@ -153,20 +153,20 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Misselects on 48 generated kernels of kernel A's class (seed 1), 30,000 cycles of warm-up and at least 16,000 measured | < 4% on every kernel | 0 of 48 at or above 4%, the worst 0.79% (loopset_1_18), fetch rates 6.59 to 7.96. With one or two never-taken branches in every loop body (24 kernels each, seeds 3 and 2): worst 0.83% and 1.09%, lowest fetch rates 6.80 and 5.84. Measured on commit e64bb3d, whose select rule is the present one; the later changes keep every unit's port behaviour, and `make rates` gives the same figures on both | `make loopset` (`LOOPSET_CONDS=1`, `=2`) |
 | Back-end redirect to first correct micro-op, cache and ITLB hit | <= 7 cycles | 6 (7 on selfmod and vm_sv39) | `make rates` |
 | interp's dispatch jump mispredicted after warm-up | < 5% (the test plan's own target, not a requirement) | 0.18% (10 of 5,412) | `make rates` |
-| Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,782,847 lookups in the 99 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
-| Tests of the list that pass (golden path, reference model and every checker) | all | 156 of 158 pass. The 2 failures are the known failures listed below | `make test` |
-| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 97 `top_*` runs matched their whole trace (4,070,493 instructions). The whole-state check ran after 95,556 back-end redirects, among them every trap at the fault micro-op of a bad restart, and 29,544 align or decode redirects | `make test` |
+| Predictor lookups that differ from the reference model, over every run of the list, known failures included | 0 on every lookup | 0 of 2,838,094 lookups in the 100 `top_*` runs, and 0 in the six `pred_cluster_*` runs against their own model | `make test` |
+| Tests of the list that pass (golden path, reference model and every checker) | all | 156 of 158 pass, mutants, coverage and formal apart (see their rows). The 2 failures are the known failures listed below | `make test` |
+| Invariants, checked in every `top_*` run by `lk_be_bfm` (stream), `lk_recover_mon` with `lk_commit_model` (whole recovered history and return stack) and `lk_ifu_mon` (fill buffers) | After squashes, delivered instructions equal the committed stream in order, none lost or duplicated. After any redirect, global history, path history and return stack equal those recomputed from the committed path. No line is held by two fill buffers. | No invariant check failed in any run. 98 `top_*` runs matched their whole trace (4,502,798 instructions). The whole-state check ran after 95,175 back-end redirects, among them every trap at the fault micro-op of a bad restart, and 29,836 align or decode redirects | `make test` |
 | Corner cases: a 32-bit straddle of a block, a line and a page with an ITLB miss or access fault on its second half only, both blocks in one bank with a parity error in one, a call and a return in one cycle, a redirect with the refill return of a squashed line, fence.i or sfence.vma with the FTQ full and fills outstanding | all five hit | all five hit, every named test passes (`top_straddle`, `top_straddle_itlb`, `top_straddle_axi_fault`, `top_straddle_tlb_fault`, `icache_parity_pair_bank`, `top_pair_bank_parity`, `top_pair_callret`, `icache_redirect_rlast`, `top_rlast_redirect` with `rlast_squashed`, `top_rlast_squash_sv39` with `sv39_rlast_squashed`, `top_fence_full`, `top_sfence_full`, `top_sfence_walk_full`, `icache_fence`) | `make test` |
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 19 minutes (1,111 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 4c4d5c6 with an empty HOME, on an 8-core machine that was also running other simulations and the deliberate test bugs. Within it, mutants took 348 s, coverage 621 s and formal 303 s | `.ci/run` |
 | A test that has passed keeps passing | all | met: every test of the list that has passed passes. Five directed runs whose programs relied on the nine-bit select key no longer reached their required meetings with the 64-bit key, and their stimulus was re-aimed so that the program reaches the meeting by construction, with no required count lowered (`top_pair_pos1`, `top_pair_misselect_full`, `top_pair_sel_repl_one_key`, `top_pair_two_exits`, `top_pair_two_exits_settle`; [doc/testplan.rst](doc/testplan.rst)) | `make test` |
-| Cells, registers, area | | 649,434 cells, 71,421 registers, 298,751 um^2 | `make synth` |
-| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 34 ps beyond the 75 ps kept (109 ps at 2,500 ps). The latest path runs from `i_redirect_valid` into lk_bp_sel's select write buffer (`u_table.pend_r`). This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
-| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. lk_dec, lk_itlb and lk_align pass. Seven units miss setup at WC by 3.3 (lk_ras_ind), 38.4 (lk_bp_sel), 39.9 (lk_ftq), 67.9 (lk_bp_dir), 72.9 (lk_hist), 140.3 (lk_icache) and 177.2 ps (lk_btb), and lk_icache also at BC by 8.1 ps | `make pnr` |
+| Cells, registers, area | | 647,299 cells, 71,684 registers, 298,430 um^2 | `make synth` |
+| Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 14 ps beyond the 75 ps kept (89 ps at 2,500 ps). The latest path runs from lk_icache's F1 start register (`u_queue.f1_start_r`) into its event counter. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
+| Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. Seven pass. lk_dec, lk_hist and lk_icache miss setup at WC by 10.8, 51.8 and 27.8 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -55.1 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -95.4 ps (WC) and -83.2 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
-| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,044 register outputs and 228 macro read ports start unknown), with 0 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any of the 10,394 cycles out of reset of top_reset_mid | `make gls` |
+| Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,308 register outputs and 228 macro read ports start unknown), with 0 of 11,784 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any cycle out of reset (7,711 cycles in top_straight, 10,394 in top_reset_mid) | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes), its proofs taking 3,719 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,008 of 1,009), branch 99.1% (1,126 of 1,136), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (348 s) | `make mutants` |
@@ -185,50 +185,49 @@ that fall back to fixed shares and the combinational crossings between units.
 
 | Unit | Cells | Macros | Setup WC (ps) | Hold WC | Setup BC | Hold BC | Synthesis estimate against 2,425 ps | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lk_dec | 15,429 | 0 | 35.8 | 26.2 | 91.4 | 18.4 | missed by 12 ps | pass |
-| lk_itlb | 36,355 | 0 | 73.0 | 34.4 | 171.3 | 21.8 | met, 3 ps to spare | pass |
-| lk_align | 153,985 | 0 | 41.3 | 34.8 | 121.3 | 18.7 | missed by 1 ps | pass |
-| lk_ras_ind | 33,990 | 6 | -3.3 | 32.9 | 86.3 | 11.4 | missed by 2 ps | miss |
-| lk_hist | 157,338 | 18 | -72.9 | 13.6 | 10.5 | 5.6 | missed by 138 ps | miss |
-| lk_ftq | 97,604 | 64 | -39.9 | 44.9 | 73.2 | 17.2 | missed by 75 ps | miss |
-| lk_bp_sel | 49,832 | 48 | -38.4 | 26.5 | 51.0 | 18.9 | missed by 50 ps | miss |
-| lk_bp_dir | 38,539 | 24 | -67.9 | 41.6 | 38.2 | 30.5 | missed by 142 ps | miss |
-| lk_icache | 98,536 | 36 | -140.3 | 30.1 | -8.1 | 17.4 | missed by 94 ps | miss |
-| lk_btb | 73,898 | 32 | -177.2 | 44.4 | 36.1 | 23.4 | missed by 207 ps | miss |
+| lk_dec | 15,488 | 0 | -10.8 | 22.4 | 83.0 | 0.7 | missed by 12 ps | miss |
+| lk_itlb | 38,372 | 0 | 38.1 | 44.1 | 163.4 | 23.7 | met, 3 ps to spare | pass |
+| lk_align | 155,991 | 0 | 26.8 | 30.1 | 116.8 | 18.0 | missed by 1 ps | pass |
+| lk_ras_ind | 34,379 | 6 | 16.7 | 24.8 | 94.3 | 11.8 | missed by 2 ps | pass |
+| lk_hist | 162,209 | 18 | -51.8 | 0.4 | 36.1 | 1.0 | missed by 123 ps | miss |
+| lk_ftq | 94,712 | 64 | 2.9 | 23.2 | 95.0 | 11.7 | missed by 75 ps | pass |
+| lk_bp_sel | 49,899 | 48 | 12.3 | 14.3 | 52.9 | 20.8 | missed by 27 ps | pass |
+| lk_bp_dir | 38,628 | 24 | 10.8 | 30.2 | 64.9 | 23.3 | missed by 101 ps | pass |
+| lk_icache | 108,052 | 36 | -27.8 | 22.7 | 28.6 | 2.6 | missed by 81 ps | miss |
+| lk_btb | 75,255 | 32 | 30.9 | 26.2 | 96.4 | 24.9 | missed by 179 ps | pass |
 
 All figures of the two tables come from the unit runs of `make pnr` (`make tools-pnr-unit` for each
-unit, two at a time) and from `make pnr-ifu`, on the present RTL. They are a new run of every unit,
-not an ECO, and the tree holds no ECO or metal-change script. Every unit has every net routed,
-no router DRC violation and its routed netlist proved equal to its RTL. The synthesis column is the
-synthesis estimate of the netlist that the layout starts from, against 2,500 ps with the 75 ps
-margin kept, and only lk_itlb meets it. The clock tree of each unit is built with a skew limit of 30
-ps, which keeps the macros' clock pins with the registers. The assembled run (`make pnr-ifu`, the
-last step of `make pnr`) times lk_ifu from the ten routed netlists with their extracted parasitics,
-at both corners against the IFU's own constraints. The wires between the units are taken as ideal,
-and the clock is ideal up to each unit's clock port, so no top-level tree balances the units.
+unit, four at a time) and from `make pnr-ifu`, on the present RTL and settings. They are a new run
+of every unit, not an ECO, and the tree holds no ECO or metal-change script. Every unit has every
+net routed, no router DRC violation and its routed netlist proved equal to its RTL. The synthesis
+column is the synthesis estimate of the netlist that the layout starts from, against 2,500 ps with
+the 75 ps margin kept, and only lk_itlb meets it. The repair may use LVT cells. The clock tree of
+each unit is built with a skew limit of 30 ps, and a chain of buffers in front of it brings the
+clock to the register that the unit's port times count from at 500 ps at WC in every unit, so the
+units' registers sit at one clock arrival as on a balanced top-level tree. Ports that lk_ifu wires
+to its own ports are timed from the unit's clock port, as the IFU's constraints time them. The
+assembled run (`make pnr-ifu`, the last step of `make pnr`) times lk_ifu from the ten routed
+netlists with their extracted parasitics, at both corners against the IFU's own constraints. The
+wires between the units are taken as ideal, and the clock is ideal up to each unit's clock port.
+[doc/results.rst](doc/results.rst) gives each unit's settings and the worst paths.
 
-| Check | Worst slack (ps) | Worst path |
-| --- | --- | --- |
-| Setup WC | -55.1 | lk_btb's L0 key register `u_l0.lookup_key_r` through lk_hist into the write enable of a select-table RAM of lk_bp_sel. The launching clock arrives at 499.7 ps, the capturing one at 199.8 ps |
-| Setup BC | +449.7 | |
-| Hold WC | -430.4 | the IFU input `i_rst_n` into lk_btb's `rst_n_r`, clocked late in lk_btb's deep tree against the input's minimum delay of 32 ps |
-| Hold BC | -240.2 | the same path |
-| Hold WC, out of a unit output | -95.4 | the IFU input `i_redirect` through lk_hist into lk_ftq's redirect register `u_redirect.cut_slot_r`, whose clock arrives at 273.5 ps |
-| Hold BC, out of a unit output | -83.2 | lk_bp_sel's `from_key_r` (clock at 115.6 ps) into lk_btb's L0 key register (clock at 300.1 ps) |
+PNR_IFU_TABLE
 
 ## Known issues
 
 Missed targets:
 
-- Place and route does not pass, so no release is named. Seven of ten units miss setup in layout
-  (see the table above), lk_icache also at BC. lk_bp_dir, lk_btb and lk_bp_sel miss on a path
-  from a late input into a RAM address (in lk_bp_sel the restart read's key, `i_restart_read`,
-  into a select-table RAM). The other four misses are port-to-port or register-to-output paths
-  (lk_hist `i_p2_correct` to `o_ind_upd`, lk_ftq `hist_rd_idx_r` to `o_hist_rd`, lk_icache `f1_id_r` to
-  `o_tlb_lookup`, lk_ras_ind `p2_result_r` to `o_ind`) whose times the budgets set.
+- Place and route does not pass, so no release is named. Three of ten units miss setup at WC in
+  layout (see the table above). lk_dec (-10.8 ps, `i_uop_ready` to `o_inst_ready`) and lk_hist
+  (-51.8 ps, `i_be_redirect` to `o_redirect`) miss on paths that enter from an IFU input and
+  leave for another unit in the same cycle. Such a path needs about 250 ps of hold delay at BC,
+  because its receiving registers sit at the common clock arrival while the IFU input may change
+  32 ps after the ideal clock, and the same buffers take about 550 ps at WC, more than the budgets
+  leave it. lk_icache (-27.8 ps) misses on the late bits of the restart address into the row
+  address of its data RAMs, and on `i_restart` to `o_fetch_ready` (-15.1 ps).
 - The unit netlists that the layouts start from are synthesized with 75 ps kept for layout, and
-  their synthesis estimates miss that margin in nine of ten units (see the table above). Only
-  lk_itlb meets it.
+  their synthesis estimates miss that margin in nine of ten units, by up to 179 ps (see the table
+  above). Only lk_itlb meets it.
 - `make equiv` does not decide lk_align in the kept-hierarchy netlist. On the present RTL its
   proof ended without an answer (exit 2) from power-up, where 1,173 of its registers found no
   partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
