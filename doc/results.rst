@@ -226,9 +226,9 @@ Synthesis
 ---------
 
 ``make synth`` builds the whole IFU flat at the slow corner against 2,500 ps, with 75 ps kept for
-layout as a setup uncertainty. The present RTL gives 649,434 cells, 71,421 registers and
-298,751 um^2, and meets the clock with 34 ps beyond the 75 ps kept. The latest path runs from
-``i_redirect_valid`` into lk_bp_sel's select write buffer (``u_table.pend_r``). The estimate of
+layout as a setup uncertainty. The present RTL gives 647,299 cells, 71,684 registers and
+298,430 um^2, and meets the clock with 14 ps beyond the 75 ps kept. The latest path runs from
+lk_icache's F1 start register (``u_queue.f1_start_r``) into its event counter. The estimate of
 the cache's latest path has moved by 38 ps between runs without a change to the cache, so margins
 of this size can come and go with changes elsewhere in the design.
 
@@ -813,9 +813,9 @@ Gate-level run and equivalence
 ------------------------------
 
 ``make gls`` runs the kept-hierarchy netlist of the present RTL alone, with no RTL of the design
-beside it, from every register and RAM read port unknown (73,044 register outputs and 228 macro
+beside it, from every register and RAM read port unknown (73,308 register outputs and 228 macro
 read ports). top_straight and top_reset_mid pass with the golden path and the predictor checks
-(3,623 and 8,161 lookups, none differing from the reference model), and none of the 20 control
+(3,624 and 8,160 lookups, none differing from the reference model), and none of the 20 control
 output bits is unknown in the last cycle of each reset, in the first cycle after it, or in any of
 the 10,394 cycles out of reset of top_reset_mid.
 
