@@ -822,12 +822,11 @@ the 10,394 cycles out of reset of top_reset_mid.
 ``make equiv`` proves the same kept-hierarchy netlist in one run. Each of the ten unit modules is
 proved against its RTL, and the top module against the RTL of lk_ifu with the ten units as boxes
 compared at their pins, so the run decides the whole netlist. On the present RTL it fails. The run
-with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules
-from power-up. The lk_align proof ended without an answer (exit 2) from power-up,
-because no relation was found between the registers (1,173 of them found no partner), and
-again in the proof after a reset, which used up its budget. The proofs took 3,719 s after a
-synthesis of 3.4 minutes. The routed lk_align netlist of ``make pnr``, synthesized from the unit
-alone, is proved equal to the RTL.
+with the default proof budget of 1,800 s and two proofs at a time proved ten of the eleven modules.
+The lk_align proof ended without an answer (exit 2) from power-up and again in the proof after a
+reset, which used up its budget, so ``make equiv`` exits 1 ("1 of 11 proofs failed after 4132 s").
+The routed lk_align netlist of ``make pnr``, synthesized from the unit alone, is proved equal to
+the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -837,47 +836,47 @@ alone, is proved equal to the RTL.
      - Seconds
      - Result
    * - lk_btb
-     - 58,586
+     - 57,989
      - 66
      - proved
    * - lk_hist
-     - 142,430
-     - 778
+     - 137,247
+     - 1128
      - proved
    * - lk_icache
-     - 84,935
-     - 768
+     - 83,700
+     - 1106
      - proved
    * - lk_bp_sel
-     - 40,531
-     - 83
+     - 40,274
+     - 100
      - proved
    * - lk_ftq
-     - 84,934
-     - 157
+     - 84,024
+     - 204
      - proved
    * - lk_bp_dir
-     - 31,805
-     - 40
+     - 31,603
+     - 52
      - proved
    * - lk_align
-     - 120,146
-     - 2813
+     - 120,836
+     - 2848
      - no answer (exit 2), from power-up and after reset
    * - lk_itlb
-     - 39,005
-     - 37
+     - 38,639
+     - 51
      - proved
    * - lk_ras_ind
-     - 31,624
-     - 64
+     - 31,488
+     - 108
      - proved
    * - lk_dec
-     - 12,291
-     - 10
+     - 12,346
+     - 12
      - proved
    * - lk_ifu, ten boxes
-     - 105
+     - 77
      - 1
      - proved
 

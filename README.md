@@ -167,7 +167,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. Seven pass. lk_dec, lk_hist and lk_icache miss setup at WC by 10.8, 51.8 and 27.8 ps | `make pnr` |
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -55.1 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -95.4 ps (WC) and -83.2 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,308 register outputs and 228 macro read ports start unknown), with 0 of 11,784 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any cycle out of reset (7,711 cycles in top_straight, 10,394 in top_reset_mid) | `make gls` |
-| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes), its proofs taking 3,719 s. lk_align ended without an answer (exit 2) both from power-up, where no relation was found between its registers, and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
+| Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) in 4,132 s. lk_align ended without an answer (exit 2) both from power-up and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,008 of 1,009), branch 99.1% (1,126 of 1,136), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
 | Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (348 s) | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on the present RTL (196 s): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
