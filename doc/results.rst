@@ -500,55 +500,44 @@ to move by 30 ps with pin placement alone.
 
 ``make pnr-ifu`` then times lk_ifu from the ten routed netlists with their extracted parasitics,
 at both corners against ``syn/lk_ifu.sdc``, with ideal wires between the units and the clock ideal
-up to each unit's clock port, so no top-level tree balances the units. It also reports the worst
-hold path out of a unit output into a register, which checks a net between units with both trees
-in it. On the present RTL it misses at five of the six checks, and ``make pnr-ifu`` exits 1
-("assembled IFU: negative slack"). It ran 22 minutes, and its timer held 12.8 GB when last
-sampled.
+up to each unit's clock port, so the only clock tree of each unit is its own, chain included. It
+also reports the worst hold path out of a unit output into a register, which checks a net between
+units with both trees in it. On the present layouts (the nine units of the table's run and the
+lk_ftq run with its margin) it meets every check and exits 0. It ran 52 minutes beside other work,
+and its timer held 13.7 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Worst slack (ps)
-     - Total (ps)
      - Worst path
    * - Setup WC
-     - -55.1
-     - -3,235
-     - lk_btb's L0 key register ``u_l0.lookup_key_r`` through lk_hist into the write enable of a
-       select-table RAM of lk_bp_sel. The launching clock arrives at 499.7 ps and the capturing
-       one at 199.8 ps, so the skew between the two units' trees is the miss.
+     - 11.8
+     - The IFU input ``i_retire_ftq`` into lk_ftq's retire pointer register ``u_retire.ret_end_r``
    * - Setup BC
-     - 449.7
-     - 0
-     -
+     - 309.5
+     - The IFU input ``i_l2tlb_req_ready`` to the IFU output ``o_events``
    * - Hold WC
-     - -430.4
-     - -526,773
-     - The IFU input ``i_rst_n`` into lk_btb's reset register (``rst_n_r``), whose clock arrives
-       late in lk_btb's deep tree against the input's minimum delay of 32 ps.
+     - 33.6
+     - The IFU input ``i_rst_n`` into lk_ifu's own reset register
    * - Hold BC
-     - -240.2
-     - -425,329
-     - The same path.
+     - 9.8
+     - lk_ifu's redirect event registers to the IFU output ``o_events``
    * - Hold WC out of a unit output
-     - -95.4
-     -
-     - The IFU input ``i_redirect`` through lk_hist into lk_ftq's redirect register
-       (``u_redirect.cut_slot_r``), whose clock arrives at 273.5 ps.
+     - 91.9
+     - lk_btb's ``p1_start_r`` into lk_bp_sel's ``btb_r``
    * - Hold BC out of a unit output
-     - -83.2
-     -
-     - lk_bp_sel's ``from_key_r`` (clock at 115.6 ps) into lk_btb's L0 key register
-       (``u_l0.key_r``, clock at 300.1 ps).
+     - 39.4
+     - lk_bp_sel's ``dir_r`` into a register file of lk_ftq
 
-The misses are the depth of each unit's own tree, which neither the IFU's input delays nor
-the other units see: the mean register clock of each unit at WC runs from 106.1 ps (lk_dec) and
-143.5 ps (lk_ras_ind) to 339.9 ps (lk_icache) and 500.2 ps (lk_btb). A top-level clock tree that
-balances the units would have to add that spread in front of the shallow units. The wires between
-the units are meant to have no parasitics. The run reports 6,437 drivers without parasitics and
-13,219 partly without, which were not sorted into those wires and others.
+The mean register clock of the units runs from 422 ps (lk_btb) to 493 ps (lk_itlb) at WC and
+from 224 ps (lk_btb) to 253 ps (lk_icache) at BC, so the units sit within 71 ps of each other at
+WC and 29 ps at BC, against 106 to 500 ps before the common arrival. The paths on which lk_dec and
+lk_hist miss their own checks pass here, because the budgets split each path between two units
+and each unit's share is smaller than what the assembled path leaves. The wires between the units
+are meant to have no parasitics. The run reports 6,236 drivers without parasitics and 13,162
+partly without, which were not sorted into those wires and others.
 
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~

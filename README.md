@@ -6,9 +6,10 @@ and writes its predicted 32-byte fetch blocks into a 32-entry fetch target queue
 the fetched bytes into instructions and the decoder delivers up to eight micro-ops per cycle to
 rename. It is hand-written SystemVerilog for ASAP7 at 400 MHz. It has every feature of the
 requirements and meets its fetch-rate, redirect-latency and misselect targets. No release is named
-yet, because `make pnr` does not pass: seven unit layouts and the assembled IFU still miss setup
-or hold (see [Known issues](#known-issues) for the units and the amounts). `make equiv` also
-leaves one module of the kept-hierarchy netlist undecided.
+yet, because `make pnr` does not pass: three of the ten unit layouts miss setup at WC, by 10.8 to
+51.8 ps, while the IFU assembled from the routed units meets every check (see [Known
+issues](#known-issues)). `make equiv` also leaves one module of the kept-hierarchy netlist
+undecided.
 
 ```
             redirect, retire, CSR                                  micro-ops to rename
@@ -165,7 +166,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Cells, registers, area | | 647,299 cells, 71,684 registers, 298,430 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 14 ps beyond the 75 ps kept (89 ps at 2,500 ps). The latest path runs from lk_icache's F1 start register (`u_queue.f1_start_r`) into its event counter. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. Seven pass. lk_dec, lk_hist and lk_icache miss setup at WC by 10.8, 51.8 and 27.8 ps | `make pnr` |
-| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | Not met. Setup WC -55.1 ps, setup BC +449.7 ps, hold WC -430.4 ps and hold BC -240.2 ps, and on paths out of a unit output -95.4 ps (WC) and -83.2 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
+| The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | met. Setup WC +11.8 ps, setup BC +309.5 ps, hold WC +33.6 ps and hold BC +9.8 ps, and on paths out of a unit output +91.9 ps (WC) and +39.4 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,308 register outputs and 228 macro read ports start unknown), with 0 of 11,784 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any cycle out of reset (7,711 cycles in top_straight, 10,394 in top_reset_mid) | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) in 4,132 s. lk_align ended without an answer (exit 2) both from power-up and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
 | Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,008 of 1,009), branch 99.1% (1,126 of 1,136), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
@@ -211,7 +212,19 @@ netlists with their extracted parasitics, at both corners against the IFU's own 
 wires between the units are taken as ideal, and the clock is ideal up to each unit's clock port.
 [doc/results.rst](doc/results.rst) gives each unit's settings and the worst paths.
 
-PNR_IFU_TABLE
+| Check | Worst slack (ps) | Worst path |
+| --- | --- | --- |
+| Setup WC | +11.8 | the IFU input `i_retire_ftq` into lk_ftq's retire pointer register `u_retire.ret_end_r` |
+| Setup BC | +309.5 | the IFU input `i_l2tlb_req_ready` to the IFU output `o_events` |
+| Hold WC | +33.6 | the IFU input `i_rst_n` into lk_ifu's own reset register |
+| Hold BC | +9.8 | lk_ifu's redirect event registers to the IFU output `o_events` |
+| Hold WC, out of a unit output | +91.9 | lk_btb's `p1_start_r` into lk_bp_sel's `btb_r` |
+| Hold BC, out of a unit output | +39.4 | lk_bp_sel's `dir_r` into a register file of lk_ftq |
+
+The assembled IFU meets every check, so `make pnr-ifu` passes on its own. The mean register clock of
+the units is 422 to 493 ps at WC and 224 to 253 ps at BC. It also passes the paths on which lk_dec
+and lk_hist miss their own checks, because on each such path the two units' budgets together
+leave less time than the assembled IFU has.
 
 ## Known issues
 
@@ -233,12 +246,6 @@ Missed targets:
   partner, and again after a reset, where the budget of 1,800 s ran out. That counts as a
   failure. The other ten proofs passed, and the routed lk_align netlist of `make pnr`, synthesized
   from the unit alone, was proved.
-- The assembled IFU misses setup at WC and hold at both corners, also on paths out of a unit
-  output (see the table above). The misses show the clock skew between the units' own trees
-  (mean register clock from 106.1 ps in lk_dec to 500.2 ps in lk_btb), which no top-level tree
-  balances in this run. The worst setup path runs from lk_btb through lk_hist into lk_bp_sel,
-  whose clock arrives 300 ps before the launching one, and the worst hold path is the reset input
-  into lk_btb's reset register.
 - Restart pairs misselect when one restart target is reached from several contexts
   (`top_restart_contexts`), because the restart select key holds no history.
 
@@ -334,7 +341,7 @@ Weaknesses:
 - The history buffer's hold when more than 256 speculative bits lie beyond the oldest block a
   redirect can name is not counted by any run.
 - In the BC library some XOR, XNOR and half-adder cells lack timing arcs that the WC library has,
-  so BC timing of those cells may be incomplete. The assembled run reports 6,437 drivers with no
+  so BC timing of those cells may be incomplete. The assembled run reports 6,236 drivers with no
   parasitics, which were not shown to be only the ideal wires between units.
 - An indirect fallback writes the target array's long target only when the lookup saw zero there
   or the block writes the array anyway, so a later pass can overwrite a conditional's new long
