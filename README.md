@@ -162,7 +162,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
 | CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 19 minutes (1,111 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 4c4d5c6 with an empty HOME, on an 8-core machine that was also running other simulations and the deliberate test bugs. Within it, mutants took 348 s, coverage 621 s and formal 303 s | `.ci/run` |
-| A test that has passed keeps passing | all | met: every test of the list that has passed passes. Five directed runs whose programs relied on the nine-bit select key no longer reached their required meetings with the 64-bit key, and their stimulus was re-aimed so that the program reaches the meeting by construction, with no required count lowered (`top_pair_pos1`, `top_pair_misselect_full`, `top_pair_sel_repl_one_key`, `top_pair_two_exits`, `top_pair_two_exits_settle`; [doc/testplan.rst](doc/testplan.rst)) | `make test` |
+| A test that has passed keeps passing | all | met: every test of the list that has passed passes. Five directed runs whose programs relied on the nine-bit select key no longer reached their required meetings with the 64-bit key, and their stimulus was re-aimed so that the program reaches the meeting by construction, with no required count lowered (`top_pair_pos1`, `top_pair_misselect_full`, `top_pair_sel_repl_one_key`, `top_pair_two_exits`, `top_pair_two_exits_settle`; [doc/testplan.rst](doc/testplan.rst)). With the shared tag of one exit, `top_pair_sel_repl_one_key` lost its meeting again, and its jumps were moved off the rows of the restart keys, so it reaches it 44 times at seed 71 | `make test` |
 | Cells, registers, area | | 647,299 cells, 71,684 registers, 298,430 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 14 ps beyond the 75 ps kept (89 ps at 2,500 ps). The latest path runs from lk_icache's F1 start register (`u_queue.f1_start_r`) into its event counter. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
 | Place and route, unit by unit at full size | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC), and each routed netlist proved equal to its RTL | Not met. All ten units have every net routed, no router DRC violation, hold met at both corners and the routed netlist proved. Seven pass. lk_dec, lk_hist and lk_icache miss setup at WC by 10.8, 51.8 and 27.8 ps | `make pnr` |
