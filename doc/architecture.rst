@@ -227,8 +227,9 @@ because the fold XORs 10-bit chunks: while the ones of one loop enter the window
 earlier loop leave it, passes ten bits apart can meet in one row. The price is warm-up and
 contexts: each key needs its own seven fills before it gives a second block, so a loop that runs
 only a few times, or code whose history does not repeat, gives B1 alone more often. On the loops
-kernel of ``make rates`` the longer key gives 6.53 instructions per cycle, against 6.97 with the
-nine-bit key and the same tag (commit 614157f). The tag below keeps the exits of X apart beyond
+kernel of ``make rates`` the key gives 6.57 instructions per cycle, against 6.97 with the nine-bit
+key and the tag of that time (commit 614157f). T4's 160-bit fold would reach past longer loops, but
+it gave loops 6.28, below its target, so the row keeps the 64-bit fold. The tag below keeps the exits of X apart beyond
 the key, for longer loops and for blocks that share a row.
 
 Two blocks whose keys meet share an entry, and in a dense loop nest that is often a loop body and
