@@ -773,3 +773,64 @@ the shared tag, or in the replacement of a block that was not cut.
      - low
      - None. Listed as weaknesses in the README.
      - No run counts them
+
+The shared tag was then changed from 0, which served every block and exit, to the exit term of one
+exit (``sel_exit_of``), with the row on the 64-bit fold. One reviewer who had no part in the change
+received the requirements and the specification of the select tables, select writes and restart
+pair, and worked cases through the written rules: two blocks of one code at one row with the same
+and with different exits, a block whose own tag equals an exit term, the restart read and restart
+fills over a shared entry, the decay of a shared entry, the update queue's replacement over a
+shared entry, reset-zero entries and the loop exits of the specification's examples at other
+starts. Rows 66 to 69 are the faults found. The decay of a shared entry, the restart read and the
+replacement gave no failing case beyond rows 65 and 68. The rule that the replacement uses for its
+tag is given under Updates, which was not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 66
+     - The own tag of one exit of X equals the exit term of another exit of X whenever
+       X[9:5] ^ X[14:10] ^ X[19:15] is the XOR of the two terms, for one start in 32. The two-block
+       loop of row 54 moved to X = 0x8001_0260, back edge to 0x8001_0240, 100 passes, stores its
+       ``SEL_FALL`` under the own tag 0x01 of {0, 1}, which is the exit term of {1, 0}. The last
+       pass matches and the pair (0x8001_0280, 0x8001_02a0) misselects in every run. The
+       misselect writes own tag 0x10, the term of {0, 1}, so the next run's first fill rewrites
+       the loop code at count 0 (case *New*) where a foreign tag would have decayed it.
+     - medium
+     - Mark a shared entry with a bit of its own, so that it matches only by the exit term and an
+       own entry only by the own tag. Under every write rule the valid bit equals a count of 7, so
+       that bit can carry the mark within the 24-bit word.
+     - No run is known to count it (the tests were not read)
+   * - 67
+     - X1 = 0x8001_0100 leaves by a jump {0, 1} (own tag 0x1a, term 0x10) and X2 = 0x8001_0200
+       falls through past one conditional {1, 0} (own tag 0x13, term 0x01). Their keys meet and
+       both B1 are straight blocks, so both need ``SEL_FALL`` with update 0. Each fill confirms the
+       entry at count 7 and writes its own exit's term, which the other block does not match. When
+       they alternate, every pair from either holds B1 alone, and the entry never decays.
+     - low
+     - None, listed as a weakness. Serving two exits needs a tag that matches both, which is the
+       sharing by every exit that misselected at loop exits (row 55).
+     - No run is known to count it (the tests were not read)
+   * - 68
+     - A reset-zero entry, or one zeroed by a no-second-block write, reads as ``SEL_FALL`` with
+       update 0. The first fill of a block X whose B1 is a straight block confirms it, finds tag 0
+       unlike its own, and writes X's exit term, which every later fill of X keeps. X's entry is
+       then shared with no second block at its key, and a block Y at that key with the same exit
+       (a jump with no conditional before it) misselects on X's code where an own tag would decay.
+     - low
+     - None, listed as a weakness. It costs one misselect per meeting, because Y's misselect
+       leaves a foreign tag and X's next fill writes its own tag (case *New*).
+     - No run is known to count it (the tests were not read)
+   * - 69
+     - The 33-pass example of the key says that every pass from about the 22nd on reads one key
+       and that pass 32 reads the entry of passes 22 to 31. Pass k is looked up with the history
+       before pass k - 2, so pass 22 sees 57 loop bits and pass 25 is the first to see 64.
+     - low
+     - The example should name pass 25 and the entry of passes 25 to 31.
+     - None (documents)
