@@ -832,5 +832,5 @@ tag is given under Updates, which was not read.
        and that pass 32 reads the entry of passes 22 to 31. Pass k is looked up with the history
        before pass k - 2, so pass 22 sees 57 loop bits and pass 25 is the first to see 64.
      - low
-     - The example should name pass 25 and the entry of passes 25 to 31.
+     - The example names pass 25 and the entry of passes 25 to 31.
      - None (documents)

@@ -582,8 +582,8 @@ loop, the block after X (pass 15, B1 = 0x8001_0042) falls out of the loop with t
 so X's entry holds ``SEL_FALL`` with the update {3, 0}, and once fills have confirmed it, the pair
 after X is (0x8001_0042, 0x8001_0062), which FP(B1) confirms. Each context of the code before the
 loop gives X a key of its own, and each needs its own fills. When the same loop runs 33 passes,
-every pass from about the 22nd on sees 64 bits of the loop and reads one key. Pass 32 then reads
-the entry of passes 22 to 31, whose code (``SEL_SAME`` at halfword 0x01, B2 = 0x8001_0042 once
+every pass from the 25th on sees 64 bits of the loop and reads one key. Pass 32 then reads
+the entry of passes 25 to 31, whose code (``SEL_SAME`` at halfword 0x01, B2 = 0x8001_0042 once
 more) is confirmed in every run, and the pair after pass 32 misselects in the last pass. That is
 one misselect per run of every such loop whose entry is at the level.
 

@@ -289,6 +289,13 @@ Weaknesses:
   {0, 1}), and a block whose start hashes to 0 has own tags equal to its exits' shared tags. 68
   of the 250 misselects of `top_counted_long` are such aliases. The restart read matches the
   shared tag 0, which zeroed entries and entries shared by the exit {0, 0} carry.
+- Because an own tag can equal another exit's shared tag of the same block, for about one block
+  start in 32 a loop's back-edge code, stored under the own tag, also serves the pass that falls
+  out of the loop, which then misselects in every run (review row 66). Two blocks with one code
+  but different exits at one row keep rewriting it with their own shared tags and both give B1
+  alone (row 67), and a zeroed entry read as a fall-through can be made shared by a single block
+  (row 68). A bit that marks an entry as shared would separate own and shared tags; it was not
+  built. No run counts these cases.
 - Two exits of one block can share a select tag: 16 not-taken conditionals and a fall-through
   give the same exit term as a taken first conditional, and the map of a hash of 0 to 31 joins
   two exits whose terms differ by 31. The restart pair's zero update gives the tag of its target
