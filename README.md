@@ -161,7 +161,7 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | Resets: at the start of every run, in mid-traffic, an access in the first cycle after each reset, and traffic offered on every input during a reset | each reset alone, in mid-traffic and with an access in the first cycle after it | all pass (`top_reset_mid`, `top_reset_first`, `top_reset_decoy`, `top_reset_traffic` and its variants `_one`, `_late`, `_long` and `_walk` with other reset lengths and points, `icache_reset_mid`, `pred_cluster_*`) | `make test` |
 | Lint, Verilator -Wall and slang | clean, every waiver with a reason | clean: no Verilator warning and 0 slang warnings, waivers in `rtl/lint/verilator.vlt` with their reasons | `make lint` |
 | Elaboration of the whole design | no unintended latch, combinational loop, undriven or multiply driven net | no finding | `make elab` |
-| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 19 minutes (1,111 s) for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 4c4d5c6 with an empty HOME, on an 8-core machine that was also running other simulations and the deliberate test bugs. Within it, mutants took 348 s, coverage 621 s and formal 303 s | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about 30 minutes with coverage, formal and mutants | 35 minutes for the whole `.ci/run` (lint, test with coverage, formal and mutants, elab) on a clean clone of 224bc0a with an empty HOME, with three tests at a time (`TEST_JOBS=3`) on an 8-core machine that was also running the assembled timing and other work. Within it, mutants took 505 s, coverage 820 s and formal 438 s | `.ci/run` |
 | A test that has passed keeps passing | all | met: every test of the list that has passed passes. Five directed runs whose programs relied on the nine-bit select key no longer reached their required meetings with the 64-bit key, and their stimulus was re-aimed so that the program reaches the meeting by construction, with no required count lowered (`top_pair_pos1`, `top_pair_misselect_full`, `top_pair_sel_repl_one_key`, `top_pair_two_exits`, `top_pair_two_exits_settle`; [doc/testplan.rst](doc/testplan.rst)). With the shared tag of one exit, `top_pair_sel_repl_one_key` lost its meeting again, and its jumps were moved off the rows of the restart keys, so it reaches it 44 times at seed 71 | `make test` |
 | Cells, registers, area | | 647,299 cells, 71,684 registers, 298,430 um^2 | `make synth` |
 | Clock at the slow corner, synthesis estimate | 2,500 ps with 75 ps kept for layout | met with 14 ps beyond the 75 ps kept (89 ps at 2,500 ps). The latest path runs from lk_icache's F1 start register (`u_queue.f1_start_r`) into its event counter. This is the flat netlist, which is not laid out; the unit netlists that are laid out miss the margin (Known issues) | `make synth` |
@@ -169,10 +169,10 @@ are in [doc/testplan.rst](doc/testplan.rst)). [doc/results.rst](doc/results.rst)
 | The IFU assembled from the ten routed units, wires between units ideal | setup met at WC, hold met at WC and BC | met. Setup WC +11.8 ps, setup BC +309.5 ps, hold WC +33.6 ps and hold BC +9.8 ps, and on paths out of a unit output +91.9 ps (WC) and +39.4 ps (BC) (table below) | `make pnr` (`pnr-ifu`) |
 | Gate-level run of the kept-hierarchy netlist from X | one test passes, control outputs known out of reset | top_straight and top_reset_mid pass on the netlist alone (73,308 register outputs and 228 macro read ports start unknown), with 0 of 11,784 predictor lookups differing from the reference model. 0 of 20 control output bits are unknown at the end of either reset or in any cycle out of reset (7,711 cycles in top_straight, 10,394 in top_reset_mid) | `make gls` |
 | Equivalence of the kept-hierarchy netlist | proved in one run | Not met. The run on the present RTL, with the default proof budget of 1,800 s (`EQ_WALL_S`), proved 10 of the 11 modules (every unit but lk_align, and the top with ten boxes) in 4,132 s. lk_align ended without an answer (exit 2) both from power-up and after a reset, where the budget ran out, and that counts as a failure | `make equiv` |
-| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 99.9% (1,008 of 1,009), branch 99.1% (1,126 of 1,136), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
-| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (348 s) | `make mutants` |
+| Line and branch points covered | >= 90% each, every exclusion with a reason, and the test plan's cover points hit | line 100.0% (1,078 of 1,078), branch 99.0% (1,216 of 1,228), no exclusion, the six cover-point pairs of the test plan hit. The two known failures give no data | `make coverage` |
+| Mutants | 30 one-line RTL faults across the units, half in control logic, each survivor given a new test or proved equivalent, at most two waived, each with a reason | 30 rows, 15 control and 15 data, over eight of the ten units (none in lk_btb or lk_bp_dir): 28 killed, 1 proved equivalent (m33), 1 waived with its reason (m06), none survived. The figures are of `make mutants` in the CI run of the present RTL (505 s) | `make mutants` |
 | Deliberate test bugs caught | all | 20 of 20 in one run on the present RTL (196 s): every test first passed on an unchanged copy and then failed on its bug, each through its named test (t05 and t06 in top_callret, t07 and t08 in top_reset_traffic, t09 to t15 in itlb_seed1, t16 and t17 in top_redirect_meet_target, t18 to t20 in pred_cluster_s1). t01 to t08 are faults in the RTL, t09 to t20 faults in the testbench, its stimulus or a checker ([doc/mutants.rst](doc/mutants.rst)) | `make test-bugs` |
-| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 303 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
+| Formal proofs | all proved | 12 of 12 proofs unbounded by k-induction (fill buffer ownership, eight fill-buffer progress jobs, ITLB requests, ITLB page match, FTQ), and 12 of 12 FTQ covers reached in three cover jobs, among them a full queue, a full queue across the end of the entries and a wrap of each of the five queue pointers. 438 s in the CI run of the present RTL, on a machine shared with other work | `make formal` |
 
 Place and route takes each unit alone, because the whole IFU is far past the flow's size. The port
 budgets come from `make budgets`, which times the IFU synthesized with its ten units kept, in
