@@ -1428,7 +1428,7 @@ if one of those points was hit. The RAM wrappers choose their macro shape in the
 ``lk_ram_shape_pkg``, which run only at elaboration and give no points, so no exclusion is listed
 for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the rest.
 
-.. list-table:: Coverage measured by ``make coverage`` on commit 4c4d5c6
+.. list-table:: Coverage measured by ``make coverage`` on commit 224bc0a
    :header-rows: 1
    :widths: 30 35 35
 
@@ -1436,14 +1436,14 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - Line points
      - Branch points
    * - lk_bp_dir
-     - 100.0% (43 of 43)
-     - 100.0% (58 of 58)
+     - 100.0% (74 of 74)
+     - 99.0% (101 of 102)
    * - lk_bp_sel
-     - 99.5% (190 of 191)
-     - 98.3% (175 of 178)
+     - 100.0% (193 of 193)
+     - 98.3% (173 of 176)
    * - lk_btb
-     - 100.0% (40 of 40)
-     - 100.0% (62 of 62)
+     - 100.0% (71 of 71)
+     - 100.0% (110 of 110)
    * - lk_ras_ind
      - 100.0% (64 of 64)
      - 100.0% (54 of 54)
@@ -1457,8 +1457,8 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (63 of 63)
      - 100.0% (68 of 68)
    * - lk_icache
-     - 100.0% (114 of 114)
-     - 99.4% (177 of 178)
+     - 100.0% (119 of 119)
+     - 99.4% (179 of 180)
    * - lk_align
      - 100.0% (132 of 132)
      - 100.0% (126 of 126)
@@ -1467,42 +1467,43 @@ for them. Assertion support code under ``ifndef SYNTHESIS`` is counted like the 
      - 100.0% (52 of 52)
    * - ``rtl/common``
      - 100.0% (32 of 32)
-     - 100.0% (50 of 50)
+     - 98.0% (49 of 50)
    * - ``rtl/top``
      - 100.0% (2 of 2)
      - 100.0% (2 of 2)
    * - Total
-     - 99.9% (1,008 of 1,009)
-     - 99.1% (1,126 of 1,136)
+     - 100.0% (1,078 of 1,078)
+     - 99.0% (1,216 of 1,228)
 
 The ``icache_*`` runs copy the restart PC through a local variable, because Verilator keeps a
 stray upper bit when it is taken from the packed struct straight into an assignment pattern.
 The figures above are measured by ``make coverage``, which runs the test list under Verilator,
-within ``.ci/run`` on a clean clone of commit 4c4d5c6. The two runs listed as known failures fail
+within ``.ci/run`` on a clean clone of commit 224bc0a. The two runs listed as known failures fail
 there too and give no data, so the figures come from the other simulations of the list. No point
 is excluded, and the six cover-point pairs of the Cover points section are all hit. The points
 never hit are these:
 
 ::
 
+   rtl/common/lk_ram_2copy_wbuf.sv:245 branch else
+   rtl/units/lk_bp_dir_table.sv:296 branch else
    rtl/units/lk_bp_sel_fp.sv:589 branch if
-   rtl/units/lk_bp_sel_fp.sv:597 line case
-   rtl/units/lk_bp_sel_table.sv:160 branch if
-   rtl/units/lk_bp_sel_table.sv:326 user c_hold_deep
-   rtl/units/lk_bp_sel_table.sv:348 branch if
+   rtl/units/lk_bp_sel_table.sv:173 branch if
+   rtl/units/lk_bp_sel_table.sv:339 user c_hold_deep
+   rtl/units/lk_bp_sel_table.sv:361 branch if
    rtl/units/lk_ftq_redirect.sv:69 branch if
    rtl/units/lk_ftq_redirect.sv:75 branch if
    rtl/units/lk_ftq_redirect.sv:80 branch if
    rtl/units/lk_hist_updq.sv:98 branch if
    rtl/units/lk_hist_updq.sv:99 branch if
    rtl/units/lk_hist_updq.sv:100 branch if
-   rtl/units/lk_icache_queue.sv:116 branch if
+   rtl/units/lk_icache_queue.sv:117 branch if
 
 ``make coverage`` lists them in ``$(BUILD)/cov/report/missed.txt`` and writes the annotated
-sources beside it. The two points of ``lk_bp_sel_fp.sv`` lie in ``c2_reference``, the plain-add
-copy of the selected-block rule that an assertion compares against: a branch of its fall-through
-case and its ``SEL_PREV`` case, so in these runs that assertion never compared a ``SEL_PREV``
-code.
+sources beside it. The point of ``lk_bp_sel_fp.sv`` lies in ``c2_reference``, the plain-add
+copy of the selected-block rule that an assertion compares against. The points of ``lk_ram_2copy_wbuf.sv`` and ``lk_bp_dir_table.sv`` are the untaken ``else``
+of their stale-read checkers, for a read of a row never written, which the runs never reach because
+the reset walk writes every row before the first lookup (reasoned, not shown by a run).
 
 Override and restart counts
 ---------------------------
