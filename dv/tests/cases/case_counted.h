@@ -1,4 +1,17 @@
-// Entry and end of the counted-loop programs, which run their loops until a load faults
+// Assembler settings, entry and end of the counted-loop programs, which run their loops until a load faults
+
+#define LOAD_FAULT 5
+
+  .option norelax
+  .option rvc
+
+  // The assembler would compress some of these, and the layout needs them four bytes long
+  .macro wide insn:vararg
+  .option push
+  .option norvc
+  \insn
+  .option pop
+  .endm
 
   // Callee-saved registers, restored by counted_finish
   .macro counted_save

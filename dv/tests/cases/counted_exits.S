@@ -12,18 +12,8 @@
 #define D1_TRIPS 32
 #define D2_TRIPS 27
 #define OUTER_TRIPS 3
-#define LOAD_FAULT 5
 
-  .option norelax
-  .option rvc
-
-  // The assembler would compress some of these, and the layout needs them four bytes long
-  .macro wide insn:vararg
-  .option push
-  .option norvc
-  \insn
-  .option pop
-  .endm
+#include "case_counted.h"
 
   // Counters: A1 t0, A2 s0, outer A t3, B1 t1, B2 s1, outer B t4, C1 t2, C2 a0, outer C t5,
   // D1 a1, D2 a2, outer D t6. The outer counters count the trips of their first inner loop.
@@ -169,7 +159,6 @@ counted_d_edge:
 counted_wrap:
   wide jal zero, counted_top
 
-#include "case_counted.h"
 
   .balign 4
   .globl main

@@ -13,18 +13,8 @@
 #define D1_TRIPS 25
 #define D2_TRIPS 43
 #define OUTER_TRIPS 3
-#define LOAD_FAULT 5
 
-  .option norelax
-  .option rvc
-
-  // The assembler would compress some of these, and the layout needs them four bytes long
-  .macro wide insn:vararg
-  .option push
-  .option norvc
-  \insn
-  .option pop
-  .endm
+#include "case_counted.h"
 
   // Counters: A1 s0, A2 s1, outer A t3, B1 a0, B2 t0, outer B t4, C1 t1, C2 a1, outer C t5,
   // D1 t2, D2 a2, outer D t6. The outer counters count the trips of one of their inner loops.
@@ -177,7 +167,6 @@ long_d_edge:
 long_wrap:
   wide jal zero, long_top
 
-#include "case_counted.h"
 
   .balign 4
   .globl main

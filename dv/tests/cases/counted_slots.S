@@ -13,18 +13,8 @@
 #define D1_TRIPS 11
 #define D2_TRIPS 29
 #define OUTER_TRIPS 3
-#define LOAD_FAULT 5
 
-  .option norelax
-  .option rvc
-
-  // The assembler would compress some of these, and the layout needs them four bytes long
-  .macro wide insn:vararg
-  .option push
-  .option norvc
-  \insn
-  .option pop
-  .endm
+#include "case_counted.h"
 
   // Counters: A1 t0, A2 s0, outer A t3, B1 t1, B2 s1, outer B t4, C1 t2, C2 a0, outer C t5,
   // D1 a1, D2 a2, outer D t6. The outer counters count the trips of their first inner loop.
@@ -152,7 +142,6 @@ slots_d_edge:
 slots_wrap:
   wide jal zero, slots_top
 
-#include "case_counted.h"
 
   .balign 4
   .globl main

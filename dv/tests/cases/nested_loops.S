@@ -13,10 +13,8 @@
 #define D1_TRIPS 19
 #define D2_TRIPS 17
 #define OUTER_TRIPS 3
-#define LOAD_FAULT 5
 
-  .option norelax
-  .option rvc
+#include "case_counted.h"
 
   // Counters: A1 t0, A2 s0, outer A t3, B1 t1, B2 s1, outer B t4, C1 a0, C2 t2, outer C t5,
   // D1 a1, D2 a2, outer D t6. The outer counters count the trips of their first inner loop.
@@ -160,8 +158,6 @@ nested_d2:
   .option norvc
   j nested_top
   .option pop
-
-#include "case_counted.h"
 
   .balign 4
   .globl main
